@@ -1,0 +1,64 @@
+# Lancelet-CRI build and check targets
+
+include tools/tools.mk
+
+JOBS ?= $(shell nproc)
+BUILD ?= build
+UNITS ?=
+.DEFAULT_GOAL := all
+
+# Each line of rtl/lint.list is "group top": the file list rtl/<group>.f and a top module
+LINT_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1 ":" $$2}')
+
+tool-check:
+	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
+
+.PHONY: tool-check all ci lint test test-sim test-verilator elab model mutants mutants-draw clean
+
+all: lint test elab
+
+ci: lint elab test mutants
+
+lint:
+	@set -e; for build in $(LINT_BUILDS); do \
+	  group=$${build%%:*}; top=$${build##*:}; \
+	  echo "lint $$top (Verilator)"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
+	  echo "lint $$top (slang)"; \
+	  slang -q -Werror -F rtl/$$group.f --top $$top; \
+	done
+
+test: test-sim test-verilator
+
+test-sim:
+	SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py --backend sim --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
+
+test-verilator:
+	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
+
+elab:
+	@set -e; mkdir -p $(BUILD)/elab; for build in $(LINT_BUILDS); do \
+	  group=$${build%%:*}; top=$${build##*:}; \
+	  echo "elab $$top"; \
+	  $(call ELAB_CMD,$$top,rtl/$$group.f) > $(BUILD)/elab/$$top.log 2>&1 || { cat $(BUILD)/elab/$$top.log; exit 1; }; \
+	done
+
+model:
+	@set -e; mkdir -p $(BUILD)/model; for file in dv/murphi/*.m; do \
+	  name=$$(basename $$file .m); \
+	  flags=$$(sed -n 's/^-- rumur-flags: //p' $$file); \
+	  runflags=$$(sed -n 's/^-- run-flags: //p' $$file); \
+	  echo "model $$name"; \
+	  rumur $$flags $$file --output $(BUILD)/model/$$name.c; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name $$runflags; \
+	done
+
+mutants:
+	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+mutants-draw:
+	bash dv/mutants/draw.sh
+
+clean:
+	rm -rf $(BUILD)
