@@ -1,0 +1,74 @@
+Node
+====
+
+A node is the agent of one ring stop. It holds the core's private L2 and
+joins the protocol on the core's behalf. It is built from four units that
+meet through the types of ``lnc_node_pkg``:
+
+==================  =====================================================
+unit                job
+==================  =====================================================
+``lnc_l2``          core port, L2 tags and data, write-back buffer, L1
+                    recall and release, hits, installs and evictions
+``lnc_node_req``    eight MSHRs, probe issue, responses, reissue,
+                    escalation, fill reception and the fill timeout
+``lnc_node_snoop``  dual tags, presence filter, the snoop pipeline,
+                    owner replies and nacks, transfer windows, escalation
+                    records
+``lnc_node``        wiring, the node's ring port (one stop command per
+                    cycle) and the block send queue
+==================  =====================================================
+
+The atomics unit (``lnc_node_amo``) joins later between ``lnc_l2`` and
+the data array.
+
+Interfaces
+----------
+
+Every channel below is valid/ready unless it says otherwise. Payloads are
+held stable until taken.
+
+=================  =================  ==================  ===============================================
+channel            from               to                  payload and contract
+=================  =================  ==================  ===============================================
+miss               ``lnc_l2``         ``lnc_node_req``    ``miss_req_t``. A request that the L2 cannot
+                                                          serve. The request engine merges it into an
+                                                          MSHR of the same line or allocates one, and
+                                                          is not ready while it can do neither.
+fill               ``lnc_node_req``   ``lnc_l2``          ``fill_t``. Data or an Upgrade grant with the
+                                                          state to keep. State I means the data serves
+                                                          the waiting accesses only (stale fill).
+fill done          ``lnc_l2``         ``lnc_node_req``    ``fill_done_t``, a pulse. The line is
+                                                          installed and every merged access answered,
+                                                          so the MSHR may stop nacking and free.
+MSHR view          ``lnc_node_req``   ``lnc_node_snoop``  ``mshr_view_t [MSHRs]``, a level. Read at the
+                                                          decision stage of every probe.
+probe seen         ``lnc_node_snoop`` ``lnc_node_req``    ``probe_seen_t``, a pulse at commit time for
+                                                          every invalidating probe from another stop,
+                                                          with whether its response field held a nack.
+                                                          Drives Upgrade conversion and stale fills.
+snoop command      ``lnc_node_snoop`` ``lnc_l2``          ``snoop_cmd_t``. Change the core-side copy
+                                                          (invalidate, share, give up) or fetch data.
+                                                          The L2 recalls the L1 first where it holds the
+                                                          line.
+snoop data         ``lnc_l2``         ``lnc_node_snoop``  ``snoop_data_t``. Data for an owner reply,
+                                                          after any recall.
+directory update   ``lnc_l2``         ``lnc_node_snoop``  ``dir_update_t``. Every install, eviction and
+                                                          core-side state change, for the dual tags and
+                                                          the presence filter.
+block send         any unit           ``lnc_node``        ``block_send_t`` with 512-bit data. Data
+                                                          replies, write-backs and notices wait here for
+                                                          a slot of their kind.
+=================  =================  ==================  ===============================================
+
+The ring port
+-------------
+
+The stop shows one slot a cycle. ``lnc_node`` builds the one stop command
+for that slot from three sources: the request engine (removal of its own
+returning probe, reading and clearing its response three cycles later,
+probe insertion, removal or take of a block addressed to the node), the
+snoop unit (the response write into the trailing slot) and the send
+queue (insertion of a block or a notice). Insertion follows the stop's
+rules: an empty slot of the right kind that is not reserved for another
+stop, and never a slot that the node emptied in the same pass.

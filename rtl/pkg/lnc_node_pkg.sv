@@ -1,0 +1,108 @@
+// Lancelet-CRI node-internal interfaces
+package lnc_node_pkg;
+
+  import lnc_pkg::*;
+
+  localparam int unsigned MaxMshrs = 8;
+  localparam int unsigned MshrIndexWidth = 3;
+  localparam int unsigned WayWidth = 3;
+
+  typedef logic [MshrIndexWidth-1:0] mshr_index_t;
+  typedef logic [WayWidth-1:0] way_t;
+
+  // Phase of one MSHR as the snoop unit sees it
+  typedef enum logic [2:0] {
+    MshrIdle     = 3'd0,
+    MshrQueued   = 3'd1,
+    MshrInFlight = 3'd2,
+    MshrWon      = 3'd3,
+    MshrFilling  = 3'd4,
+    MshrHeld     = 3'd5
+  } mshr_phase_e;
+
+  typedef struct packed {
+    logic        valid;
+    line_addr_t  line;
+    msg_e        msg;
+    mshr_phase_e phase;
+    logic        exclusive;
+    logic        escalated;
+  } mshr_view_t;
+
+  // L2 to request engine: a miss, primary or secondary
+  typedef struct packed {
+    msg_e       msg;
+    line_addr_t line;
+    core_id_t   id;
+    core_op_e   op;
+    amo_op_e    amo;
+    logic       double_word;
+    logic [WordWidth-1:0] data;
+    logic [LineOffsetWidth-1:0] offset;
+  } miss_req_t;
+
+  // Request engine to L2: data or permission to install and answer
+  typedef struct packed {
+    mshr_index_t mshr;
+    line_addr_t  line;
+    line_state_e state;
+    logic        grant;
+    logic        error;
+    line_data_t  data;
+  } fill_t;
+
+  // L2 to request engine: the fill is installed and every waiting access answered
+  typedef struct packed {
+    mshr_index_t mshr;
+  } fill_done_t;
+
+  // Snoop unit to L2: change the core-side copy of a line
+  typedef enum logic [1:0] {
+    SnoopInvalidate = 2'd0,
+    SnoopShare      = 2'd1,
+    SnoopFetch      = 2'd2,
+    SnoopGiveUp     = 2'd3
+  } snoop_action_e;
+
+  typedef struct packed {
+    snoop_action_e action;
+    line_addr_t    line;
+    way_t          way;
+    logic          need_data;
+  } snoop_cmd_t;
+
+  // L2 to snoop unit: line data after any L1 recall
+  typedef struct packed {
+    line_addr_t line;
+    logic       dirty;
+    line_data_t data;
+  } snoop_data_t;
+
+  // L2 to snoop unit: dual-tag and presence-filter update
+  typedef enum logic [1:0] {
+    DirFill  = 2'd0,
+    DirEvict = 2'd1,
+    DirState = 2'd2
+  } dir_op_e;
+
+  typedef struct packed {
+    dir_op_e     op;
+    line_addr_t  line;
+    way_t        way;
+    line_state_e state;
+  } dir_update_t;
+
+  // Snoop unit to request engine: an invalidating probe to a line passed
+  typedef struct packed {
+    line_addr_t line;
+    msg_e       msg;
+    stop_id_t   source;
+    logic       nacked;
+  } probe_seen_t;
+
+  // Any node unit to the node's ring port: one block to send
+  typedef struct packed {
+    slot_hdr_t hdr;
+  } block_send_t;
+
+endpackage
