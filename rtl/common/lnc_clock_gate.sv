@@ -1,0 +1,39 @@
+// Glitch-free clock gate with a latched enable
+module lnc_clock_gate (
+    input  logic clk_i,
+    input  logic enable_i,
+    input  logic test_enable_i,
+    output logic clk_o
+);
+
+`ifdef LNC_ASAP7_MACROS
+
+  ICGx1_ASAP7_75t_R u_icg (
+      .CLK (clk_i),
+      .ENA (enable_i),
+      .SE  (test_enable_i),
+      .GCLK(clk_o)
+  );
+
+`else
+
+  logic enable_latched;
+
+  // Transparent while the clock is low
+  always_latch begin
+    if (!clk_i) begin
+      enable_latched = enable_i | test_enable_i;
+    end
+  end
+
+  assign clk_o = clk_i & enable_latched;
+
+`endif
+
+`ifndef SYNTHESIS
+  // Enable known at every rising edge
+  assert property (@(posedge clk_i) !$isunknown(enable_i) && !$isunknown(test_enable_i));
+
+`endif
+
+endmodule

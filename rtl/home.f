@@ -1,0 +1,2 @@
+-F common.f
+home/lnc_mem_port.sv
