@@ -8,7 +8,9 @@ UNITS ?=
 .DEFAULT_GOAL := all
 
 # Each line of rtl/lint.list is "group top": the file list rtl/<group>.f and a top module
-LINT_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1 ":" $$2}')
+# A third word "lint-only" keeps a build out of the elaboration check
+LINT_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF >= 2 {print $$1 ":" $$2}')
+ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1 ":" $$2}')
 
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
@@ -23,7 +25,7 @@ lint:
 	@set -e; for build in $(LINT_BUILDS); do \
 	  group=$${build%%:*}; top=$${build##*:}; \
 	  echo "lint $$top (Verilator)"; \
-	  verilator --lint-only -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
+	  verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
 	  echo "lint $$top (slang)"; \
 	  slang -q -Werror -F rtl/$$group.f --top $$top; \
 	done
@@ -37,7 +39,7 @@ test-verilator:
 	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
 
 elab:
-	@set -e; mkdir -p $(BUILD)/elab; for build in $(LINT_BUILDS); do \
+	@set -e; mkdir -p $(BUILD)/elab; for build in $(ELAB_BUILDS); do \
 	  group=$${build%%:*}; top=$${build##*:}; \
 	  echo "elab $$top"; \
 	  $(call ELAB_CMD,$$top,rtl/$$group.f) > $(BUILD)/elab/$$top.log 2>&1 || { cat $(BUILD)/elab/$$top.log; exit 1; }; \
