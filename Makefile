@@ -60,7 +60,7 @@ mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 mutants-draw:
-	bash dv/mutants/draw.sh
+	bash dv/mutants/draw.sh $(UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
-# Draw mutant lines for every unit that has a test named in units.tsv and no rows yet.
+# Draw mutant lines for the units named on the command line (each needs a test in units.tsv
+# and has no rows yet).
 # Rows are only ever added; the table is committed before any run.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
+requested=" $* "
 table=dv/mutants/mutants.tsv
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 next_id=$(awk -F'\t' 'NR > 1 && $1 + 0 > max {max = $1 + 0} END {print max + 1}' "$table")
@@ -34,7 +36,7 @@ candidates() {
   local kind=$1; shift
   for file in "$@"; do
     awk -v kind="$kind" -v file="$file" '
-      /^[[:space:]]*\/\/ *[Aa]ssertions/ {stop = 1}
+      /^`ifndef SYNTHESIS/ || /^[[:space:]]*\/\/ *[Aa]ssertions[[:space:]]*$/ {stop = 1}
       stop {next}
       /^[[:space:]]*\/\// || /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|function|end)/ {next}
       {
@@ -58,7 +60,8 @@ pick_operator() {
 
 while IFS=$'\t' read -r unit rows test files; do
   case "$unit" in '#'*|'') continue ;; esac
-  [ "$test" != "-" ] || continue
+  case "$requested" in *" $unit "*) ;; *) continue ;; esac
+  [ "$test" != "-" ] || { echo "$unit: no test named in units.tsv" >&2; exit 1; }
   if awk -F'\t' -v unit="$unit" '$2 == unit {found = 1} END {exit !found}' "$table"; then continue; fi
   # shellcheck disable=SC2086
   set -- $files
@@ -80,3 +83,4 @@ while IFS=$'\t' read -r unit rows test files; do
     next_id=$(awk -F'\t' 'NR > 1 && $1 + 0 > max {max = $1 + 0} END {print max + 1}' "$table")
   done
 done < dv/mutants/units.tsv
+
