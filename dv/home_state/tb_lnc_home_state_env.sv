@@ -1,0 +1,784 @@
+// Random test of the home state cache against a reference of every line's bits
+module tb_lnc_home_state_env #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned HomeIndex = 0,
+    parameter int unsigned NumFills = 4,
+    parameter int unsigned MaxPins = 4,
+    parameter int unsigned UpdateWindow = 2,
+    parameter int unsigned UpdateQueueDepth = 2,
+    parameter int unsigned TagBase = 0
+);
+
+  import lnc_pkg::*;
+
+  // Geometry, worked out here from the specification rather than taken from the design
+  localparam int unsigned HomeBits = (Cfg.num_homes > 1) ? 1 : 0;
+  localparam int unsigned NumEntries = 1 << (Cfg.mem_bytes_log2 - 6 - HomeBits - 7);
+  localparam int unsigned CacheEntries = Cfg.state_cache_entries;
+  localparam int unsigned MissLimit = 40;
+
+  typedef logic [255:0] row_t;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Design under test
+  logic lookup_valid;
+  line_addr_t lookup_line;
+  logic result_valid;
+  logic result_hit;
+  logic result_dirty;
+  logic result_cached;
+  logic update_valid;
+  line_addr_t update_line;
+  logic update_dirty;
+  logic update_cached;
+  logic [MaxPins-1:0] pin_valid;
+  line_addr_t [MaxPins-1:0] pin_line;
+  logic mem_cmd_valid;
+  logic mem_cmd_ready;
+  mem_cmd_t mem_cmd;
+  logic mem_done_valid;
+  mem_done_t mem_done;
+  logic init_done;
+  logic fill_error;
+  logic write_error;
+  addr_t error_addr;
+
+  lnc_home_state #(
+      .Cfg             (Cfg),
+      .mem_cmd_t       (mem_cmd_t),
+      .mem_done_t      (mem_done_t),
+      .HomeIndex       (HomeIndex),
+      .NumFills        (NumFills),
+      .MaxPins         (MaxPins),
+      .UpdateWindow    (UpdateWindow),
+      .UpdateQueueDepth(UpdateQueueDepth),
+      .TagBase         (TagBase)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .lookup_valid_i  (lookup_valid),
+      .lookup_line_i   (lookup_line),
+      .result_valid_o  (result_valid),
+      .result_hit_o    (result_hit),
+      .result_dirty_o  (result_dirty),
+      .result_cached_o (result_cached),
+      .update_valid_i  (update_valid),
+      .update_line_i   (update_line),
+      .update_dirty_i  (update_dirty),
+      .update_cached_i (update_cached),
+      .pin_valid_i     (pin_valid),
+      .pin_line_i      (pin_line),
+      .mem_cmd_valid_o (mem_cmd_valid),
+      .mem_cmd_ready_i (mem_cmd_ready),
+      .mem_cmd_o       (mem_cmd),
+      .mem_done_valid_i(mem_done_valid),
+      .mem_done_i      (mem_done),
+      .init_done_o     (init_done),
+      .fill_error_o    (fill_error),
+      .write_error_o   (write_error),
+      .error_addr_o    (error_addr)
+  );
+
+  // Settings from plusargs
+  int unsigned traffic_cycles;
+  int unsigned num_resets;
+  int unsigned error_permille;
+  int unsigned ready_percent;
+  int unsigned max_latency;
+  int unsigned lookup_percent;
+  int unsigned update_percent;
+  int unsigned pin_permille;
+  int unsigned phase_cycles;
+  int unsigned sweep_lines;
+
+  // Address mapping of the specification
+  function automatic line_addr_t line_of(int unsigned entry, int unsigned offset);
+    longint unsigned local_line;
+    local_line = longint'(entry) * 128 + longint'(offset);
+    if (HomeBits == 1) begin
+      return line_addr_t'(((local_line >> 1) << 2) | (longint'(HomeIndex) << 1) | (local_line & 1));
+    end
+    return line_addr_t'(local_line);
+  endfunction
+
+  function automatic int unsigned entry_of_line(line_addr_t line);
+    longint unsigned local_line;
+    if (HomeBits == 1) begin
+      local_line = ((longint'(line) >> 2) << 1) | (longint'(line) & 1);
+    end else begin
+      local_line = longint'(line);
+    end
+    return int'(local_line >> 7);
+  endfunction
+
+  function automatic longint unsigned region_base();
+    return (64'(1) << Cfg.mem_bytes_log2) - (64'(1) << (Cfg.mem_bytes_log2 - 8));
+  endfunction
+
+  function automatic longint unsigned entry_address(int unsigned entry);
+    if (HomeBits == 1) begin
+      return region_base() + ((longint'(entry) >> 2) << 8) + (longint'(HomeIndex) << 7) +
+             ((longint'(entry) & 3) << 5);
+    end
+    return region_base() + (longint'(entry) << 5);
+  endfunction
+
+  // Inverse mapping; returns -1 for an address that is not one of this home's entries
+  function automatic int address_entry(longint unsigned address);
+    longint unsigned offset;
+    if (address < region_base() || address >= (64'(1) << Cfg.mem_bytes_log2)) return -1;
+    offset = address - region_base();
+    if ((offset & 31) != 0) return -1;
+    if (HomeBits == 1) begin
+      if (((offset >> 7) & 1) != longint'(HomeIndex)) return -1;
+      return int'(((offset >> 8) << 2) | ((offset >> 5) & 3));
+    end
+    return int'(offset >> 5);
+  endfunction
+
+  function automatic bit line_usable(line_addr_t line);
+    longint unsigned address;
+    address = longint'(line) << 6;
+    return address < region_base();
+  endfunction
+
+  // Reference bits of every line, with lines whose state memory lost
+  bit [1:0] ref_bits[longint unsigned];
+  bit unknown_line[longint unsigned];
+  bit poisoned_unwritten[int unsigned];
+
+  function automatic bit [1:0] ref_of(line_addr_t line);
+    return ref_bits.exists(longint'(line)) ? ref_bits[longint'(line)] : 2'b00;
+  endfunction
+
+  function automatic bit is_unknown(line_addr_t line);
+    return unknown_line.exists(longint'(line));
+  endfunction
+
+  task automatic mark_entry_unknown(int unsigned entry);
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      unknown_line[longint'(line_of(entry, offset))] = 1'b1;
+    end
+  endtask
+
+  // Memory model of the state region
+  row_t memory[int unsigned];
+
+  typedef struct {
+    bit write;
+    tag_t tag;
+    int unsigned entry;
+    row_t data;
+    longint unsigned due;
+  } pending_t;
+
+  pending_t pending[$];
+  bit init_written[int unsigned];
+  int unsigned init_writes;
+
+  function automatic row_t memory_read(int unsigned entry);
+    if (!memory.exists(entry)) begin
+      memory[entry] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+    end
+    return memory[entry];
+  endfunction
+
+  // Lookups in flight, indexed by issue cycle
+  typedef struct {
+    bit valid;
+    line_addr_t line;
+    bit [1:0] expected;
+    bit unknown;
+    bit during_init;
+    bit must_miss;
+  } issued_t;
+
+  issued_t issued[$];
+
+  // Hits that updates may refer to
+  typedef struct {
+    int unsigned entry;
+    longint unsigned cycle;
+  } shown_hit_t;
+
+  shown_hit_t shown_hits[$];
+
+  // Pins
+  typedef struct {
+    bit valid;
+    line_addr_t line;
+    longint unsigned since;
+    bit seen_present;
+  } pin_slot_t;
+
+  pin_slot_t pins[MaxPins];
+
+  // Error reports expected in the next cycle
+  typedef struct {
+    bit valid;
+    bit fill;
+    longint unsigned address;
+  } error_report_t;
+
+  error_report_t expected_report;
+
+  // Liveness in the hot phase
+  int unsigned miss_run[longint unsigned];
+  bit hot_phase;
+  int unsigned hot_base;
+  int unsigned hot_count;
+  longint unsigned phase_start;
+
+  // Statistics
+  longint unsigned cycle;
+  longint unsigned lookups;
+  longint unsigned hits;
+  longint unsigned updates_issued;
+  longint unsigned fills;
+  longint unsigned writebacks;
+  longint unsigned read_errors;
+  longint unsigned write_errors;
+  longint unsigned checked_bits;
+  longint unsigned init_lookups;
+  int unsigned resets_done;
+  bit traffic_on;
+  bit first_after_reset;
+  bit first_after_init;
+  bit init_seen;
+
+  int unsigned failures;
+
+  task automatic fail(string message);
+    failures++;
+    $error("%s", message);
+  endtask
+
+  task automatic clear_inputs();
+    lookup_valid = 1'b0;
+    lookup_line = '0;
+    update_valid = 1'b0;
+    update_line = '0;
+    update_dirty = 1'b0;
+    update_cached = 1'b0;
+    pin_valid = '0;
+    pin_line = '0;
+    mem_cmd_ready = 1'b0;
+    mem_done_valid = 1'b0;
+    mem_done = '0;
+  endtask
+
+  // Everything the design forgets at reset
+  task automatic reset_model();
+    ref_bits.delete();
+    unknown_line.delete();
+    poisoned_unwritten.delete();
+    memory.delete();
+    pending.delete();
+    init_written.delete();
+    init_writes = 0;
+    issued.delete();
+    shown_hits.delete();
+    miss_run.delete();
+    for (int k = 0; k < MaxPins; k++) begin
+      pins[k] = '{valid: 1'b0, line: '0, since: 0, seen_present: 1'b0};
+    end
+    expected_report = '{valid: 1'b0, fill: 1'b0, address: 0};
+    init_seen = 1'b0;
+  endtask
+
+  // Choice of lines
+  function automatic line_addr_t pick_line();
+    int unsigned entry;
+    line_addr_t  line;
+    do begin
+      if (hot_phase) begin
+        entry = (hot_base + $urandom_range(0, hot_count - 1)) % NumEntries;
+      end else begin
+        entry = $urandom_range(0, NumEntries - 1);
+      end
+      line = line_of(entry, $urandom_range(0, 127));
+    end while (!line_usable(
+        line
+    ));
+    return line;
+  endfunction
+
+  // Result check, one cycle at a time
+  task automatic check_result();
+    issued_t lookup;
+    if (issued.size() < 2) begin
+      if (result_valid !== 1'b0) fail("result without a lookup two cycles earlier");
+      return;
+    end
+    lookup = issued.pop_front();
+    if (result_valid !== lookup.valid) begin
+      fail($sformatf("result_valid %b for a lookup valid %b", result_valid, lookup.valid));
+      return;
+    end
+    if (!lookup.valid) return;
+    lookups++;
+    if (result_hit === 1'b1) begin
+      hits++;
+      if (lookup.during_init)
+        fail($sformatf("hit for line %h looked up during initialization", lookup.line));
+      if (lookup.must_miss)
+        fail($sformatf("hit for line %h in the first cycle after initialization", lookup.line));
+      if (!lookup.unknown) begin
+        checked_bits++;
+        if ({result_dirty, result_cached} !== lookup.expected) begin
+          fail($sformatf(
+               "line %h: dirty %b cached %b, reference %b %b",
+               lookup.line,
+               result_dirty,
+               result_cached,
+               lookup.expected[1],
+               lookup.expected[0]
+               ));
+        end
+      end
+      shown_hits.push_back('{entry: entry_of_line(lookup.line), cycle: cycle});
+      for (int k = 0; k < MaxPins; k++) begin
+        if (pins[k].valid && entry_of_line(
+                pins[k].line
+            ) == entry_of_line(
+                lookup.line
+            ) && pins[k].since + 2 <= cycle) begin
+          pins[k].seen_present = 1'b1;
+        end
+      end
+      miss_run[longint'(entry_of_line(lookup.line))] = 0;
+    end else if (result_hit === 1'b0) begin
+      if (result_dirty !== 1'b0 || result_cached !== 1'b0) fail("bits shown with a miss");
+      if (hot_phase && !lookup.during_init && cycle > phase_start + 400) begin
+        longint unsigned key;
+        key = longint'(entry_of_line(lookup.line));
+        if (!miss_run.exists(key)) miss_run[key] = 0;
+        miss_run[key]++;
+        if (miss_run[key] > MissLimit) begin
+          fail($sformatf(
+               "entry %0d missed %0d times in a row with a working set the cache holds",
+               key,
+               miss_run[key]
+               ));
+          miss_run[key] = 0;
+        end
+      end
+    end else begin
+      fail("result_hit unknown");
+    end
+  endtask
+
+  // Memory side: take a command, then maybe complete one
+  task automatic memory_cycle();
+    mem_cmd_ready = ($urandom_range(0, 99) < ready_percent);
+    if (mem_cmd_valid === 1'b1 && mem_cmd_ready) begin
+      int entry;
+      entry = address_entry(longint'(mem_cmd.addr));
+      if (mem_cmd.state_entry !== 1'b1) fail("command without state_entry");
+      if (entry < 0) begin
+        fail($sformatf(
+             "command address %h is not one of home %0d's entries", mem_cmd.addr, HomeIndex));
+      end else begin
+        foreach (pending[i]) begin
+          if (pending[i].tag == mem_cmd.tag && pending[i].write == mem_cmd.write) begin
+            fail($sformatf("tag %0d reused while outstanding", mem_cmd.tag));
+          end
+          if (pending[i].entry == entry) begin
+            fail($sformatf(
+                 "command for entry %0d overlaps an outstanding one (write %b then %b)",
+                 entry,
+                 pending[i].write,
+                 mem_cmd.write
+                 ));
+          end
+        end
+        if (!init_done) begin
+          if (!mem_cmd.write) fail($sformatf("read of entry %0d during initialization", entry));
+          if (mem_cmd.data[255:0] !== '0)
+            fail($sformatf("initialization write of entry %0d is not zero", entry));
+          if (mem_cmd.mask[31:0] !== '1)
+            fail($sformatf("initialization write of entry %0d without byte enables", entry));
+          if (init_written.exists(entry)) fail($sformatf("entry %0d zeroed twice", entry));
+          init_written[entry] = 1'b1;
+          init_writes++;
+        end else if (mem_cmd.write) begin
+          writebacks++;
+          if (mem_cmd.mask[31:0] !== '1)
+            fail($sformatf("write-back of entry %0d without byte enables", entry));
+          for (int unsigned offset = 0; offset < 128; offset++) begin
+            line_addr_t line;
+            line = line_of(entry, offset);
+            if (!is_unknown(line) && mem_cmd.data[2*offset+:2] !== ref_of(line)) begin
+              fail($sformatf(
+                   "write-back of entry %0d: line %h written %b, reference %b",
+                   entry,
+                   line,
+                   mem_cmd.data[2*offset+:2],
+                   ref_of(
+                       line
+                   )
+                   ));
+            end
+          end
+        end else begin
+          fills++;
+          for (int k = 0; k < MaxPins; k++) begin
+            if (pins[k].valid && pins[k].seen_present && entry_of_line(pins[k].line) == entry) begin
+              fail($sformatf("entry %0d refilled while pinned, so it was evicted", entry));
+            end
+          end
+        end
+        pending.push_back('{write: mem_cmd.write, tag: mem_cmd.tag, entry: entry,
+                          data: mem_cmd.data[255:0],
+                          due: cycle + longint'($urandom_range(1, max_latency))});
+      end
+    end
+
+    // One completion, any of those due, in any order
+    mem_done_valid = 1'b0;
+    mem_done = '0;
+    expected_report.valid = 1'b0;
+    if (pending.size() > 0 && $urandom_range(0, 3) != 0) begin
+      int due[$];
+      int pick;
+      pending_t item;
+      bit error;
+      foreach (pending[i]) begin
+        if (pending[i].due <= cycle) due.push_back(i);
+      end
+      if (due.size() > 0) begin
+        pick = due[$urandom_range(0, due.size()-1)];
+        item = pending[pick];
+        pending.delete(pick);
+        error = ($urandom_range(0, 999) < error_permille);
+        mem_done_valid = 1'b1;
+        mem_done.write = item.write;
+        mem_done.tag = item.tag;
+        mem_done.error = error;
+        if (item.write) begin
+          if (error) begin
+            write_errors++;
+            mark_entry_unknown(item.entry);
+            expected_report = '{valid: 1'b1, fill: 1'b0, address: entry_address(item.entry)};
+          end else begin
+            memory[item.entry] = item.data;
+            poisoned_unwritten.delete(item.entry);
+          end
+        end else begin
+          row_t data;
+          data = memory_read(item.entry);
+          mem_done.data = line_data_t'(data);
+          if (error) mem_done.data = line_data_t'({8{$urandom}});
+          if (error) begin
+            read_errors++;
+            for (int unsigned offset = 0; offset < 128; offset++) begin
+              ref_bits[longint'(line_of(item.entry, offset))] = 2'b11;
+              unknown_line.delete(longint'(line_of(item.entry, offset)));
+            end
+            poisoned_unwritten[item.entry] = 1'b1;
+            expected_report = '{valid: 1'b1, fill: 1'b1, address: entry_address(item.entry)};
+          end else begin
+            // Lines whose state memory lost, and an error fill that left
+            // memory untouched, read back as memory holds them
+            for (int unsigned offset = 0; offset < 128; offset++) begin
+              line_addr_t line;
+              line = line_of(item.entry, offset);
+              if (poisoned_unwritten.exists(item.entry) || is_unknown(line)) begin
+                ref_bits[longint'(line)] = data[2*offset+:2];
+                unknown_line.delete(longint'(line));
+              end else if (data[2*offset+:2] != ref_of(line)) begin
+                fail($sformatf(
+                     "fill of entry %0d: memory holds %b for line %h, reference %b",
+                     item.entry,
+                     data[2*offset+:2],
+                     line,
+                     ref_of(
+                         line
+                     )
+                     ));
+              end
+            end
+            poisoned_unwritten.delete(item.entry);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Error reports come one cycle after the completion that caused them
+  error_report_t report_due;
+
+  task automatic check_reports();
+    if (report_due.valid) begin
+      if (fill_error !== report_due.fill || write_error !== !report_due.fill) begin
+        fail($sformatf(
+             "error report fill %b write %b, expected fill %b",
+             fill_error,
+             write_error,
+             report_due.fill
+             ));
+      end else if (longint'(error_addr) != report_due.address) begin
+        fail($sformatf("error address %h, expected %h", error_addr, report_due.address));
+      end
+    end else if (fill_error !== 1'b0 || write_error !== 1'b0) begin
+      fail("error report without an error completion");
+    end
+  endtask
+
+  // Stimulus for one cycle
+  task automatic drive_cycle();
+    update_valid = 1'b0;
+    lookup_valid = 1'b0;
+
+    // Drop hits older than the update window
+    while (shown_hits.size() > 0 && shown_hits[0].cycle + longint'(UpdateWindow) <= cycle) begin
+      void'(shown_hits.pop_front());
+    end
+
+    // Update a line of an entry that was shown hit recently
+    if (traffic_on && shown_hits.size() > 0 && $urandom_range(0, 99) < update_percent) begin
+      shown_hit_t choice;
+      line_addr_t line;
+      choice = shown_hits[$urandom_range(0, shown_hits.size()-1)];
+      line   = line_of(choice.entry, $urandom_range(0, 127));
+      if (line_usable(line)) begin
+        update_valid = 1'b1;
+        update_line = line;
+        {update_dirty, update_cached} = 2'($urandom);
+        ref_bits[longint'(line)] = {update_dirty, update_cached};
+        unknown_line.delete(longint'(line));
+        updates_issued++;
+      end
+    end
+
+    // Pins come and go; the hot phase starts with none
+    if (traffic_on && $urandom_range(0, 999) < pin_permille) begin
+      int unsigned pick;
+      pick = $urandom_range(0, MaxPins - 1);
+      for (int k = 0; k < MaxPins; k++) begin
+        if (k == int'(pick)) begin
+          if (pins[k].valid) begin
+            pins[k].valid = 1'b0;
+          end else begin
+            pins[k] = '{valid: 1'b1, line: pick_line(), since: cycle, seen_present: 1'b0};
+          end
+        end
+      end
+    end
+    for (int k = 0; k < MaxPins; k++) begin
+      pin_valid[k] = pins[k].valid;
+      pin_line[k]  = pins[k].valid ? pins[k].line : line_addr_t'($urandom);
+    end
+    if (!pin_valid[0]) pin_line[0] = 'x;
+
+    // Lookup
+    if (first_after_reset || first_after_init || (traffic_on && $urandom_range(
+            0, 99
+        ) < lookup_percent)) begin
+      lookup_valid = 1'b1;
+      lookup_line  = pick_line();
+    end
+    issued.push_back('{valid: lookup_valid, line: lookup_line, expected: ref_of(lookup_line),
+                     unknown: is_unknown(lookup_line), during_init: !init_done,
+                     must_miss: first_after_init});
+    if (lookup_valid && !init_done) init_lookups++;
+    first_after_reset = 1'b0;
+    first_after_init  = 1'b0;
+    if (!lookup_valid) lookup_line = line_addr_t'($urandom);
+  endtask
+
+  // Phases: a thrashing working set, then one the cache can hold
+  task automatic next_phase();
+    hot_phase   = !hot_phase;
+    phase_start = cycle;
+    miss_run.delete();
+    if (hot_phase) begin
+      hot_base  = $urandom_range(0, NumEntries - 1);
+      hot_count = CacheEntries / 4;
+      for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+    end
+  endtask
+
+  // Initialization checks when init_done first rises
+  task automatic check_init();
+    if (init_writes != NumEntries) begin
+      fail($sformatf("initialization wrote %0d entries, the region has %0d", init_writes, NumEntries
+           ));
+    end
+    if (pending.size() != 0)
+      fail($sformatf("initialization ended with %0d writes outstanding", pending.size()));
+  endtask
+
+  // Reset in the middle of traffic
+  task automatic apply_reset(int unsigned length);
+    rst_n = 1'b0;
+    clear_inputs();
+    reset_model();
+    report_due  = expected_report;
+    phase_start = cycle;
+    repeat (length) @(negedge clk);
+    rst_n = 1'b1;
+    first_after_reset = 1'b1;
+    resets_done++;
+  endtask
+
+  // One cycle of the whole environment
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    check_result();
+    check_reports();
+    if (init_done === 1'b1 && !init_seen) begin
+      init_seen = 1'b1;
+      first_after_init = 1'b1;
+      phase_start = cycle;
+      check_init();
+    end
+    memory_cycle();
+    report_due = expected_report;
+    drive_cycle();
+  endtask
+
+  // Initialization must end within a bound that allows one write at a time
+  task automatic wait_init();
+    longint unsigned start;
+    longint unsigned limit;
+    int unsigned per_entry;
+    start = cycle;
+    per_entry = max_latency + 100 / ready_percent + 4;
+    limit = longint'(NumEntries) * longint'(per_entry) + 2000;
+    while (init_done !== 1'b1) begin
+      step();
+      if (cycle - start > limit) begin
+        fail($sformatf("initialization still running after %0d cycles", limit));
+        break;
+      end
+    end
+  endtask
+
+  // Look up every chosen line until it hits, checking the bits
+  task automatic sweep(int unsigned count);
+    int unsigned done_lines;
+    traffic_on = 1'b0;
+    done_lines = 0;
+    while (done_lines < count) begin
+      line_addr_t  line;
+      int unsigned tries;
+      line  = pick_line();
+      tries = 0;
+      forever begin
+        step();
+        lookup_valid = 1'b1;
+        lookup_line = line;
+        issued[$] = '{
+            valid: 1'b1,
+            line: line,
+            expected: ref_of(line),
+            unknown: is_unknown(line),
+            during_init: 1'b0,
+            must_miss: 1'b0
+        };
+        repeat (2) step();
+        if (result_valid === 1'b1 && result_hit === 1'b1) break;
+        tries++;
+        if (tries > 400) begin
+          fail($sformatf("line %h never hit in the final sweep", line));
+          break;
+        end
+      end
+      done_lines++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
+    if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
+    if (!$value$plusargs("errors=%d", error_permille)) error_permille = 0;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
+    if (!$value$plusargs("latency=%d", max_latency)) max_latency = 30;
+    if (!$value$plusargs("lookups=%d", lookup_percent)) lookup_percent = 70;
+    if (!$value$plusargs("updates=%d", update_percent)) update_percent = 40;
+    if (!$value$plusargs("pins=%d", pin_permille)) pin_permille = 5;
+    if (!$value$plusargs("phase=%d", phase_cycles)) phase_cycles = 3000;
+    if (!$value$plusargs("sweep=%d", sweep_lines)) sweep_lines = 300;
+
+    clear_inputs();
+    reset_model();
+    cycle = 0;
+    failures = 0;
+    traffic_on = 1'b0;
+    hot_phase = 1'b1;
+    first_after_reset = 1'b0;
+    first_after_init = 1'b0;
+    report_due = '{valid: 1'b0, fill: 1'b0, address: 0};
+    next_phase();
+
+    // Power-on reset, then a lookup in the first cycle out of reset
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    first_after_reset = 1'b1;
+    traffic_on = 1'b1;
+    wait_init();
+
+    // Traffic with resets at random points, some of them during initialization
+    begin
+      longint unsigned reset_at[$];
+      for (int unsigned r = 0; r < num_resets; r++) begin
+        reset_at.push_back(cycle + longint'($urandom_range(1, traffic_cycles)));
+      end
+      reset_at.sort();
+      for (longint unsigned c = 0; c < longint'(traffic_cycles); c++) begin
+        step();
+        if (cycle - phase_start >= longint'(phase_cycles)) next_phase();
+        if (reset_at.size() > 0 && cycle >= reset_at[0]) begin
+          void'(reset_at.pop_front());
+          apply_reset($urandom_range(1, 5));
+        end
+      end
+      wait_init();
+    end
+
+    // Settle: no new traffic, let the memory drain, then sweep the cache
+    traffic_on = 1'b0;
+    hot_phase  = 1'b0;
+    for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+    repeat (max_latency * 4 + 50) step();
+    sweep(sweep_lines);
+    repeat (max_latency * 4 + 50) step();
+    if (pending.size() != 0)
+      fail($sformatf("%0d memory commands still outstanding at the end", pending.size()));
+
+    $display("lookups %0d, hits %0d, bits checked %0d, updates %0d, fills %0d, write-backs %0d",
+             lookups, hits, checked_bits, updates_issued, fills, writebacks);
+    $display("read errors %0d, write errors %0d, resets %0d, lookups during initialization %0d",
+             read_errors, write_errors, resets_done, init_lookups);
+    if (checked_bits == 0 || fills == 0) fail("the test checked nothing");
+    if (num_resets > 0 && resets_done == 0) fail("no reset was applied");
+    if (traffic_cycles >= 10000 && writebacks == 0) fail("no write-back took place");
+    if (error_permille > 0 && read_errors + write_errors == 0) fail("no error was injected");
+    if (failures == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "%0d checks failed", failures);
+    end
+    $finish;
+  end
+
+  initial begin
+    int unsigned watchdog_cycles;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
+    repeat (watchdog_cycles) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", watchdog_cycles);
+  end
+
+endmodule
