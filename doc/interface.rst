@@ -11,17 +11,17 @@ pass an equivalent type of its own.
 Parameters
 ----------
 
-========================  ==========================  ================================================
-parameter                 default                     meaning
-========================  ==========================  ================================================
-``Cfg``                   ``lnc_pkg::DefaultCfg``     build configuration (nodes, homes, frames, sizes)
-``core_req_t``            ``lnc_pkg::core_req_t``     core port, core to node
-``core_rsp_t``            ``lnc_pkg::core_rsp_t``     core port, node to core
-``axi_req_t``             ``lnc_pkg::axi_req_t``      AXI4 request channels (AW, W, AR and B/R ready)
-``axi_rsp_t``             ``lnc_pkg::axi_rsp_t``      AXI4 response channels (B, R and AW/W/AR ready)
-``apb_req_t``             ``lnc_pkg::apb_req_t``      APB4 request
-``apb_rsp_t``             ``lnc_pkg::apb_rsp_t``      APB4 response
-========================  ==========================  ================================================
+==============  =======================  =================================================
+parameter       default                  meaning
+==============  =======================  =================================================
+``Cfg``         ``lnc_pkg::DefaultCfg``  build configuration (nodes, homes, frames, sizes)
+``core_req_t``  ``lnc_pkg::core_req_t``  core port, core to node
+``core_rsp_t``  ``lnc_pkg::core_rsp_t``  core port, node to core
+``axi_req_t``   ``lnc_pkg::axi_req_t``   AXI4 request channels (AW, W, AR and B/R ready)
+``axi_rsp_t``   ``lnc_pkg::axi_rsp_t``   AXI4 response channels (B, R and AW/W/AR ready)
+``apb_req_t``   ``lnc_pkg::apb_req_t``   APB4 request
+``apb_rsp_t``   ``lnc_pkg::apb_rsp_t``   APB4 response
+==============  =======================  =================================================
 
 Three configurations are provided. ``DefaultCfg`` is the product: eight
 nodes with 128 KiB L2s, two homes, the I/O stop and eight frames.
@@ -32,21 +32,21 @@ four frames, with small tables, and is the size of the proofs.
 Ports
 -----
 
-==================  =========  =========================  ===============================================
-port                direction  type                       description
-==================  =========  =========================  ===============================================
-``clk_i``           in         ``logic``                  cluster clock, 450 MHz target
-``rst_ni``          in         ``logic``                  cluster reset, active low, asynchronous
-``core_req_i``      in         ``core_req_t [N]``         request and release channels of each node's core
-``core_rsp_o``      out        ``core_rsp_t [N]``         response and recall channels of each node's core
-``mem_req_o``       out        ``axi_req_t [H]``          AXI4 master of each home, 256-bit data
-``mem_rsp_i``       in         ``axi_rsp_t [H]``          AXI4 master of each home, responses
-``dma_req_i``       in         ``axi_req_t``              AXI4 slave of the I/O bridge, 256-bit data
-``dma_rsp_o``       out        ``axi_rsp_t``              AXI4 slave of the I/O bridge, responses
-``apb_req_i``       in         ``apb_req_t``              APB4 slave of the register block
-``apb_rsp_o``       out        ``apb_rsp_t``              APB4 slave of the register block
-``irq_o``           out        ``logic``                  level interrupt, error and event status
-==================  =========  =========================  ===============================================
+==============  =========  ==================  ================================================
+port            direction  type                description
+==============  =========  ==================  ================================================
+``clk_i``       in         ``logic``           cluster clock, 450 MHz target
+``rst_ni``      in         ``logic``           cluster reset, active low, asynchronous
+``core_req_i``  in         ``core_req_t [N]``  request and release channels of each node's core
+``core_rsp_o``  out        ``core_rsp_t [N]``  response and recall channels of each node's core
+``mem_req_o``   out        ``axi_req_t [H]``   AXI4 master of each home, 256-bit data
+``mem_rsp_i``   in         ``axi_rsp_t [H]``   AXI4 master of each home, responses
+``dma_req_i``   in         ``axi_req_t``       AXI4 slave of the I/O bridge, 256-bit data
+``dma_rsp_o``   out        ``axi_rsp_t``       AXI4 slave of the I/O bridge, responses
+``apb_req_i``   in         ``apb_req_t``       APB4 slave of the register block
+``apb_rsp_o``   out        ``apb_rsp_t``       APB4 slave of the register block
+``irq_o``       out        ``logic``           level interrupt, error and event status
+==============  =========  ==================  ================================================
 
 ``N`` is ``Cfg.num_nodes`` and ``H`` is ``Cfg.num_homes``. Arrays are
 unpacked and indexed by node or home number.
@@ -58,16 +58,325 @@ Each node has four ready/valid channels to its core. A transfer takes
 place in a cycle in which both valid and ready are high. Valid never
 waits for ready, and the payload is held stable until the transfer.
 
-========  ==============  ==================  ===========================================
-channel   direction       payload             use
-========  ==============  ==================  ===========================================
-request   core to node    ``core_request_t``  line requests, AMO, LR and SC, maintenance
-response  node to core    ``core_response_t`` fills, grants, completions and errors
-recall    node to core    ``core_recall_t``   invalidate, share or fetch an L1 line
-release   core to node    ``core_release_t``  recall answers and L1 write-backs
-========  ==============  ==================  ===========================================
+========  ============  ===================  ==========================================
+channel   direction     payload              use
+========  ============  ===================  ==========================================
+request   core to node  ``core_request_t``   line requests, AMO, LR and SC, maintenance
+response  node to core  ``core_response_t``  fills, grants, completions and errors
+recall    node to core  ``core_recall_t``    invalidate, share or fetch an L1 line
+release   core to node  ``core_release_t``   recall answers and L1 write-backs
+========  ============  ===================  ==========================================
 
 The core must answer a recall without waiting for any of its own
 requests, and the node accepts a release without waiting for anything but
 its L2 array. Fills carry the state the L1 may keep (I, S, E or M). A fill
 with state I returns data for the waiting access only.
+
+Registers
+---------
+
+The registers sit behind the APB4 port in a 4 KiB window (``PADDR`` is 12
+bits wide). Every register is 32 bits wide at a 4-byte offset, and the
+byte offsets, field masks and reset values are also given in the C header
+``sw/lnc_regs.h``. Reset values in this section are those of
+``DefaultCfg``. ``BUILD`` reflects the configuration, and ``CONFIG`` and
+``FILL_TIMEOUT`` reset to ``Cfg.retry_limit_reset``,
+``Cfg.resv_window_reset`` and ``Cfg.fill_timeout_reset``.
+
+Bus timing
+~~~~~~~~~~
+
+Every transfer takes exactly one wait state. The block captures the
+request in the first cycle in which ``PSEL`` is high while no transfer is
+in progress, which is normally the setup cycle. ``PREADY`` stays low in the
+first cycle of the access phase and is high for one cycle in the second,
+together with ``PRDATA`` and ``PSLVERR``. A master may start the next
+setup phase in the cycle after ``PREADY``.
+
+A read returns the registers as they stand at the end of the setup cycle.
+A write takes effect at the end of the first access cycle, so a read that
+follows back to back returns the new value. ``PRDATA`` is zero for writes
+and for reads that end in an error.
+
+A write changes only the byte lanes whose ``PSTRB`` bit is set, and a write
+with ``PSTRB`` all zero changes nothing and ends without error. Reserved
+bits read as zero and ignore writes. ``PPROT`` is ignored.
+
+``PSLVERR`` is raised, and nothing changes, for:
+
+- a read or write of an offset that is not in the address map below,
+  including the holes between registers, the counters of nodes and homes
+  that the build does not have and the DMA counters of a build without the
+  I/O stop
+- a read or write whose ``PADDR[1:0]`` is not zero
+- a write to a read-only register
+
+While ``rst_ni`` is low ``PREADY`` is low, so no transfer completes. Reset
+returns every register to its reset value, so a write cut short by reset
+leaves no trace. A transfer whose access phase is still held when reset
+ends is captured in the first cycle after reset and completes with one
+wait state, like a new one.
+
+Events
+~~~~~~
+
+The counters and the error status are fed by the event structs of the
+nodes, the ring master, the homes and the I/O bridge. An event flag counts
+once for every cycle in which it is high, and ``init_done`` may be a pulse
+or a level. The block registers every event input before use, so an event
+that is high in cycle *t* updates counters, status bits and records at the
+end of cycle *t* + 1. A read whose setup cycle is *s* therefore
+includes the events of cycles up to *s* - 1. The power status inputs are
+registered once as well, so such a read returns in ``POWER_STATUS`` the
+inputs of cycle *s*. Without the I/O stop the bridge event inputs are
+ignored.
+
+Where a write and an event meet on one register at one clock edge, the
+outcome is fixed:
+
+- A write to a counter with any ``PSTRB`` bit set, or a clear of all
+  counters, replaces that edge's increment. Events of later cycles count on
+  from the written value.
+- An error that sets a status bit wins over a write of one that clears the
+  same bit at the same edge, so the bit stays set. The record of that bit
+  then captures the new error.
+- A write to ``COUNTER_CONTROL.ENABLE`` applies from the next edge. The
+  edge of the write still counts with the old setting.
+
+Address map
+~~~~~~~~~~~
+
+Access types are RO (read-only), RW (read and write), W1C (write one to
+clear) and WO (write-only, reads as zero). *h* is a home number, *n* a
+node number and *k* the place of a node counter in the table of
+`Counters`_ (0 to 7).
+
+==========================  ======================  ======  ==============  =========================================
+offset                      register                access  reset           description
+==========================  ======================  ======  ==============  =========================================
+``0x000``                   ``ID``                  RO      ``0x4C4E4352``  block identifier (ASCII ``LNCR``)
+``0x004``                   ``VERSION``             RO      ``0x00010000``  register map version 1.0
+``0x008``                   ``BUILD``               RO      ``0x00001828``  build configuration
+``0x010``                   ``CONFIG``              RW      ``0x00012008``  retry limit, reservation window, filter
+``0x014``                   ``FILL_TIMEOUT``        RW      ``0x00001000``  fill timeout
+``0x018``                   ``COUNTER_CONTROL``     RW      ``0x00000001``  counter enable and clear
+``0x01C``                   ``HOME_INIT``           RO      ``0x00000000``  state-region initialization per home
+``0x020``                   ``ERROR_STATUS``        W1C     ``0x00000000``  sticky error bits
+``0x024``                   ``ERROR_IRQ_ENABLE``    RW      ``0x00000000``  interrupt enable per error bit
+``0x028``                   ``PARITY_RECORD``       RO      ``0x00000000``  frame of the first header parity error
+``0x030`` + 8 *h*           ``HOME_ERROR_ADDR_LO``  RO      ``0x00000000``  first AXI error of home *h*, address low
+``0x034`` + 8 *h*           ``HOME_ERROR_ADDR_HI``  RO      ``0x00000000``  first AXI error of home *h*, address high
+``0x040``                   ``POWER_REQUEST``       RW      ``0x00000000``  power-down request per node
+``0x044``                   ``POWER_STATUS``        RO      inputs          power-down progress per node
+``0x080`` to ``0x08C``      error counters          RW      ``0x00000000``  see `Counters`_
+``0x0C0`` to ``0x0D4``      ring counters           RW      ``0x00000000``  see `Counters`_
+``0x0E0`` to ``0x0E4``      DMA counters            RW      ``0x00000000``  see `Counters`_
+``0x0F0`` + 4 *h*           ``HOME_NACKS``          RW      ``0x00000000``  see `Counters`_
+``0x100`` + 32 *n* + 4 *k*  node counters           RW      ``0x00000000``  see `Counters`_
+==========================  ======================  ======  ==============  =========================================
+
+Identification
+~~~~~~~~~~~~~~
+
+``ID`` reads ``0x4C4E4352`` and ``VERSION`` reads ``0x00010000``
+(``MAJOR`` in bits 31:16, ``MINOR`` in bits 15:0). A driver should check
+both before it touches anything else.
+
+``BUILD``
+
+====  ==============  ======  =====  ==================
+bits  field           access  reset  meaning
+====  ==============  ======  =====  ==================
+3:0   ``NODES``       RO      8      ``Cfg.num_nodes``
+7:4   ``HOMES``       RO      2      ``Cfg.num_homes``
+11:8  ``FRAMES``      RO      8      ``Cfg.num_frames``
+12    ``IO_PRESENT``  RO      1      ``Cfg.io_present``
+====  ==============  ======  =====  ==================
+
+Configuration
+~~~~~~~~~~~~~
+
+These registers drive the run-time settings (``rt_cfg_o``, of type
+``rt_cfg_t``) of every unit. A new value appears on ``rt_cfg_o`` in the
+cycle in which the write's ``PREADY`` is high. Software should change the
+settings only while the ring is idle, because a unit may take a new value
+in the middle of a transaction.
+
+``CONFIG``
+
+====  =================  ======  =====  ================================================
+bits  field              access  reset  meaning
+====  =================  ======  =====  ================================================
+4:0   ``RETRY_LIMIT``    RW      8      reissues before a request asks for escalation
+15:8  ``RESV_WINDOW``    RW      32     length of the LR/SC reservation window in cycles
+16    ``FILTER_ENABLE``  RW      1      presence filter may skip dual-tag bank reads
+====  =================  ======  =====  ================================================
+
+``FILL_TIMEOUT``
+
+====  ==========  ======  =====  ==========================================================
+bits  field       access  reset  meaning
+====  ==========  ======  =====  ==========================================================
+15:0  ``CYCLES``  RW      4096   cycles an acked request waits for its fill before it fails
+====  ==========  ======  =====  ==========================================================
+
+``COUNTER_CONTROL``
+
+====  ==========  ======  =====  ==================================================
+bits  field       access  reset  meaning
+====  ==========  ======  =====  ==================================================
+0     ``ENABLE``  RW      1      counters and maxima take events while set
+1     ``CLEAR``   WO      0      writing one sets every counter and maximum to zero
+====  ==========  ======  =====  ==================================================
+
+For example, a measurement writes ``0x3`` to ``COUNTER_CONTROL`` to start
+from zero, runs the workload, writes ``0x0`` to freeze the counters and
+then reads them at leisure.
+
+Status and errors
+~~~~~~~~~~~~~~~~~
+
+``HOME_INIT``
+
+====  ========  ======  =====  ====================================================================
+bits  field     access  reset  meaning
+====  ========  ======  =====  ====================================================================
+1:0   ``DONE``  RO      0      bit *h* is set once home *h* reports that its state region is zeroed
+====  ========  ======  =====  ====================================================================
+
+``ERROR_STATUS`` and ``ERROR_IRQ_ENABLE`` share one layout. A status bit is
+set by its event and stays set until software writes one to it. An enable
+bit lets its status bit drive the interrupt. Bits of homes that the build
+does not have never set.
+
+====  ===================  =====  ==================================================================
+bits  field                reset  set by
+====  ===================  =====  ==================================================================
+0     ``PARITY``           0      a header parity error found by the ring master
+1     ``FILL_TIMEOUT``     0      an acked fill missing past the fill timeout, at any node
+2     ``BAD_RESPONSE``     0      a probe returning with neither or both of ack and nack
+3     ``UNMATCHED_BLOCK``  0      a block for a stop with no matching request (node, home or bridge)
+5:4   ``HOME_READ``        0      bit 4 + *h*: an AXI read error at home *h*
+7:6   ``HOME_WRITE``       0      bit 6 + *h*: an AXI write error at home *h*
+8     ``DMA_DECODE``       0      a DMA access answered with DECERR
+9     ``DMA_SLAVE``        0      a DMA access answered with SLVERR
+====  ===================  =====  ==================================================================
+
+The records keep the first error since their status bits were last clear.
+``PARITY_RECORD`` is loaded by a parity error that arrives while
+``ERROR_STATUS.PARITY`` is clear, and holds its value until the next such
+error. The error address of home *h* is loaded by a read or write error of
+that home that arrives while both ``HOME_READ`` bit *h* and ``HOME_WRITE``
+bit *h* are clear. A clear and an error at the same edge count as clear,
+so the record takes the new error.
+
+``PARITY_RECORD``
+
+====  =========  ======  =====  =============================================
+bits  field      access  reset  meaning
+====  =========  ======  =====  =============================================
+2:0   ``FRAME``  RO      0      frame index of the slot with the parity error
+====  =========  ======  =====  =============================================
+
+``HOME_ERROR_ADDR_LO`` holds address bits 31:0 of the recorded error.
+
+``HOME_ERROR_ADDR_HI``
+
+====  =========  ======  =====  =======================================
+bits  field      access  reset  meaning
+====  =========  ======  =====  =======================================
+7:0   ``ADDR``   RO      0      address bits 39:32
+16    ``WRITE``  RO      0      1 for a write error, 0 for a read error
+====  =========  ======  =====  =======================================
+
+A read error and a write error of one home in the same cycle record the
+write error's address with ``WRITE`` set.
+
+Power control
+~~~~~~~~~~~~~
+
+``POWER_REQUEST`` holds one request bit per node, and the block drives it
+to the power manager as ``node_power_down_o`` from the cycle in which the
+write's ``PREADY`` is high. Setting bit *n* asks for node *n* to be
+drained, flushed and switched off, and clearing it asks for the node to
+wake. ``POWER_STATUS`` shows the power manager's status of each
+node, one byte lane per status bit and bit *n* of each lane for node *n*.
+
+``POWER_REQUEST``
+
+====  ========  ======  =====  ============================
+bits  field     access  reset  meaning
+====  ========  ======  =====  ============================
+7:0   ``DOWN``  RW      0      bit *n*: power node *n* down
+====  ========  ======  =====  ============================
+
+``POWER_STATUS``
+
+=====  ==================  ======  ====================================================
+bits   field               access  meaning (``node_power_status_t`` field)
+=====  ==================  ======  ====================================================
+7:0    ``DRAINED``         RO      ``drained``: no MSHR busy, core requests stopped
+15:8   ``FLUSHED``         RO      ``flushed``: the L2 walk has written back its lines
+23:16  ``WINDOWS_CLOSED``  RO      ``windows_closed``: every transfer window has closed
+31:24  ``COLD_DONE``       RO      ``cold_done``: the wake has cleared tags and filter
+=====  ==================  ======  ====================================================
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide and saturates at ``0xFFFFFFFF``, which
+takes about 9.5 seconds at one event per cycle at 450 MHz. A write
+loads the written byte lanes, so writing zero clears one counter, and
+``COUNTER_CONTROL.CLEAR`` clears them all. The error counters add every
+unit's pulse of a cycle, so they can advance by more than one per cycle.
+``NODE_MAX_REISSUES`` is not a counter but the largest ``done_reissues``
+of any completion since it was last cleared, in bits 4:0.
+
+==================  =======================  ======================================================
+offset              register                 counts (event field)
+==================  =======================  ======================================================
+``0x080``           ``PARITY_ERRORS``        ring ``parity_error``
+``0x084``           ``FILL_TIMEOUTS``        ``fill_timeout`` of every node
+``0x088``           ``BAD_RESPONSES``        ``bad_response`` of every node
+``0x08C``           ``UNMATCHED_BLOCKS``     ``unmatched_block`` of every node, home and the bridge
+``0x0C0``           ``PROBE_SLOTS``          ring ``probe_slot``: probe slots passing the master
+``0x0C4``           ``PROBE_BUSY``           ring ``probe_busy``: of those, holding a probe
+``0x0C8``           ``NOTICE_BUSY``          ring ``notice_busy``: of those, holding a notice
+``0x0CC``           ``BLOCK_SLOTS``          ring ``block_slot``: block slots passing the master
+``0x0D0``           ``BLOCK_BUSY``           ring ``block_busy``: of those, holding a block
+``0x0D4``           ``GRANT_CHANGES``        ring ``grant_change``: escalation grants
+``0x0E0``           ``DMA_READ_LINES``       bridge ``read_line``
+``0x0E4``           ``DMA_WRITE_LINES``      bridge ``write_line``
+``0x0F0`` + 4 *h*   ``HOME_NACKS``           ``nack_sent`` of home *h*
+``0x100`` + 32 *n*  ``NODE_PROBES_SEEN``     ``probe_seen`` of node *n*
+``0x104`` + 32 *n*  ``NODE_BANK_READS``      ``bank_read``: dual-tag bank reads
+``0x108`` + 32 *n*  ``NODE_NACKS_SENT``      ``nack_sent``
+``0x10C`` + 32 *n*  ``NODE_NACKS_RECEIVED``  ``nack_received``
+``0x110`` + 32 *n*  ``NODE_REISSUES``        ``reissue``
+``0x114`` + 32 *n*  ``NODE_MAX_REISSUES``    largest ``done_reissues`` (bits 4:0)
+``0x118`` + 32 *n*  ``NODE_COMPLETIONS``     ``done``
+``0x11C`` + 32 *n*  ``NODE_C2C_FILLS``       ``c2c_fill``: fills supplied by another node
+==================  =======================  ======================================================
+
+The targets of the specification come out of these counters. Probe-slot
+utilization is ``PROBE_BUSY`` plus ``NOTICE_BUSY`` over ``PROBE_SLOTS``,
+the nack rate of the nodes is the sum of ``NODE_NACKS_RECEIVED`` over
+``PROBE_BUSY`` (every probe passes the master once), snoop filtering is
+``NODE_BANK_READS`` over ``NODE_PROBES_SEEN`` of each node, and forward
+progress is the largest ``NODE_MAX_REISSUES``.
+
+Interrupt
+---------
+
+``irq_o`` is a level interrupt. It is high while any ``ERROR_STATUS`` bit
+is set whose ``ERROR_IRQ_ENABLE`` bit is also set, and it is driven from a
+register, so it follows the status and enable bits one cycle later. Every
+enable bit resets to zero, so the interrupt stays low until software
+enables it. An event in cycle *t* raises ``irq_o`` in cycle *t* + 3 at the
+earliest.
+
+The handler reads ``ERROR_STATUS``, reads the records of the bits it finds
+set, and writes the value it read back to ``ERROR_STATUS``. That clears
+exactly the bits it has handled, and an error that arrived after the read
+keeps its bit and the interrupt. ``irq_o`` falls in the cycle after the
+``PREADY`` of the write that clears the last enabled bit or disables it.

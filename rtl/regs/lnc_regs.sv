@@ -1,0 +1,417 @@
+// APB4 register block: configuration, error status and interrupt, power
+// requests and the event counter bank. Every APB transfer takes one wait
+// state. The request is captured at the end of the setup cycle, decoded and
+// committed in the first access cycle, and answered from registers in the
+// second, so the read mux runs from flops to flops.
+module lnc_regs #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter type apb_req_t = lnc_pkg::apb_req_t,
+    parameter type apb_rsp_t = lnc_pkg::apb_rsp_t
+) (
+    input  logic                                            clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                            rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  apb_req_t                                        apb_req_i,
+    output apb_rsp_t                                        apb_rsp_o,
+    input  lnc_pkg::node_events_t                           node_events_i      [Cfg.num_nodes],
+    input  lnc_pkg::ring_events_t                           ring_events_i,
+    input  lnc_pkg::home_events_t                           home_events_i      [Cfg.num_homes],
+    input  lnc_pkg::bridge_events_t                         bridge_events_i,
+    input  lnc_pkg::node_power_status_t                     node_power_status_i[Cfg.num_nodes],
+    output logic                        [Cfg.num_nodes-1:0] node_power_down_o,
+    output lnc_pkg::rt_cfg_t                                rt_cfg_o,
+    output logic                                            irq_o
+);
+
+  import lnc_regs_pkg::*;
+
+  localparam int unsigned NumNodes = Cfg.num_nodes;
+  localparam int unsigned NumHomes = Cfg.num_homes;
+  localparam int unsigned AddrWidth = lnc_pkg::ApbAddrWidth;
+  localparam int unsigned RetryWidth = lnc_pkg::RetryCountWidth;
+  localparam int unsigned WindowWidth = 8;
+  localparam logic [NumWords-1:0] Mapped = mapped_words(Cfg);
+  localparam logic [NumWords-1:0] ReadOnly = read_only_words(Cfg);
+
+  localparam word_t BuildValue = word_t'(
+      (Cfg.num_nodes << BuildNodesLsb) | (Cfg.num_homes << BuildHomesLsb) |
+      (Cfg.num_frames << BuildFramesLsb) | ((Cfg.io_present ? 1 : 0) << BuildIoPresentBit));
+
+  // Build checks
+  if (!lnc_pkg::cfg_valid(Cfg)) begin : gen_bad_cfg
+    $error("lnc_regs: invalid configuration");
+  end
+  if (Cfg.retry_limit_reset >= (1 << RetryWidth) ||
+      Cfg.fill_timeout_reset >= (1 << FillTimeoutWidth) ||
+      Cfg.resv_window_reset >= (1 << WindowWidth)) begin : gen_bad_reset
+    $error("lnc_regs: a configuration reset value does not fit its field");
+  end
+
+  // Event and status input registers
+  lnc_pkg::node_events_t       node_events_q   [NumNodes];
+  lnc_pkg::ring_events_t       ring_events_q;
+  lnc_pkg::home_events_t       home_events_q   [NumHomes];
+  lnc_pkg::bridge_events_t     bridge_events_q;
+  lnc_pkg::node_power_status_t power_status_q  [NumNodes];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned node = 0; node < NumNodes; node++) begin
+        node_events_q[node]  <= '0;
+        power_status_q[node] <= '0;
+      end
+      for (int unsigned home = 0; home < NumHomes; home++) begin
+        home_events_q[home] <= '0;
+      end
+      ring_events_q   <= '0;
+      bridge_events_q <= '0;
+    end else begin
+      node_events_q   <= node_events_i;
+      power_status_q  <= node_power_status_i;
+      home_events_q   <= home_events_i;
+      ring_events_q   <= ring_events_i;
+      bridge_events_q <= Cfg.io_present ? bridge_events_i : '0;
+    end
+  end
+
+  // APB request capture
+  logic                  access_q;
+  logic  [AddrWidth-1:0] addr_q;
+  logic                  write_q;
+  word_t                 wdata_q;
+  strb_t                 strb_q;
+  logic                  ready_q;
+  logic                  slverr_q;
+  word_t                 rdata_q;
+  logic                  start;
+
+  assign start = apb_req_i.psel && !access_q && !ready_q;
+
+  // Address decode
+  word_index_t word;
+  logic        in_window;
+  logic        decode_error;
+  logic        commit;
+
+  assign word = addr_q[WordOffsetWidth+:WordIndexWidth];
+  assign in_window = addr_q[AddrWidth-1:WordOffsetWidth+WordIndexWidth] == '0 &&
+      addr_q[WordOffsetWidth-1:0] == '0;
+  assign decode_error = !(in_window && Mapped[word]) || (write_q && ReadOnly[word]);
+  assign commit = access_q && write_q && !decode_error;
+
+  // Write strobes
+  logic config_write;
+  logic fill_timeout_write;
+  logic counter_control_write;
+  logic error_status_write;
+  logic irq_enable_write;
+  logic power_write;
+  logic counter_write;
+
+  assign config_write = commit && word == word_index_t'(ConfigWord);
+  assign fill_timeout_write = commit && word == word_index_t'(FillTimeoutWord);
+  assign counter_control_write = commit && word == word_index_t'(CounterControlWord) && strb_q[0];
+  assign error_status_write = commit && word == word_index_t'(ErrorStatusWord);
+  assign irq_enable_write = commit && word == word_index_t'(ErrorIrqEnableWord);
+  assign power_write = commit && word == word_index_t'(PowerRequestWord);
+  assign counter_write = commit && word >= word_index_t'(CounterBaseWord) && strb_q != '0;
+
+  // Configuration
+  logic  [      RetryWidth-1:0] retry_limit_q;
+  logic  [     WindowWidth-1:0] resv_window_q;
+  logic                         filter_enable_q;
+  logic  [FillTimeoutWidth-1:0] fill_timeout_q;
+  word_t                        config_word;
+  word_t                        config_written;
+
+  always_comb begin
+    config_word = '0;
+    config_word[ConfigRetryLimitLsb+:RetryWidth] = retry_limit_q;
+    config_word[ConfigResvWindowLsb+:WindowWidth] = resv_window_q;
+    config_word[ConfigFilterEnableBit] = filter_enable_q;
+  end
+
+  assign config_written = merge_bytes(config_word, wdata_q, strb_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_limit_q   <= RetryWidth'(Cfg.retry_limit_reset);
+      resv_window_q   <= WindowWidth'(Cfg.resv_window_reset);
+      filter_enable_q <= 1'b1;
+      fill_timeout_q  <= FillTimeoutWidth'(Cfg.fill_timeout_reset);
+    end else begin
+      if (config_write) begin
+        retry_limit_q   <= RetryWidth'(config_written >> ConfigRetryLimitLsb);
+        resv_window_q   <= WindowWidth'(config_written >> ConfigResvWindowLsb);
+        filter_enable_q <= config_written[ConfigFilterEnableBit];
+      end
+      if (fill_timeout_write) begin
+        fill_timeout_q <= FillTimeoutWidth'(merge_bytes(word_t'(fill_timeout_q), wdata_q, strb_q));
+      end
+    end
+  end
+
+  always_comb begin
+    rt_cfg_o = '0;
+    rt_cfg_o.retry_limit = retry_limit_q;
+    rt_cfg_o.fill_timeout = fill_timeout_q;
+    rt_cfg_o.resv_window = resv_window_q;
+    rt_cfg_o.filter_enable = filter_enable_q;
+  end
+
+  // Counter control
+  logic count_enable_q;
+  logic counter_clear;
+
+  assign counter_clear = counter_control_write && wdata_q[CounterClearBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_enable_q <= 1'b1;
+    end else if (counter_control_write) begin
+      count_enable_q <= wdata_q[CounterEnableBit];
+    end
+  end
+
+  // Home initialization
+  logic [NumHomes-1:0] home_init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      home_init_q <= '0;
+    end else begin
+      for (int unsigned home = 0; home < NumHomes; home++) begin
+        if (home_events_q[home].init_done) begin
+          home_init_q[home] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Error status
+  error_bits_t error_set;
+  error_bits_t error_clear;
+  error_bits_t error_status_q;
+  error_bits_t error_open;
+  error_bits_t error_irq_enable_q;
+
+  always_comb begin
+    error_set = '0;
+    error_set[ErrorParityBit] = ring_events_q.parity_error;
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      error_set[ErrorFillTimeoutBit] |= node_events_q[node].fill_timeout;
+      error_set[ErrorBadResponseBit] |= node_events_q[node].bad_response;
+      error_set[ErrorUnmatchedBlockBit] |= node_events_q[node].unmatched_block;
+    end
+    for (int unsigned home = 0; home < NumHomes; home++) begin
+      error_set[ErrorUnmatchedBlockBit] |= home_events_q[home].unmatched_block;
+      error_set[ErrorHomeReadLsb+home]  = home_events_q[home].read_error;
+      error_set[ErrorHomeWriteLsb+home] = home_events_q[home].write_error;
+    end
+    error_set[ErrorUnmatchedBlockBit] |= bridge_events_q.unmatched_block;
+    error_set[ErrorDmaDecodeBit] = bridge_events_q.decode_error;
+    error_set[ErrorDmaSlaveBit]  = bridge_events_q.slave_error;
+  end
+
+  assign error_clear = error_status_write ? error_bits_t'(wdata_q & strb_mask(strb_q)) : '0;
+
+  // A bit is open when it will be clear after this cycle's write, so the
+  // records always describe the first error since software last cleared it.
+  assign error_open  = ~(error_status_q & ~error_clear);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_status_q <= '0;
+      error_irq_enable_q <= '0;
+    end else begin
+      error_status_q <= (error_status_q & ~error_clear) | error_set;
+      if (irq_enable_write) begin
+        error_irq_enable_q <=
+            NumErrorBits'(merge_bytes(word_t'(error_irq_enable_q), wdata_q, strb_q));
+      end
+    end
+  end
+
+  // Error records
+  logic           [lnc_pkg::FrameWidth-1:0] parity_frame_q;
+  lnc_pkg::addr_t                           error_addr_q   [NumHomes];
+  logic           [           NumHomes-1:0] error_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_frame_q <= '0;
+      error_write_q  <= '0;
+      for (int unsigned home = 0; home < NumHomes; home++) begin
+        error_addr_q[home] <= '0;
+      end
+    end else begin
+      if (error_set[ErrorParityBit] && error_open[ErrorParityBit]) begin
+        parity_frame_q <= ring_events_q.parity_frame;
+      end
+      for (int unsigned home = 0; home < NumHomes; home++) begin
+        if ((home_events_q[home].read_error || home_events_q[home].write_error) &&
+            error_open[ErrorHomeReadLsb+home] && error_open[ErrorHomeWriteLsb+home]) begin
+          error_addr_q[home]  <= home_events_q[home].error_addr;
+          error_write_q[home] <= home_events_q[home].write_error;
+        end
+      end
+    end
+  end
+
+  // Interrupt
+  logic irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(error_status_q & error_irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Power requests
+  logic [NumNodes-1:0] power_down_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_down_q <= '0;
+    end else if (power_write) begin
+      power_down_q <= NumNodes'(merge_bytes(word_t'(power_down_q), wdata_q, strb_q));
+    end
+  end
+
+  assign node_power_down_o = power_down_q;
+
+  // Counter bank
+  word_t counter_value[NumSlots];
+
+  lnc_regs_counters #(
+      .Cfg(Cfg)
+  ) i_counters (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .node_events_i  (node_events_q),
+      .ring_events_i  (ring_events_q),
+      .home_events_i  (home_events_q),
+      .bridge_events_i(bridge_events_q),
+      .enable_i       (count_enable_q),
+      .clear_i        (counter_clear),
+      .write_i        (counter_write),
+      .write_slot_i   (slot_index_t'(word - word_index_t'(CounterBaseWord))),
+      .write_data_i   (wdata_q),
+      .write_strb_i   (strb_q),
+      .value_o        (counter_value)
+  );
+
+  // Read mux
+  word_t read_word[NumWords];
+
+  always_comb begin
+    for (int unsigned index = 0; index < NumWords; index++) begin
+      read_word[index] = '0;
+    end
+
+    read_word[IdWord] = IdValue;
+    read_word[VersionWord] = VersionValue;
+    read_word[BuildWord] = BuildValue;
+    read_word[ConfigWord] = config_word;
+    read_word[FillTimeoutWord] = word_t'(fill_timeout_q);
+    read_word[CounterControlWord][CounterEnableBit] = count_enable_q;
+    read_word[HomeInitWord] = word_t'(home_init_q);
+    read_word[ErrorStatusWord] = word_t'(error_status_q);
+    read_word[ErrorIrqEnableWord] = word_t'(error_irq_enable_q);
+    read_word[ParityRecordWord] = word_t'(parity_frame_q);
+    for (int unsigned home = 0; home < NumHomes; home++) begin
+      read_word[home_error_addr_low_word(home)] = error_addr_q[home][DataWidth-1:0];
+      read_word[home_error_addr_low_word(home)+1][ErrorAddrHighWidth-1:0] =
+          error_addr_q[home][lnc_pkg::AddrWidth-1:DataWidth];
+      read_word[home_error_addr_low_word(home)+1][ErrorAddrWriteBit] = error_write_q[home];
+    end
+    read_word[PowerRequestWord] = word_t'(power_down_q);
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      read_word[PowerStatusWord][PowerDrainedLsb+node] = power_status_q[node].drained;
+      read_word[PowerStatusWord][PowerFlushedLsb+node] = power_status_q[node].flushed;
+      read_word[PowerStatusWord][PowerWindowsClosedLsb+node] = power_status_q[node].windows_closed;
+      read_word[PowerStatusWord][PowerColdDoneLsb+node] = power_status_q[node].cold_done;
+    end
+
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      read_word[CounterBaseWord+slot] = counter_value[slot];
+    end
+  end
+
+  // APB response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      addr_q   <= '0;
+      write_q  <= 1'b0;
+      wdata_q  <= '0;
+      strb_q   <= '0;
+      ready_q  <= 1'b0;
+      slverr_q <= 1'b0;
+      rdata_q  <= '0;
+    end else begin
+      access_q <= start;
+      if (start) begin
+        addr_q  <= apb_req_i.paddr;
+        write_q <= apb_req_i.pwrite;
+        wdata_q <= apb_req_i.pwdata;
+        strb_q  <= apb_req_i.pstrb;
+      end
+      ready_q  <= access_q;
+      slverr_q <= access_q && decode_error;
+      if (access_q) begin
+        rdata_q <= (write_q || decode_error) ? '0 : read_word[word];
+      end
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o = '0;
+    apb_rsp_o.pready = ready_q;
+    apb_rsp_o.prdata = rdata_q;
+    apb_rsp_o.pslverr = slverr_q;
+  end
+
+  // Protection bits are accepted and ignored
+  logic unused_pprot;
+  assign unused_pprot = ^apb_req_i.pprot;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // Master side of APB4: setup is followed by access, and the access is held
+  // until PREADY
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && !apb_req_i.penable |=> apb_req_i.psel && apb_req_i.penable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=>
+      apb_req_i.psel && apb_req_i.penable && $stable(apb_req_i.paddr) &&
+      $stable(apb_req_i.pwrite) &&
+      (!apb_req_i.pwrite || ($stable(apb_req_i.pwdata) && $stable(apb_req_i.pstrb))));
+
+  // Slave side: one wait state, PREADY for one cycle, PSLVERR only with PREADY
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |=> !apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |=> ##1 apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pready |=> !apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_rsp_o.pslverr |-> apb_rsp_o.pready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
+
+  // Status bits leave only through a write of ones, and initialization is sticky
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($past(error_status_q) & ~$past(error_clear) & ~error_status_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($past(home_init_q) & ~home_init_q) == '0);
+
+  // Outputs known out of reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({apb_rsp_o, irq_o, node_power_down_o, rt_cfg_o}));
+  // verilog_format: on
+`endif
+
+endmodule

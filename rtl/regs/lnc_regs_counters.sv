@@ -1,0 +1,169 @@
+// Event counter bank of the register block.
+// Every counter slot of the map holds a 32-bit saturating counter, or for the
+// largest-reissue slots a running maximum, fed by the registered event pulses.
+// A register write to a slot, or a clear of the whole bank, wins over the
+// event of the same cycle.
+module lnc_regs_counters #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+) (
+    input  logic                      clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  lnc_pkg::node_events_t     node_events_i  [         Cfg.num_nodes],
+    input  lnc_pkg::ring_events_t     ring_events_i,
+    input  lnc_pkg::home_events_t     home_events_i  [         Cfg.num_homes],
+    input  lnc_pkg::bridge_events_t   bridge_events_i,
+    input  logic                      enable_i,
+    input  logic                      clear_i,
+    input  logic                      write_i,
+    input  lnc_regs_pkg::slot_index_t write_slot_i,
+    input  lnc_regs_pkg::word_t       write_data_i,
+    input  lnc_regs_pkg::strb_t       write_strb_i,
+    output lnc_regs_pkg::word_t       value_o        [lnc_regs_pkg::NumSlots]
+);
+
+  import lnc_regs_pkg::*;
+
+  localparam int unsigned RetryWidth = lnc_pkg::RetryCountWidth;
+
+  // Fields that only the error status and records use
+  logic unused_fields;
+  assign unused_fields = ^{ring_events_i.parity_frame, bridge_events_i.decode_error,
+                           bridge_events_i.slave_error};
+
+  // Increment of each counting slot
+  step_t [NumSlots-1:0] step;
+
+  always_comb begin
+    step = '0;
+
+    step[ParityErrorsSlot] = step_t'(ring_events_i.parity_error);
+    for (int unsigned node = 0; node < Cfg.num_nodes; node++) begin
+      step[FillTimeoutsSlot] += step_t'(node_events_i[node].fill_timeout);
+      step[BadResponsesSlot] += step_t'(node_events_i[node].bad_response);
+      step[UnmatchedBlocksSlot] += step_t'(node_events_i[node].unmatched_block);
+    end
+    for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
+      step[UnmatchedBlocksSlot] += step_t'(home_events_i[home].unmatched_block);
+    end
+    if (Cfg.io_present) begin
+      step[UnmatchedBlocksSlot] += step_t'(bridge_events_i.unmatched_block);
+    end
+
+    step[ProbeSlotsSlot] = step_t'(ring_events_i.probe_slot);
+    step[ProbeBusySlot] = step_t'(ring_events_i.probe_busy);
+    step[NoticeBusySlot] = step_t'(ring_events_i.notice_busy);
+    step[BlockSlotsSlot] = step_t'(ring_events_i.block_slot);
+    step[BlockBusySlot] = step_t'(ring_events_i.block_busy);
+    step[GrantChangesSlot] = step_t'(ring_events_i.grant_change);
+
+    if (Cfg.io_present) begin
+      step[DmaReadLinesSlot]  = step_t'(bridge_events_i.read_line);
+      step[DmaWriteLinesSlot] = step_t'(bridge_events_i.write_line);
+    end
+
+    for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
+      step[HomeNacksSlot+home] = step_t'(home_events_i[home].nack_sent);
+    end
+
+    for (int unsigned node = 0; node < Cfg.num_nodes; node++) begin
+      step[node_slot(node, NodeProbesSeen)] = step_t'(node_events_i[node].probe_seen);
+      step[node_slot(node, NodeBankReads)] = step_t'(node_events_i[node].bank_read);
+      step[node_slot(node, NodeNacksSent)] = step_t'(node_events_i[node].nack_sent);
+      step[node_slot(node, NodeNacksReceived)] = step_t'(node_events_i[node].nack_received);
+      step[node_slot(node, NodeReissues)] = step_t'(node_events_i[node].reissue);
+      step[node_slot(node, NodeCompletions)] = step_t'(node_events_i[node].done);
+      step[node_slot(node, NodeC2cFills)] = step_t'(node_events_i[node].c2c_fill);
+    end
+  end
+
+  // Counters and maxima
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_slot
+    localparam slot_kind_e Kind = slot_kind(Cfg, slot);
+
+    if (Kind == SlotCount) begin : gen_count
+      logic                slot_write;
+      word_t               count_q;
+      logic  [DataWidth:0] sum;
+
+      assign slot_write = write_i && write_slot_i == slot_index_t'(slot);
+
+      assign sum = {1'b0, count_q} + (DataWidth + 1)'(step[slot]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          count_q <= '0;
+        end else if (clear_i) begin
+          count_q <= '0;
+        end else if (slot_write) begin
+          count_q <= merge_bytes(count_q, write_data_i, write_strb_i);
+        end else if (enable_i && step[slot] != '0) begin
+          count_q <= sum[DataWidth] ? '1 : sum[DataWidth-1:0];
+        end
+      end
+
+      assign value_o[slot] = count_q;
+    end else if (Kind == SlotMax) begin : gen_max
+      localparam int unsigned Node = (slot - NodeSlotBase) / NodeSlotStride;
+
+      logic                  slot_write;
+      logic [RetryWidth-1:0] max_q;
+      logic                  larger;
+
+      assign slot_write = write_i && write_slot_i == slot_index_t'(slot);
+      assign larger = node_events_i[Node].done && node_events_i[Node].done_reissues > max_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          max_q <= '0;
+        end else if (clear_i) begin
+          max_q <= '0;
+        end else if (slot_write) begin
+          max_q <= RetryWidth'(merge_bytes(word_t'(max_q), write_data_i, write_strb_i));
+        end else if (enable_i && larger) begin
+          max_q <= node_events_i[Node].done_reissues;
+        end
+      end
+
+      assign value_o[slot] = word_t'(max_q);
+    end else begin : gen_absent
+      assign value_o[slot] = '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Counts and maxima never go backwards, and counts stick at all ones
+  localparam word_t AllOnes = '1;
+
+  // The checks read a packed copy of the values, because Verilator samples
+  // $past wrongly on a generate-local net driven from an unpacked port element.
+  // Absent slots are not checked.
+  // verilator lint_off UNUSEDSIGNAL
+  word_t [NumSlots-1:0] values;
+  logic  [NumSlots-1:0] untouched;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      values[slot] = value_o[slot];
+      untouched[slot] = !clear_i && !(write_i && write_slot_i == slot_index_t'(slot));
+    end
+  end
+
+  // verilog_format: off
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_check
+    if (slot_kind(Cfg, slot) != SlotAbsent) begin : gen_present
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        untouched[slot] |=> values[slot] >= $past(values[slot]));
+    end
+    if (slot_kind(Cfg, slot) == SlotCount) begin : gen_saturate
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        values[slot] == AllOnes && untouched[slot] |=> values[slot] == AllOnes);
+    end
+  end
+  // verilog_format: on
+`endif
+
+endmodule
