@@ -45,7 +45,7 @@ def one(row, args):
     folder = os.path.join(args.build, row["id"])
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
-    for part in ("rtl", "dv", "syn"):
+    for part in ("rtl", "dv", "syn", "sw"):
         if os.path.isdir(os.path.join(ROOT, part)):
             shutil.copytree(os.path.join(ROOT, part), os.path.join(folder, part))
     target = os.path.join(folder, row["file"])
