@@ -1,0 +1,384 @@
+Snoop pipeline
+==============
+
+Every probe that passes a node is looked up and answered by the node's
+snoop unit (``lnc_node_snoop``) in four cycles. The probe is in the stop's
+first stage at cycle ``t``. We read the presence filter at ``t``, read the
+dual-tag bank of the probe's parity at ``t+1`` if the filter says the line
+may be present, decide at ``t+2`` and commit at ``t+3``, when the trailing
+slot of the same parity is in the first stage and carries the probe's
+response field. Probes of one parity come at most once a frame, so each
+bank has exactly one probe in flight, and its commit falls in the same
+cycle as the next probe's filter read.
+
+The even and odd halves are two copies of the same pipeline. The even
+probe slot leads the frame, so the odd pipeline runs one cycle behind the
+even one. Everything below is written for the even half. For the odd half,
+add one cycle to every cycle named.
+
+The pipeline uses these structures:
+
+======================  ====================================================
+structure               what it holds
+======================  ====================================================
+presence filter half    a four-bit counter per set and six-bit tag hash,
+                        counting the ways of that set whose tag has that
+                        hash (``lnc_presence_filter``)
+dual-tag bank           the tag and state of every way of the half's sets,
+                        a one-port RAM per way behind a small write buffer
+                        (``lnc_dual_tags_bank``)
+MSHR view               ``mshr_view_t`` of every MSHR, from ``lnc_node_req``
+transfer windows        lines whose ownership this node gave away, or is
+                        giving away by a write-back or notice, until a loop
+                        after the message was last seen
+reservation             the line held by an LR reservation
+escalation records      line and source of every escalated probe seen in the
+                        last two loops
+======================  ====================================================
+
+Stages
+------
+
+The table gives every read and write of one probe P. The cycles of the
+frame repeat, so ``t+3`` is also cycle ``t`` of the next probe.
+
+=====  ==========================  ==========================  ===============================
+cycle  presence filter             dual-tag bank               decision, tables and ring
+=====  ==========================  ==========================  ===============================
+t      read P's counter (present   buffer drains one write     P in the first stage
+       bit), answer at ``t+1``
+t+1    update of the previous      read P's set if the         hand-over from the core side
+       commit fires                counter is nonzero,         accepted, L2 tags written
+                                   otherwise the buffer
+                                   drains
+t+2    update of the hand-over     buffer drains one write     tag compare over read data and
+       fires                                                   the hand-over write, tables
+                                                               read, decision registered
+t+3    read of the next probe      buffer drains one write,    trailing field read, response
+                                   then the commit's write     written (``resp_write``),
+                                   joins it                    owner action and table writes
+=====  ==========================  ==========================  ===============================
+
+At ``t`` the snoop unit presents ``hdr.line`` of the slot to the filter when
+the view is valid, the slot is an even probe slot, ``hdr.valid`` is set and
+``hdr.source`` is not this node. The filter's ``present_o`` gates the bank
+read at ``t+1`` (``read_valid_i``), and the read data comes back at ``t+2``.
+With ``filter_enable`` clear every probe reads the bank. The unit pulses
+``probe_seen`` of ``node_events_t`` for every probe it looks up and
+``bank_read`` for every bank read, and the ratio of the two is the figure
+that the snoop filtering target limits to 30%.
+
+The decision at ``t+2`` combines the hit way and its state with the MSHR
+view, the transfer window, the reservation, the escalation records and the
+free entries of the reply buffer as they stand in that cycle. The result
+is registered and carried to ``t+3`` unchanged, and nothing is read again
+at the commit. An ack with data reserves its reply buffer entry at
+``t+2``, so the commit always has room for the reply.
+
+Bank port schedule
+~~~~~~~~~~~~~~~~~~
+
+Each bank is read at most once a frame, at ``t+1``. The write buffer drains
+its oldest write into the way RAM in every cycle without a read, which is
+at least two cycles a frame. At most two writes can join the buffer in a
+frame, the commit's write at ``t+3`` and one hand-over at ``t+1``. The buffer
+therefore never holds more than two writes, and a commit never finds it
+full. The model checks this with a buffer of two entries, and the RTL
+buffer of four has room to spare.
+
+=====  ========  ============================  ===========================
+phase  cycle     bank RAM                      write buffer
+=====  ========  ============================  ===========================
+0      t, t+3    free, oldest write drains     the commit's write joins
+1      t+1       probe read, or a drain if     the hand-over's write joins
+                 the filter said absent
+2      t+2       free, oldest write drains
+=====  ========  ============================  ===========================
+
+Decision
+--------
+
+The decision gives a tentative response, an owner action and two marks.
+The rows are taken in order, and the first that matches sets the response
+and the action. ``M`` in the dual tags means that the line may be dirty,
+either written or given to the L1 with write permission, and ``E`` means
+that it is clean everywhere.
+
+==  ================================================  =========  ==========================
+#   condition                                         response   owner action
+==  ================================================  =========  ==========================
+1   transfer window open                              nack       none
+2   MSHR for the line ``MshrWon`` or ``MshrFilling``  nack       none
+    with ownership (``ReadUnique``, ``Upgrade``, or
+    ``ReadShared`` with ``exclusive``)
+3   line ``E`` or ``M``, and a reservation on it, an  nack       none
+    escalation record for it from another source,
+    or no reply buffer entry free
+4   line ``M`` and ``hdr.msg`` is ``WritePartial``    nack       write back, go to I,
+                                                                 open the window
+5   line ``E`` or ``M``, any other request            ack        by message, see below
+6   line ``S``, invalidating probe, own ``Upgrade``   nack       none
+    for the line ``MshrInFlight``
+7   anything else                                     none       none
+==  ================================================  =========  ==========================
+
+The owner's action for row 5 is a data reply and a move to S for
+``ReadShared``, a data reply with no state change for ``ReadOnce``, and a
+move to I for ``ReadUnique``, ``Upgrade``, ``WriteFull`` and ``WritePartial``
+(with data for ``ReadUnique``). Every action except the one for
+``ReadOnce`` opens the transfer window. ``CleanLine`` and ``FlushLine`` are
+answered on the same path, with a write-back or notice as the action and S
+or I as the new state, as the protocol specification gives them.
+
+The two marks are independent of the rows:
+
+- sharer invalidation, when the line is ``S`` and ``hdr.msg`` is
+  invalidating (``is_invalidating``)
+- stale fill, when the probe is invalidating and a ``ReadShared`` MSHR for
+  the line is ``MshrInFlight``, or ``MshrWon`` or ``MshrFilling`` without
+  ``exclusive``
+
+Commit
+------
+
+At ``t+3`` the trailing slot's ``hdr.resp`` decides what happens. First
+response wins: the node writes its response and takes its owner action only
+if the field is empty. The two marks apply unless the probe leaves the node
+nacked, whether the nack was already in the field or written by the node.
+
+==============  ======================================  ==========================
+trailing field  response and owner action               marks
+==============  ======================================  ==========================
+empty           ``resp_write`` with the tentative       apply unless the node
+                response (none writes nothing), owner   wrote a nack
+                action taken
+``ack``         nothing written, no action              apply
+``nack``        nothing written, no action              dropped
+==============  ======================================  ==========================
+
+In the commit cycle the snoop unit also:
+
+- sends the change of the core-side copy (``snoop_cmd_t``) to the L2, which
+  must show the new state to every core access that follows
+- pushes the changed way into the bank's write buffer (``write_valid_i``),
+  with the way found by the decision
+- registers the counter update for ``t+4`` when the line leaves the set
+- sends ``probe_seen_t`` for an invalidating probe, with ``nacked`` set when
+  the probe leaves the node nacked, so that the request engine can mark a
+  stale fill and convert a queued ``Upgrade``
+- writes the escalation record when ``hdr.escalated`` is set, and opens the
+  transfer window for an owner action
+
+Bypasses
+--------
+
+A probe of the same parity and line can follow every frame, so three paths
+carry state that has not reached the RAMs.
+
+============================  ===============================================
+bypass                        why
+============================  ===============================================
+commit to the next probe's    The commit's write cannot reach the way RAM
+bank read, through the        before the next read at ``t+4``. It joins the
+write buffer                  write buffer at ``t+3``, and the bank lays every
+                              buffered write of the set over the RAM data of
+                              a read, newest last.
+hand-over to the decision,    The bank's override covers only writes accepted
+way by way at ``t+2``         before the read cycle. A hand-over accepted at
+                              ``t+1`` is compared by set and way at ``t+2``
+                              and replaces that way of the read data, also
+                              when the read was skipped.
+counter update to the next    The filter's own bypass returns the counter
+filter read                   being written and the one written last, so an
+                              update that fired by ``t-1`` is seen at ``t``.
+============================  ===============================================
+
+There is no other bypass and no stall of the probe pipeline. The tables
+are flops that the decision reads directly, and nothing writes them between
+a decision and its commit (see the hand-over rules).
+
+The commit's write must join the buffer in the commit cycle. If it waits
+until ``t+5``, a hand-over at ``t+4`` that reuses the way the commit just
+freed gets ahead of it in the buffer, the older invalidation then lands on
+top of the new line, and later probes miss a line that the L2 holds.
+
+Hand-over with the core side
+----------------------------
+
+The L2 and the request engine change a line's state on the core side, and
+those changes race the probes. We keep them apart with one rule: every
+core-side change that a probe decision can see is taken in the bank-read
+cycle of the line's parity (``t+1`` of the even half), at most one per half
+and frame. In that cycle the L2 writes its tags, the ``dir_update_t``
+write joins the bank's write buffer, and the MSHR view stops showing the
+line from the next cycle. The counter update of the hand-over fires one
+cycle later, so the next filter read already counts an installed line.
+
+==========================  =================================================
+core-side change            what is handed over
+==========================  =================================================
+fill install                ``DirFill`` with the granted state, counter
+                            increment, MSHR freed (``fill_done``)
+Read-Only fill found stale  no install, the data serves the waiting accesses
+                            only, MSHR freed
+Upgrade grant               ``DirState`` to M, MSHR freed
+first write or writable L1  ``DirState`` E to M
+copy of an E line
+eviction                    ``DirEvict``, counter decrement, and for an E
+                            or M line a write-back or notice with the
+                            transfer window opened in the same cycle
+==========================  =================================================
+
+Because nothing changes between the decision at ``t+2`` and the commit at
+``t+3``, the decision is what a node that handled the probe alone, at
+``t+3``, would decide. A change that would fall between them waits for the
+next bank-read cycle. For example, take an acked ``ReadUnique`` of this
+node whose fill is ready at ``t+2``, while P, a foreign probe to the same
+line, is in the pipeline. The fill is installed at ``t+4``. P is nacked at
+``t+3`` under row 2 of the decision, and the probe that arrives at ``t+3``
+finds the line installed and is acked.
+
+The keep-or-use-once choice of a Read-Only fill is taken in its hand-over
+cycle from the MSHR's stale mark as it stands then, which includes every
+commit up to the cycle before. A state in ``fill_t`` chosen when the fill
+was sent to the L2 can be out of date by then.
+
+A fill that needs a victim hands the eviction over first, in an earlier
+frame, so that each hand-over changes one way and one counter. The wait for
+the hand-over cycle adds up to two cycles to a fill, which the
+cache-to-cache budget of 42 cycles absorbs.
+
+Other core-side events need no slot:
+
+- MSHR allocation and probe insertion are seen through the MSHR view,
+  which changes only at the stop's first-stage cycles (insertion at ``t``,
+  response read at ``t+3``) and at hand-overs.
+- A queued ``Upgrade`` is not inserted into the slot whose arrival commits
+  a decision with sharer invalidation for its line. It waits one frame and
+  is then converted to ``ReadUnique`` if the probe invalidated the copy. The
+  request engine takes the hold from the registered decision, so no path
+  runs from the trailing field to the insert.
+- Window expiry, the end of a reservation and the end of an escalation
+  record take effect at the next decision. The model places them in the
+  bank-read cycle, which is equivalent because the decision is the only
+  reader.
+
+Presence filter
+---------------
+
+A counter counts the ways of its set whose tag has its hash, so it holds 0
+to 8 and is zero only when no way of the set holds a line with that hash.
+Each half takes two updates a frame in fixed cycles: the commit's decrement
+at ``t+4`` (the cycle after the commit) and the hand-over's increment or
+decrement at ``t+5`` (the cycle after the hand-over). Updates are visible to
+probe reads from the cycle after they fire.
+
+The order matters. A commit that invalidates a way and a hand-over that
+fills a way of the same set with the same hash in the next cycle must
+update the counter in that order. The other way round the counter reaches 9
+for a frame, which a four-bit counter holds but which breaks the filter's
+range assertion and the bound of 8 that its sizing assumes.
+
+The halves must have an update port each. With one port for both halves a
+frame carries two commits and two hand-overs, four updates in three cycles,
+and the even hand-over's update collides with the odd commit's in phase 2.
+The present ``lnc_presence_filter`` serves both halves through one update
+port and needs a second port or one instance per half.
+
+The filter read is answered with the present bits only, so a probe whose
+counter is zero skips the bank read. The decision still checks the MSHR
+view and the windows for it, and still applies the hand-over bypass.
+
+Decisions taken in modelling
+----------------------------
+
+These rules were settled while the pipeline model was built.
+
+- Core-side changes are taken only in the bank-read cycle of their half,
+  one per half and frame.
+- The commit's dual-tag write joins the buffer in the commit cycle.
+- Counter updates fire in the cycle after their commit or hand-over,
+  commits first.
+- The filter has an update port per half.
+- An ``Upgrade`` waits a frame behind a commit that invalidates its copy.
+- The decision's sources are sampled once, at ``t+2``, and an ack with
+  data reserves its reply buffer entry there.
+- An eviction of an E or M line opens the transfer window at its
+  hand-over, so the write-back buffer needs no check of its own.
+- A sharer in its transfer window nacks an invalidating probe with an empty
+  field but still invalidates when the field arrives with an ack.
+- ``probe_seen_t.nacked`` means that the probe left the node nacked.
+- The dual-tag state M covers an E line whose L1 copy is writable, so
+  ``WritePartial`` nacks it (write-back or notice, then I).
+
+The L2 reads an owner's reply data and changes the line's state with no
+core write to the line in between. It either holds core writes to the line
+from the data read to the commit or reads the data at the commit, and a
+core write after the commit misses. The model has no data, so this rule is
+reasoned, not checked.
+
+Pipeline model
+--------------
+
+The Murphi model of the pipeline (the ``snoop_pipeline`` model run by
+``make model``) follows one even half of one node cycle by cycle: the
+filter read, the bank read with its write buffer, the decision with the
+hand-over bypass, the commit, the hand-overs and the filter updates in the
+cycles given above. It holds two lines of one set in two ways, a two-bit
+counter per hash, and the hash of the two lines either equal or different.
+Foreign probes arrive in any frame with any of ``ReadShared``,
+``ReadUnique``, ``Upgrade``, ``ReadOnce`` and ``WritePartial``, escalated or
+not, from one of two sources, and with any trailing field the protocol
+allows. The node's own requests to the first line go through allocation,
+insertion, return, response, fill or grant. The second line is only
+installed Read-Only, evicted and probed, to compete for ways and counters.
+
+Beside the pipeline the model keeps a reference, the state of each line as
+a node that handled each probe alone at its commit would have it. The
+tables are shared by both and written once at the commit, so the model
+checks when they are read, not what the rules write into them. The checks:
+
+=========================================  ==================================
+check                                      property
+=========================================  ==================================
+decision equals the reference              response, owner action, sharer
+                                           invalidation and stale mark of
+                                           every commit
+dual tags follow the L2                    bank RAM with the buffer laid over
+                                           it equals the L2 tags, always
+L2 follows the reference                   no owner action lost or taken
+                                           twice, and every stale fill
+                                           decided as the reference does
+presence filter zero while the line is     no filter read returns zero for a
+held                                       line the L2 holds
+bank read skipped while the line is held   no skipped read misses a line the
+                                           bank holds
+counter range and exact count              never below 0 or above the ways,
+                                           and equal to the ways held once
+                                           pending updates are counted
+write buffer overflow, bank written in     port schedule
+its read cycle
+Upgrade inserted without a valid copy      an ``Upgrade`` goes out only while
+                                           its copy is valid
+=========================================  ==================================
+
+The last run explored 204,804 states with 3,315,860 rules fired, in 6 to
+14 seconds depending on the machine's load, with no error. Every check but the underflow check was also seen
+to fail, on copies of the model with one rule of this document removed or
+one table write dropped. The underflow check never fired first, because
+the exact count fails as soon as an update goes missing.
+
+The model leaves out:
+
+- the odd half, which is the same pipeline one cycle later, and the shared
+  filter read port
+- more than two lines and two ways, owner states of the second line, more
+  than one MSHR and merged secondary misses
+- ``WriteFull``, ``CleanLine`` and ``FlushLine``, which use the commit paths
+  of ``Upgrade`` and the write-back
+- data, the data reply and the reply buffer, the L1 and recalls, and the
+  L2's own tag port
+- the timers of windows, reservations and records, which the model lets
+  expire in any frame
+- the response rules themselves, which the message model checks
+- power-down, the filter's zeroing walk, parity errors and resets

@@ -1,0 +1,784 @@
+-- Snoop pipeline of one node, one dual-tag bank, cycle by cycle
+
+const
+  WAYS: 2;
+  SOURCES: 2;
+  BUFFER_DEPTH: 2;
+  -- a two-bit counter, so a count above WAYS is still seen before it wraps
+  COUNTER_MAX: 3;
+  PROBED: 0;
+  OTHER: 1;
+
+type
+  line_t: 0..1;
+  way_t: 0..WAYS - 1;
+  source_t: 0..SOURCES - 1;
+  hash_t: 0..1;
+  counter_t: 0..COUNTER_MAX;
+  phase_t: 0..2;
+  buffer_index_t: 0..BUFFER_DEPTH - 1;
+  buffer_count_t: 0..BUFFER_DEPTH;
+
+  msg_t: enum { READ_SHARED, READ_UNIQUE, UPGRADE, READ_ONCE, WRITE_PARTIAL };
+  state_t: enum { LINE_I, LINE_S, LINE_E, LINE_M };
+  resp_t: enum { RESP_NONE, RESP_ACK, RESP_NACK };
+  action_t: enum { NO_ACTION, SUPPLY_KEEP, SUPPLY_SHARE, GIVE_UP, WRITE_BACK };
+  request_t: enum { REQ_SHARED, REQ_UNIQUE, REQ_UPGRADE };
+  progress_t: enum { WAITING, ON_RING, WON };
+  event_t: enum { EV_NONE, EV_ALLOCATE, EV_FILL, EV_GRANT, EV_EVICT, EV_DIRTY,
+                  EV_RESERVE, EV_UNRESERVE, EV_CLOSE_WINDOW, EV_EXPIRE_ESCALATION,
+                  EV_FILL_OTHER, EV_EVICT_OTHER };
+  filter_change_t: enum { FILTER_NONE, FILTER_UP, FILTER_DOWN };
+
+  -- Slot in the first stage: 0 empty, 1 own probe coming back, 2 to 21 a
+  -- foreign probe to the probed line (message, escalated, source), 22 to 26
+  -- a foreign probe to the other line.
+  content_t: 0..26;
+  -- Trailing response field: none, ack, ack with exclusive, nack
+  field_choice_t: 0..3;
+
+  way_entry_t: record
+    state: state_t;
+    line: line_t;
+  end;
+
+  probe_t: record
+    line: line_t;
+    msg: msg_t;
+    escalated: boolean;
+    source: source_t;
+  end;
+
+  decision_t: record
+    resp: resp_t;
+    action: action_t;
+    invalidate: boolean;
+    stale: boolean;
+  end;
+
+  mshr_t: record
+    busy: boolean;
+    request: request_t;
+    progress: progress_t;
+    exclusive: boolean;
+    stale: boolean;
+    copy_lost: boolean;
+  end;
+
+  buffered_write_t: record
+    way: way_t;
+    entry: way_entry_t;
+    fresh: boolean;
+  end;
+
+  filter_op_t: record
+    change: filter_change_t;
+    hash: hash_t;
+  end;
+
+  pipe_t: record
+    valid: boolean;
+    probe: probe_t;
+    count: counter_t;
+    read: boolean;
+    data: array [way_t] of way_entry_t;
+    decision: decision_t;
+    way: way_t;
+    state: state_t;
+  end;
+
+var
+  phase: phase_t;
+  hashes_alias: boolean;
+
+  -- snoop side
+  bank: array [way_t] of way_entry_t;
+  buffer: array [buffer_index_t] of buffered_write_t;
+  buffered: buffer_count_t;
+  filter: array [hash_t] of counter_t;
+  commit_filter: filter_op_t;
+  handover_filter: filter_op_t;
+  pipe: pipe_t;
+
+  -- core side
+  l2: array [way_t] of way_entry_t;
+
+  -- flop tables of the probed line
+  own_return: boolean;
+  mshr: mshr_t;
+  window: boolean;
+  reserved: boolean;
+  escalation_valid: boolean;
+  escalation_source: source_t;
+
+  -- non-pipelined reference
+  reference: array [line_t] of state_t;
+  reference_stale: boolean;
+  port_busy: boolean;
+
+-- Lines, ways and counters
+
+function hash(l: line_t): hash_t;
+begin
+  if l = PROBED | hashes_alias then return 0; else return 1; end;
+end;
+
+function invalidating(m: msg_t): boolean;
+begin
+  return m = READ_UNIQUE | m = UPGRADE | m = WRITE_PARTIAL;
+end;
+
+function owner_state(s: state_t): boolean;
+begin
+  return s = LINE_E | s = LINE_M;
+end;
+
+function holds(e: way_entry_t; l: line_t): boolean;
+begin
+  return e.state != LINE_I & e.line = l;
+end;
+
+function same_entry(a: way_entry_t; b: way_entry_t): boolean;
+begin
+  if a.state != b.state then return false; end;
+  if a.state = LINE_I then return true; end;
+  return a.line = b.line;
+end;
+
+function l2_state(l: line_t): state_t;
+begin
+  for w: way_t do
+    if holds(l2[w], l) then return l2[w].state; end;
+  end;
+  return LINE_I;
+end;
+
+function l2_way(l: line_t): way_t;
+begin
+  for w: way_t do
+    if holds(l2[w], l) then return w; end;
+  end;
+  error "line not in the L2";
+end;
+
+function has_free_way(): boolean;
+begin
+  return exists w: way_t do l2[w].state = LINE_I end;
+end;
+
+function free_way(): way_t;
+begin
+  for w: way_t do
+    if l2[w].state = LINE_I then return w; end;
+  end;
+  error "no free way";
+end;
+
+function l2_count(h: hash_t): counter_t;
+var n: counter_t;
+begin
+  n := 0;
+  for w: way_t do
+    if l2[w].state != LINE_I then
+      if hash(l2[w].line) = h then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+-- A bank read returns the RAM with buffered writes laid over it, oldest first
+function bank_view(w: way_t): way_entry_t;
+var e: way_entry_t;
+begin
+  e := bank[w];
+  for i: buffer_index_t do
+    if i < buffered then
+      if buffer[i].way = w then e := buffer[i].entry; end;
+    end;
+  end;
+  return e;
+end;
+
+function way_follows(w: way_t): boolean;
+var e: way_entry_t;
+begin
+  e := bank_view(w);
+  return same_entry(e, l2[w]);
+end;
+
+function pending(h: hash_t; c: filter_change_t): 0..2;
+var n: 0..2;
+begin
+  n := 0;
+  if handover_filter.change = c & handover_filter.hash = h then n := n + 1; end;
+  if commit_filter.change = c & commit_filter.hash = h then n := n + 1; end;
+  return n;
+end;
+
+-- Response rules, the same for the pipeline and the reference
+
+function decide(st: state_t; m: mshr_t; in_window: boolean; is_reserved: boolean;
+                blocked: boolean; p: probe_t): decision_t;
+var d: decision_t;
+begin
+  d.resp := RESP_NONE;
+  d.action := NO_ACTION;
+  if in_window then
+    d.resp := RESP_NACK;
+  elsif m.busy & m.progress = WON & (m.request != REQ_SHARED | m.exclusive) then
+    d.resp := RESP_NACK;
+  elsif owner_state(st) then
+    if is_reserved | blocked then
+      d.resp := RESP_NACK;
+    elsif p.msg = WRITE_PARTIAL & st = LINE_M then
+      d.resp := RESP_NACK;
+      d.action := WRITE_BACK;
+    else
+      d.resp := RESP_ACK;
+      switch p.msg
+      case READ_SHARED: d.action := SUPPLY_SHARE;
+      case READ_ONCE: d.action := SUPPLY_KEEP;
+      else d.action := GIVE_UP;
+      end;
+    end;
+  elsif st = LINE_S & invalidating(p.msg) & m.busy & m.request = REQ_UPGRADE & m.progress = ON_RING then
+    d.resp := RESP_NACK;
+  end;
+  d.invalidate := st = LINE_S & invalidating(p.msg);
+  d.stale := invalidating(p.msg) & m.busy & m.request = REQ_SHARED &
+             (m.progress = ON_RING | (m.progress = WON & !m.exclusive));
+  return d;
+end;
+
+function next_state(st: state_t; d: decision_t; field: resp_t): state_t;
+var s: state_t; final: resp_t;
+begin
+  s := st;
+  if field = RESP_NONE then final := d.resp; else final := field; end;
+  if field = RESP_NONE & d.resp = RESP_ACK then
+    if d.action = SUPPLY_SHARE then s := LINE_S;
+    elsif d.action = GIVE_UP then s := LINE_I;
+    end;
+  end;
+  if field = RESP_NONE & d.action = WRITE_BACK then s := LINE_I; end;
+  if d.invalidate & final != RESP_NACK then s := LINE_I; end;
+  return s;
+end;
+
+function blocked_by_escalation(p: probe_t): boolean;
+begin
+  return p.line = PROBED & escalation_valid & escalation_source != p.source;
+end;
+
+-- The other line never has an MSHR, a window, a reservation or a record
+function decide_line(st: state_t; p: probe_t): decision_t;
+var idle: mshr_t;
+begin
+  if p.line = PROBED then
+    return decide(st, mshr, window, reserved, blocked_by_escalation(p), p);
+  end;
+  undefine idle;
+  idle.busy := false;
+  return decide(st, idle, false, false, false, p);
+end;
+
+function owner_now(): boolean;
+begin
+  if owner_state(reference[PROBED]) then return true; end;
+  if mshr.busy then
+    if mshr.progress = WON & (mshr.request != REQ_SHARED | mshr.exclusive) then return true; end;
+  end;
+  return false;
+end;
+
+-- Presence filter and dual-tag write buffer
+
+procedure apply_filter(op: filter_op_t);
+begin
+  if op.change = FILTER_UP then
+    assert filter[op.hash] < WAYS "presence filter counter exceeds the ways";
+    filter[op.hash] := filter[op.hash] + 1;
+  elsif op.change = FILTER_DOWN then
+    assert filter[op.hash] > 0 "presence filter counter underflow";
+    filter[op.hash] := filter[op.hash] - 1;
+  end;
+end;
+
+function filter_update(old: way_entry_t; e: way_entry_t): filter_op_t;
+var op: filter_op_t;
+begin
+  op.change := FILTER_NONE;
+  undefine op.hash;
+  if old.state = LINE_I & e.state != LINE_I then
+    op.change := FILTER_UP;
+    op.hash := hash(e.line);
+  elsif old.state != LINE_I & e.state = LINE_I then
+    op.change := FILTER_DOWN;
+    op.hash := hash(old.line);
+  end;
+  return op;
+end;
+
+procedure push(w: way_t; e: way_entry_t; fresh: boolean);
+begin
+  assert buffered < BUFFER_DEPTH "dual-tag write buffer overflow";
+  buffer[buffered].way := w;
+  buffer[buffered].entry := e;
+  buffer[buffered].fresh := fresh;
+  buffered := buffered + 1;
+end;
+
+-- Oldest buffered write into the RAM, in a cycle without a bank read
+procedure drain();
+begin
+  if buffered > 0 then
+    assert !port_busy "bank written in its read cycle";
+    bank[buffer[0].way] := buffer[0].entry;
+    for i: buffer_index_t do
+      if i + 1 < buffered then buffer[i] := buffer[i + 1]; end;
+    end;
+    buffered := buffered - 1;
+    undefine buffer[buffered];
+  end;
+end;
+
+-- Core-side change of a way, taken only in the bank-read cycle
+procedure hand_over(w: way_t; e: way_entry_t);
+begin
+  handover_filter := filter_update(l2[w], e);
+  l2[w] := e;
+  push(w, e, true);
+end;
+
+procedure clear_mshr();
+begin
+  undefine mshr;
+  mshr.busy := false;
+  undefine reference_stale;
+end;
+
+-- Commit of the probe decided in the cycle before
+
+procedure commit(field: resp_t);
+var p: probe_t; d: decision_t; r: decision_t; final: resp_t; ns: state_t; e: way_entry_t;
+begin
+  p := pipe.probe;
+  d := pipe.decision;
+  r := decide_line(reference[p.line], p);
+  assert d.resp = r.resp "pipelined response differs from the reference";
+  assert d.action = r.action "pipelined owner action differs from the reference";
+  assert d.invalidate = r.invalidate "pipelined sharer invalidation differs from the reference";
+  assert d.stale = r.stale "pipelined stale-fill mark differs from the reference";
+
+  if field = RESP_NONE then final := d.resp; else final := field; end;
+
+  -- tables
+  if field = RESP_NONE & d.action != NO_ACTION & d.action != SUPPLY_KEEP then
+    window := true;
+  end;
+  if d.invalidate & final != RESP_NACK & p.line = PROBED & mshr.busy then
+    if mshr.request = REQ_UPGRADE & mshr.progress = WAITING then
+      mshr.copy_lost := true;
+    end;
+  end;
+  if d.stale & final != RESP_NACK then mshr.stale := true; end;
+  if p.escalated then
+    escalation_valid := true;
+    escalation_source := p.source;
+  end;
+
+  -- Pipeline: the way found by the decision changes now in the L2 and joins
+  -- the write buffer in this cycle, ahead of the next hand-over, because a
+  -- hand-over may reuse the way this commit frees.
+  ns := next_state(pipe.state, d, field);
+  if ns != pipe.state then
+    e.state := ns;
+    if ns = LINE_I then undefine e.line; else e.line := p.line; end;
+    commit_filter := filter_update(l2[pipe.way], e);
+    l2[pipe.way] := e;
+    push(pipe.way, e, false);
+  end;
+
+  -- reference
+  reference[p.line] := next_state(reference[p.line], r, field);
+  if r.stale & final != RESP_NACK then reference_stale := true; end;
+
+  undefine pipe;
+  pipe.valid := false;
+end;
+
+procedure read_response(field: resp_t; exclusive: boolean);
+begin
+  if field = RESP_ACK then
+    mshr.progress := WON;
+    if mshr.request = REQ_SHARED then
+      mshr.exclusive := exclusive;
+    else
+      mshr.exclusive := true;
+      undefine mshr.stale;
+      undefine reference_stale;
+    end;
+  else
+    mshr.progress := WAITING;
+    if mshr.request = REQ_UPGRADE then mshr.request := REQ_UNIQUE; end;
+    undefine mshr.stale;
+    undefine mshr.exclusive;
+    undefine reference_stale;
+  end;
+  undefine mshr.copy_lost;
+  own_return := false;
+end;
+
+-- Core side and timers
+
+function legal_event(ev: event_t; r: request_t): boolean;
+begin
+  if ev != EV_ALLOCATE & r != REQ_SHARED then return false; end;
+  switch ev
+  case EV_NONE:
+    return true;
+  case EV_ALLOCATE:
+    if mshr.busy then return false; end;
+    if r = REQ_UPGRADE then return reference[PROBED] = LINE_S; end;
+    return reference[PROBED] = LINE_I;
+  case EV_FILL:
+    if !(mshr.busy & mshr.progress = WON & mshr.request != REQ_UPGRADE) then return false; end;
+    return reference[PROBED] != LINE_I | has_free_way() |
+           (mshr.request = REQ_SHARED & !mshr.exclusive & mshr.stale);
+  case EV_GRANT:
+    return mshr.busy & mshr.progress = WON & mshr.request = REQ_UPGRADE;
+  case EV_EVICT:
+    return reference[PROBED] != LINE_I & !mshr.busy;
+  case EV_DIRTY:
+    return reference[PROBED] = LINE_E;
+  case EV_RESERVE:
+    return !reserved & owner_state(reference[PROBED]);
+  case EV_UNRESERVE:
+    return reserved;
+  case EV_CLOSE_WINDOW:
+    return window;
+  case EV_EXPIRE_ESCALATION:
+    return escalation_valid;
+  case EV_FILL_OTHER:
+    return reference[OTHER] = LINE_I & has_free_way();
+  case EV_EVICT_OTHER:
+    return reference[OTHER] != LINE_I;
+  end;
+  return false;
+end;
+
+procedure core_event(ev: event_t; r: request_t);
+var e: way_entry_t; w: way_t;
+begin
+  switch ev
+  case EV_NONE:
+  case EV_ALLOCATE:
+    mshr.busy := true;
+    mshr.request := r;
+    mshr.progress := WAITING;
+    undefine mshr.exclusive;
+    undefine mshr.stale;
+    if r = REQ_UPGRADE then mshr.copy_lost := false; else undefine mshr.copy_lost; end;
+  case EV_FILL:
+    -- A stale Read-Only fill serves the waiting access and is not installed
+    e.line := PROBED;
+    if mshr.request = REQ_UNIQUE then e.state := LINE_M;
+    elsif mshr.exclusive then e.state := LINE_E;
+    else e.state := LINE_S;
+    end;
+    if !(e.state = LINE_S & mshr.stale) then
+      if l2_state(PROBED) != LINE_I then w := l2_way(PROBED); else w := free_way(); end;
+      hand_over(w, e);
+    end;
+    if !(e.state = LINE_S & reference_stale) then reference[PROBED] := e.state; end;
+    clear_mshr();
+  case EV_GRANT:
+    assert reference[PROBED] = LINE_S "Upgrade grant finds no copy";
+    e.line := PROBED;
+    e.state := LINE_M;
+    hand_over(l2_way(PROBED), e);
+    reference[PROBED] := LINE_M;
+    clear_mshr();
+  case EV_EVICT:
+    if owner_state(reference[PROBED]) then window := true; end;
+    undefine e;
+    e.state := LINE_I;
+    hand_over(l2_way(PROBED), e);
+    reference[PROBED] := LINE_I;
+    reserved := false;
+  case EV_DIRTY:
+    e.line := PROBED;
+    e.state := LINE_M;
+    hand_over(l2_way(PROBED), e);
+    reference[PROBED] := LINE_M;
+  case EV_RESERVE:
+    reserved := true;
+  case EV_UNRESERVE:
+    reserved := false;
+  case EV_CLOSE_WINDOW:
+    window := false;
+  case EV_EXPIRE_ESCALATION:
+    escalation_valid := false;
+    undefine escalation_source;
+  case EV_FILL_OTHER:
+    e.line := OTHER;
+    e.state := LINE_S;
+    hand_over(free_way(), e);
+    reference[OTHER] := LINE_S;
+  case EV_EVICT_OTHER:
+    undefine e;
+    e.state := LINE_I;
+    hand_over(l2_way(OTHER), e);
+    reference[OTHER] := LINE_I;
+  end;
+end;
+
+-- Ring inputs
+
+function field_of(f: field_choice_t): resp_t;
+begin
+  switch f
+  case 0: return RESP_NONE;
+  case 3: return RESP_NACK;
+  else return RESP_ACK;
+  end;
+end;
+
+function content_probe(c: content_t): probe_t;
+var p: probe_t; i: 0..24;
+begin
+  i := c - 2;
+  if i >= 20 then
+    p.line := OTHER;
+    i := i - 20;
+  else
+    p.line := PROBED;
+  end;
+  switch i % 5
+  case 0: p.msg := READ_SHARED;
+  case 1: p.msg := READ_UNIQUE;
+  case 2: p.msg := UPGRADE;
+  case 3: p.msg := READ_ONCE;
+  else p.msg := WRITE_PARTIAL;
+  end;
+  p.escalated := (i / 5) % 2 = 1;
+  p.source := i / 10;
+  return p;
+end;
+
+-- Upstream never acks a probe while this node owns the line, and an own
+-- Upgrade whose copy is gone comes back nacked.
+function legal_field(f: field_choice_t): boolean;
+begin
+  if pipe.valid then
+    if f = 2 then return false; end;
+    if f = 1 & pipe.probe.line = PROBED & owner_now() then return false; end;
+    return true;
+  elsif own_return then
+    if f = 0 then return false; end;
+    if f = 2 & mshr.request != REQ_SHARED then return false; end;
+    if f = 1 & mshr.request = REQ_UPGRADE & reference[PROBED] != LINE_S then return false; end;
+    return true;
+  else
+    return f = 0;
+  end;
+end;
+
+function legal_slot(c: content_t): boolean;
+begin
+  if c != 1 then return true; end;
+  return !own_return & mshr.busy & mshr.progress = ON_RING;
+end;
+
+-- An Upgrade waits a frame behind a commit that may invalidate its copy
+function legal_insert(c: content_t; n: boolean): boolean;
+begin
+  if !n then return true; end;
+  if c != 0 | !mshr.busy then return false; end;
+  if mshr.progress != WAITING then return false; end;
+  if mshr.request = REQ_UPGRADE & pipe.valid then
+    if pipe.probe.line = PROBED & pipe.decision.invalidate then return false; end;
+  end;
+  return true;
+end;
+
+-- Start
+
+ruleset a: boolean do
+startstate "empty node"
+begin
+  phase := 0;
+  hashes_alias := a;
+  for w: way_t do
+    bank[w].state := LINE_I;
+    undefine bank[w].line;
+    l2[w].state := LINE_I;
+    undefine l2[w].line;
+  end;
+  undefine buffer;
+  buffered := 0;
+  for h: hash_t do filter[h] := 0; end;
+  commit_filter.change := FILTER_NONE;
+  undefine commit_filter.hash;
+  handover_filter.change := FILTER_NONE;
+  undefine handover_filter.hash;
+  undefine pipe;
+  pipe.valid := false;
+  own_return := false;
+  clear_mshr();
+  window := false;
+  reserved := false;
+  escalation_valid := false;
+  undefine escalation_source;
+  for l: line_t do reference[l] := LINE_I; end;
+  undefine reference_stale;
+  port_busy := false;
+end;
+end;
+
+-- Cycle t+3 of the previous probe and t of the next: commit or response
+-- read, filter read, insert
+ruleset c: content_t; f: field_choice_t; n: boolean do
+rule "probe slot"
+  phase = 0 & legal_slot(c) & legal_field(f) & legal_insert(c, n)
+==>
+var lost: boolean; h: hash_t;
+begin
+  if n then lost := mshr.request = REQ_UPGRADE & mshr.copy_lost; end;
+
+  drain();
+
+  if pipe.valid then
+    commit(field_of(f));
+  elsif own_return then
+    read_response(field_of(f), f = 2);
+  end;
+
+  -- filter read
+  if c >= 2 then
+    pipe.valid := true;
+    pipe.probe := content_probe(c);
+    h := hash(pipe.probe.line);
+    assert filter[h] != 0 | l2_state(pipe.probe.line) = LINE_I "presence filter zero while the line is held";
+    pipe.count := filter[h];
+  elsif c = 1 then
+    own_return := true;
+  end;
+
+  -- insert
+  if n then
+    if mshr.request = REQ_UPGRADE & lost then mshr.request := REQ_UNIQUE; end;
+    if mshr.request = REQ_UPGRADE then
+      assert reference[PROBED] = LINE_S "Upgrade inserted without a valid copy";
+    end;
+    mshr.progress := ON_RING;
+    undefine mshr.copy_lost;
+    if mshr.request = REQ_SHARED then
+      mshr.stale := false;
+      reference_stale := false;
+    end;
+  end;
+
+  phase := 1;
+end;
+end;
+
+-- Cycle t+1: bank read, hand-over, filter update of the commit
+ruleset ev: event_t; r: request_t do
+rule "bank read"
+  phase = 1 & legal_event(ev, r)
+==>
+begin
+  if pipe.valid then
+    if pipe.count != 0 then
+      port_busy := true;
+      pipe.read := true;
+      for w: way_t do pipe.data[w] := bank_view(w); end;
+    else
+      pipe.read := false;
+      for w: way_t do
+        assert !holds(bank_view(w), pipe.probe.line) "bank read skipped while the line is held";
+      end;
+    end;
+    undefine pipe.count;
+  end;
+
+  if !port_busy then drain(); end;
+  port_busy := false;
+
+  core_event(ev, r);
+
+  apply_filter(commit_filter);
+  commit_filter.change := FILTER_NONE;
+  undefine commit_filter.hash;
+
+  phase := 2;
+end;
+end;
+
+-- Cycle t+2: decision, filter update of the hand-over
+rule "decide"
+  phase = 2
+==>
+var view: array [way_t] of way_entry_t; st: state_t; hit_way: way_t; p: probe_t;
+begin
+  if pipe.valid then
+    p := pipe.probe;
+
+    -- read data, then writes accepted in the read cycle
+    for w: way_t do
+      if pipe.read then
+        view[w] := pipe.data[w];
+      else
+        view[w].state := LINE_I;
+        undefine view[w].line;
+      end;
+      for i: buffer_index_t do
+        if i < buffered then
+          if buffer[i].way = w & buffer[i].fresh then view[w] := buffer[i].entry; end;
+        end;
+      end;
+    end;
+
+    st := LINE_I;
+    hit_way := 0;
+    for w: way_t do
+      if holds(view[w], p.line) then
+        st := view[w].state;
+        hit_way := w;
+      end;
+    end;
+    pipe.decision := decide_line(st, p);
+    pipe.state := st;
+    pipe.way := hit_way;
+    undefine pipe.read;
+    undefine pipe.data;
+  end;
+
+  drain();
+  for i: buffer_index_t do
+    if i < buffered then buffer[i].fresh := false; end;
+  end;
+
+  apply_filter(handover_filter);
+  handover_filter.change := FILTER_NONE;
+  undefine handover_filter.hash;
+
+  phase := 0;
+end;
+
+-- Checks
+
+invariant "dual tags follow the L2"
+  forall w: way_t do way_follows(w) end;
+
+invariant "L2 follows the reference"
+  forall l: line_t do l2_state(l) = reference[l] end;
+
+invariant "one way per line"
+  !(l2[0].state != LINE_I & l2[1].state != LINE_I & l2[0].line = l2[1].line);
+
+invariant "presence filter counts the ways of its hash"
+  forall h: hash_t do
+    filter[h] + pending(h, FILTER_UP) = l2_count(h) + pending(h, FILTER_DOWN)
+  end;
