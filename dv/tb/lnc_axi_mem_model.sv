@@ -1,0 +1,334 @@
+// AXI4 slave memory behind each home
+// verilator lint_off DECLFILENAME
+// One package per testbench file, holding the file's classes.
+package lnc_axi_mem_model_pkg;
+  import lnc_pkg::*;
+  import lnc_tb_pkg::*;
+  import lnc_ref_model_pkg::*;
+
+  class lnc_axi_error_rule;
+    addr_t low;
+    addr_t high;
+    bit write;
+    logic [1:0] resp;
+    int count;
+  endclass
+
+  class lnc_axi_mem_burst;
+    axi_ax_t ax;
+    axi_w_t beats[$];
+    logic [1:0] resp;
+    longint due;
+    int unsigned beat;
+    bit presented;
+    axi_data_t data;
+    axi_data_t snapshot[$];
+  endclass
+
+  class lnc_axi_mem_model;
+    virtual lnc_axi_if vif;
+    string name;
+    cfg_t cfg;
+    lnc_ref_model ref_model;
+    longint cycle;
+
+    // Settings
+    int unsigned read_latency;
+    int unsigned write_latency;
+    int unsigned extra_latency;
+    int unsigned response_gap_percent;
+    bit commit_at_response;
+    bit snapshot_reads;
+    bit reorder_ids;
+    int unsigned max_outstanding;
+    lnc_backpressure aw_ready;
+    lnc_backpressure w_ready;
+    lnc_backpressure ar_ready;
+
+    // Contents, one entry per 32-byte beat
+    axi_data_t contents[addr_t];
+
+    lnc_axi_error_rule rules[$];
+    axi_ax_t aw_queue[$];
+    axi_w_t w_queue[$];
+    lnc_axi_mem_burst writes[$];
+    lnc_axi_mem_burst reads[$];
+    lnc_axi_mem_burst b_current;
+    lnc_axi_mem_burst r_current;
+
+    // Statistics
+    int unsigned read_bursts;
+    int unsigned write_bursts;
+    int unsigned error_responses;
+    int unsigned peak_outstanding;
+    longint last_activity;
+
+    function new(string name, cfg_t cfg, virtual lnc_axi_if vif);
+      this.name = name;
+      this.cfg = cfg;
+      this.vif = vif;
+      ref_model = null;
+      cycle = 0;
+      read_latency = 20;
+      write_latency = 4;
+      extra_latency = 0;
+      response_gap_percent = 0;
+      commit_at_response = 1'b1;
+      snapshot_reads = 1'b0;
+      reorder_ids = 1'b1;
+      max_outstanding = 64;
+      aw_ready = new(100);
+      w_ready = new(100);
+      ar_ready = new(100);
+      b_current = null;
+      r_current = null;
+      read_bursts = 0;
+      write_bursts = 0;
+      error_responses = 0;
+      peak_outstanding = 0;
+      last_activity = 0;
+    endfunction
+
+    // Random ready on every channel and gaps between response beats
+    function void set_backpressure(int unsigned ready_percent, int unsigned gap_percent);
+      aw_ready = new(ready_percent);
+      w_ready = new(ready_percent);
+      ar_ready = new(ready_percent);
+      response_gap_percent = gap_percent;
+    endfunction
+
+    // Answer the next count bursts that touch [low, high] with resp
+    function void inject_error(addr_t low, addr_t high, bit write, logic [1:0] resp, int count = 1);
+      lnc_axi_error_rule rule;
+      rule = new();
+      rule.low = low;
+      rule.high = high;
+      rule.write = write;
+      rule.resp = resp;
+      rule.count = count;
+      rules.push_back(rule);
+    endfunction
+
+    // Backdoor access
+
+    function axi_data_t peek_beat(addr_t addr);
+      addr_t key;
+      key = addr >> 5;
+      if (contents.exists(key)) return contents[key];
+      return initial_beat(addr);
+    endfunction
+
+    function line_data_t peek_line(line_addr_t line);
+      return {peek_beat(addr_of(line) + 40'd32), peek_beat(addr_of(line))};
+    endfunction
+
+    function void poke_line(line_addr_t line, line_data_t value);
+      contents[addr_of(line)>>5] = value[255:0];
+      contents[(addr_of(line)+40'd32)>>5] = value[511:256];
+    endfunction
+
+    // Burst bookkeeping
+
+    function int unsigned burst_bytes(axi_ax_t ax);
+      return axi_bytes(ax.size) * (int'(ax.len) + 1);
+    endfunction
+
+    function logic [1:0] decide_resp(axi_ax_t ax, bit write);
+      addr_t last;
+      last = ax.addr + addr_t'(burst_bytes(ax)) - 1;
+      if (!in_memory(cfg, ax.addr) || !in_memory(cfg, last)) return AxiRespDecerr;
+      foreach (rules[i]) begin
+        if (rules[i].write == write && rules[i].count != 0 && ax.addr <= rules[i].high &&
+            last >= rules[i].low) begin
+          if (rules[i].count > 0) rules[i].count--;
+          return rules[i].resp;
+        end
+      end
+      return AxiRespOkay;
+    endfunction
+
+    function void commit(lnc_axi_mem_burst burst);
+      line_addr_t touched[$];
+      foreach (burst.beats[n]) begin
+        addr_t base;
+        axi_strb_t strobes;
+        axi_data_t value;
+        base = axi_lane_base(burst.ax, n);
+        strobes = burst.beats[n].strb & axi_beat_lanes(burst.ax, n);
+        value = peek_beat(base);
+        for (int b = 0; b < AxiStrbWidth; b++) begin
+          if (strobes[b]) value[b*8+:8] = burst.beats[n].data[b*8+:8];
+        end
+        contents[base>>5] = value;
+        if (strobes != 0 && (touched.size() == 0 || touched[touched.size()-1] != line_of(
+                base
+            ))) begin
+          touched.push_back(line_of(base));
+        end
+      end
+      if (ref_model != null) begin
+        foreach (touched[i]) ref_model.memory_write(touched[i], peek_line(touched[i]));
+      end
+    endfunction
+
+    // The oldest burst of each ID may respond; pick one of them
+    function int choose(lnc_axi_mem_burst queue[$]);
+      int heads[$];
+      bit seen[axi_id_t];
+      foreach (queue[i]) begin
+        if (seen.exists(queue[i].ax.id)) continue;
+        seen[queue[i].ax.id] = 1'b1;
+        if (queue[i].due <= cycle) heads.push_back(i);
+        if (!reorder_ids) break;
+      end
+      if (heads.size() == 0) return -1;
+      return heads[$urandom%heads.size()];
+    endfunction
+
+    function int unsigned outstanding();
+      return aw_queue.size() + writes.size() + reads.size() + (b_current != null) + (r_current != null);
+    endfunction
+
+    // One clock edge: take the handshakes that just happened, then drive
+    function void step();
+      axi_rsp_t next;
+      bit aw_fire;
+      bit w_fire;
+      bit ar_fire;
+      bit b_fire;
+      bit r_fire;
+      cycle++;
+      next = vif.rsp;
+      aw_fire = vif.req.aw_valid && vif.rsp.aw_ready;
+      w_fire = vif.req.w_valid && vif.rsp.w_ready;
+      ar_fire = vif.req.ar_valid && vif.rsp.ar_ready;
+      b_fire = vif.rsp.b_valid && vif.req.b_ready;
+      r_fire = vif.rsp.r_valid && vif.req.r_ready;
+      if (aw_fire || w_fire || ar_fire || b_fire || r_fire) last_activity = cycle;
+
+      if (aw_fire) aw_queue.push_back(vif.req.aw);
+      if (w_fire) w_queue.push_back(vif.req.w);
+      if (ar_fire) begin
+        lnc_axi_mem_burst burst;
+        burst = new();
+        burst.ax = vif.req.ar;
+        burst.resp = decide_resp(vif.req.ar, 1'b0);
+        burst.due = cycle + read_latency - 1 + pick(0, extra_latency);
+        burst.beat = 0;
+        burst.presented = 1'b0;
+        reads.push_back(burst);
+        read_bursts++;
+      end
+
+      if (b_fire && b_current.resp != AxiRespOkay) error_responses++;
+      if (r_fire && r_current.resp != AxiRespOkay && r_current.beat == r_current.ax.len)
+        error_responses++;
+      if (b_fire) begin
+        if (commit_at_response && b_current.resp == AxiRespOkay) commit(b_current);
+        b_current = null;
+      end
+      if (r_fire) begin
+        r_current.beat++;
+        r_current.presented = 1'b0;
+        if (r_current.beat > r_current.ax.len) r_current = null;
+      end
+
+      // Assemble write bursts whose data has all arrived
+      while (aw_queue.size() > 0 && w_queue.size() > int'(aw_queue[0].len)) begin
+        lnc_axi_mem_burst burst;
+        burst = new();
+        burst.ax = aw_queue.pop_front();
+        for (int n = 0; n <= int'(burst.ax.len); n++) burst.beats.push_back(w_queue.pop_front());
+        burst.resp = decide_resp(burst.ax, 1'b1);
+        burst.due  = cycle + ((write_latency == 0) ? 1 : write_latency) + pick(0, extra_latency);
+        writes.push_back(burst);
+        write_bursts++;
+      end
+
+      // Write responses
+      if (b_current == null && !chance(response_gap_percent)) begin
+        int index;
+        index = choose(writes);
+        if (index >= 0) begin
+          b_current = writes[index];
+          writes.delete(index);
+          if (!commit_at_response && b_current.resp == AxiRespOkay) commit(b_current);
+        end
+      end
+      next.b_valid = b_current != null;
+      if (b_current != null) begin
+        next.b.id   = b_current.ax.id;
+        next.b.resp = b_current.resp;
+      end
+
+      // Read data, one beat per cycle
+      if (r_current == null) begin
+        int index;
+        index = choose(reads);
+        if (index >= 0) begin
+          r_current = reads[index];
+          reads.delete(index);
+        end
+      end
+      next.r_valid = 1'b0;
+      if (r_current != null && (r_current.presented || !chance(response_gap_percent))) begin
+        if (!r_current.presented) begin
+          // A snapshot read takes the whole burst from memory at its first beat
+          if (snapshot_reads && r_current.beat == 0) begin
+            for (int n = 0; n <= int'(r_current.ax.len); n++) begin
+              r_current.snapshot.push_back(peek_beat(axi_lane_base(r_current.ax, n)));
+            end
+          end
+          if (r_current.resp != AxiRespOkay) r_current.data = {8{32'hdead_beef}};
+          else if (snapshot_reads) r_current.data = r_current.snapshot[r_current.beat];
+          else r_current.data = peek_beat(axi_lane_base(r_current.ax, r_current.beat));
+          r_current.presented = 1'b1;
+        end
+        next.r_valid = 1'b1;
+        next.r.id = r_current.ax.id;
+        next.r.data = r_current.data;
+        next.r.resp = r_current.resp;
+        next.r.last = r_current.beat == r_current.ax.len;
+      end
+
+      // Ready to accept more
+      next.aw_ready = aw_ready.ready() && outstanding() < max_outstanding;
+      next.w_ready  = w_ready.ready();
+      next.ar_ready = ar_ready.ready() && outstanding() < max_outstanding;
+      if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
+      vif.rsp <= next;
+    endfunction
+
+    function void reset_outputs();
+      axi_rsp_t idle;
+      idle = '0;
+      vif.rsp <= idle;
+      aw_queue.delete();
+      w_queue.delete();
+      writes.delete();
+      reads.delete();
+      b_current = null;
+      r_current = null;
+    endfunction
+
+    task run();
+      reset_outputs();
+      forever begin
+        @(posedge vif.clk_i);
+        if (!vif.rst_ni) reset_outputs();
+        else step();
+      end
+    endtask
+
+    function bit idle_for(longint cycles);
+      return outstanding() == 0 && w_queue.size() == 0 && cycle - last_activity >= cycles;
+    endfunction
+
+    function void summary();
+      $display("%s: %0d read bursts, %0d write bursts, %0d error responses, peak %0d outstanding",
+               name, read_bursts, write_bursts, error_responses, peak_outstanding);
+    endfunction
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,333 @@
+// Models around lnc_cluster and the end-of-test checks
+// verilator lint_off DECLFILENAME
+// One package per testbench file, holding the file's classes.
+package lnc_cluster_env_pkg;
+  import lnc_pkg::*;
+  import lnc_tb_pkg::*;
+  import lnc_ref_model_pkg::*;
+  import lnc_axi_mem_model_pkg::*;
+  import lnc_dma_master_pkg::*;
+  import lnc_apb_driver_pkg::*;
+  import lnc_core_model_pkg::*;
+
+  // Register offsets from the register map of the interface specification
+  class lnc_reg_map;
+    localparam int Id = 'h000;
+    localparam int CounterControl = 'h018;
+    localparam int HomeInit = 'h01c;
+    localparam int ErrorStatus = 'h020;
+    localparam int ErrorIrqEnable = 'h024;
+    localparam int PowerRequest = 'h040;
+    localparam int PowerStatus = 'h044;
+    localparam int ErrorCounters = 'h080;
+    localparam int ProbeSlots = 'h0c0;
+    localparam int ProbeBusy = 'h0c4;
+    localparam int NoticeBusy = 'h0c8;
+    localparam int BlockSlots = 'h0cc;
+    localparam int BlockBusy = 'h0d0;
+    localparam int NodeBase = 'h100;
+    localparam int NodeStride = 32;
+
+    // Node counters, in the order of the map
+    localparam int NodeProbesSeen = 0;
+    localparam int NodeBankReads = 1;
+    localparam int NodeNacksSent = 2;
+    localparam int NodeNacksReceived = 3;
+    localparam int NodeReissues = 4;
+    localparam int NodeMaxReissues = 5;
+    localparam int NodeCompletions = 6;
+    localparam int NodeC2cFills = 7;
+
+    // ERROR_STATUS bits that no test without injected errors may set
+    localparam logic [31:0] ProtocolErrors = 32'h0000_000f;
+    localparam logic [31:0] HomeErrors = 32'h0000_00f0;
+
+    static function int node_counter(int node, int counter);
+      return NodeBase + NodeStride * node + 4 * counter;
+    endfunction
+  endclass
+
+  // Address plan of the workloads, scaled to the configuration's memory
+  class lnc_address_plan;
+    addr_t private_base;
+    addr_t private_span;
+    addr_t shared_base;
+    addr_t shared_span;
+    addr_t random_base;
+    addr_t random_span;
+    addr_t dma_base;
+    addr_t dma_span;
+    addr_t lock_addr;
+    addr_t counter_addr;
+    addr_t directed_base;
+    addr_t directed_stride;
+
+    function new(cfg_t cfg);
+      if (cfg.mem_bytes_log2 >= 24) begin
+        private_base = 40'h0000_0000;
+        private_span = 40'h1_0000;
+        shared_base = 40'h0010_0000;
+        shared_span = 40'h4000;
+        dma_base = 40'h0020_0000;
+        dma_span = 40'h4000;
+        lock_addr = 40'h0030_0000;
+        counter_addr = 40'h0030_1000;
+        random_base = 40'h0040_0000;
+        random_span = 40'h40_0000;
+        directed_base = 40'h0080_0000;
+        directed_stride = 40'h10_0000;
+      end else begin
+        private_base = 40'h0000;
+        private_span = 40'h800;
+        shared_base = 40'h2000;
+        shared_span = 40'h400;
+        dma_base = 40'h3000;
+        dma_span = 40'h400;
+        lock_addr = 40'h3800;
+        counter_addr = 40'h3900;
+        directed_base = 40'h4000;
+        directed_stride = 40'h1000;
+        random_base = 40'ha000;
+        random_span = 40'h4000;
+      end
+    endfunction
+
+    // Directed tests take one region each, so no line carries history
+    function addr_t directed(int unsigned region);
+      return directed_base + addr_t'(region) * directed_stride;
+    endfunction
+  endclass
+
+  class lnc_cluster_env;
+    cfg_t cfg;
+    lnc_ref_model ref_model;
+    lnc_core_model cores[MaxNodes];
+    lnc_axi_mem_model memories[MaxHomes];
+    lnc_dma_master dma;
+    lnc_apb_driver apb;
+    lnc_address_plan plan;
+    virtual lnc_core_if core_vifs[MaxNodes];
+    virtual lnc_axi_if clock_vif;
+    int unsigned failures;
+
+    // Self-test of the checks: the stand-in carries a planted fault, and
+    // the test passes only if the reference model reports it
+    bit expect_violation;
+
+    function new(cfg_t cfg, virtual lnc_core_if core_vifs[MaxNodes],
+                 virtual lnc_axi_if mem_vifs[MaxHomes], virtual lnc_axi_if dma_vif,
+                 virtual lnc_apb_if apb_vif);
+      this.cfg = cfg;
+      this.core_vifs = core_vifs;
+      clock_vif = dma_vif;
+      ref_model = new(cfg);
+      for (int n = 0; n < int'(cfg.num_nodes); n++) begin
+        cores[n] = new(n, cfg, core_vifs[n]);
+        cores[n].ref_model = ref_model;
+      end
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        memories[h] = new($sformatf("memory%0d", h), cfg, mem_vifs[h]);
+        memories[h].ref_model = ref_model;
+      end
+      dma = new("dma", cfg, dma_vif);
+      dma.ref_model = ref_model;
+      apb = new(apb_vif);
+      plan = new(cfg);
+      failures = 0;
+      expect_violation = 1'b0;
+    endfunction
+
+    function void fail(string text);
+      failures++;
+      $error("%s", text);
+    endfunction
+
+    task start();
+      for (int n = 0; n < int'(cfg.num_nodes); n++) begin
+        automatic int node = n;
+        fork
+          cores[node].run();
+        join_none
+      end
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        automatic int home = h;
+        fork
+          memories[home].run();
+        join_none
+      end
+      fork
+        dma.run();
+      join_none
+      apb.reset_outputs();
+    endtask
+
+    task cycles(int unsigned count);
+      repeat (count) @(posedge clock_vif.clk_i);
+    endtask
+
+    // Settings shared by many tests
+
+    function void set_core_backpressure(int unsigned ready_percent);
+      for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].set_backpressure(ready_percent);
+    endfunction
+
+    function void set_memory(int unsigned read_latency, int unsigned extra,
+                             int unsigned ready_percent);
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        memories[h].read_latency  = read_latency;
+        memories[h].extra_latency = extra;
+        memories[h].set_backpressure(ready_percent, 100 - ready_percent);
+      end
+    endfunction
+
+    // Waiting
+
+    function bit cores_idle();
+      for (int n = 0; n < int'(cfg.num_nodes); n++) if (!cores[n].idle()) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    task wait_quiet(string what, int unsigned limit);
+      int unsigned waited;
+      waited = 0;
+      while (!cores_idle() || dma.pending() != 0) begin
+        @(posedge clock_vif.clk_i);
+        waited++;
+        if (waited > limit) begin
+          fail($sformatf("%s: traffic did not drain within %0d cycles", what, limit));
+          return;
+        end
+      end
+    endtask
+
+    task wait_memory_idle(int unsigned quiet_cycles, int unsigned limit);
+      int unsigned waited;
+      bit idle;
+      waited = 0;
+      do begin
+        @(posedge clock_vif.clk_i);
+        waited++;
+        idle = 1'b1;
+        for (int h = 0; h < int'(cfg.num_homes); h++)
+        if (!memories[h].idle_for(quiet_cycles)) idle = 1'b0;
+      end while (!idle && waited < limit);
+      if (!idle) fail($sformatf("memory ports still busy after %0d cycles", limit));
+    endtask
+
+    // Registers
+
+    task read_reg(int offset, output logic [31:0] value);
+      bit slverr;
+      apb.read(ApbAddrWidth'(offset), value, slverr);
+      if (slverr) fail($sformatf("register read of 0x%03h answered PSLVERR", offset));
+    endtask
+
+    task write_reg(int offset, logic [31:0] value);
+      bit slverr;
+      apb.write(ApbAddrWidth'(offset), value, slverr);
+      if (slverr)
+        fail($sformatf("register write of 0x%08h to 0x%03h answered PSLVERR", value, offset));
+    endtask
+
+    // Counters start from zero, and freeze before they are read
+    task clear_counters();
+      write_reg(lnc_reg_map::CounterControl, 32'h3);
+    endtask
+
+    task freeze_counters();
+      write_reg(lnc_reg_map::CounterControl, 32'h0);
+    endtask
+
+    task wait_init(int unsigned limit);
+      logic [31:0] value;
+      logic [31:0] all_homes;
+      int unsigned polls;
+      all_homes = (32'h1 << cfg.num_homes) - 1;
+      polls = 0;
+      do begin
+        read_reg(lnc_reg_map::HomeInit, value);
+        polls++;
+      end while ((value & all_homes) != all_homes && polls < limit);
+      if ((value & all_homes) != all_homes)
+        fail($sformatf("HOME_INIT still 0x%0h after %0d polls", value, polls));
+    endtask
+
+    // Protocol errors raise the interrupt in every test; home AXI errors
+    // too unless the test injects them
+    task enable_error_irq(bit home_errors);
+      write_reg(lnc_reg_map::ErrorIrqEnable,
+                lnc_reg_map::ProtocolErrors | (home_errors ? lnc_reg_map::HomeErrors : 32'h0));
+    endtask
+
+    task check_error_status(bit home_errors_allowed);
+      logic [31:0] status;
+      logic [31:0] count;
+      read_reg(lnc_reg_map::ErrorStatus, status);
+      if ((status & lnc_reg_map::ProtocolErrors) != 0)
+        fail($sformatf("ERROR_STATUS 0x%08h reports a protocol error", status));
+      if (!home_errors_allowed && (status & lnc_reg_map::HomeErrors) != 0) begin
+        fail($sformatf("ERROR_STATUS 0x%08h reports a home AXI error", status));
+      end
+      for (int i = 0; i < 4; i++) begin
+        read_reg(lnc_reg_map::ErrorCounters + 4 * i, count);
+        if (count != 0)
+          fail($sformatf(
+               "error counter at 0x%03h reads %0d", lnc_reg_map::ErrorCounters + 4 * i, count));
+      end
+    endtask
+
+    // End of test: give back every L1 line, flush every line the test
+    // touched to memory, then compare memory with the store order
+    task finish(string test);
+      line_addr_t touched[$];
+      int unsigned next_core;
+      wait_quiet({test, " traffic"}, 400000);
+      for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].drain_l1();
+      wait_quiet({test, " L1 drain"}, 100000);
+
+      foreach (ref_model.lines[line]) begin
+        if (!in_state_region(cfg, addr_of(line)) && in_memory(cfg, addr_of(line)))
+          touched.push_back(line);
+      end
+      next_core = 0;
+      foreach (touched[i]) begin
+        lnc_core_op op;
+        op = new(OpFlush, addr_of(touched[i]));
+        cores[next_core].push(op);
+        next_core = (next_core + 1) % cfg.num_nodes;
+        if (i % 64 == 63) begin
+          while (cores[0].pending_ops.size() > 16) @(posedge clock_vif.clk_i);
+        end
+      end
+      wait_quiet({test, " final flush"}, 400000);
+      wait_memory_idle(200, 100000);
+
+      ref_model.report_outstanding();
+      ref_model.check_no_holders();
+      foreach (touched[i]) begin
+        ref_model.compare_memory(touched[i], memories[line_home(cfg, touched[i])].peek_line(
+                                 touched[i]));
+      end
+    endtask
+
+    function void summary(string test);
+      for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].summary();
+      for (int h = 0; h < int'(cfg.num_homes); h++) memories[h].summary();
+      dma.summary();
+      ref_model.summary();
+      if (expect_violation) begin
+        foreach (ref_model.violations[i])
+        if (i < 5) $display("expected violation: %s", ref_model.violations[i]);
+        if (ref_model.violation_count > 0) $display("TEST PASSED");
+        else $error("%s: the planted fault was not reported", test);
+      end else if (failures == 0 && ref_model.violation_count == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $error("%s: %0d failures and %0d reference model violations", test, failures,
+               ref_model.violation_count);
+      end
+    endfunction
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

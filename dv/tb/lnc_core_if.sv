@@ -1,0 +1,53 @@
+// Core port of one node, with handshake checks
+interface lnc_core_if (
+    input logic clk_i,
+    input logic rst_ni
+);
+  import lnc_pkg::*;
+
+  core_req_t req;
+  core_rsp_t rsp;
+
+  int node = 0;
+
+  property p_hold(logic valid, logic ready, logic [1023:0] payload);
+    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
+  // Requests and releases come from our own model, the rest from the node
+  a_request_hold :
+  assert property (p_hold(req.req_valid, rsp.req_ready, 1024'(req.req)))
+  else $error("core%0d: request changed before it was accepted", node);
+  a_release_hold :
+  assert property (p_hold(req.rel_valid, rsp.rel_ready, 1024'(req.rel)))
+  else $error("core%0d: release changed before it was accepted", node);
+  a_response_hold :
+  assert property (p_hold(rsp.rsp_valid, req.rsp_ready, 1024'(rsp.rsp)))
+  else $error("core%0d: response changed or dropped before it was accepted", node);
+  a_recall_hold :
+  assert property (p_hold(rsp.rcl_valid, req.rcl_ready, 1024'(rsp.rcl)))
+  else $error("core%0d: recall changed or dropped before it was accepted", node);
+
+  // Nothing is accepted or offered while the cluster is in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i)
+                                  !rst_ni |-> !rsp.req_ready && !rsp.rel_ready && !rsp.rsp_valid &&
+                                  !rsp.rcl_valid)
+  else $error("core%0d: port active during reset", node);
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rsp.req_ready, rsp.rel_ready, rsp.rsp_valid, rsp.rcl_valid}
+  ))
+  else $error("core%0d: unknown ready or valid from the node", node);
+  a_response_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp.rsp_valid |-> !$isunknown(
+      {rsp.rsp.id, rsp.rsp.kind, rsp.rsp.state}
+  ))
+  else $error("core%0d: unknown response header", node);
+  a_recall_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp.rcl_valid |-> !$isunknown(rsp.rcl))
+  else $error("core%0d: unknown recall", node);
+
+endinterface

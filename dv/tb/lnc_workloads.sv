@@ -1,0 +1,648 @@
+// Workloads and directed sequences of the top-level tests
+// verilator lint_off DECLFILENAME
+// One package per testbench file, holding the file's classes.
+package lnc_workloads_pkg;
+  import lnc_pkg::*;
+  import lnc_tb_pkg::*;
+  import lnc_ref_model_pkg::*;
+  import lnc_axi_mem_model_pkg::*;
+  import lnc_dma_master_pkg::*;
+  import lnc_core_model_pkg::*;
+  import lnc_cluster_env_pkg::*;
+
+  class lnc_workloads;
+    lnc_cluster_env env;
+    cfg_t cfg;
+    int unsigned nodes;
+
+    // Cover points counted over a test and printed at its end
+    int unsigned cover_upgrade_with_data;
+    int unsigned cover_fill_exclusive;
+    int unsigned cover_fill_stale;
+    int unsigned cover_sc_fail;
+    int unsigned cover_error_response;
+
+    function new(lnc_cluster_env env);
+      this.env = env;
+      cfg = env.cfg;
+      nodes = cfg.num_nodes;
+      cover_upgrade_with_data = 0;
+      cover_fill_exclusive = 0;
+      cover_fill_stale = 0;
+      cover_sc_fail = 0;
+      cover_error_response = 0;
+    endfunction
+
+    // Operation helpers
+
+    function lnc_core_op make_op(core_op_kind_e kind, addr_t addr, int unsigned size = 8,
+                                 logic [63:0] data = '0);
+      lnc_core_op op;
+      op = new(kind, addr & ~addr_t'(size - 1), size, data);
+      return op;
+    endfunction
+
+    function void note(lnc_core_op op);
+      if (op.error) cover_error_response++;
+      if (op.sent == CoreUpgrade && op.answer == RspFill) cover_upgrade_with_data++;
+      if (op.kind == OpStoreConditional && op.sc_fail) cover_sc_fail++;
+      if (!op.hit && op.kind inside {OpLoad, OpStore}) begin
+        if (op.fill_state inside {LineE, LineM}) cover_fill_exclusive++;
+        if (op.kind == OpLoad && op.fill_state == LineI && !op.error) cover_fill_stale++;
+      end
+    endfunction
+
+    task run_op(int core, lnc_core_op op);
+      env.cores[core].run_op(op);
+      note(op);
+    endtask
+
+    task store(int core, addr_t addr, logic [63:0] data);
+      run_op(core, make_op(OpStore, addr, 8, data));
+    endtask
+
+    task load(int core, addr_t addr, output lnc_core_op op);
+      op = make_op(OpLoad, addr);
+      run_op(core, op);
+    endtask
+
+    function addr_t line_addr(addr_t base, int unsigned index);
+      return base + addr_t'(index) * LineBytes;
+    endfunction
+
+    // Lines that fall into one L2 set, assuming the set is the low bits of
+    // the line address
+    function addr_t same_set(addr_t addr, int unsigned way);
+      return addr + addr_t'(way) * addr_t'(cfg.l2_sets) * LineBytes;
+    endfunction
+
+    function void print_cover(string test);
+      $display("%s cover: fills E/M %0d, stale fills %0d, Upgrades answered with data %0d, SC failures %0d, error responses %0d",
+               test, cover_fill_exclusive, cover_fill_stale, cover_upgrade_with_data, cover_sc_fail,
+               cover_error_response);
+    endfunction
+
+    // Random operation over an address window
+    function lnc_core_op random_op(addr_t base, addr_t span, int unsigned store_percent, bit atomics);
+      lnc_core_op op;
+      int unsigned roll;
+      int unsigned size;
+      addr_t addr;
+      size = 1 << pick(0, 3);
+      addr = base + (addr_t'({$urandom, $urandom}) % span);
+      roll = pick(0, 99);
+      if (!atomics || roll < 80) begin
+        op = make_op(chance(store_percent) ? OpStore : OpLoad, addr, size, random_word());
+      end else if (roll < 86) begin
+        op = make_op(OpAmo, addr, chance(50) ? 8 : 4, random_word() & 64'hff);
+        op.amo = amo_op_e'(pick(0, 8) == 0 ? AmoSwap : (chance(50) ? AmoAdd : AmoMaxu));
+      end else if (roll < 90) begin
+        op = make_op(OpLoadReserved, addr, 8);
+      end else if (roll < 93) begin
+        op = make_op(OpStoreConditional, addr, 8, random_word());
+      end else if (roll < 95) begin
+        op = make_op(OpClean, addr);
+      end else if (roll < 97) begin
+        op = make_op(OpFlush, addr);
+      end else begin
+        op = make_op(OpEvict, addr);
+      end
+      return op;
+    endfunction
+
+    // Stream ops into every core, keeping each core's queue short
+    task stream(int unsigned per_core, addr_t base, addr_t span, int unsigned store_percent, bit atomics,
+                bit private_split, int unsigned private_percent);
+      lnc_core_op ops[MaxNodes][$];
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int unsigned i = 0; i < per_core; i++) begin
+          lnc_core_op op;
+          if (private_split && chance(private_percent)) begin
+            op = random_op(env.plan.private_base + addr_t'(n) * env.plan.private_span, env.plan.private_span,
+                           store_percent, atomics);
+          end else begin
+            op = random_op(base, span, store_percent, atomics);
+          end
+          ops[n].push_back(op);
+        end
+      end
+      for (int unsigned i = 0; i < per_core; i++) begin
+        for (int n = 0; n < int'(nodes); n++) begin
+          while (env.cores[n].pending_ops.size() > 24) @(posedge env.clock_vif.clk_i);
+          env.cores[n].push(ops[n][i]);
+        end
+      end
+      env.wait_quiet("stream", 2000000);
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int i = 0; i < ops[n].size(); i++) note(ops[n][i]);
+      end
+    endtask
+
+    // DMA traffic next to the cores
+    task dma_stream(int unsigned count, addr_t base, addr_t span, bit errors);
+      for (int unsigned i = 0; i < count; i++) begin
+        lnc_axi_txn txn;
+        addr_t target;
+        addr_t target_span;
+        target = base;
+        target_span = span;
+        if (errors && chance(3)) begin
+          target = state_region_base(cfg);
+          target_span = 40'h100;
+        end
+        txn = env.dma.make_random(chance(50), target, target_span, errors, errors);
+        env.dma.expect_bridge(txn);
+        while (env.dma.pending() >= 16) @(posedge env.clock_vif.clk_i);
+        env.dma.submit_when_free(txn);
+        if (chance(20)) env.cycles(pick(1, 30));
+      end
+    endtask
+
+    // Tests
+
+    task smoke();
+      lnc_core_op op;
+      for (int n = 0; n < int'(nodes); n++) begin
+        store(n, env.plan.private_base + addr_t'(n) * env.plan.private_span, 64'h1000 + 64'(n));
+        load(n, env.plan.private_base + addr_t'(n) * env.plan.private_span, op);
+        if (op.result != 64'h1000 + 64'(n)) env.fail($sformatf("smoke: core%0d read back %0h", n, op.result));
+        load(n, env.plan.shared_base, op);
+      end
+      store(0, env.plan.shared_base, 64'hfeed);
+      for (int n = 0; n < int'(nodes); n++) load(n, env.plan.shared_base, op);
+      dma_stream(20, env.plan.shared_base, 40'h200, 1'b0);
+    endtask
+
+    task random_mixed(int unsigned per_core);
+      env.set_core_backpressure(70);
+      env.set_memory(20, 30, 70);
+      for (int n = 0; n < int'(nodes); n++) begin
+        env.cores[n].set_answer_delay(1, 12);
+        env.cores[n].l1_lines = 16;
+      end
+      env.dma.set_backpressure(70);
+      env.dma.w_early_percent = 20;
+      fork
+        stream(per_core, env.plan.shared_base, env.plan.shared_span, 40, 1'b1, 1'b1, 50);
+        dma_stream(per_core / 4, env.plan.shared_base, env.plan.shared_span, 1'b1);
+      join
+    endtask
+
+    task dma_coherence(int unsigned per_core);
+      env.set_core_backpressure(80);
+      fork
+        stream(per_core, env.plan.dma_base, env.plan.dma_span, 50, 1'b0, 1'b0, 0);
+        dma_stream(per_core, env.plan.dma_base, env.plan.dma_span, 1'b0);
+      join
+    endtask
+
+    // Cache-to-cache latency for every ordered node pair, with the owner's
+    // L1 holding the line M (recall answered in 4 cycles) and without it
+    task c2c_latency();
+      int unsigned worst;
+      int unsigned index;
+      lnc_core_op op;
+      worst = 0;
+      index = 0;
+      for (int n = 0; n < int'(nodes); n++) begin
+        env.cores[n].set_answer_delay(4, 4);
+        env.cores[n].set_backpressure(100);
+      end
+      for (int variant = 0; variant < 2; variant++) begin
+        for (int owner = 0; owner < int'(nodes); owner++) begin
+          for (int reader = 0; reader < int'(nodes); reader++) begin
+            addr_t addr;
+            int unsigned latency;
+            if (owner == reader) continue;
+            addr = line_addr(env.plan.directed(0), index++);
+            store(owner, addr, {32'(owner), 32'(reader)});
+            if (variant == 1) run_op(owner, make_op(OpEvict, addr));
+            env.cycles(3 * cfg.num_frames * 4);
+            load(reader, addr, op);
+            if (op.hit || op.first_data < 0 || op.accepted < 0) begin
+              env.fail($sformatf("c2c_latency: core%0d load of core%0d's line was not a miss", reader, owner));
+              continue;
+            end
+            latency = int'(op.first_data - op.accepted);
+            if (latency > worst) worst = latency;
+            $display("c2c_latency: owner %0d reader %0d owner L1 %s: %0d cycles", owner, reader,
+                     variant == 0 ? "M" : "empty", latency);
+            if (latency > 64) begin
+              env.fail($sformatf("c2c_latency: owner %0d reader %0d took %0d cycles, over the 64-cycle target",
+                                 owner, reader, latency));
+            end
+          end
+        end
+      end
+      $display("c2c_latency: worst %0d cycles over %0d pairs (target 64)", worst, index);
+    endtask
+
+    task read_node_counters(int counter, output logic [31:0] values[MaxNodes]);
+      for (int n = 0; n < MaxNodes; n++) values[n] = '0;
+      for (int n = 0; n < int'(nodes); n++) env.read_reg(lnc_reg_map::node_counter(n, counter), values[n]);
+    endtask
+
+    // 90% private and 10% shared streams; bank reads per probe per node
+    task snoop_filter(int unsigned per_core);
+      logic [31:0] seen[MaxNodes];
+      logic [31:0] reads[MaxNodes];
+      env.clear_counters();
+      stream(per_core, env.plan.shared_base, env.plan.shared_span, 30, 1'b0, 1'b1, 90);
+      env.freeze_counters();
+      read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
+      read_node_counters(lnc_reg_map::NodeBankReads, reads);
+      for (int n = 0; n < int'(nodes); n++) begin
+        $display("snoop_filter: node %0d: %0d probes, %0d bank reads, %0d.%0d%% (target at most 30%%)", n, seen[n],
+                 reads[n], seen[n] == 0 ? 0 : reads[n] * 100 / seen[n],
+                 seen[n] == 0 ? 0 : (reads[n] * 1000 / seen[n]) % 10);
+        if (seen[n] == 0) env.fail($sformatf("snoop_filter: node %0d counted no probes", n));
+        else if (64'(reads[n]) * 100 > 64'(seen[n]) * 30) begin
+          env.fail($sformatf("snoop_filter: node %0d bank reads over 30%% of probes", n));
+        end
+      end
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+    endtask
+
+    // Uniform random over the random window with every MSHR busy
+    task throughput(int unsigned per_core);
+      logic [31:0] ring[5];
+      logic [31:0] nacks[MaxNodes];
+      logic [31:0] seen[MaxNodes];
+      logic [31:0] completions[MaxNodes];
+      logic [31:0] reissues[MaxNodes];
+      longint issued_sum;
+      longint full_before[MaxNodes];
+      longint start;
+      longint elapsed;
+      longint nack_sum;
+      longint seen_sum;
+      env.set_memory(20, 0, 100);
+      for (int n = 0; n < int'(nodes); n++) begin
+        env.cores[n].max_outstanding = 2 * cfg.num_mshrs;
+        env.cores[n].lookahead = 32;
+        env.cores[n].set_backpressure(100);
+        full_before[n] = env.cores[n].busy_cycles_full;
+      end
+      env.clear_counters();
+      start = env.ref_model.cycle;
+      stream(per_core, env.plan.random_base, env.plan.random_span, 30, 1'b0, 1'b0, 0);
+      elapsed = env.ref_model.cycle - start;
+      env.freeze_counters();
+      env.read_reg(lnc_reg_map::ProbeSlots, ring[0]);
+      env.read_reg(lnc_reg_map::ProbeBusy, ring[1]);
+      env.read_reg(lnc_reg_map::NoticeBusy, ring[2]);
+      env.read_reg(lnc_reg_map::BlockSlots, ring[3]);
+      env.read_reg(lnc_reg_map::BlockBusy, ring[4]);
+      read_node_counters(lnc_reg_map::NodeNacksReceived, nacks);
+      read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
+      read_node_counters(lnc_reg_map::NodeCompletions, completions);
+      read_node_counters(lnc_reg_map::NodeReissues, reissues);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      nack_sum = 0;
+      seen_sum = 0;
+      issued_sum = 0;
+      for (int n = 0; n < int'(nodes); n++) begin
+        nack_sum += nacks[n];
+        seen_sum += seen[n];
+        issued_sum += 64'(completions[n]) + reissues[n];
+        $display("throughput: core %0d kept %0d requests out for %0d of %0d cycles", n, 2 * cfg.num_mshrs,
+                 env.cores[n].busy_cycles_full - full_before[n], elapsed);
+      end
+      $display("throughput: %0d cycles, probe slots %0d, with probes %0d, with notices %0d, block slots %0d, busy %0d, nacks received %0d, probes seen %0d",
+               elapsed, ring[0], ring[1], ring[2], ring[3], ring[4], nack_sum, seen_sum);
+      if (ring[0] == 0 || seen_sum == 0) begin
+        env.fail("throughput: the counters show no probe traffic");
+        return;
+      end
+      $display("throughput: probe-slot utilization %0d%% (target at least 80%%), probes alone %0d%%, block slots %0d%%, nack rate %0d.%0d%% (target at most 10%%)",
+               (64'(ring[1]) + ring[2]) * 100 / ring[0], 64'(ring[1]) * 100 / ring[0],
+               ring[3] == 0 ? 0 : 64'(ring[4]) * 100 / ring[3], nack_sum * 100 / seen_sum,
+               (nack_sum * 1000 / seen_sum) % 10);
+      // The register map divides by probes seen, which counts each probe at
+      // every node it passes, so the rate per probe issued is shown as well
+      if (issued_sum != 0) begin
+        $display("throughput: nacks per probe issued %0d.%0d%% (%0d completions and reissues)",
+                 nack_sum * 100 / issued_sum, (nack_sum * 1000 / issued_sum) % 10, issued_sum);
+      end
+      if ((64'(ring[1]) + ring[2]) * 100 < 64'(ring[0]) * 80) env.fail("throughput: probe-slot utilization under 80%");
+      if (nack_sum * 100 > seen_sum * 10) env.fail("throughput: nacks over 10% of probes");
+    endtask
+
+    // Test&Test&Set on one lock by every core
+    int lock_holder;
+    int unsigned acquisitions;
+
+    task tts_worker(int core, int unsigned rounds);
+      lnc_core_op op;
+      for (int unsigned r = 0; r < rounds; r++) begin
+        bit acquired;
+        acquired = 1'b0;
+        while (!acquired) begin
+          load(core, env.plan.lock_addr, op);
+          if (op.result != 0) begin
+            env.cores[core].push(make_op(OpPause, env.plan.lock_addr));
+            env.cycles(pick(2, 10));
+            continue;
+          end
+          op = make_op(OpAmo, env.plan.lock_addr, 8, 64'd1);
+          op.amo = AmoSwap;
+          run_op(core, op);
+          acquired = !op.error && op.result == 0;
+        end
+        if (lock_holder >= 0) env.fail($sformatf("tts: core%0d took the lock held by core%0d", core, lock_holder));
+        lock_holder = core;
+        acquisitions++;
+        load(core, env.plan.counter_addr, op);
+        store(core, env.plan.counter_addr, op.result + 1);
+        lock_holder = -1;
+        store(core, env.plan.lock_addr, 64'd0);
+        env.cycles(pick(0, 20));
+      end
+    endtask
+
+    task tts_lock(int unsigned rounds);
+      logic [31:0] most[MaxNodes];
+      lnc_core_op op;
+      lock_holder = -1;
+      acquisitions = 0;
+      env.clear_counters();
+      store(0, env.plan.lock_addr, 64'd0);
+      store(0, env.plan.counter_addr, 64'd0);
+      // The outer fork keeps wait fork away from the models' own threads
+      fork
+        begin
+          for (int n = 0; n < int'(nodes); n++) begin
+            automatic int core = n;
+            fork
+              tts_worker(core, rounds);
+            join_none
+          end
+          wait fork;
+        end
+      join
+      load(0, env.plan.counter_addr, op);
+      if (op.result != 64'(acquisitions)) begin
+        env.fail($sformatf("tts: counter %0d after %0d acquisitions", op.result, acquisitions));
+      end
+      env.freeze_counters();
+      read_node_counters(lnc_reg_map::NodeMaxReissues, most);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      for (int n = 0; n < int'(nodes); n++) begin
+        $display("tts: node %0d most reissues of one request %0d (bound 16)", n, most[n][4:0]);
+        if (most[n][4:0] > 16) env.fail($sformatf("tts: node %0d reissued a request %0d times", n, most[n]));
+      end
+    endtask
+
+    // Corner: an Upgrade loses to a concurrent write miss
+    task corner_upgrade_race();
+      lnc_core_op op;
+      int unsigned index;
+      index = 0;
+      for (int writer = 0; writer < int'(nodes); writer++) begin
+        for (int upgrader = 0; upgrader < int'(nodes); upgrader++) begin
+          if (writer == upgrader) continue;
+          for (int delay = -9; delay <= 9; delay += 3) begin
+            addr_t addr;
+            lnc_core_op upgrade;
+            lnc_core_op miss;
+            addr = line_addr(env.plan.directed(0), index++);
+            load(upgrader, addr, op);
+            load((upgrader + 1) % nodes == writer ? (upgrader + 2) % nodes : (upgrader + 1) % nodes, addr, op);
+            env.cycles(30);
+            upgrade = make_op(OpStore, addr, 8, 64'hAAAA_0000 + 64'(index));
+            miss = make_op(OpStore, addr + 40'd8, 8, 64'hBBBB_0000 + 64'(index));
+            if (delay < 0) begin
+              env.cores[writer].push(miss);
+              env.cycles(-delay);
+              env.cores[upgrader].push(upgrade);
+            end else begin
+              env.cores[upgrader].push(upgrade);
+              env.cycles(delay);
+              env.cores[writer].push(miss);
+            end
+            while (!upgrade.done || !miss.done) env.cycles(1);
+            note(upgrade);
+            note(miss);
+          end
+        end
+      end
+    endtask
+
+    // Corner: a third probe passes the old owner while the block travels
+    task corner_third_probe();
+      int unsigned index;
+      index = 0;
+      for (int owner = 0; owner < int'(nodes); owner++) begin
+        int first;
+        int third;
+        first = (owner + 1) % nodes;
+        third = (owner + nodes - 1) % nodes;
+        if (third == first) third = (owner + 2) % nodes;
+        if (third == owner) continue;
+        for (int delay = 0; delay <= 30; delay += 2) begin
+          addr_t addr;
+          lnc_core_op steal;
+          lnc_core_op late;
+          addr = line_addr(env.plan.directed(1), index++);
+          store(owner, addr, 64'h0100 + 64'(index));
+          env.cycles(20);
+          steal = make_op(OpStore, addr, 8, 64'h0200 + 64'(index));
+          late = make_op((delay % 4 == 0) ? OpLoad : OpStore, addr + 40'd16, 8, 64'h0300 + 64'(index));
+          env.cores[first].push(steal);
+          env.cycles(delay);
+          env.cores[third].push(late);
+          while (!steal.done || !late.done) env.cycles(1);
+          note(steal);
+          note(late);
+        end
+      end
+    endtask
+
+    // Corner: a write-back crosses a read miss at the home
+    task corner_wb_cross_read();
+      int unsigned index;
+      index = 0;
+      for (int owner = 0; owner < int'(nodes); owner++) begin
+        int reader;
+        reader = (owner + 3) % nodes;
+        if (reader == owner) reader = (owner + 1) % nodes;
+        if (reader == owner) continue;
+        for (int delay = -6; delay <= 12; delay += 2) begin
+          addr_t addr;
+          lnc_core_op evict;
+          lnc_core_op read;
+          addr = line_addr(env.plan.directed(2), index++);
+          store(owner, addr, 64'h0400 + 64'(index));
+          env.cycles(20);
+          // Odd steps flush, even steps push the line out of the L2 set
+          read = make_op(OpLoad, addr);
+          if (delay % 4 == 0) begin
+            for (int way = 1; way <= int'(cfg.l2_ways); way++) begin
+              env.cores[owner].push(make_op(OpLoad, same_set(addr, way)));
+            end
+            evict = make_op(OpLoad, same_set(addr, cfg.l2_ways + 1));
+          end else begin
+            evict = make_op(OpFlush, addr);
+          end
+          if (delay < 0) begin
+            env.cores[reader].push(read);
+            env.cycles(-delay);
+            env.cores[owner].push(evict);
+          end else begin
+            env.cores[owner].push(evict);
+            env.cycles(delay);
+            env.cores[reader].push(read);
+          end
+          while (!evict.done || !read.done) env.cycles(1);
+          note(read);
+        end
+      end
+      env.wait_quiet("corner_wb_cross_read", 100000);
+    endtask
+
+    // Corner: an Exclusive eviction notice crosses a probe
+    task corner_notice_cross_probe();
+      int unsigned index;
+      lnc_core_op op;
+      int unsigned exclusive_before;
+      index = 0;
+      for (int owner = 0; owner < int'(nodes); owner++) begin
+        int other;
+        other = (owner + 5) % nodes;
+        if (other == owner) other = (owner + 1) % nodes;
+        if (other == owner) continue;
+        for (int delay = -6; delay <= 12; delay += 2) begin
+          addr_t addr;
+          lnc_core_op evict;
+          lnc_core_op probe;
+          addr = line_addr(env.plan.directed(3), index++);
+          exclusive_before = cover_fill_exclusive;
+          load(owner, addr, op);
+          if (op.fill_state != LineE) begin
+            env.fail($sformatf("corner_notice_cross_probe: first reader of a fresh line got %s, not E",
+                               state_name(op.fill_state)));
+          end
+          run_op(owner, make_op(OpEvict, addr));
+          env.cycles(20);
+          if (delay % 4 == 0) begin
+            for (int way = 1; way <= int'(cfg.l2_ways); way++) begin
+              env.cores[owner].push(make_op(OpLoad, same_set(addr, way)));
+            end
+            evict = make_op(OpLoad, same_set(addr, cfg.l2_ways + 1));
+          end else begin
+            evict = make_op(OpFlush, addr);
+          end
+          probe = make_op((delay % 3 == 0) ? OpStore : OpLoad, addr, 8, 64'h0500 + 64'(index));
+          if (delay < 0) begin
+            env.cores[other].push(probe);
+            env.cycles(-delay);
+            env.cores[owner].push(evict);
+          end else begin
+            env.cores[owner].push(evict);
+            env.cycles(delay);
+            env.cores[other].push(probe);
+          end
+          while (!evict.done || !probe.done) env.cycles(1);
+          note(probe);
+        end
+      end
+      env.wait_quiet("corner_notice_cross_probe", 100000);
+    endtask
+
+    // Corner: power a node down while it holds dirty lines and has misses
+    // in flight, let the others use its lines, then wake it. The node is
+    // off once DRAINED, FLUSHED and WINDOWS_CLOSED are all set for it, and
+    // awake again once COLD_DONE is set after the request is cleared.
+    task wait_power(int node, bit down, int unsigned limit);
+      logic [31:0] status;
+      int unsigned polls;
+      bit reached;
+      polls = 0;
+      do begin
+        env.read_reg(lnc_reg_map::PowerStatus, status);
+        polls++;
+        if (down) reached = status[node] && status[8+node] && status[16+node];
+        else reached = status[24+node];
+      end while (!reached && polls < limit);
+      if (!reached) env.fail($sformatf("corner_power_down: node %0d never reported %s (POWER_STATUS 0x%08h)", node,
+                                       down ? "off" : "awake", status));
+    endtask
+
+    task corner_power_down();
+      int victim;
+      lnc_core_op op;
+      addr_t base;
+      victim = nodes > 2 ? 2 : 0;
+      base = env.plan.directed(4);
+      for (int i = 0; i < 16; i++) store(victim, line_addr(base, i), 64'h0600 + 64'(i));
+      for (int i = 0; i < 8; i++) env.cores[victim].push(make_op(OpLoad, line_addr(env.plan.shared_base, i)));
+      for (int n = 0; n < int'(nodes); n++) begin
+        if (n == victim) continue;
+        env.cores[n].push(make_op(OpLoad, line_addr(base, n)));
+        env.cores[n].push(make_op(OpStore, line_addr(base, n + 8), 8, 64'h0700));
+      end
+      env.write_reg(lnc_reg_map::PowerRequest, 32'(1) << victim);
+      wait_power(victim, 1'b1, 5000);
+      for (int i = 0; i < 16; i++) load((victim + 1) % nodes, line_addr(base, i), op);
+      env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
+      wait_power(victim, 1'b0, 5000);
+      for (int i = 0; i < 16; i++) load(victim, line_addr(base, i), op);
+      store(victim, line_addr(base, 0), 64'h0800);
+    endtask
+
+    // Memory read errors reach the cores and the DMA master as errors
+    task mem_error();
+      lnc_core_op op;
+      env.ref_model.allow_error_responses = 1'b1;
+      for (int i = 0; i < 8; i++) begin
+        addr_t addr;
+        addr = line_addr(env.plan.directed(5), i);
+        env.memories[line_home(cfg, line_of(addr))].inject_error(addr, addr + 40'd63, 1'b0,
+                                                                 (i % 2 == 0) ? AxiRespSlverr : AxiRespDecerr, 1);
+        env.ref_model.mark_unknown(line_of(addr));
+        load(i % nodes, addr, op);
+        if (!op.error) env.fail($sformatf("mem_error: load of 0x%010h completed without an error", addr));
+      end
+      begin
+        lnc_axi_txn txn;
+        addr_t addr;
+        addr = line_addr(env.plan.directed(5), 16);
+        env.memories[line_home(cfg, line_of(addr))].inject_error(addr, addr + 40'd63, 1'b0, AxiRespSlverr, 1);
+        env.ref_model.mark_unknown(line_of(addr));
+        txn = env.dma.make(1'b0, 4'd1, addr, 1, 5, AxiBurstIncr);
+        txn.accept_error = 1'b1;
+        txn.expect_resp = AxiRespSlverr;
+        env.dma.submit(txn);
+        env.dma.wait_done(txn);
+      end
+      stream(200, env.plan.shared_base, env.plan.shared_span, 30, 1'b1, 1'b0, 0);
+    endtask
+
+    task run(string name, int unsigned size);
+      logic [31:0] id;
+      env.read_reg(lnc_reg_map::Id, id);
+      if (id != 32'h4c4e_4352) env.fail($sformatf("ID reads 0x%08h", id));
+      env.wait_init(10000);
+      env.enable_error_irq(name != "mem_error");
+      case (name)
+        "smoke": smoke();
+        "random_mixed": random_mixed(size);
+        "dma_coherence": dma_coherence(size);
+        "c2c_latency": c2c_latency();
+        "snoop_filter": snoop_filter(size);
+        "throughput": throughput(size);
+        "tts_lock": tts_lock(size);
+        "corner_upgrade_race": corner_upgrade_race();
+        "corner_third_probe": corner_third_probe();
+        "corner_wb_cross_read": corner_wb_cross_read();
+        "corner_notice_cross_probe": corner_notice_cross_probe();
+        "corner_power_down": corner_power_down();
+        "mem_error": mem_error();
+        default: env.fail($sformatf("no test named '%s'", name));
+      endcase
+      print_cover(name);
+    endtask
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

@@ -1,0 +1,14 @@
+-F ../../rtl/cluster.f
+lnc_tb_pkg.sv
+lnc_axi_if.sv
+lnc_core_if.sv
+lnc_apb_if.sv
+lnc_ref_model.sv
+lnc_axi_mem_model.sv
+lnc_dma_master.sv
+lnc_apb_driver.sv
+lnc_core_model.sv
+lnc_cluster_env.sv
+lnc_workloads.sv
+tb_cluster.sv
+tb_cluster_formal.sv

@@ -1,0 +1,18 @@
++define+LNC_TB_DUT=lnc_tb_ideal_cluster
+../../rtl/pkg/lnc_pkg.sv
+../tb/lnc_tb_pkg.sv
+../tb/lnc_axi_if.sv
+../tb/lnc_core_if.sv
+../tb/lnc_apb_if.sv
+../tb/lnc_ref_model.sv
+../tb/lnc_axi_mem_model.sv
+../tb/lnc_dma_master.sv
+../tb/lnc_apb_driver.sv
+../tb/lnc_core_model.sv
+../tb/lnc_cluster_env.sv
+../tb/lnc_workloads.sv
+../tb/tb_cluster.sv
+../tb/tb_cluster_formal.sv
+lnc_tb_ideal_cluster.sv
+tb_selftest_loopback.sv
+tb_selftest_ref_model.sv
