@@ -22,6 +22,34 @@ unit                job
 The atomics unit (``lnc_node_amo``) joins later between ``lnc_l2`` and
 the data array.
 
+Ports of ``lnc_node``
+---------------------
+
+``lnc_node`` takes ``Cfg``, its stop number ``StopId`` and the core port
+types ``core_req_t`` and ``core_rsp_t`` as parameters.
+
+==================  =========  =========================  ==============================================
+port                direction  type                       description
+==================  =========  =========================  ==============================================
+``clk_i``           in         ``logic``                  cluster clock
+``rst_ni``          in         ``logic``                  node reset, active low (cluster or node-local)
+``core_req_i``      in         ``core_req_t``             request and release channels from the core
+``core_rsp_o``      out        ``core_rsp_t``             response and recall channels to the core
+``view_i``          in         ``stop_view_t``            slot in the stop's first stage
+``view_data_i``     in         ``line_data_t``            data of that slot
+``cmd_o``           out        ``stop_cmd_t``             command for that slot
+``insert_data_o``   out        ``line_data_t``            data of an inserted block
+``take_o``          out        ``logic``                  copy the passing block and set the delivery bit
+``ready_i``         in         ``logic``                  ring stamped and every home initialized
+``rt_cfg_i``        in         ``rt_cfg_t``               retry limit, fill timeout, window, filter enable
+``power_i``         in         ``node_power_ctrl_t``      drain, flush and cold-start requests
+``power_o``         out        ``node_power_status_t``    drain, flush and cold-start progress
+``events_o``        out        ``node_events_t``          one-cycle event pulses for the counters
+==================  =========  =========================  ==============================================
+
+The core port accepts nothing while ``rst_ni`` is low or ``ready_i`` is
+low.
+
 Interfaces
 ----------
 
