@@ -1,0 +1,8 @@
+-F common.f
+node/lnc_l2_data.sv
+node/lnc_l2_plru.sv
+node/lnc_l2_tags.sv
+node/lnc_dual_tags_bank.sv
+node/lnc_dual_tags.sv
+node/lnc_presence_filter.sv
+node/lnc_wb_buffer.sv
