@@ -66,10 +66,11 @@ while IFS=$'\t' read -r unit rows test files; do
   # shellcheck disable=SC2086
   set -- $files
   [ -e "$1" ] || { echo "$unit: no RTL yet" >&2; continue; }
-  control_rows=$(( (rows + 1) / 2 ))
+  control_rows=${rows%+*}
+  data_rows=${rows#*+}
   for kind in control data; do
     count=$control_rows
-    [ "$kind" = data ] && count=$(( rows - control_rows ))
+    [ "$kind" = data ] && count=$data_rows
     [ "$count" -gt 0 ] || continue
     candidates "$kind" "$@" | shuf --random-source=<(seed_source "$unit$kind") | while IFS= read -r row; do
       [ "$count" -gt 0 ] || break
