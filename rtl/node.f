@@ -1,4 +1,5 @@
 -F common.f
+pkg/lnc_node_pkg.sv
 node/lnc_l2_data.sv
 node/lnc_l2_plru.sv
 node/lnc_l2_tags.sv
@@ -6,3 +7,4 @@ node/lnc_dual_tags_bank.sv
 node/lnc_dual_tags.sv
 node/lnc_presence_filter.sv
 node/lnc_wb_buffer.sv
+node/lnc_node_req.sv

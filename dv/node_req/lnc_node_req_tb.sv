@@ -1,0 +1,1128 @@
+// Unit testbench of the node request engine on a behavioural ring
+module lnc_node_req_tb;
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam stop_id_t Me = stop_id_t'(2);
+  localparam stop_id_t Other = stop_id_t'(5);
+  localparam stop_id_t OwnerNode = stop_id_t'(6);
+  localparam int Stages = 3 * Cfg.num_frames;
+  localparam int NumMshrs = Cfg.num_mshrs;
+  // Stages downstream of the view where the remote agents act
+  localparam int HomeStage0 = 6;
+  localparam int HomeStage1 = 16;
+  localparam int OwnerStage = 11;
+  localparam int MasterStage = Stages - 1;
+  localparam int FillerDropStage = 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // DUT ports
+  logic miss_valid;
+  logic miss_ready;
+  miss_req_t miss;
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic fill_done_valid;
+  fill_done_t fill_done;
+  mshr_view_t [NumMshrs-1:0] mshr_view;
+  logic [NumMshrs-1:0] mshr_stale;
+  logic [NumMshrs-1:0] mshr_window;
+  logic probe_seen_valid;
+  probe_seen_t probe_seen;
+  stop_view_t view;
+  line_data_t view_data;
+  stop_cmd_t cmd;
+  logic take;
+  logic send_valid;
+  logic send_ready;
+  block_send_t send;
+  line_data_t send_data;
+  rt_cfg_t rt_cfg;
+  node_events_t events;
+
+  lnc_node_req #(
+      .Cfg   (Cfg),
+      .StopId(Me)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ready_i           (1'b1),
+      .miss_valid_i      (miss_valid),
+      .miss_ready_o      (miss_ready),
+      .miss_i            (miss),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_o            (fill),
+      .fill_done_valid_i (fill_done_valid),
+      .fill_done_i       (fill_done),
+      .mshr_view_o       (mshr_view),
+      .mshr_stale_o      (mshr_stale),
+      .mshr_window_i     (mshr_window),
+      .probe_seen_valid_i(probe_seen_valid),
+      .probe_seen_i      (probe_seen),
+      .view_i            (view),
+      .view_data_i       (view_data),
+      .cmd_o             (cmd),
+      .take_o            (take),
+      .block_send_valid_o(send_valid),
+      .block_send_ready_i(send_ready),
+      .block_send_o      (send),
+      .block_send_data_o (send_data),
+      .rt_cfg_i          (rt_cfg),
+      .events_o          (events)
+  );
+
+  // Behavioural ring: ring_hdr[s] is s stages downstream of the view
+  slot_hdr_t ring_hdr[Stages];
+  line_data_t ring_data[Stages];
+  int ring_age[Stages];
+
+  always_comb begin
+    view.valid = 1'b1;
+    view.parity_ok = 1'b1;
+    view.hdr = ring_hdr[0];
+    view_data = ring_data[0];
+  end
+
+  // Reference model of the remote world, per line
+  typedef struct {
+    bit owner_node;
+    bit cached;
+    line_data_t value;
+    int nacks;
+    int bads;
+    bit drop_reply;
+    bit reply_error;
+    int reply_delay;
+  } line_world_t;
+
+  // Reference model of one outstanding request
+  typedef struct {
+    msg_e first_msg;
+    msg_e expect_msg;
+    bit inserted;
+    bit on_ring;
+    int insert_cycle;
+    int nacks;
+    bit acked;
+    bit expect_data;
+    bit exclusive;
+    bit stale;
+    bit error;
+    bit timeout;
+    bit notice_due;
+    line_state_e expect_state;
+    bit expect_grant;
+    line_data_t expect_value;
+    bit filling;
+    bit must_escalate;
+    int inserts;
+    int freed_at;
+  } request_t;
+
+  line_world_t world[line_addr_t];
+  request_t requests[line_addr_t];
+
+  // Pending responses and replies of the remote agents
+  typedef struct {
+    int due;
+    int stage;
+    probe_resp_t resp;
+  } pending_resp_t;
+
+  typedef struct {
+    int due;
+    int stage;
+    slot_hdr_t hdr;
+    line_data_t data;
+  } pending_block_t;
+
+  line_addr_t fill_line_of[NumMshrs];
+  // Own probes whose response trails in this slot, tracked by the testbench
+  bit trail_expected[Stages];
+  msg_e trail_msg[Stages];
+  line_addr_t trail_line[Stages];
+  pending_resp_t resp_queue[$];
+  pending_block_t block_queue[$];
+  pending_block_t inject_queue[$];
+
+  int cycle;
+  int errors;
+  int fills_seen;
+  int done_seen;
+  int nacks_seen;
+  int bad_seen;
+  int unmatched_seen;
+  int timeout_seen;
+  int c2c_seen;
+  int reissue_seen;
+  int expect_reissues;
+  int allocations;
+  int merges;
+  int expect_unmatched;
+  int expect_bad;
+  int expect_timeouts;
+  int expect_c2c;
+  int notices_seen;
+  int expect_notices;
+  int fill_ready_percent;
+  bit block_parity[2];
+  bit grant_on;
+  bit starving_seen_loop;
+  int grant_loop_cycle;
+  int reserve_frame;
+  bit reserve_other;
+  line_data_t last_value;
+
+  function automatic line_data_t random_line_data();
+    line_data_t value;
+    for (int w = 0; w < LineWidth / 32; w++) value[w*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic void fail(string text);
+    $error("%s", text);
+    errors++;
+  endfunction
+
+  function automatic int home_stage(line_addr_t line);
+    return line[1] ? HomeStage1 : HomeStage0;
+  endfunction
+
+  function automatic stop_id_t home_id(line_addr_t line);
+    return home_stop_id(line_home(Cfg, line));
+  endfunction
+
+  // The owner's answer, from the owner table of the protocol specification
+  function automatic void owner_answer(line_addr_t line, slot_hdr_t probe, int stage);
+    pending_resp_t pending;
+    pending_block_t block;
+    line_world_t lw;
+    lw = world[line];
+    pending.due = cycle + 3;
+    pending.stage = stage;
+    pending.resp = RespNone;
+    if (lw.nacks > 0) begin
+      world[line].nacks--;
+      pending.resp.nack = 1'b1;
+      resp_queue.push_back(pending);
+      return;
+    end
+    if (lw.bads > 0) begin
+      world[line].bads--;
+      pending.resp.nack = 1'b1;
+      pending.resp.ack  = 1'b1;
+      resp_queue.push_back(pending);
+      return;
+    end
+    pending.resp.ack = 1'b1;
+    block.hdr = '0;
+    block.hdr.valid = 1'b1;
+    block.hdr.msg = MsgDataReply;
+    block.hdr.line = line;
+    block.hdr.dest = Me;
+    block.hdr.tag = probe.tag;
+    block.hdr.error = lw.reply_error;
+    block.data = lw.value;
+    block.due = cycle + 4 + lw.reply_delay;
+    block.stage = stage;
+    if (lw.owner_node) begin
+      block.hdr.source = OwnerNode;
+      pending.resp.data_follows = 1'b1;
+      if (probe.msg == MsgReadShared) begin
+        block.hdr.update_home = 1'b1;
+        block.hdr.dirty = 1'b1;
+      end
+    end else begin
+      block.hdr.source = home_id(line);
+      if (probe.msg == MsgReadShared) begin
+        pending.resp.exclusive = !lw.cached;
+        block.hdr.exclusive = !lw.cached;
+      end
+      pending.resp.data_follows = probe.msg inside {MsgReadShared, MsgReadUnique};
+    end
+    if (probe.msg inside {MsgCleanLine, MsgFlushLine}) pending.resp.data_follows = 1'b0;
+    resp_queue.push_back(pending);
+    if (pending.resp.data_follows && !lw.drop_reply) block_queue.push_back(block);
+  endfunction
+
+  // Expected fill of an acked request, from the response it was given
+  function automatic void predict_fill(line_addr_t line, probe_resp_t resp, msg_e msg);
+    requests[line].acked = 1'b1;
+    requests[line].expect_value = world[line].value;
+    requests[line].expect_grant = !resp.data_follows && !(msg inside {MsgReadShared, MsgReadUnique});
+    requests[line].exclusive = resp.exclusive || msg inside {MsgReadUnique, MsgUpgrade};
+    if (msg inside {MsgCleanLine, MsgFlushLine}) requests[line].expect_state = LineI;
+    else if (msg != MsgReadShared) requests[line].expect_state = LineM;
+    else if (resp.exclusive) requests[line].expect_state = LineE;
+    else requests[line].expect_state = LineS;
+    if (world[line].drop_reply && resp.data_follows) begin
+      requests[line].timeout = 1'b1;
+      requests[line].notice_due = requests[line].exclusive;
+    end
+    if (world[line].reply_error) requests[line].notice_due = requests[line].exclusive;
+    if (!world[line].owner_node && msg == MsgReadShared && !resp.exclusive)
+      world[line].cached = 1'b1;
+  endfunction
+
+  // L2 side
+  typedef struct {
+    miss_req_t req;
+    int not_before;
+  } miss_item_t;
+
+  miss_item_t miss_queue[$];
+  int done_delay_queue[$];
+  mshr_index_t done_index_queue[$];
+
+  task automatic queue_miss(msg_e msg, line_addr_t line, int not_before = 0);
+    miss_item_t item;
+    item.req = '0;
+    item.req.msg = msg;
+    item.req.line = line;
+    item.req.op = msg == MsgReadShared ? CoreReadShared :
+        msg == MsgUpgrade ? CoreUpgrade : CoreReadUnique;
+    item.not_before = not_before;
+    miss_queue.push_back(item);
+  endtask
+
+  task automatic set_world(line_addr_t line, bit owner_node = 0, bit cached = 0, int nacks = 0,
+                           int bads = 0, bit drop_reply = 0, int reply_delay = 0);
+    line_world_t lw;
+    lw.owner_node = owner_node;
+    lw.cached = cached;
+    lw.value = random_line_data();
+    lw.nacks = nacks;
+    lw.bads = bads;
+    lw.drop_reply = drop_reply;
+    lw.reply_error = 1'b0;
+    lw.reply_delay = reply_delay;
+    world[line] = lw;
+  endtask
+
+  function automatic void new_request(miss_req_t req);
+    request_t r;
+    r = '{default: 0, first_msg: MsgReadShared, expect_msg: MsgReadShared, expect_state: LineI};
+    r.freed_at = -1;
+    r.first_msg = req.msg;
+    r.expect_msg = req.msg;
+    requests[req.line] = r;
+  endfunction
+
+  // Miss driver, fill taker and fill done, with the model's readiness check
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_valid <= 1'b0;
+      miss <= '0;
+      fill_ready <= 1'b0;
+      fill_done_valid <= 1'b0;
+      fill_done <= '0;
+    end else begin
+      fill_ready <= ($urandom_range(99) < fill_ready_percent);
+      fill_done_valid <= 1'b0;
+      if (miss_valid && miss_ready) begin
+        if (!requests.exists(miss.line)) begin
+          new_request(miss);
+          allocations++;
+        end else begin
+          merges++;
+        end
+        if (requests[miss.line].first_msg == MsgReadShared && miss.msg == MsgReadUnique &&
+                 !requests[miss.line].inserted) begin
+          requests[miss.line].expect_msg = MsgReadUnique;
+        end
+      end
+      if (!(miss_valid && !miss_ready) && miss_queue.size() > 0 &&
+          miss_queue[0].not_before <= cycle) begin
+        miss_valid <= 1'b1;
+        miss <= miss_queue.pop_front().req;
+      end else if (miss_valid && miss_ready) begin
+        miss_valid <= 1'b0;
+      end
+      for (int i = 0; i < done_delay_queue.size(); i++) done_delay_queue[i]--;
+      if (done_delay_queue.size() > 0 && done_delay_queue[0] <= 0) begin
+        void'(done_delay_queue.pop_front());
+        fill_done_valid <= 1'b1;
+        fill_done.mshr  <= done_index_queue.pop_front();
+      end
+    end
+  end
+
+  // Readiness from the model: a new line is taken while an MSHR is free
+  function automatic int busy_count();
+    int busy;
+    busy = 0;
+    foreach (requests[line]) begin
+      if (requests[line].freed_at < 0 || requests[line].freed_at >= cycle) busy++;
+    end
+    return busy;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && miss_valid && !requests.exists(miss.line)) begin
+      if (busy_count() < NumMshrs && !miss_ready) fail("miss not accepted with an MSHR free");
+      if (busy_count() >= NumMshrs && miss_ready) fail("miss accepted with every MSHR busy");
+    end
+  end
+
+  // Fill check against the model
+  always @(negedge clk) begin
+    if (rst_n && fill_valid && fill_ready) begin
+      line_addr_t line;
+      line = fill.line;
+      if (!requests.exists(line)) begin
+        fail($sformatf("fill for line %h with no request", line));
+      end else begin
+        request_t r;
+        line_state_e want;
+        r = requests[line];
+        want = r.expect_state;
+        if (r.error || r.timeout) want = LineI;
+        else if (want == LineS && r.stale) want = LineI;
+        if (!r.acked) fail($sformatf("fill for line %h before its ack", line));
+        if (fill.state != want)
+          fail($sformatf("line %h filled in %s, expected %s", line, fill.state.name(), want.name()
+               ));
+        if (fill.error != (r.error || r.timeout))
+          fail($sformatf("line %h fill error %0b", line, fill.error));
+        if (!fill.error && fill.grant != r.expect_grant)
+          fail($sformatf("line %h grant %0b", line, fill.grant));
+        if (!fill.error && !fill.grant && fill.data != r.expect_value)
+          fail($sformatf("line %h filled with wrong data", line));
+        if (r.notice_due) fail($sformatf("line %h fill before its notice", line));
+        if (r.filling) fail($sformatf("line %h filled twice", line));
+        requests[line].filling  = 1'b1;
+        fill_line_of[fill.mshr] = line;
+        done_delay_queue.push_back($urandom_range(4, 1));
+        done_index_queue.push_back(fill.mshr);
+      end
+      fills_seen++;
+    end
+  end
+
+  // Notices from a fill timeout
+  always @(negedge clk) begin
+    if (rst_n && send_valid && send_ready) begin
+      if (send.hdr.msg != MsgEvictNotice || !send.hdr.error || send.hdr.source != Me)
+        fail("malformed timeout notice");
+      if (!requests.exists(send.hdr.line) || !requests[send.hdr.line].notice_due)
+        fail($sformatf("unexpected notice for line %h", send.hdr.line));
+      else requests[send.hdr.line].notice_due = 1'b0;
+      notices_seen++;
+    end
+  end
+
+  // Fill done retires the request; done carries its reissues
+  line_addr_t done_lines[$];
+
+  always @(negedge clk) begin
+    if (rst_n && events.done) begin
+      if (done_lines.size() == 0) fail("done event without a fill done");
+      else begin
+        line_addr_t line;
+        line = done_lines.pop_front();
+        if (events.done_reissues != RetryCountWidth'(requests[line].nacks))
+          fail($sformatf(
+               "line %h done after %0d reissues, expected %0d",
+               line,
+               events.done_reissues,
+               requests[line].nacks
+               ));
+        requests.delete(line);
+      end
+      done_seen++;
+    end
+    if (rst_n && fill_done_valid) begin
+      line_addr_t line;
+      line = fill_line_of[fill_done.mshr];
+      if (!requests.exists(line) || !requests[line].filling) fail("fill done without a fill");
+      else begin
+        requests[line].freed_at = cycle;
+        done_lines.push_back(line);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (events.nack_received) nacks_seen++;
+      if (events.bad_response) bad_seen++;
+      if (events.unmatched_block) unmatched_seen++;
+      if (events.fill_timeout) timeout_seen++;
+      if (events.c2c_fill) c2c_seen++;
+      if (events.reissue) reissue_seen++;
+    end
+  end
+
+  // Ring step: the command is checked against the slot rules before the edge
+  // and applied just after it, then the remote agents act and every slot moves
+  stop_cmd_t cmd_snap;
+  logic take_snap;
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      apply_cmd();
+      remote_agents();
+      rotate();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      slot_hdr_t h;
+      h = ring_hdr[0];
+
+      // Own probe coming back must be removed, and only that
+      if (h.valid && is_probe_kind(h.kind) && h.source == Me && h.msg != MsgEvictNotice) begin
+        if (ring_age[0] != Stages) fail($sformatf("own probe seen after %0d cycles", ring_age[0]));
+        if (!cmd.remove) fail("own probe not removed after one loop");
+      end else if (cmd.remove && is_probe_kind(h.kind)) begin
+        fail("removed a probe slot that is not a returning own probe");
+      end
+
+      // Response read and clear
+      if (cmd.resp_write && (!is_probe_kind(h.kind) || cmd.resp != RespNone))
+        fail("bad response write");
+      if (cmd.resp_write && !trail_expected[0])
+        fail("response cleared in a slot that trails no own probe");
+      if (!cmd.resp_write && trail_expected[0]) fail("response of an own probe not read");
+      if (cmd.resp_write && trail_expected[0]) read_response();
+
+      // Insertion
+      if (cmd.insert) check_insert(h);
+
+      // Blocks addressed here
+      if (h.valid && h.kind == SlotBlock && h.msg == MsgDataReply && h.dest == Me) check_block(h);
+      else if (take || (cmd.remove && h.kind == SlotBlock))
+        fail("take or remove of a block not addressed here");
+      cmd_snap  = cmd;
+      take_snap = take;
+    end else begin
+      cmd_snap  = StopCmdIdle;
+      take_snap = 1'b0;
+    end
+  end
+
+
+
+  function automatic void check_insert(slot_hdr_t h);
+    slot_hdr_t  ins;
+    line_addr_t line;
+    ins  = cmd.insert_hdr;
+    line = ins.line;
+    if (!is_probe_kind(h.kind) || h.valid) fail("insert into a full slot or a block slot");
+    if (h.kind != (line[0] ? SlotProbeOdd : SlotProbeEven))
+      fail("probe in a slot of the wrong parity");
+    if (h.reserved && h.reserved_for != Me) fail("insert into a slot reserved for another stop");
+    if (ins.escalated && !(h.reserved && h.reserved_for == Me))
+      fail("escalated probe outside a reserved slot");
+    if (ins.source != Me) fail("probe with a foreign source");
+    if (!requests.exists(line)) begin
+      fail($sformatf("probe for line %h with no request", line));
+    end else begin
+      if (requests[line].on_ring) fail($sformatf("second probe for line %h on the ring", line));
+      if (requests[line].acked) fail($sformatf("probe for line %h after its ack", line));
+      if (ins.msg != requests[line].expect_msg)
+        fail($sformatf(
+             "line %h probe %s, expected %s", line, ins.msg.name(), requests[line].expect_msg.name()
+             ));
+      if (requests[line].must_escalate && !ins.escalated)
+        fail($sformatf("line %h reissued past the retry limit without escalation", line));
+      if (probe_seen_valid && probe_seen.line == line && ins.msg == MsgUpgrade)
+        fail("Upgrade inserted in the commit cycle of an invalidating probe");
+      requests[line].on_ring  = 1'b1;
+      requests[line].inserted = 1'b1;
+      requests[line].inserts++;
+      requests[line].insert_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void check_block(slot_hdr_t h);
+    bit matched;
+    matched = requests.exists(h.line) && requests[h.line].acked && !requests[h.line].timeout &&
+        !requests[h.line].filling && !(h.update_home && h.requester_taken);
+    if (h.update_home && h.requester_taken) begin
+      if (take || cmd.remove) fail("block taken twice by the requester");
+      return;
+    end
+    if ((!h.update_home || h.home_taken) && !cmd.remove)
+      fail($sformatf("line %h reply not removed by its last taker", h.line));
+    if (h.update_home && !h.home_taken && (!take || cmd.remove))
+      fail($sformatf("line %h reply not taken for the home", h.line));
+    if (matched) begin
+      if (h.error) requests[h.line].error = 1'b1;
+      if (h.source < stop_id_t'(HomeStopBase)) expect_c2c++;
+    end else begin
+      expect_unmatched++;
+    end
+  endfunction
+
+  function automatic void apply_cmd();
+    // The slot three stages upstream of the own probe trails it
+    if (ring_hdr[0].valid && is_probe_kind(
+            ring_hdr[0].kind
+        ) && ring_hdr[0].source == Me && ring_hdr[0].msg != MsgEvictNotice) begin
+      trail_expected[Stages-3] = 1'b1;
+      trail_msg[Stages-3] = ring_hdr[0].msg;
+      trail_line[Stages-3] = ring_hdr[0].line;
+    end
+    if (cmd_snap.remove) ring_hdr[0].valid = 1'b0;
+    if (cmd_snap.resp_write && is_probe_kind(ring_hdr[0].kind)) ring_hdr[0].resp = cmd_snap.resp;
+    if (cmd_snap.resp_write) trail_expected[0] = 1'b0;
+    if (take_snap) ring_hdr[0].requester_taken = 1'b1;
+    if (cmd_snap.starving) begin
+      ring_hdr[0].starving[Me] = 1'b1;
+    end
+    if (cmd_snap.insert && !ring_hdr[0].valid && is_probe_kind(ring_hdr[0].kind)) begin
+      slot_hdr_t ins;
+      ins = cmd_snap.insert_hdr;
+      ring_hdr[0].valid = 1'b1;
+      ring_hdr[0].msg = ins.msg;
+      ring_hdr[0].line = ins.line;
+      ring_hdr[0].source = ins.source;
+      ring_hdr[0].tag = ins.tag;
+      ring_hdr[0].escalated = ins.escalated;
+      ring_age[0] = 0;
+    end
+  endfunction
+
+  // Response of a returned own probe, as the model reads it
+  function automatic void read_response();
+    probe_resp_t r;
+    line_addr_t  line;
+    r = ring_hdr[0].resp;
+    line = trail_line[0];
+    if (requests.exists(line)) begin
+      requests[line].on_ring = 1'b0;
+      if (r.ack && !r.nack) begin
+        predict_fill(line, r, trail_msg[0]);
+      end else begin
+        requests[line].nacks++;
+        expect_reissues++;
+        if (r.ack == r.nack) expect_bad++;
+        if (requests[line].expect_msg == MsgUpgrade) requests[line].expect_msg = MsgReadUnique;
+        if (requests[line].nacks >= int'(rt_cfg.retry_limit)) requests[line].must_escalate = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void remote_agents();
+    // Owners answer probes of this stop as they pass
+    for (int s = 1; s < Stages; s++) begin
+      slot_hdr_t h;
+      h = ring_hdr[s];
+      if (h.valid && is_probe_kind(h.kind) && h.source == Me && world.exists(h.line)) begin
+        int stage;
+        stage = world[h.line].owner_node ? OwnerStage : home_stage(h.line);
+        if (s == stage) owner_answer(h.line, h, s);
+      end
+    end
+
+    // Responses land in the trailing slot
+    for (int i = resp_queue.size() - 1; i >= 0; i--) begin
+      if (resp_queue[i].due == cycle) begin
+        int s;
+        s = resp_queue[i].stage;
+        if (ring_hdr[s].resp == RespNone) ring_hdr[s].resp = resp_queue[i].resp;
+        resp_queue.delete(i);
+      end
+    end
+
+    // Replies wait for an empty, unreserved block slot at their sender
+    for (int i = 0; i < block_queue.size(); i++) begin
+      int s;
+      s = block_queue[i].stage;
+      if (block_queue[i].due <= cycle && ring_hdr[s].kind == SlotBlock && !ring_hdr[s].valid &&
+          !ring_hdr[s].reserved) begin
+        ring_hdr[s].valid = 1'b1;
+        ring_hdr[s].msg = block_queue[i].hdr.msg;
+        ring_hdr[s].line = block_queue[i].hdr.line;
+        ring_hdr[s].source = block_queue[i].hdr.source;
+        ring_hdr[s].tag = block_queue[i].hdr.tag;
+        ring_hdr[s].dest = block_queue[i].hdr.dest;
+        ring_hdr[s].update_home = block_queue[i].hdr.update_home;
+        ring_hdr[s].dirty = block_queue[i].hdr.dirty;
+        ring_hdr[s].exclusive = block_queue[i].hdr.exclusive;
+        ring_hdr[s].error = block_queue[i].hdr.error;
+        ring_hdr[s].requester_taken = 1'b0;
+        ring_hdr[s].home_taken = 1'b0;
+        ring_data[s] = block_queue[i].data;
+        block_queue.delete(i);
+        break;
+      end
+    end
+
+    // Homes take their copy of dirty replies, the last taker removes
+    for (int s = 1; s < Stages; s++) begin
+      slot_hdr_t h;
+      h = ring_hdr[s];
+      if (h.valid && h.kind == SlotBlock && h.msg == MsgDataReply && h.update_home &&
+          s == home_stage(
+              h.line
+          ) && !h.home_taken) begin
+        if (h.requester_taken) ring_hdr[s].valid = 1'b0;
+        else ring_hdr[s].home_taken = 1'b1;
+      end
+    end
+
+    // Fillers of the blocked parities belong to another stop
+    if (ring_hdr[FillerDropStage].valid && ring_hdr[FillerDropStage].source == Other &&
+        ring_hdr[FillerDropStage].msg == MsgReadOnce) begin
+      ring_hdr[FillerDropStage].valid = 1'b0;
+    end
+
+    // Master: starvation grant and reserved frames, and the fillers
+    master_step();
+  endfunction
+
+  function automatic void master_step();
+    slot_hdr_t h;
+    h = ring_hdr[MasterStage];
+    if (h.starving[Me]) starving_seen_loop = 1'b1;
+    ring_hdr[MasterStage].starving = '0;
+    if (h.kind == SlotBlock && h.frame == frame_t'(Cfg.num_frames - 1)) begin
+      grant_on = starving_seen_loop;
+      starving_seen_loop = 1'b0;
+      reserve_frame = (reserve_frame + 1) % Cfg.num_frames;
+    end
+    ring_hdr[MasterStage].reserved = 1'b0;
+    ring_hdr[MasterStage].reserved_for = '0;
+    if (h.frame == frame_t'(reserve_frame) && (grant_on || reserve_other)) begin
+      ring_hdr[MasterStage].reserved = 1'b1;
+      ring_hdr[MasterStage].reserved_for = grant_on ? Me : Other;
+    end
+    if (is_probe_kind(
+            h.kind
+        ) && !h.valid && block_parity[h.kind==SlotProbeOdd] &&
+            !ring_hdr[MasterStage].reserved) begin
+      ring_hdr[MasterStage].valid = 1'b1;
+      ring_hdr[MasterStage].msg = MsgReadOnce;
+      ring_hdr[MasterStage].source = Other;
+      ring_hdr[MasterStage].line = '0;
+    end
+    // Injected blocks enter at the master
+    if (inject_queue.size() > 0 && h.kind == SlotBlock && !h.valid && inject_queue[0].due <= cycle) begin
+      pending_block_t b;
+      b = inject_queue.pop_front();
+      ring_hdr[MasterStage].valid = 1'b1;
+      ring_hdr[MasterStage].msg = b.hdr.msg;
+      ring_hdr[MasterStage].line = b.hdr.line;
+      ring_hdr[MasterStage].source = b.hdr.source;
+      ring_hdr[MasterStage].tag = b.hdr.tag;
+      ring_hdr[MasterStage].dest = b.hdr.dest;
+      ring_hdr[MasterStage].update_home = b.hdr.update_home;
+      ring_hdr[MasterStage].requester_taken = 1'b0;
+      ring_hdr[MasterStage].home_taken = 1'b0;
+      ring_data[MasterStage] = b.data;
+    end
+  endfunction
+
+  function automatic void rotate();
+    slot_hdr_t last_hdr;
+    line_data_t last_data;
+    int last_age;
+    bit last_trail;
+    msg_e last_msg;
+    line_addr_t last_line;
+    last_hdr   = ring_hdr[Stages-1];
+    last_data  = ring_data[Stages-1];
+    last_age   = ring_age[Stages-1];
+    last_trail = trail_expected[Stages-1];
+    last_msg   = trail_msg[Stages-1];
+    last_line  = trail_line[Stages-1];
+    for (int s = Stages - 1; s > 0; s--) begin
+      ring_hdr[s] = ring_hdr[s-1];
+      ring_data[s] = ring_data[s-1];
+      ring_age[s] = ring_age[s-1] + 1;
+      trail_expected[s] = trail_expected[s-1];
+      trail_msg[s] = trail_msg[s-1];
+      trail_line[s] = trail_line[s-1];
+    end
+    ring_hdr[0] = last_hdr;
+    ring_data[0] = last_data;
+    ring_age[0] = last_age + 1;
+    trail_expected[0] = last_trail;
+    trail_msg[0] = last_msg;
+    trail_line[0] = last_line;
+  endfunction
+
+  task automatic clear_ring();
+    for (int s = 0; s < Stages; s++) begin
+      ring_hdr[s] = '0;
+      ring_hdr[s].kind = slot_kind_e'(s % 3);
+      ring_hdr[s].frame = frame_t'(s / 3);
+      ring_hdr[s].ring_ready = 1'b1;
+      ring_data[s] = '0;
+      ring_age[s] = 0;
+      trail_expected[s] = 1'b0;
+    end
+    resp_queue.delete();
+    block_queue.delete();
+    inject_queue.delete();
+    requests.delete();
+    miss_queue.delete();
+    done_delay_queue.delete();
+    done_index_queue.delete();
+    done_lines.delete();
+    grant_on = 1'b0;
+    starving_seen_loop = 1'b0;
+  endtask
+
+  // Foreign invalidating probe passing the node, as the snoop unit reports it
+  task automatic foreign_probe(line_addr_t line, msg_e msg, bit nacked);
+    @(posedge clk);
+    #1;
+    probe_seen_valid = 1'b1;
+    probe_seen = '{line: line, msg: msg, source: Other, nacked: nacked};
+    @(posedge clk);
+    if (!nacked && requests.exists(line)) begin
+      if (!requests[line].inserted && requests[line].expect_msg == MsgUpgrade)
+        requests[line].expect_msg = MsgReadUnique;
+      if (requests[line].inserted && !requests[line].filling) requests[line].stale = 1'b1;
+    end
+    #1;
+    probe_seen_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(int limit = 20000);
+    int start;
+    start = cycle;
+    while ((requests.size() > 0 || miss_queue.size() > 0 || miss_valid) && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    repeat (40) @(posedge clk);
+    if (requests.size() > 0) fail($sformatf("%0d requests never completed", requests.size()));
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog
+  int max_cycles;
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // Tests
+  function automatic line_addr_t line_of(int n, bit parity, bit home);
+    return line_addr_t'({n[15:0], home, parity});
+  endfunction
+
+  task automatic test_primary();
+    line_addr_t a = line_of(1, 0, 0);
+    line_addr_t b = line_of(2, 1, 1);
+    line_addr_t c = line_of(3, 0, 1);
+    line_addr_t d = line_of(4, 1, 0);
+    line_addr_t e = line_of(5, 0, 0);
+    line_addr_t f = line_of(6, 1, 1);
+    set_world(a);
+    set_world(b, 0, 1);
+    set_world(c, 1);
+    set_world(d);
+    set_world(e, 1);
+    set_world(f);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadShared, b);
+    queue_miss(MsgReadShared, c);
+    queue_miss(MsgReadUnique, d);
+    queue_miss(MsgUpgrade, e);
+    queue_miss(MsgUpgrade, f);
+    wait_idle();
+    queue_miss(MsgFlushLine, a);
+    wait_idle();
+  endtask
+
+  task automatic test_merge();
+    line_addr_t a = line_of(7, 1, 0);
+    line_addr_t b = line_of(8, 0, 1);
+    set_world(a, 0, 0, 1, 0, 0, 30);
+    set_world(b);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    queue_miss(MsgReadShared, b, 5);
+    queue_miss(MsgReadShared, b, 40);
+    wait_idle();
+    if (merges < 3) fail($sformatf("only %0d misses merged", merges));
+  endtask
+
+  task automatic test_all_busy();
+    for (int n = 0; n < NumMshrs + 4; n++) begin
+      set_world(line_of(20 + n, n[0], n[1]), n[2], 0, 0, 0, 0, 80);
+      queue_miss(n[0] ? MsgReadUnique : MsgReadShared, line_of(20 + n, n[0], n[1]));
+    end
+    queue_miss(MsgReadShared, line_of(20, 0, 0));
+    wait_idle();
+  endtask
+
+  task automatic test_nack();
+    line_addr_t a = line_of(40, 0, 0);
+    line_addr_t b = line_of(41, 1, 1);
+    set_world(a, 0, 0, 3);
+    set_world(b, 1, 0, 2, 1);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadUnique, b);
+    wait_idle();
+  endtask
+
+  task automatic test_upgrade_nack();
+    line_addr_t a = line_of(42, 1, 0);
+    line_addr_t b = line_of(43, 0, 1);
+    set_world(a, 0, 1, 1);
+    set_world(b, 1, 0, 2);
+    queue_miss(MsgUpgrade, a);
+    queue_miss(MsgUpgrade, b);
+    wait_idle();
+  endtask
+
+  task automatic test_upgrade_convert();
+    line_addr_t a = line_of(44, 0, 0);
+    line_addr_t b = line_of(45, 0, 1);
+    set_world(a, 0, 1);
+    set_world(b, 0, 1);
+    block_parity[0] = 1'b1;
+    queue_miss(MsgUpgrade, a);
+    queue_miss(MsgUpgrade, b);
+    repeat (20) @(posedge clk);
+    foreign_probe(a, MsgReadUnique, 1'b0);
+    foreign_probe(b, MsgReadUnique, 1'b1);
+    repeat (6) @(posedge clk);
+    block_parity[0] = 1'b0;
+    wait_idle();
+  endtask
+
+  task automatic test_stale();
+    line_addr_t a = line_of(46, 1, 0);
+    line_addr_t b = line_of(47, 0, 1);
+    line_addr_t c = line_of(48, 1, 1);
+    set_world(a, 0, 1);
+    set_world(b, 0, 1);
+    set_world(c, 0, 0);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadShared, b);
+    queue_miss(MsgReadShared, c);
+    while (!(requests.exists(
+        a
+    ) && requests[a].on_ring && requests.exists(
+        b
+    ) && requests[b].on_ring && requests.exists(
+        c
+    ) && requests[c].on_ring))
+      @(posedge clk);
+    foreign_probe(a, MsgReadUnique, 1'b0);
+    foreign_probe(b, MsgUpgrade, 1'b1);
+    foreign_probe(c, MsgWriteFull, 1'b0);
+    wait_idle();
+  endtask
+
+  task automatic test_delivery();
+    line_addr_t a = line_of(50, 0, 0);
+    line_addr_t b = line_of(51, 1, 1);
+    set_world(a, 1);
+    set_world(b, 1);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadShared, b);
+    wait_idle();
+  endtask
+
+  task automatic test_escalate();
+    line_addr_t a = line_of(52, 0, 0);
+    line_addr_t b = line_of(53, 1, 1);
+    rt_cfg.retry_limit = 3;
+    reserve_other = 1'b1;
+    set_world(a, 0, 0, 4);
+    set_world(b, 1, 0, 1);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgUpgrade, b);
+    wait_idle();
+    // Waiting for a free slot of one parity also asks for the grant
+    reserve_other   = 1'b0;
+    block_parity[1] = 1'b1;
+    set_world(line_of(54, 1, 0));
+    queue_miss(MsgReadShared, line_of(54, 1, 0));
+    wait_idle();
+    block_parity[1] = 1'b0;
+  endtask
+
+  task automatic test_timeout();
+    line_addr_t a = line_of(55, 0, 0);
+    line_addr_t b = line_of(56, 1, 1);
+    pending_block_t late;
+    rt_cfg.fill_timeout = 16'd200;
+    set_world(a, 0, 0, 0, 0, 1);
+    set_world(b, 1, 0, 0, 0, 1);
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    expect_timeouts = 2;
+    expect_notices  = 1;
+    wait_idle();
+    // The reply that finally turns up matches nothing
+    late.hdr = '0;
+    late.hdr.msg = MsgDataReply;
+    late.hdr.line = a;
+    late.hdr.dest = Me;
+    late.hdr.source = home_id(a);
+    late.hdr.tag = '0;
+    late.data = '0;
+    late.due = cycle;
+    inject_queue.push_back(late);
+    repeat (3 * Stages) @(posedge clk);
+  endtask
+
+  task automatic test_unmatched();
+    pending_block_t b;
+    for (int n = 0; n < 3; n++) begin
+      b.hdr = '0;
+      b.hdr.msg = MsgDataReply;
+      b.hdr.line = line_of(60 + n, n[0], 0);
+      b.hdr.dest = Me;
+      b.hdr.source = OwnerNode;
+      b.hdr.tag = tag_t'(n);
+      b.hdr.update_home = n == 2;
+      b.data = random_line_data();
+      b.due = cycle + 10 * n;
+      inject_queue.push_back(b);
+    end
+    repeat (4 * Stages) @(posedge clk);
+    set_world(line_of(63, 1, 1));
+    queue_miss(MsgReadShared, line_of(63, 1, 1));
+    wait_idle();
+  endtask
+
+  task automatic random_traffic(int count);
+    for (int n = 0; n < count; n++) begin
+      line_addr_t line;
+      int pick;
+      pick = $urandom_range(5);
+      line = line_of(100 + n, $urandom_range(1), $urandom_range(1));
+      set_world(line, $urandom_range(2) == 0, $urandom_range(1), $urandom_range(3
+                ) == 0 ? $urandom_range(3) : 0, $urandom_range(7) == 0, 0, $urandom_range(20));
+      queue_miss(pick < 3 ? MsgReadShared : pick < 5 ? MsgReadUnique : MsgUpgrade, line,
+                 cycle + $urandom_range(n * 6));
+      if ($urandom_range(3) == 0) queue_miss(MsgReadShared, line, cycle + $urandom_range(n * 6));
+    end
+  endtask
+
+  task automatic test_reset_mid();
+    random_traffic(20);
+    repeat ($urandom_range(150, 60)) @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    clear_ring();
+    probe_seen_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    #2;
+    fills_seen = 0;
+    done_seen = 0;
+    bad_seen = 0;
+    expect_bad = 0;
+    unmatched_seen = 0;
+    expect_unmatched = 0;
+    c2c_seen = 0;
+    expect_c2c = 0;
+    reissue_seen = 0;
+    expect_reissues = 0;
+    nacks_seen = 0;
+    allocations = 0;
+    merges = 0;
+    set_world(line_of(90, 1, 0));
+    // A miss waits on the port in the first cycle after reset
+    queue_miss(MsgReadShared, line_of(90, 1, 0));
+    rst_n = 1'b1;
+    @(posedge clk);
+    #1;
+    if (!miss_valid || !miss_ready) fail("miss not taken in the first cycle after reset");
+    wait_idle();
+  endtask
+
+  task automatic test_random();
+    fill_ready_percent = 60;
+    random_traffic(200);
+    wait_idle(40000);
+  endtask
+
+  string test_name;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    max_cycles = 200000;
+    fill_ready_percent = 80;
+    probe_seen_valid = 1'b0;
+    probe_seen = '0;
+    mshr_window = '0;
+    send_ready = 1'b0;
+    rt_cfg = '{
+        retry_limit: RetryCountWidth'(Cfg.retry_limit_reset),
+        fill_timeout: 16'(Cfg.fill_timeout_reset),
+        resv_window: 8'd32,
+        filter_enable: 1'b1
+    };
+    block_parity = '{0, 0};
+    reserve_frame = 0;
+    reserve_other = 1'b0;
+    expect_timeouts = 0;
+    expect_notices = 0;
+    clear_ring();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "primary";
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    fork
+      forever begin
+        @(posedge clk);
+        #1 send_ready = $urandom_range(1);
+      end
+    join_none
+    case (test_name)
+      "primary": test_primary();
+      "merge": test_merge();
+      "all_busy": test_all_busy();
+      "nack": test_nack();
+      "upgrade_nack": test_upgrade_nack();
+      "upgrade_convert": test_upgrade_convert();
+      "stale": test_stale();
+      "delivery": test_delivery();
+      "escalate": test_escalate();
+      "timeout": test_timeout();
+      "unmatched": test_unmatched();
+      "reset_mid": test_reset_mid();
+      "random": test_random();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    repeat (10) @(posedge clk);
+
+    // Event counts against the model
+    if (bad_seen != expect_bad)
+      fail($sformatf("%0d bad responses counted, expected %0d", bad_seen, expect_bad));
+    if (unmatched_seen != expect_unmatched)
+      fail($sformatf("%0d unmatched blocks counted, expected %0d", unmatched_seen, expect_unmatched
+           ));
+    if (timeout_seen != expect_timeouts)
+      fail($sformatf("%0d fill timeouts, expected %0d", timeout_seen, expect_timeouts));
+    if (notices_seen != expect_notices)
+      fail($sformatf("%0d notices, expected %0d", notices_seen, expect_notices));
+    if (c2c_seen != expect_c2c)
+      fail($sformatf("%0d c2c fills, expected %0d", c2c_seen, expect_c2c));
+    if (reissue_seen != expect_reissues)
+      fail($sformatf("%0d reissues counted, expected %0d", reissue_seen, expect_reissues));
+    if (done_seen != fills_seen)
+      fail($sformatf("%0d done events for %0d fills", done_seen, fills_seen));
+    if (fills_seen != allocations)
+      fail($sformatf("%0d fills for %0d requests", fills_seen, allocations));
+    if (fills_seen == 0) fail("no fill at all");
+    $display("test %s: %0d merges, %0d fills, %0d nacks, %0d reissues, %0d cycles", test_name,
+             merges, fills_seen, nacks_seen, reissue_seen, cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("ERROR: %0d checks failed", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-F ../../rtl/node.f
+lnc_node_req_tb.sv

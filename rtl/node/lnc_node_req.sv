@@ -1,0 +1,759 @@
+// Node request engine. Every L2 miss gets an MSHR, or joins the live MSHR of
+// its line, and goes out as one probe in a free slot of its line's parity.
+// We remove the probe when it comes back, read its response from the trailing
+// slot three cycles later, and then reissue, wait for the DataReply addressed
+// to us, or hand a grant to the L2. Past the retry limit a request is held and
+// sent escalated in the slots the master reserves for this stop.
+module lnc_node_req #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = '0,
+    parameter type miss_req_t = lnc_node_pkg::miss_req_t,
+    parameter type fill_t = lnc_node_pkg::fill_t,
+    parameter type fill_done_t = lnc_node_pkg::fill_done_t,
+    parameter type mshr_view_t = lnc_node_pkg::mshr_view_t,
+    parameter type probe_seen_t = lnc_node_pkg::probe_seen_t,
+    parameter type block_send_t = lnc_node_pkg::block_send_t,
+    localparam int unsigned NumMshrs = Cfg.num_mshrs
+) (
+    input  logic                                 clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                                 ready_i,
+    // Misses from the L2
+    input  logic                                 miss_valid_i,
+    output logic                                 miss_ready_o,
+    // The L2 keeps the access details of every miss and answers them at the fill
+    // verilator lint_off UNUSEDSIGNAL
+    input  miss_req_t                            miss_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Fills to the L2
+    output logic                                 fill_valid_o,
+    input  logic                                 fill_ready_i,
+    output fill_t                                fill_o,
+    input  logic                                 fill_done_valid_i,
+    input  fill_done_t                           fill_done_i,
+    // Snoop unit
+    output mshr_view_t            [NumMshrs-1:0] mshr_view_o,
+    output logic                  [NumMshrs-1:0] mshr_stale_o,
+    input  logic                  [NumMshrs-1:0] mshr_window_i,
+    input  logic                                 probe_seen_valid_i,
+    // Only the line and the nack of a passing probe matter here, and the view's
+    // valid already covers its parity check
+    // verilator lint_off UNUSEDSIGNAL
+    input  probe_seen_t                          probe_seen_i,
+    // Ring stop
+    input  lnc_pkg::stop_view_t                  view_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  lnc_pkg::line_data_t                  view_data_i,
+    output lnc_pkg::stop_cmd_t                   cmd_o,
+    output logic                                 take_o,
+    // Fill-timeout notices to the send queue
+    output logic                                 block_send_valid_o,
+    input  logic                                 block_send_ready_i,
+    output block_send_t                          block_send_o,
+    output lnc_pkg::line_data_t                  block_send_data_o,
+    // Settings and events; the window and filter settings belong to the snoop unit
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::rt_cfg_t                     rt_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output lnc_pkg::node_events_t                events_o
+);
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam int unsigned IndexWidth = MshrIndexWidth;
+  localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
+  localparam int unsigned TimerWidth = 16;
+  localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
+  localparam logic [TimerWidth-1:0] LostProbeCycles = TimerWidth'(LoopCycles + 2);
+  localparam logic [RetryCountWidth-1:0] RetryMax = '1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [TimerWidth-1:0] timer_t;
+  typedef logic [RetryCountWidth-1:0] retry_t;
+
+  typedef enum logic [3:0] {
+    StIdle     = 4'd0,
+    StQueued   = 4'd1,
+    StHeld     = 4'd2,
+    StInFlight = 4'd3,
+    StResponse = 4'd4,
+    StWon      = 4'd5,
+    StNotice   = 4'd6,
+    StReady    = 4'd7,
+    StFilling  = 4'd8
+  } state_e;
+
+  // MSHR registers
+  state_e     [NumMshrs-1:0] state_q;
+  line_addr_t [NumMshrs-1:0] line_q;
+  msg_e       [NumMshrs-1:0] msg_q;
+  logic       [NumMshrs-1:0] generation_q;
+  logic       [NumMshrs-1:0] exclusive_q;
+  logic       [NumMshrs-1:0] escalated_q;
+  logic       [NumMshrs-1:0] stale_q;
+  logic       [NumMshrs-1:0] acked_q;
+  logic       [NumMshrs-1:0] error_q;
+  logic       [NumMshrs-1:0] issued_q;
+  logic       [NumMshrs-1:0] has_data_q;
+  retry_t     [NumMshrs-1:0] retries_q;
+  timer_t     [NumMshrs-1:0] timer_q;
+  line_data_t [NumMshrs-1:0] data_q;
+
+  // Slot classification
+  logic                      view_probe;
+  logic                      view_parity;
+  logic                      view_block;
+  logic                      slot_open;
+  logic                      slot_mine;
+
+  assign view_probe  = view_i.valid && is_probe_kind(view_i.hdr.kind);
+  assign view_parity = view_i.hdr.kind == SlotProbeOdd;
+  assign view_block  = view_i.valid && view_i.hdr.kind == SlotBlock && view_i.hdr.valid;
+  assign slot_mine   = view_i.hdr.reserved && view_i.hdr.reserved_for == StopId;
+  assign slot_open   = view_probe && !view_i.hdr.valid && (!view_i.hdr.reserved || slot_mine);
+
+  // Tag of each MSHR: index with a generation bit on top
+  function automatic tag_t mshr_tag(index_t index, logic generation);
+    tag_t tag;
+    tag = tag_t'(index);
+    tag[TagWidth-1] = generation;
+    return tag;
+  endfunction
+
+  // Probe candidates by parity, normal and held
+  logic [NumMshrs-1:0] upgrade_hold;
+  logic [1:0][NumMshrs-1:0] normal_ok;
+  logic [1:0][NumMshrs-1:0] held_ok;
+  logic [1:0] normal_any;
+  logic [1:0] held_any;
+  index_t [1:0] normal_index;
+  index_t [1:0] held_index;
+
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      upgrade_hold[i] = msg_q[i] == MsgUpgrade && probe_seen_valid_i &&
+          probe_seen_i.line == line_q[i];
+      for (int p = 0; p < 2; p++) begin
+        normal_ok[p][i] = state_q[i] == StQueued && line_q[i][0] == p[0] &&
+            !mshr_window_i[i] && !upgrade_hold[i];
+        held_ok[p][i] = state_q[i] == StHeld && line_q[i][0] == p[0] &&
+            !mshr_window_i[i] && !upgrade_hold[i];
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      normal_any[p] = |normal_ok[p];
+      held_any[p] = |held_ok[p];
+      normal_index[p] = '0;
+      held_index[p] = '0;
+      for (int i = NumMshrs - 1; i >= 0; i--) begin
+        if (normal_ok[p][i]) normal_index[p] = index_t'(i);
+        if (held_ok[p][i]) held_index[p] = index_t'(i);
+      end
+    end
+  end
+
+  // Probe insertion
+  logic   use_held;
+  logic   insert_fire;
+  index_t insert_index;
+
+  assign use_held = slot_mine && held_any[view_parity];
+  assign insert_fire = slot_open && (use_held || normal_any[view_parity]);
+  assign insert_index = use_held ? held_index[view_parity] : normal_index[view_parity];
+
+  slot_hdr_t insert_hdr;
+
+  always_comb begin
+    insert_hdr = '0;
+    insert_hdr.valid = 1'b1;
+    insert_hdr.msg = msg_q[insert_index];
+    insert_hdr.line = line_q[insert_index];
+    insert_hdr.source = StopId;
+    insert_hdr.tag = mshr_tag(insert_index, generation_q[insert_index]);
+    insert_hdr.escalated = use_held;
+  end
+
+  // Own probe coming back
+  logic   return_fire;
+  index_t return_index;
+  logic   return_match;
+
+  assign return_index = index_t'(view_i.hdr.tag);
+
+  always_comb begin
+    return_match = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (return_index == index_t'(i) && state_q[i] == StInFlight &&
+          view_i.hdr.tag[TagWidth-1] == generation_q[i] && view_i.hdr.line == line_q[i]) begin
+        return_match = 1'b1;
+      end
+    end
+  end
+
+  assign return_fire = view_probe && view_i.hdr.valid && view_i.hdr.source == StopId &&
+      view_i.hdr.msg != MsgEvictNotice && return_match;
+
+  // Response read three cycles after the return
+  logic [2:0] resp_pending_q;
+  index_t [2:0] resp_index_q;
+  logic resp_read;
+  index_t resp_index;
+  probe_resp_t resp;
+  logic resp_ack;
+  logic resp_bad;
+
+  assign resp_read = resp_pending_q[2];
+  assign resp_index = resp_index_q[2];
+  assign resp = view_i.hdr.resp;
+  assign resp_bad = resp.ack == resp.nack;
+  assign resp_ack = resp.ack && !resp.nack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_pending_q <= '0;
+      resp_index_q   <= '0;
+    end else begin
+      resp_pending_q <= {resp_pending_q[1:0], return_fire};
+      resp_index_q   <= {resp_index_q[1:0], return_index};
+    end
+  end
+
+  // DataReply addressed to this stop
+  logic   block_for_us;
+  logic   block_seen_before;
+  index_t block_index;
+  logic   block_match;
+  logic   block_early;
+  logic   block_accept;
+  logic   block_last_taker;
+
+  assign block_for_us = view_block && view_i.hdr.msg == MsgDataReply && view_i.hdr.dest == StopId;
+  assign block_seen_before = view_i.hdr.update_home && view_i.hdr.requester_taken;
+  assign block_index = index_t'(view_i.hdr.tag);
+  assign block_last_taker = !view_i.hdr.update_home || view_i.hdr.home_taken;
+
+  always_comb begin
+    block_match = 1'b0;
+    block_early = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (block_index == index_t'(i) && view_i.hdr.tag[TagWidth-1] == generation_q[i] &&
+          view_i.hdr.line == line_q[i]) begin
+        block_match = state_q[i] == StWon;
+        block_early = state_q[i] inside {StInFlight, StResponse};
+      end
+    end
+  end
+
+  assign block_accept = block_for_us && !block_seen_before && block_match;
+
+  logic block_unmatched;
+
+  assign block_unmatched = block_for_us && !block_seen_before && !block_match && !block_early;
+
+  // Wait for a free probe slot, counted in loops
+  logic [$clog2(LoopCycles)-1:0] wait_cycles_q;
+  logic [LoopCountWidth-1:0] wait_loops_q;
+  logic wait_starving_q;
+  logic any_queued;
+
+  always_comb begin
+    any_queued = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (state_q[i] == StQueued) any_queued = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q   <= '0;
+      wait_loops_q    <= '0;
+      wait_starving_q <= 1'b0;
+    end else if (insert_fire || !any_queued) begin
+      wait_cycles_q   <= '0;
+      wait_loops_q    <= '0;
+      wait_starving_q <= 1'b0;
+    end else begin
+      if (wait_cycles_q == ($clog2(LoopCycles))'(LoopCycles - 1)) begin
+        wait_cycles_q <= '0;
+        if (wait_loops_q != '1) wait_loops_q <= wait_loops_q + 1'b1;
+      end else begin
+        wait_cycles_q <= wait_cycles_q + 1'b1;
+      end
+      if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) wait_starving_q <= 1'b1;
+    end
+  end
+
+  // Starvation request, kept up while an escalated request is unresolved
+  logic starving_q;
+  logic starving_d;
+
+  always_comb begin
+    starving_d = wait_starving_q;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse}) starving_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) starving_q <= 1'b0;
+    else starving_q <= starving_d;
+  end
+
+  // An unmatched reply that the home still needs is only marked, so the
+  // home keeps its copy of dirty data
+  always_comb begin
+    cmd_o = StopCmdIdle;
+    take_o = 1'b0;
+    cmd_o.insert_hdr = insert_hdr;
+    cmd_o.insert = insert_fire;
+    if (return_fire) cmd_o.remove = 1'b1;
+    if (resp_read) begin
+      cmd_o.resp_write = 1'b1;
+      cmd_o.resp = RespNone;
+    end
+    if (block_accept || block_unmatched) begin
+      if (block_last_taker) cmd_o.remove = 1'b1;
+      else take_o = 1'b1;
+    end
+    cmd_o.starving = starving_q;
+  end
+
+  // Miss acceptance and merging
+  logic [NumMshrs-1:0] line_live;
+  logic [NumMshrs-1:0] mergeable;
+  logic any_live;
+  logic any_mergeable;
+  logic any_free;
+  index_t free_index;
+  index_t merge_index;
+  logic miss_maintenance;
+  logic alloc_fire;
+  logic merge_fire;
+
+  assign miss_maintenance = miss_i.msg inside {MsgCleanLine, MsgFlushLine};
+
+  always_comb begin
+    any_free = 1'b0;
+    free_index = '0;
+    merge_index = '0;
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      line_live[i] = state_q[i] != StIdle && line_q[i] == miss_i.line;
+      mergeable[i] = line_live[i] && !miss_maintenance &&
+          !(msg_q[i] inside {MsgCleanLine, MsgFlushLine}) &&
+          !(state_q[i] inside {StNotice, StFilling});
+      if (state_q[i] == StIdle) begin
+        any_free   = 1'b1;
+        free_index = index_t'(i);
+      end
+      if (mergeable[i]) merge_index = index_t'(i);
+    end
+    any_live = |line_live;
+    any_mergeable = |mergeable;
+  end
+
+  assign miss_ready_o = ready_i && (any_live ? any_mergeable : any_free);
+  assign alloc_fire   = miss_valid_i && miss_ready_o && !any_live;
+  assign merge_fire   = miss_valid_i && miss_ready_o && any_live;
+
+  logic alloc_converted;
+
+  assign alloc_converted = miss_i.msg == MsgUpgrade && probe_seen_valid_i &&
+      !probe_seen_i.nacked && probe_seen_i.line == miss_i.line;
+
+  // Fill selection, held until the L2 takes it
+  logic fill_active_q;
+  index_t fill_index_q;
+  logic [NumMshrs-1:0] ready_set;
+  index_t ready_index;
+  logic fill_fire;
+
+  always_comb begin
+    ready_index = '0;
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      ready_set[i] = state_q[i] == StReady;
+      if (ready_set[i]) ready_index = index_t'(i);
+    end
+  end
+
+  assign fill_fire = fill_active_q && fill_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_active_q <= 1'b0;
+      fill_index_q  <= '0;
+    end else if (fill_fire || !fill_active_q) begin
+      fill_active_q <= !fill_fire && |ready_set;
+      fill_index_q  <= ready_index;
+    end
+  end
+
+  line_state_e fill_state;
+
+  always_comb begin
+    if (error_q[fill_index_q] || msg_q[fill_index_q] inside {MsgCleanLine, MsgFlushLine}) begin
+      fill_state = LineI;
+    end else if (msg_q[fill_index_q] != MsgReadShared) begin
+      fill_state = LineM;
+    end else if (exclusive_q[fill_index_q]) begin
+      fill_state = LineE;
+    end else if (stale_q[fill_index_q]) begin
+      fill_state = LineI;
+    end else begin
+      fill_state = LineS;
+    end
+  end
+
+  always_comb begin
+    fill_o = '0;
+    fill_o.mshr = fill_index_q;
+    fill_o.line = line_q[fill_index_q];
+    fill_o.state = fill_state;
+    fill_o.grant = !has_data_q[fill_index_q];
+    fill_o.error = error_q[fill_index_q];
+    fill_o.data = data_q[fill_index_q];
+  end
+
+  assign fill_valid_o = fill_active_q;
+
+  // Timeout notice selection, held until the send queue takes it
+  logic notice_active_q;
+  index_t notice_index_q;
+  logic [NumMshrs-1:0] notice_set;
+  index_t notice_pick;
+  logic notice_fire;
+
+  always_comb begin
+    notice_pick = '0;
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      notice_set[i] = state_q[i] == StNotice;
+      if (notice_set[i]) notice_pick = index_t'(i);
+    end
+  end
+
+  assign notice_fire = notice_active_q && block_send_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_active_q <= 1'b0;
+      notice_index_q  <= '0;
+    end else if (notice_fire || !notice_active_q) begin
+      notice_active_q <= !notice_fire && |notice_set;
+      notice_index_q  <= notice_pick;
+    end
+  end
+
+  always_comb begin
+    block_send_o = '0;
+    block_send_o.hdr.valid = 1'b1;
+    block_send_o.hdr.msg = MsgEvictNotice;
+    block_send_o.hdr.line = line_q[notice_index_q];
+    block_send_o.hdr.source = StopId;
+    block_send_o.hdr.tag = mshr_tag(notice_index_q, generation_q[notice_index_q]);
+    block_send_o.hdr.error = 1'b1;
+  end
+
+  assign block_send_valid_o = notice_active_q;
+  assign block_send_data_o  = '0;
+
+  // Per-MSHR timers: lost probe while in flight, fill timeout while won
+  logic [NumMshrs-1:0] probe_lost;
+  logic [NumMshrs-1:0] fill_late;
+
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      probe_lost[i] = state_q[i] == StInFlight && timer_q[i] >= LostProbeCycles &&
+          !(return_fire && return_index == index_t'(i));
+      fill_late[i] = state_q[i] == StWon && timer_q[i] >= rt_cfg_i.fill_timeout &&
+          !(block_accept && block_index == index_t'(i));
+    end
+  end
+
+  // MSHR state
+  retry_t resp_retries;
+  logic   resp_hold;
+  logic   resp_wants_data;
+
+  assign resp_retries = (retries_q[resp_index] == RetryMax) ? RetryMax :
+      retries_q[resp_index] + 1'b1;
+  assign resp_hold = escalated_q[resp_index] || resp_retries >= rt_cfg_i.retry_limit;
+  assign resp_wants_data = resp.data_follows ||
+      msg_q[resp_index] inside {MsgReadShared, MsgReadUnique};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= {NumMshrs{StIdle}};
+      line_q       <= '0;
+      msg_q        <= {NumMshrs{MsgReadShared}};
+      generation_q <= '0;
+      exclusive_q  <= '0;
+      escalated_q  <= '0;
+      stale_q      <= '0;
+      acked_q      <= '0;
+      error_q      <= '0;
+      issued_q     <= '0;
+      has_data_q   <= '0;
+      retries_q    <= '0;
+      timer_q      <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        if (timer_q[i] != '1) timer_q[i] <= timer_q[i] + 1'b1;
+
+        // Copy lost before insertion, stale read fill
+        if (probe_seen_valid_i && !probe_seen_i.nacked && probe_seen_i.line == line_q[i]) begin
+          if (msg_q[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+            msg_q[i] <= MsgReadUnique;
+          end
+          if (msg_q[i] == MsgReadShared &&
+              state_q[i] inside {StInFlight, StResponse, StWon, StReady, StFilling}) begin
+            stale_q[i] <= 1'b1;
+          end
+        end
+
+        if (merge_fire && mergeable[i] && merge_index == index_t'(i) &&
+            msg_q[i] == MsgReadShared && miss_i.msg == MsgReadUnique &&
+            state_q[i] inside {StQueued, StHeld}) begin
+          msg_q[i] <= MsgReadUnique;
+        end
+
+        if (alloc_fire && free_index == index_t'(i)) begin
+          state_q[i]      <= StQueued;
+          line_q[i]       <= miss_i.line;
+          msg_q[i]        <= alloc_converted ? MsgReadUnique : miss_i.msg;
+          generation_q[i] <= !generation_q[i];
+          exclusive_q[i]  <= 1'b0;
+          escalated_q[i]  <= 1'b0;
+          stale_q[i]      <= 1'b0;
+          acked_q[i]      <= 1'b0;
+          error_q[i]      <= 1'b0;
+          issued_q[i]     <= 1'b0;
+          has_data_q[i]   <= 1'b0;
+          retries_q[i]    <= '0;
+        end
+
+        if (insert_fire && insert_index == index_t'(i)) begin
+          state_q[i]  <= StInFlight;
+          timer_q[i]  <= '0;
+          stale_q[i]  <= 1'b0;
+          issued_q[i] <= 1'b1;
+        end
+
+        if (return_fire && return_index == index_t'(i)) begin
+          state_q[i] <= StResponse;
+        end
+
+        if (probe_lost[i]) begin
+          if (escalated_q[i] || retries_q[i] + 1'b1 >= rt_cfg_i.retry_limit) begin
+            state_q[i]     <= StHeld;
+            escalated_q[i] <= 1'b1;
+          end else begin
+            state_q[i] <= StQueued;
+          end
+          if (retries_q[i] != RetryMax) retries_q[i] <= retries_q[i] + 1'b1;
+          if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+        end
+
+        if (resp_read && resp_index == index_t'(i)) begin
+          if (resp_ack) begin
+            acked_q[i]     <= 1'b1;
+            exclusive_q[i] <= resp.exclusive || msg_q[i] inside {MsgReadUnique, MsgUpgrade};
+            timer_q[i]     <= '0;
+            state_q[i]     <= resp_wants_data ? StWon : StReady;
+          end else begin
+            retries_q[i] <= resp_retries;
+            if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+            if (resp_hold) begin
+              state_q[i]     <= StHeld;
+              escalated_q[i] <= 1'b1;
+            end else begin
+              state_q[i] <= StQueued;
+            end
+          end
+        end
+
+        if (block_accept && block_index == index_t'(i)) begin
+          has_data_q[i] <= 1'b1;
+          error_q[i]    <= view_i.hdr.error;
+          state_q[i]    <= (view_i.hdr.error && exclusive_q[i]) ? StNotice : StReady;
+        end
+
+        // Timed-out owners return the line before the error fill
+        if (fill_late[i]) begin
+          error_q[i] <= 1'b1;
+          state_q[i] <= exclusive_q[i] ? StNotice : StReady;
+        end
+
+        if (notice_fire && notice_index_q == index_t'(i)) begin
+          state_q[i] <= StReady;
+        end
+
+        if (fill_fire && fill_index_q == index_t'(i)) begin
+          state_q[i] <= StFilling;
+        end
+
+        if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
+          state_q[i] <= StIdle;
+        end
+      end
+    end
+  end
+
+  // Fill buffers load only when a reply is taken
+  always_ff @(posedge clk_i) begin
+    if (block_accept) data_q[block_index] <= view_data_i;
+  end
+
+  // MSHR view for the snoop unit
+  always_comb begin
+    for (int i = 0; i < NumMshrs; i++) begin
+      mshr_view_o[i] = '0;
+      mshr_view_o[i].valid = state_q[i] != StIdle;
+      mshr_view_o[i].line = line_q[i];
+      mshr_view_o[i].msg = msg_q[i];
+      mshr_view_o[i].exclusive = exclusive_q[i];
+      mshr_view_o[i].escalated = escalated_q[i];
+      unique case (state_q[i])
+        StQueued: mshr_view_o[i].phase = MshrQueued;
+        StHeld: mshr_view_o[i].phase = MshrHeld;
+        StInFlight, StResponse: mshr_view_o[i].phase = MshrInFlight;
+        StWon, StNotice: mshr_view_o[i].phase = MshrWon;
+        StReady, StFilling: mshr_view_o[i].phase = MshrFilling;
+        default: mshr_view_o[i].phase = MshrIdle;
+      endcase
+    end
+  end
+
+  assign mshr_stale_o = stale_q;
+
+  // Events
+  node_events_t events_d;
+  logic done_fire;
+
+  assign done_fire = fill_done_valid_i && state_q[fill_done_i.mshr] == StFilling;
+
+  always_comb begin
+    events_d = '0;
+    events_d.nack_received = (resp_read && !resp_ack) || |probe_lost;
+    events_d.bad_response = (resp_read && resp_bad) || |probe_lost;
+    events_d.reissue = insert_fire && issued_q[insert_index];
+    events_d.done = done_fire;
+    events_d.done_reissues = done_fire ? retries_q[fill_done_i.mshr] : '0;
+    events_d.c2c_fill = block_accept && view_i.hdr.source < stop_id_t'(HomeStopBase);
+    events_d.fill_timeout = |fill_late;
+    events_d.unmatched_block = block_unmatched;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) events_o <= '0;
+    else events_o <= events_d;
+  end
+
+  // Assertions
+
+  initial begin
+    assert (NumMshrs >= 1 && NumMshrs <= MaxMshrs)
+    else $fatal(1, "lnc_node_req: %0d MSHRs, at most %0d", NumMshrs, MaxMshrs);
+    assert (IndexWidth < TagWidth)
+    else $fatal(1, "lnc_node_req: no tag bit left for the generation");
+  end
+
+  // One probe per MSHR on the ring
+  mshr_insert_from_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire |-> state_q[insert_index] inside {StQueued, StHeld})
+  else $error("lnc_node_req: probe inserted for an MSHR already on the ring");
+
+  // A held request goes out only in a slot reserved for this stop
+  mshr_held_in_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire && state_q[insert_index] == StHeld |-> slot_mine && use_held)
+  else $error("lnc_node_req: held request outside a reserved slot");
+
+  // Every returned probe has its response read exactly three cycles later
+  mshr_resp_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resp_read |-> state_q[resp_index] == StResponse && view_probe &&
+        view_parity == line_q[resp_index][0])
+  else $error("lnc_node_req: response read without a returned probe");
+
+  mshr_resp_follows_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    return_fire |-> ##3 resp_read && resp_index == $past(
+      return_index, 3
+  ))
+  else $error("lnc_node_req: returned probe without its response read");
+
+  // No fill without an ack
+  mshr_fill_acked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_o |-> acked_q[fill_index_q] && state_q[fill_index_q] == StReady)
+  else $error("lnc_node_req: fill without an ack");
+
+  mshr_block_acked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
+  else $error("lnc_node_req: reply taken without an ack");
+
+  // MSHR count within bounds
+  mshr_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> any_free)
+  else $error("lnc_node_req: allocation with every MSHR busy");
+
+  mshr_full_stalls :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !any_free && !any_live |-> !miss_ready_o)
+  else $error("lnc_node_req: miss accepted with every MSHR busy");
+
+  mshr_one_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_valid_i |-> $countones(
+      line_live
+  ) <= 1)
+  else $error("lnc_node_req: two MSHRs for one line");
+
+  // Retry count frozen while held
+  mshr_held_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q[0] == StHeld |=> state_q[0] != StHeld || $stable(
+      retries_q[0]
+  ))
+  else $error("lnc_node_req: retry count moved while held");
+
+  for (genvar g = 1; g < NumMshrs; g++) begin : gen_frozen
+    mshr_held_frozen_g :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[g] == StHeld |=> state_q[g] != StHeld || $stable(
+        retries_q[g]
+    ))
+    else $error("lnc_node_req: retry count moved while held");
+  end
+
+  // Handshakes hold their payload
+  fill_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
+      fill_o.mshr
+  ) && $stable(
+      fill_o.line
+  ) && $stable(
+      fill_o.data
+  ))
+  else $error("lnc_node_req: fill dropped or changed before it was taken");
+
+  notice_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_send_valid_o && !block_send_ready_i |=> block_send_valid_o && $stable(
+      block_send_o
+  ))
+  else $error("lnc_node_req: notice dropped or changed before it was taken");
+
+  fill_done_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_done_valid_i |-> state_q[fill_done_i.mshr] == StFilling)
+  else $error("lnc_node_req: fill done for an MSHR that has no fill");
+
+  miss_only_when_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) miss_ready_o |-> ready_i)
+  else $error("lnc_node_req: miss accepted before the ring is ready");
+
+endmodule
