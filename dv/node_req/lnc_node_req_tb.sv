@@ -535,6 +535,8 @@ module lnc_node_req_tb;
              ));
       if (requests[line].must_escalate && !ins.escalated)
         fail($sformatf("line %h reissued past the retry limit without escalation", line));
+      if (!requests[line].must_escalate && ins.escalated)
+        fail($sformatf("line %h escalated before the retry limit", line));
       if (probe_seen_valid && probe_seen.line == line && ins.msg == MsgUpgrade)
         fail("Upgrade inserted in the commit cycle of an invalidating probe");
       requests[line].on_ring  = 1'b1;
