@@ -1,0 +1,367 @@
+Ring
+====
+
+The ring is a circular pipeline of ``3 x Cfg.num_frames`` slot registers
+(24 in the product, 12 in the proof size). Every stop owns two of them and
+the ring master owns the rest, the padding stages, so a slot moves one
+stage per cycle and comes back to the same place after exactly one loop.
+Slots are grouped in frames of three: an even probe slot, an odd probe slot
+and a block slot. Each slot carries a header (``slot_hdr_t``) and a 512-bit
+data field, and the data field means something only in a valid block slot.
+
+The stops sit after the master in the order that ``stop_at_position``
+gives: the I/O stop, home 0, the first half of the nodes, home 1 and the
+second half. The padding is ``3 x frames - 2 x stops``, which is 2 stages
+in both the product and the proof size. The master refuses to elaborate
+with less than one padding stage or with a frame count outside 2 to 8.
+
+Ring stop
+---------
+
+A stop (``lnc_ring_stop``) is a two-stage pass-through. Its first register
+holds the slot that the agent is looking at, and its second register drives
+the link to the next stop. The agent's whole decision happens between the
+two registers: it sees the first stage and, in the same cycle, returns a
+command that shapes the slot as it moves into the second. Nothing else
+adds a register, so the stop is two cycles deep in every mode, bypass
+included.
+
+The agent sees ``view_o`` and ``view_data_o``:
+
+==============  =============================================================
+field           meaning
+==============  =============================================================
+``valid``       the agent may act on this slot: the stop is out of bypass,
+                the header carries ``ring_ready`` and its parity checked good
+``parity_ok``   header parity of the slot, checked on the link before the
+                first register
+``hdr``         the header in the first stage
+==============  =============================================================
+
+Note that ``valid`` is not the message's valid bit (``hdr.valid``). A slot
+is empty when ``hdr.valid`` is clear. The parity check is done on the
+incoming link and registered beside the header, so a slot with a flipped
+header bit is never shown as actionable.
+
+The agent answers with ``cmd_i`` (``stop_cmd_t``), ``insert_data_i`` and
+``take_i``, all for the slot in the first stage:
+
+=================  ==========================================================
+command            effect on the slot as it enters the second stage
+=================  ==========================================================
+``remove``         clears ``hdr.valid``; the message fields are left as they
+                   were
+``insert``         writes the message fields of ``insert_hdr``, sets
+                   ``hdr.valid`` and, for a block slot, loads
+                   ``insert_data_i``
+``resp_write``     writes ``resp`` into ``hdr.resp`` of this probe slot
+``starving``       sets the stop's own bit of ``hdr.starving``
+``take_i``         sets the stop's delivery bit of a passing block:
+                   ``home_taken`` for a home, ``requester_taken`` otherwise
+=================  ==========================================================
+
+An insert keeps the slot's own fields: kind, frame, ``ring_ready``,
+``resp``, ``reserved``, ``reserved_for`` and ``starving``. The agent's
+values for them in ``insert_hdr`` are ignored, and so is its
+``insert_hdr.parity``. The message fields are ``msg``, ``line``, ``source``,
+``tag``, ``escalated``, ``dest``, ``update_home``, ``dirty``,
+``keep_shared``, ``exclusive``, ``requester_taken``, ``home_taken``,
+``error`` and ``byte_mask``.
+
+Slot rules
+~~~~~~~~~~
+
+These rules hold for every stop:
+
+- A stop acts only on a slot whose view is valid. The starvation bit is the
+  one exception: it is set in every slot that passes while the stop is out
+  of bypass.
+- A stop inserts only into an empty slot of the kind its message rides. A
+  probe or notice rides the probe slot of its line parity (``line[0]``), and
+  ``DataReply``, ``WriteBack`` and ``DmaWrite`` ride block slots.
+- A stop never inserts into a slot that is reserved for another stop
+  (``reserved`` set and ``reserved_for`` different from its id).
+- A stop that removes a message lets the slot leave empty on the same pass.
+  A home is the exception for block slots: it may remove a block and insert
+  its own in the same cycle. No stop refills a probe slot it empties.
+- A response write goes only into a probe slot, and a take only into a
+  valid block slot that is not being removed.
+
+The stop enforces these rules itself. A command that breaks one is refused
+(an insert does not happen, a take or response write is dropped), and the
+contract assertions named ``cmd_*`` at the end of the module flag it in
+simulation. An agent therefore must compute the same conditions to know
+whether its insert went in. The testbench turns the ``cmd_*`` assertions off
+only for the test that drives illegal commands on purpose.
+
+Slot port timing
+~~~~~~~~~~~~~~~~
+
+The response to a probe rides in the trailing slot of the same parity, one
+frame (three cycles) behind the probe. The agent issues ``resp_write`` when
+that trailing slot is in its first stage, and the stop writes the field of
+whatever slot passes. For example, a responder sees a probe at cycle ``t``
+and answers it at ``t+3``:
+
+=====  ==========================  ===============================  ==========================
+cycle  first stage (view)          command                          second stage, next cycle
+=====  ==========================  ===============================  ==========================
+t      even probe slot, probe P    none (decision starts)           P unchanged
+t+1    odd probe slot              anything for that slot           
+t+2    block slot                  anything for that slot           
+t+3    even slot behind P          ``resp_write``, ``resp = ack``   slot with ``resp = ack``
+=====  ==========================  ===============================  ==========================
+
+Along the ring, a slot that leaves stop ``p`` at cycle ``t+1`` is in the
+first stage of the next stop at ``t+2``. A message inserted at stop ``p`` in
+cycle ``t`` is therefore seen by the stop at position ``q`` at
+``t + (2 x (q - p) mod 3F)`` and comes back to stop ``p`` at ``t + 3F``,
+where its sender removes it. The sender reads and clears the response field
+in the trailing slot at ``t + 3F + 3`` with ``resp_write`` and
+``resp = RespNone``.
+
+Data registers
+~~~~~~~~~~~~~~
+
+Each data register loads only when a valid block enters it or a block is
+inserted. The first stage loads when the link carries a valid block slot.
+The second stage loads when the slot leaves valid and is a block slot, from
+``insert_data_i`` on an insert and from the first stage otherwise. A removed
+block, an empty slot and every probe slot leave the data registers as they
+were, which keeps the 1,024 data flops of a stop from switching in most
+cycles.
+
+Bypass
+~~~~~~
+
+``bypass_i`` is registered inside the stop, so bypass takes effect on the
+slot in the first stage one cycle after ``bypass_i`` rises, and ends one
+cycle after it falls. While the stop is in bypass, its view is not valid,
+every command and ``take_i`` are ignored, and slots pass through the same
+two registers unchanged, with the same data-enable rule. The agent may be
+held in reset or have its clock stopped during bypass. The stop leaves
+reset in bypass and joins the ring one cycle after reset when ``bypass_i``
+is low.
+
+Timing
+~~~~~~
+
+The agent's decision is the long path of the ring. The stop's own logic on
+that path is a few gates: the qualification of ``insert`` and ``remove``,
+the select of the outgoing header and data, and the enable of the 512
+second-stage data flops. The outgoing parity is built from pieces that are
+ready early: the parity of the old message fields comes from the first
+register, and the parity of ``insert_hdr`` is a tree of its own that runs
+beside the agent's decision when the agent drives ``insert_hdr`` from a
+register. A trial synthesis of the stop for ASAP7 at the slow corner gave
+about 0.34 ns from ``cmd_i.insert`` to the second-stage registers and
+0.57 ns from an ``insert_hdr`` bit, against the 2.22 ns cycle. Agents should
+not compute ``insert_hdr`` from the slot they are looking at.
+
+Ring master
+-----------
+
+The master (``lnc_ring_master``) owns the padding stages. Every slot is
+rewritten as it enters the first of them, and the other padding stages are
+plain registers with the same data-enable rule. The master keeps a slot
+counter (kind and frame) that tells it which slot is entering.
+
+Stamping and ring_ready
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset clears every header in the ring. On the first rising edge after reset
+the master writes slot 0 (frame 0, even probe) into its first stage, and so
+on, one slot per cycle. Counting rising edges after reset:
+
+================  ===========================================================
+edges             what the master writes
+================  ===========================================================
+1 to 3F           empty slots with kind, frame and parity, ``ring_ready``
+                  clear (the stamping loop)
+3F+1 to 6F        the same slots with ``ring_ready`` set
+6F on             normal operation; ``ring_ready_o`` is high from edge 6F
+================  ===========================================================
+
+A stop at position ``p`` first sees a valid view after edge
+``3F + 1 + padding + 2p``, and that slot is always slot 0. The
+``ring_ready_o`` output rises only once every slot carries ``ring_ready``,
+so a unit that waits for it finds every slot actionable. Kind and frame
+are never changed after the stamping loop, except when a failing slot is
+restamped with the values it had.
+
+In normal operation the master clears the starvation mask, sets
+``ring_ready``, restamps ``reserved`` and ``reserved_for`` and leaves the
+message and response fields alone. It regenerates parity from the bits it
+changed.
+
+Parity
+~~~~~~
+
+Header parity is even parity over every header bit but ``parity``
+(``hdr_parity``). Every stop checks it on its incoming link. A stop
+regenerates parity on every header it changes, by flipping the parity bit
+for each changed group of bits, so a header that arrived with bad parity
+still fails when it reaches the master.
+
+From the second loop on, the master frees a slot whose header fails parity:
+the header is replaced by an empty one with the kind and frame from its
+counter, ``ring_ready`` set, the reservation stamp and good parity. Its data
+register does not load. The error is reported through
+``events_o.parity_error`` with the frame in ``events_o.parity_frame``. The
+message in the slot is lost, and its mask bits are not collected.
+
+When the freed slot is a probe slot, the master also clears the response
+field of the slot three positions later, the trailing slot of the same
+parity. Its responders may already have answered the lost probe there, and
+with the probe gone nobody else would clear the field before the next probe
+in that slot used it. A sender can tell that its probe was lost because it
+does not see it come back at exactly one loop after insertion.
+
+Starvation grant
+~~~~~~~~~~~~~~~~
+
+A stop asks for the grant by setting its bit in ``hdr.starving`` of every
+slot it passes (``cmd_i.starving``). The master ORs the masks of the slots
+that pass with good parity over a window and clears the mask in every slot.
+A window is one loop of slots that ends just before the last slot of a loop
+(frame ``F-1``, block slot). When that last slot enters, the master decides
+from the completed window:
+
+- If the granted stop's bit is in the window, the grant stays.
+- Otherwise the grant goes to the next requester in the window in stop-id
+  order after the last grantee (stop 0 first after reset), or ends when the
+  window has no request. Bits of stop ids that the configuration lacks are
+  ignored.
+
+The new grant holds from the next slot, frame 0, for a whole loop. While a
+grant lives, the master sets ``reserved`` and ``reserved_for`` on the even
+probe, odd probe and block slot of one frame per loop and clears them on
+every other slot. The reserved frame moves on by one every loop: the
+``k``-th loop after reset (``k`` from 2) reserves frame ``(k - 2) mod F``.
+A reservation applies only to inserts, so a reserved slot that already
+holds a message keeps it, and a stamp can outlive the grant by up to one
+loop until the slot passes the master again.
+
+A grant ends at most three loops after its stop stops asking: up to one loop
+for its last marked slot to reach the master, the rest of that window, and
+one whole window without its bit.
+
+Occupancy events
+~~~~~~~~~~~~~~~~
+
+``events_o`` is registered and describes the slot that entered the master
+one cycle earlier. Nothing is reported during the stamping loop.
+
+=================  ==========================================================
+field              set when
+=================  ==========================================================
+``probe_slot``     a probe slot entered
+``probe_busy``     it held a probe (any message but ``EvictNotice``)
+``notice_busy``    it held an ``EvictNotice``
+``block_slot``     a block slot entered
+``block_busy``     it held a block
+``parity_error``   the header failed parity and the slot was freed
+``parity_frame``   the frame of that slot, zero without ``parity_error``
+``grant_change``   the grant started, moved to another stop or ended
+=================  ==========================================================
+
+A failing slot counts as a slot but not as busy.
+
+Ports
+-----
+
+``lnc_ring_stop`` parameters are ``Cfg`` and ``StopId``. A stop whose id is
+``HomeStopBase`` or above and below ``IoStopId`` is built as a home, and an
+id that the configuration does not have stops elaboration.
+
+===================  =========  ==========================  ===============================
+port                 direction  type                        description
+===================  =========  ==========================  ===============================
+``clk_i``            in         ``logic``                   cluster clock
+``rst_ni``           in         ``logic``                   cluster reset, active low
+``slot_i``           in         ``slot_t``                  link from the previous stage
+``slot_o``           out        ``slot_t``                  second stage, link to the next
+``bypass_i``         in         ``logic``                   pass slots unchanged, ignore
+                                                            the agent
+``view_o``           out        ``stop_view_t``             first stage for the agent
+``view_data_o``      out        ``line_data_t``             first-stage data register
+``cmd_i``            in         ``stop_cmd_t``              agent command for the first
+                                                            stage
+``insert_data_i``    in         ``line_data_t``             data of an inserted block
+``take_i``           in         ``logic``                   set this stop's delivery bit
+===================  =========  ==========================  ===============================
+
+``lnc_ring_master`` takes ``Cfg``.
+
+===================  =========  ==========================  ===============================
+port                 direction  type                        description
+===================  =========  ==========================  ===============================
+``clk_i``            in         ``logic``                   cluster clock
+``rst_ni``           in         ``logic``                   cluster reset, active low
+``slot_i``           in         ``slot_t``                  link from the last stop
+``slot_o``           out        ``slot_t``                  last padding stage, link to the
+                                                            first stop
+``ring_ready_o``     out        ``logic``                   every slot carries ring_ready
+``grant_valid_o``    out        ``logic``                   a starvation grant lives
+``grant_stop_o``     out        ``stop_id_t``               the granted stop, or the last
+                                                            one when no grant lives
+``events_o``         out        ``ring_events_t``           occupancy and error events
+===================  =========  ==========================  ===============================
+
+Verification
+------------
+
+The testbench (``dv/ring``) builds the master and every stop of one
+configuration in ring order, at the product size (``lnc_ring_tb_full``,
+eleven stops) and the proof size (``lnc_ring_tb_formal``, five stops).
+Each stop is driven by an agent model that follows the slot rules and the
+response protocol above. A reference model of the whole loop, written from
+this document, is stepped beside the design, and every header, every valid
+block's data, every view, the master's outputs and the events are compared
+in every cycle. The testbench also checks that a data register never changes
+for a slot that is not a valid block, that stamps follow from the cycle
+count alone, and that each stop's own ports obey the slot rules. A
+scoreboard follows every message: it must reach each stop downstream at the
+cycle the geometry gives, come back one loop after insertion, carry the
+first answer written into its trailing slot, and be delivered with its data.
+Header bits are flipped on the links between modules by the testbench, never
+by a switch in the design.
+
+==================  ==========================================================
+test                what it covers
+==================  ==========================================================
+``stamp``           stamping loop, ``ring_ready`` in the headers and at
+                    ``ring_ready_o``, first valid view at each stop, event
+                    counts on an idle ring
+``first_insert``    an insert in the first cycle each stop's view is valid,
+                    with a reset before each stop's turn, and traffic from the
+                    cycle ``ring_ready_o`` rises
+``probe_loop``      probes of both parities from every stop, with no
+                    responder and with every stop answering (the next stop
+                    downstream must win), and notices to every home
+``refill``          a node may not refill the probe slot it empties and the
+                    next stop can use it, a home refills the block slot of a
+                    write-back in the same pass
+``delivery``        dirty replies with the requester before and after the
+                    home, and a home that leaves the block on the ring for a
+                    loop
+``bypass``          a stop in bypass with its agent driving random commands,
+                    traffic passing it, and its return
+``parity``          flipped bits in an empty slot, a probe, a block, a probe
+                    whose trailing slot holds an answer, and a starvation bit
+``grant``           four starving stops served in stop-id order, reserved
+                    frames and block slots used only by the grantee, each
+                    grant ending after its stop stops asking
+``reset_mid``       resets during traffic and during the stamping loop, and a
+                    probe in the first cycle after each reset
+``illegal``         every kind of command that breaks a slot rule, refused by
+                    the stop
+``random``          random traffic of every message kind with answers, homes
+                    that leave blocks on the ring, escalation to the grant,
+                    parity flips and bypass of idle nodes, on fixed seeds
+==================  ==========================================================
+
+Every test in ``dv/ring/tests.list`` runs at both sizes and passes in the
+simulator and in the Verilator build. Starvation through a real request
+engine, the fill timeout and the reaction of real agents to a lost probe are
+left to the units that own them.

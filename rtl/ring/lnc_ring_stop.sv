@@ -1,0 +1,380 @@
+// Ring stop. A slot spends one cycle in each of two registers. The agent sees
+// the first register and answers in the same cycle with a command that shapes
+// the slot on its way into the second, so all of the agent's decision sits
+// between the two registers. In bypass the same registers carry every slot
+// unchanged and the agent is ignored.
+module lnc_ring_stop #(
+    parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = lnc_pkg::stop_id_t'(0)
+) (
+    input  logic                clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  lnc_pkg::slot_t      slot_i,
+    output lnc_pkg::slot_t      slot_o,
+    input  logic                bypass_i,
+    output lnc_pkg::stop_view_t view_o,
+    output lnc_pkg::line_data_t view_data_o,
+    // The stop keeps the slot's own stamps, response field and mask, so those
+    // fields of the insert header are not read.
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::stop_cmd_t  cmd_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  lnc_pkg::line_data_t insert_data_i,
+    input  logic                take_i
+);
+
+  import lnc_pkg::*;
+
+  localparam int unsigned StopIndex = int'(StopId);
+  localparam bit IsHome = (StopIndex >= HomeStopBase) && (StopIndex < HomeStopBase + Cfg.num_homes);
+  localparam bit IsNode = StopIndex < Cfg.num_nodes;
+  localparam bit IsIo = Cfg.io_present && (StopIndex == IoStopId);
+
+  if (!(IsHome || IsNode || IsIo)) begin : g_bad_stop_id
+    $fatal(1, "lnc_ring_stop: stop id %0d is not part of the configuration", StopIndex);
+  end
+
+  // Fields that belong to the message rather than to the slot
+  function automatic slot_hdr_t message_part(slot_hdr_t hdr);
+    slot_hdr_t part;
+    part = hdr;
+    part.kind = SlotProbeEven;
+    part.frame = '0;
+    part.ring_ready = 1'b0;
+    part.valid = 1'b0;
+    part.resp = RespNone;
+    part.reserved = 1'b0;
+    part.reserved_for = '0;
+    part.starving = '0;
+    part.parity = 1'b0;
+    return part;
+  endfunction
+
+  // Slot kind that a message must ride
+  function automatic slot_kind_e kind_for(msg_e msg, logic odd_line);
+    if (msg inside {MsgDataReply, MsgWriteBack, MsgDmaWrite}) begin
+      return SlotBlock;
+    end
+    return odd_line ? SlotProbeOdd : SlotProbeEven;
+  endfunction
+
+  function automatic logic known_msg(msg_e msg);
+    return msg inside {[MsgReadShared : MsgDmaWrite]};
+  endfunction
+
+  // First stage
+  slot_hdr_t  hdr1_q;
+  line_data_t data1_q;
+  logic       parity_ok_q;
+  logic       active_q;
+  logic       load1;
+
+  assign load1 = slot_i.hdr.valid && (slot_i.hdr.kind == SlotBlock);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr1_q      <= '0;
+      parity_ok_q <= 1'b1;
+      active_q    <= 1'b0;
+    end else begin
+      hdr1_q      <= slot_i.hdr;
+      parity_ok_q <= hdr_parity_ok(slot_i.hdr);
+      active_q    <= !bypass_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load1) begin
+      data1_q <= slot_i.data;
+    end
+  end
+
+  // Agent view
+  logic act;
+
+  assign act              = active_q && hdr1_q.ring_ready && parity_ok_q;
+
+  assign view_o.valid     = act;
+  assign view_o.parity_ok = parity_ok_q;
+  assign view_o.hdr       = hdr1_q;
+  assign view_data_o      = data1_q;
+
+  // Command qualification
+  logic is_block;
+  logic is_probe;
+  logic reserved_other;
+  slot_kind_e insert_kind;
+  logic insert_fits;
+  logic room;
+  logic remove_go;
+  logic insert_go;
+  logic take_go;
+  logic resp_go;
+  logic starve_go;
+  logic valid_out;
+
+  assign is_block = hdr1_q.kind == SlotBlock;
+  assign is_probe = is_probe_kind(hdr1_q.kind);
+  assign reserved_other = hdr1_q.reserved && (hdr1_q.reserved_for != StopId);
+  assign insert_kind = kind_for(cmd_i.insert_hdr.msg, line_parity(cmd_i.insert_hdr.line));
+  assign insert_fits = known_msg(cmd_i.insert_hdr.msg) && (insert_kind == hdr1_q.kind);
+
+  // Only a home may refill a block slot that it empties in the same pass
+  if (IsHome) begin : g_home_room
+    assign room = !hdr1_q.valid || (is_block && cmd_i.remove);
+  end else begin : g_room
+    assign room = !hdr1_q.valid;
+  end
+
+  assign remove_go = act && cmd_i.remove;
+  assign insert_go = act && cmd_i.insert && insert_fits && !reserved_other && room;
+  assign take_go   = act && take_i && hdr1_q.valid && is_block && !cmd_i.remove;
+  assign resp_go   = act && cmd_i.resp_write && is_probe;
+  assign starve_go = active_q && cmd_i.starving;
+  assign valid_out = (hdr1_q.valid && !remove_go) || insert_go;
+
+  // Outgoing parity
+  // Parity is updated from the bits that change, so a header that arrived
+  // with bad parity still fails at the master. The message parities come
+  // straight from registers or from the agent's insert header, leaving only
+  // the final selects on the path behind the agent's decision.
+  logic old_message_parity;
+  logic new_message_parity;
+  logic taken_before;
+  logic parity_out;
+
+  assign old_message_parity = ^message_part(hdr1_q);
+  assign new_message_parity = ^message_part(cmd_i.insert_hdr);
+  assign taken_before = IsHome ? hdr1_q.home_taken : hdr1_q.requester_taken;
+
+  assign parity_out = hdr1_q.parity
+      ^ (valid_out ^ hdr1_q.valid)
+      ^ (insert_go && (old_message_parity ^ new_message_parity))
+      ^ (take_go && !taken_before)
+      ^ (resp_go && ((^hdr1_q.resp) ^ (^cmd_i.resp)))
+      ^ (starve_go && !hdr1_q.starving[StopIndex]);
+
+  // Outgoing header
+  slot_hdr_t hdr2_d;
+
+  always_comb begin
+    hdr2_d = hdr1_q;
+    if (insert_go) begin
+      hdr2_d              = cmd_i.insert_hdr;
+      hdr2_d.kind         = hdr1_q.kind;
+      hdr2_d.frame        = hdr1_q.frame;
+      hdr2_d.ring_ready   = hdr1_q.ring_ready;
+      hdr2_d.resp         = hdr1_q.resp;
+      hdr2_d.reserved     = hdr1_q.reserved;
+      hdr2_d.reserved_for = hdr1_q.reserved_for;
+      hdr2_d.starving     = hdr1_q.starving;
+    end
+    hdr2_d.valid = valid_out;
+    if (take_go) begin
+      if (IsHome) begin
+        hdr2_d.home_taken = 1'b1;
+      end else begin
+        hdr2_d.requester_taken = 1'b1;
+      end
+    end
+    if (resp_go) begin
+      hdr2_d.resp = cmd_i.resp;
+    end
+    if (starve_go) begin
+      hdr2_d.starving[StopIndex] = 1'b1;
+    end
+    hdr2_d.parity = parity_out;
+  end
+
+  // Second stage
+  slot_hdr_t  hdr2_q;
+  line_data_t data2_d;
+  line_data_t data2_q;
+  logic       load2;
+
+  assign load2 = is_block && valid_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr2_q <= '0;
+    end else begin
+      hdr2_q <= hdr2_d;
+    end
+  end
+
+  assign data2_d = insert_go ? insert_data_i : data1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load2) begin
+      data2_q <= data2_d;
+    end
+  end
+
+  assign slot_o.hdr  = hdr2_q;
+  assign slot_o.data = data2_q;
+
+`ifndef SYNTHESIS
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  stop_mask_t own_bit;
+  slot_hdr_t  next_message;
+  slot_hdr_t  held_message;
+  slot_hdr_t  insert_message;
+
+  assign own_bit        = stop_mask_t'(1) << StopIndex;
+  assign next_message   = message_part(hdr2_d);
+  assign held_message   = message_part(hdr1_q);
+  assign insert_message = message_part(cmd_i.insert_hdr);
+
+  // Agent commands
+  // These hold for a correct agent. The stop refuses a command that breaks
+  // them, so a testbench that drives illegal commands on purpose turns them off.
+  cmd_insert_actionable :
+  assert property (active_q && cmd_i.insert |-> act)
+  else $error("stop %0d: insert into a slot that is not actionable", StopIndex);
+
+  cmd_insert_empty :
+  assert property (active_q && cmd_i.insert |-> room)
+  else $error("stop %0d: insert into an occupied slot", StopIndex);
+
+  cmd_insert_kind :
+  assert property (active_q && cmd_i.insert |-> insert_fits)
+  else
+    $error(
+        "stop %0d: insert of msg %0d into slot kind %0d",
+        StopIndex,
+        cmd_i.insert_hdr.msg,
+        hdr1_q.kind
+    );
+
+  cmd_insert_reserved :
+  assert property (active_q && cmd_i.insert |-> !reserved_other)
+  else $error("stop %0d: insert into a slot reserved for stop %0d", StopIndex, hdr1_q.reserved_for);
+
+  cmd_remove_valid :
+  assert property (active_q && cmd_i.remove |-> act && hdr1_q.valid)
+  else $error("stop %0d: remove without a message", StopIndex);
+
+  if (IsHome) begin : g_refill_rule
+    cmd_refill :
+    assert property (active_q && cmd_i.remove && cmd_i.insert |-> is_block)
+    else $error("stop %0d: refill of a probe slot it empties", StopIndex);
+  end else begin : g_refill_rule
+    cmd_refill :
+    assert property (!(active_q && cmd_i.remove && cmd_i.insert))
+    else $error("stop %0d: refill of a slot it empties", StopIndex);
+  end
+
+  cmd_resp_probe :
+  assert property (active_q && cmd_i.resp_write |-> act && is_probe)
+  else $error("stop %0d: response write outside an actionable probe slot", StopIndex);
+
+  cmd_take_block :
+  assert property (active_q && take_i |-> act && hdr1_q.valid && is_block && !cmd_i.remove)
+  else $error("stop %0d: take outside a passing block", StopIndex);
+
+  // Both stages copy what they are given
+  stop_stage1_copy :
+  assert property (##1 hdr1_q == $past(slot_i.hdr));
+
+  stop_stage2_copy :
+  assert property (##1 hdr2_q == $past(hdr2_d));
+
+  stop_parity_flag :
+  assert property (parity_ok_q == hdr_parity_ok(hdr1_q));
+
+  stop_view :
+  assert property (view_o.valid == (active_q && hdr1_q.ring_ready && hdr_parity_ok(hdr1_q)));
+
+  // Stamps and reservations pass every stop untouched
+  stop_stamps_kept :
+  assert property (hdr2_d.kind == hdr1_q.kind && hdr2_d.frame == hdr1_q.frame &&
+                   hdr2_d.ring_ready == hdr1_q.ring_ready && hdr2_d.reserved == hdr1_q.reserved &&
+                   hdr2_d.reserved_for == hdr1_q.reserved_for);
+
+  // Bypass and a silent agent leave the header as it came
+  stop_bypass :
+  assert property (!active_q |-> hdr2_d == hdr1_q && !insert_go);
+
+  stop_silent_agent :
+  assert property (!cmd_i.remove && !cmd_i.insert && !cmd_i.resp_write && !cmd_i.starving &&
+                   !take_i |-> hdr2_d == hdr1_q);
+
+  // A removed message leaves the stop in an empty slot unless a home refills it
+  stop_remove_empties :
+  assert property (remove_go && !insert_go |-> !hdr2_d.valid);
+
+  if (IsHome) begin : g_stop_refill_home
+    stop_refill_block :
+    assert property (remove_go && insert_go |-> is_block);
+  end else begin : g_stop_refill
+    stop_no_refill :
+    assert property (!(remove_go && insert_go));
+  end
+
+  // Insertion only into an empty slot of the right kind that is free for this stop
+  stop_insert_rules :
+  assert property (insert_go |-> act && (!hdr1_q.valid || remove_go) && !reserved_other &&
+                   insert_fits);
+
+  stop_insert_message :
+  assert property (insert_go |-> hdr2_d.valid && next_message == insert_message);
+
+  // A message that is neither removed nor replaced moves on unchanged, apart
+  // from the stop's own delivery bit
+  stop_message_kept :
+  assert property (hdr1_q.valid && !remove_go && !insert_go && !take_go |->
+                   hdr2_d.valid && next_message == held_message);
+
+  stop_empty_kept :
+  assert property (!hdr1_q.valid && !insert_go |-> !hdr2_d.valid);
+
+  stop_take :
+  assert property (take_go |->
+                   hdr2_d.valid && (IsHome ? hdr2_d.home_taken : hdr2_d.requester_taken));
+
+  // Response field
+  stop_resp_write :
+  assert property (resp_go |-> hdr2_d.resp == cmd_i.resp);
+
+  stop_resp_kept :
+  assert property (!resp_go |-> hdr2_d.resp == hdr1_q.resp);
+
+  // Starvation mask
+  stop_starving :
+  assert property (hdr2_d.starving == (hdr1_q.starving | (starve_go ? own_bit : '0)));
+
+  // Parity is regenerated on a good header and a bad one stays bad
+  stop_parity_good :
+  assert property (hdr_parity_ok(hdr1_q) |-> hdr_parity_ok(hdr2_d));
+
+  stop_parity_bad :
+  assert property (!hdr_parity_ok(hdr1_q) |-> !hdr_parity_ok(hdr2_d));
+
+  // Data registers load only for a valid block slot
+  stop_data1_enable :
+  assert property (!load1 |=> data1_q === $past(data1_q));
+
+  stop_data2_enable :
+  assert property (!load2 |=> data2_q === $past(data2_q));
+
+  stop_data2_value :
+  assert property (load2 |=> data2_q === $past(data2_d));
+
+  stop_data_block_only :
+  assert property (load2 |-> is_block && valid_out);
+
+  stop_bypass_data :
+  assert property (!active_q |-> data2_d === data1_q);
+
+  // No unknowns leave the stop
+  stop_known :
+  assert property (!$isunknown({hdr2_q, view_o.valid}));
+`endif
+
+endmodule
