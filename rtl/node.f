@@ -8,3 +8,5 @@ node/lnc_dual_tags.sv
 node/lnc_presence_filter.sv
 node/lnc_wb_buffer.sv
 node/lnc_node_req.sv
+node/lnc_node_snoop_half.sv
+node/lnc_node_snoop.sv

@@ -1,0 +1,336 @@
+// Snoop unit of a node. The even and odd halves each run the four-cycle
+// probe pipeline on their own dual-tag bank and filter half, one cycle
+// apart, so their commits never share a cycle. Commits feed one queue of
+// core-side commands, and owner replies wait in a small in-order buffer
+// until the L2 returns their data, then leave through the block send channel.
+module lnc_node_snoop #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = '0,
+    parameter int unsigned ReplyEntries = 2,
+    parameter int unsigned CommandEntries = 4,
+    parameter type mshr_view_t = lnc_node_pkg::mshr_view_t,
+    parameter type dir_update_t = lnc_node_pkg::dir_update_t,
+    parameter type snoop_cmd_t = lnc_node_pkg::snoop_cmd_t,
+    parameter type snoop_data_t = lnc_node_pkg::snoop_data_t,
+    parameter type probe_seen_t = lnc_node_pkg::probe_seen_t,
+    parameter type block_send_t = lnc_node_pkg::block_send_t,
+    localparam int unsigned Mshrs = Cfg.num_mshrs
+) (
+    input  logic                              clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                              rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Only the filter enable is read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::rt_cfg_t                  rt_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Cold start of the dual tags and the filter
+    input  logic                              clear_i,
+    output logic                              clear_busy_o,
+    // Stop view and response write
+    input  lnc_pkg::stop_view_t               view_i,
+    // The snoop unit takes no data from the ring
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::line_data_t               view_data_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                              resp_write_o,
+    output lnc_pkg::probe_resp_t              resp_o,
+    // Request engine
+    input  mshr_view_t            [Mshrs-1:0] mshr_view_i,
+    output logic                              probe_seen_valid_o,
+    output probe_seen_t                       probe_seen_o,
+    output logic                              invalidation_valid_o,
+    output lnc_pkg::line_addr_t               invalidation_line_o,
+    // LR reservation
+    input  logic                              reservation_valid_i,
+    input  lnc_pkg::line_addr_t               reservation_line_i,
+    // L2
+    output logic                              snoop_cmd_valid_o,
+    input  logic                              snoop_cmd_ready_i,
+    output snoop_cmd_t                        snoop_cmd_o,
+    input  logic                              snoop_data_valid_i,
+    output logic                              snoop_data_ready_o,
+    input  snoop_data_t                       snoop_data_i,
+    input  logic                              dir_update_valid_i,
+    output logic                              dir_update_ready_o,
+    input  dir_update_t                       dir_update_i,
+    // Node's block send queue and its insert report
+    output logic                              block_send_valid_o,
+    input  logic                              block_send_ready_i,
+    output block_send_t                       block_send_o,
+    output lnc_pkg::line_data_t               block_send_data_o,
+    input  logic                              sent_valid_i,
+    input  lnc_pkg::line_addr_t               sent_line_i,
+    // Power manager and counters
+    output logic                              windows_closed_o,
+    output lnc_pkg::node_events_t             events_o
+);
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned ReplyCountWidth = $clog2(ReplyEntries + 1);
+
+  typedef logic [ReplyCountWidth-1:0] reply_count_t;
+
+  typedef struct packed {
+    msg_e       msg;
+    line_addr_t line;
+    stop_id_t   dest;
+    tag_t       tag;
+    logic       update_home;
+    logic       keep_shared;
+  } reply_t;
+
+  // Halves
+  logic [NumHalves-1:0] clear_busy;
+  logic [NumHalves-1:0] resp_write;
+  probe_resp_t [NumHalves-1:0] resp;
+  logic [NumHalves-1:0] reply_reserve;
+  logic [NumHalves-1:0] reply_release;
+  logic [NumHalves-1:0] dir_update_valid;
+  logic [NumHalves-1:0] dir_update_ready;
+  logic [NumHalves-1:0] cmd_valid;
+  snoop_cmd_t [NumHalves-1:0] cmd;
+  logic [NumHalves-1:0] reply_push;
+  reply_t [NumHalves-1:0] reply;
+  logic [NumHalves-1:0] probe_seen_valid;
+  probe_seen_t [NumHalves-1:0] probe_seen;
+  logic [NumHalves-1:0] invalidation_valid;
+  line_addr_t [NumHalves-1:0] invalidation_line;
+  logic [NumHalves-1:0] windows_closed;
+  logic [NumHalves-1:0] lookup;
+  logic [NumHalves-1:0] bank_read;
+  logic [NumHalves-1:0] nack_sent;
+  logic reply_free;
+
+  for (genvar half = 0; half < NumHalves; half++) begin : g_halves
+    assign dir_update_valid[half] = dir_update_valid_i && line_parity(
+        dir_update_i.line
+    ) == 1'(half);
+
+    lnc_node_snoop_half #(
+        .Cfg         (Cfg),
+        .StopId      (StopId),
+        .Parity      (1'(half)),
+        .mshr_view_t (mshr_view_t),
+        .dir_update_t(dir_update_t),
+        .snoop_cmd_t (snoop_cmd_t),
+        .probe_seen_t(probe_seen_t)
+    ) u_half (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .clear_i             (clear_i),
+        .clear_busy_o        (clear_busy[half]),
+        .view_i              (view_i),
+        .filter_enable_i     (rt_cfg_i.filter_enable),
+        .resp_write_o        (resp_write[half]),
+        .resp_o              (resp[half]),
+        .mshr_view_i         (mshr_view_i),
+        .reservation_valid_i (reservation_valid_i),
+        .reservation_line_i  (reservation_line_i),
+        .reply_free_i        (reply_free),
+        .reply_reserve_o     (reply_reserve[half]),
+        .reply_release_o     (reply_release[half]),
+        .dir_update_valid_i  (dir_update_valid[half]),
+        .dir_update_ready_o  (dir_update_ready[half]),
+        .dir_update_i        (dir_update_i),
+        .sent_valid_i        (sent_valid_i),
+        .sent_line_i         (sent_line_i),
+        .cmd_valid_o         (cmd_valid[half]),
+        .cmd_o               (cmd[half]),
+        .reply_push_o        (reply_push[half]),
+        .reply_msg_o         (reply[half].msg),
+        .reply_line_o        (reply[half].line),
+        .reply_dest_o        (reply[half].dest),
+        .reply_tag_o         (reply[half].tag),
+        .reply_update_home_o (reply[half].update_home),
+        .reply_keep_shared_o (reply[half].keep_shared),
+        .probe_seen_valid_o  (probe_seen_valid[half]),
+        .probe_seen_o        (probe_seen[half]),
+        .invalidation_valid_o(invalidation_valid[half]),
+        .invalidation_line_o (invalidation_line[half]),
+        .windows_closed_o    (windows_closed[half]),
+        .lookup_o            (lookup[half]),
+        .bank_read_o         (bank_read[half]),
+        .nack_sent_o         (nack_sent[half])
+    );
+  end
+
+  assign clear_busy_o = |clear_busy;
+  assign dir_update_ready_o = dir_update_ready[line_parity(dir_update_i.line)];
+  assign windows_closed_o = &windows_closed;
+
+  // Commits of the two halves never share a cycle, so outputs are merged by OR
+  logic commit_odd;
+
+  assign commit_odd = resp_write[1] || cmd_valid[1] || probe_seen_valid[1] || reply_push[1];
+  assign resp_write_o = |resp_write;
+  assign resp_o = resp_write[1] ? resp[1] : resp[0];
+  assign probe_seen_valid_o = |probe_seen_valid;
+  assign probe_seen_o = probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
+  assign invalidation_valid_o = |invalidation_valid;
+  assign invalidation_line_o = invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+
+  // Core-side commands
+  logic command_push;
+  // Room is checked by assertion only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(CommandEntries+1)-1:0] command_count;
+  logic [$clog2(ReplyEntries+1)-1:0] reply_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic command_ready;
+  snoop_cmd_t command;
+
+  assign command_push = |cmd_valid;
+  assign command = cmd_valid[1] ? cmd[1] : cmd[0];
+
+  lnc_fifo #(
+      .Depth (CommandEntries),
+      .data_t(snoop_cmd_t)
+  ) u_command_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (command_push),
+      .in_ready_o (command_ready),
+      .in_data_i  (command),
+      .out_valid_o(snoop_cmd_valid_o),
+      .out_ready_i(snoop_cmd_ready_i),
+      .out_data_o (snoop_cmd_o),
+      .count_o    (command_count)
+  );
+
+  // Reply buffer: an entry is reserved at the decision and pushed at the commit
+  reply_count_t reply_used_q;
+  logic reply_in;
+  logic reply_in_ready;
+  logic reply_out_valid;
+  logic reply_out;
+  reply_t reply_head;
+
+  assign reply_free = reply_used_q < reply_count_t'(ReplyEntries);
+  assign reply_in   = |reply_push;
+
+  lnc_fifo #(
+      .Depth (ReplyEntries),
+      .data_t(reply_t)
+  ) u_reply_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (reply_in),
+      .in_ready_o (reply_in_ready),
+      .in_data_i  (reply_push[1] ? reply[1] : reply[0]),
+      .out_valid_o(reply_out_valid),
+      .out_ready_i(reply_out),
+      .out_data_o (reply_head),
+      .count_o    (reply_count)
+  );
+
+  assign block_send_valid_o = reply_out_valid && snoop_data_valid_i;
+  assign snoop_data_ready_o = reply_out_valid && block_send_ready_i;
+  assign reply_out = block_send_valid_o && block_send_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reply_used_q <= '0;
+    end else begin
+      reply_used_q <= reply_used_q + reply_count_t'(|reply_reserve) -
+          reply_count_t'(|reply_release) - reply_count_t'(reply_out);
+    end
+  end
+
+  // Block header: a clean give-up becomes a notice
+  always_comb begin
+    block_send_o = '0;
+    block_send_o.hdr.kind = SlotBlock;
+    block_send_o.hdr.valid = 1'b1;
+    block_send_o.hdr.line = reply_head.line;
+    block_send_o.hdr.source = StopId;
+    block_send_o.hdr.dirty = snoop_data_i.dirty;
+    if (reply_head.msg == MsgDataReply) begin
+      block_send_o.hdr.msg = MsgDataReply;
+      block_send_o.hdr.tag = reply_head.tag;
+      block_send_o.hdr.dest = reply_head.dest;
+      block_send_o.hdr.update_home = reply_head.update_home;
+    end else if (reply_head.keep_shared || snoop_data_i.dirty) begin
+      block_send_o.hdr.msg = MsgWriteBack;
+      block_send_o.hdr.keep_shared = reply_head.keep_shared;
+    end else begin
+      block_send_o.hdr.kind  = line_parity(reply_head.line) ? SlotProbeOdd : SlotProbeEven;
+      block_send_o.hdr.msg   = MsgEvictNotice;
+      block_send_o.hdr.dirty = 1'b0;
+    end
+  end
+
+  assign block_send_data_o = snoop_data_i.data;
+
+  // Events
+  always_comb begin
+    events_o = '0;
+    events_o.probe_seen = |lookup;
+    events_o.bank_read = |bank_read;
+    events_o.nack_sent = |nack_sent;
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial begin
+    assert (cfg_valid(Cfg))
+    else $fatal(1, "lnc_node_snoop: invalid configuration");
+    assert (Mshrs <= MaxMshrs)
+    else $fatal(1, "lnc_node_snoop: more MSHRs than the view carries");
+  end
+
+  // The halves commit in different cycles
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      resp_write
+  ) && $onehot0(
+      cmd_valid
+  ) && $onehot0(
+      reply_push
+  ) && $onehot0(
+      probe_seen_valid
+  ) && $onehot0(
+      reply_reserve
+  ) && $onehot0(
+      reply_release
+  ) && !(commit_odd && cmd_valid[0]))
+  else $error("lnc_node_snoop: both halves commit in one cycle");
+
+  // Neither queue overflows
+  assert property (@(posedge clk_i) disable iff (!rst_ni) command_push |-> command_ready)
+  else $error("lnc_node_snoop: snoop command queue full at a commit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_in |-> reply_in_ready)
+  else $error("lnc_node_snoop: reply buffer full at a commit");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_used_q <= reply_count_t'(ReplyEntries))
+  else $error("lnc_node_snoop: reply buffer over-reserved");
+
+  // Reply data arrives in command order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_data_valid_i && reply_out_valid |-> snoop_data_i.line == reply_head.line)
+  else
+    $error(
+        "lnc_node_snoop: reply data for line %h, expected %h", snoop_data_i.line, reply_head.line
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_data_valid_i |-> reply_out_valid)
+  else $error("lnc_node_snoop: reply data without a waiting reply");
+
+  // Handshakes hold their payload
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   block_send_valid_o && !block_send_ready_i |=> block_send_valid_o &&
+                   $stable(
+      block_send_o
+  ))
+  else $error("lnc_node_snoop: block send withdrawn");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_cmd_valid_o && !snoop_cmd_ready_i |=> snoop_cmd_valid_o &&
+                   $stable(
+      snoop_cmd_o
+  ))
+  else $error("lnc_node_snoop: snoop command withdrawn");
+`endif
+
+endmodule
