@@ -1,2 +1,8 @@
 -F common.f
 home/lnc_mem_port.sv
+home/lnc_home_state_pkg.sv
+home/lnc_home_state_fill.sv
+home/lnc_home_state.sv
+home/lnc_home_blocks.sv
+home/lnc_home_replies.sv
+home/lnc_home.sv

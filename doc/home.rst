@@ -1,0 +1,248 @@
+Home agent
+==========
+
+A home (``lnc_home``) owns every line whose line address bit 1 matches its
+number, answers probes for those lines whenever its ``dirty`` bit is clear,
+and keeps memory current. It sits on one ring stop and drives one AXI4
+master through ``lnc_mem_port``. The ``dirty`` and ``cached`` bits live in
+the state region and are read through the home state cache
+(``lnc_home_state``), which has its own document. Around the cache we have
+four pieces of our own: a three-stage probe pipeline, reply trackers with
+their read buffers (``lnc_home_replies``), buffers for incoming blocks and
+notices (``lnc_home_blocks``), and the escalation records.
+
+Ports
+-----
+
+==================  =========  =========================  ============================================
+port                direction  type                       description
+==================  =========  =========================  ============================================
+``clk_i``           in         ``logic``                  cluster clock
+``rst_ni``          in         ``logic``                  cluster reset, active low, asynchronous
+``view_i``          in         ``stop_view_t``            slot in the stop's first stage
+``view_data_i``     in         ``line_data_t``            data of that slot
+``cmd_o``           out        ``stop_cmd_t``             remove, insert, response write and
+                                                          starvation bit for that slot
+``insert_data_o``   out        ``line_data_t``            data of the inserted ``DataReply``
+``take_o``          out        ``logic``                  copy the passing dirty reply and set
+                                                          ``home_taken``
+``axi_req_o``       out        ``axi_req_t``              AXI4 master request channels
+``axi_rsp_i``       in         ``axi_rsp_t``              AXI4 master response channels
+``init_done_o``     out        ``logic``                  the state region has been zeroed
+``events_o``        out        ``home_events_t``          registered event pulses and error address
+==================  =========  =========================  ============================================
+
+==============================  =======  ==================================================
+parameter                       default  meaning
+==============================  =======  ==================================================
+``Cfg``                                  configuration, uses ``num_frames``,
+                                         ``home_trackers``, ``retry_limit_reset`` and the
+                                         fields the state cache and memory port read
+``axi_req_t``, ``axi_rsp_t``             AXI4 channel structs
+``mem_cmd_t``, ``mem_done_t``            memory port structs
+``HomeIndex``                   0        home number, stop id ``HomeStopBase + HomeIndex``
+``ReplyBuffers``                8        reply reads in flight
+``BlockEntries``                4        incoming-block buffers
+``EscalationRecords``           4        live escalation records, also the pin count
+==============================  =======  ==================================================
+
+The 16 memory tags are split between the three users. Reply reads use tags
+0 to 7, state-cache fills and write-backs 8 to 11, and block writes 12 to
+15. During initialization every completion belongs to the state cache.
+
+Probe pipeline
+--------------
+
+A probe for one of our lines is handled in four cycles, counted from the
+cycle ``t`` in which it is in the stop's first stage.
+
+=====  ====================================================================
+cycle  action
+=====  ====================================================================
+t      the state cache lookup starts, and an escalated probe creates or
+       refreshes its record
+t+1    the line is compared with the trackers and the block buffers (the
+       ordering table), the open transfer windows and the live records
+t+2    the state cache result arrives and the decision is made
+t+3    the trailing slot is in the first stage, and the decision is written
+       into it if its response field is still empty
+=====  ====================================================================
+
+The decision follows the rules of the ring protocol in this order:
+
+1. Nack if initialization has not finished, the line is busy in the
+   ordering table, a block or notice for the line was taken in cycle
+   ``t+1`` or ``t+2``, the state cache missed, or our own window on the line
+   is open.
+2. Stay silent if ``dirty`` is set.
+3. Nack if a live escalation record names another source, or if the probe
+   needs a tracker and none is left after holding one back for each live
+   record.
+4. Otherwise ack, with ``exclusive`` for a ``ReadShared`` that finds
+   ``cached`` clear and with ``data_follows`` for ``ReadShared``,
+   ``ReadUnique`` and ``ReadOnce``.
+
+An ack writes the bits through the state cache's update port in the commit
+cycle, as the protocol's table of bit changes gives, and opens a window
+when it takes ownership away from the home (an E grant, ``ReadUnique``,
+``Upgrade``, the DMA writes and ``FlushLine``). The next probe to the same
+line arrives at least three cycles later and looks up at its own ``t``, so
+it sees the update and the new tracker without a bypass.
+
+The check on late takes needs a word. The lookup for a probe is made at
+``t``, but the old owner's ``DataReply``, ``WriteBack`` or ``DmaWrite`` can
+reach us in the block slot at ``t+1`` or ``t+2``. From then on we are the
+owner. The old owner's window was loaded when the block left it, so when the
+probe reaches the old owner about a loop later that window can already be
+closed, and nobody would answer. For example, node 4 gives ``A`` to node 1
+with a dirty reply, and node 6's ``ReadShared`` passes H0 two cycles before
+the reply does. H0 must answer node 6, and it nacks, because the block
+buffer still holds the line. A take in cycle ``t`` itself is already caught
+by the ordering table compare at ``t+1``.
+
+Windows and escalation records
+------------------------------
+
+Windows are kept in ``2 x Cfg.num_frames + 2`` entries (18 in the product),
+allocated in turn, each with a line and a counter loaded with one loop plus
+one cycle (25). At most two acks commit in a frame, one per probe slot, so
+an entry has always expired by the time it is reused. An assertion checks
+it.
+
+An escalated probe for one of our lines creates a record of its line and
+source, or refreshes the matching one, for three loops (72 cycles). A live
+record pins its line's state-cache entry, so that once the entry is in, the
+escalated probe is never nacked for a miss, and it holds back one tracker
+for its requester. While it lives,
+requests from other sources for that line are nacked. With all records in
+use a new escalated probe is not recorded, and it is then served like any
+other probe.
+
+Replies
+-------
+
+Every acked read gets a tracker (``Cfg.home_trackers``, 80 in the product,
+which covers every miss that can be outstanding in the cluster). Trackers
+wait in ack order for one of the reply buffers. A buffer reads its line from
+memory under its own tag, and filled buffers move in completion order into
+one staging register that drives the stop's insert header and data. The
+reply goes into the next empty block slot that is not reserved for another
+stop, or into a block slot that we empty in the same cycle. The tracker is
+freed when the reply is inserted. While a tracker lives, its line is busy in
+the ordering table, so a second read of the line is nacked until the first
+reply has left.
+
+A reply that has waited for a block slot for more than
+``Cfg.retry_limit_reset`` loops (192 cycles in the product) sets our bit in
+the starvation mask until it is inserted. The master's grant then reserves a
+block slot for us.
+
+Incoming blocks and notices
+---------------------------
+
+Each block buffer holds one taken message until its data is in memory and
+its bits are written. A buffer needs no tracker and no block slot, so every
+taken message drains.
+
+=================  ==================  =============  ===============
+message            memory              ``dirty``      ``cached``
+=================  ==================  =============  ===============
+``WriteBack``      line write          cleared        ``keep_shared``
+``DmaWrite``       write with the      cleared        cleared
+                   byte mask
+dirty reply        line write if       cleared        set
+                   ``dirty`` is set
+``EvictNotice``    none                cleared        cleared
+=================  ==================  =============  ===============
+
+Write-backs, DMA writes and notices are removed when taken. A
+``DataReply`` with ``update_home`` and ``home_taken`` clear (the dirty
+reply) is removed if its requester has already taken it, and otherwise
+copied with ``take_o`` so that the requester removes it.
+
+A buffer writes memory through one of four write tags. Separately it looks
+its line up in the state cache in a block-slot cycle, which probes never use,
+repeating until the lookup hits, and writes the bits one cycle after the
+hit. The buffer stays valid, and its line busy, until both are done. When
+every buffer is full we take nothing, and the message comes round again.
+Its sender's window restarts as it passes, so this is safe.
+
+A ``DataReply`` addressed to our own stop matches no request. It is removed
+and counted as ``unmatched_block``.
+
+Memory port
+-----------
+
+The state cache, the block buffers and the reply buffers share the memory
+port in that order of priority. The winner is loaded into a command register,
+so a command held by backpressure never changes. Reads of a line that a
+block buffer has issued a write for are ordered by the port's
+read-after-write check, and a read of a line that a buffer has not yet
+written cannot be issued, because the probe that would cause it is nacked
+while the buffer is valid.
+
+Initialization
+--------------
+
+After reset the state cache zeroes the home's part of the state region. The
+memory port carries only those writes, and ``init_done_o`` rises after the
+last one completes. Until then every probe for our lines is nacked, and no
+block or notice is taken. The first probe after ``init_done_o`` finds every
+line clear and is answered from the state cache like any other.
+
+Errors
+------
+
+=============================  ============================================================
+event                          action
+=============================  ============================================================
+AXI read error on a reply      the ``DataReply`` carries ``error``, ``read_error`` with the
+                               line address
+AXI write error on a block     ``write_error`` with the line address, memory holds what the
+                               controller kept
+error on a state-cache fill    the entry is installed with every line dirty and cached, so
+                               those lines are never acked until written, ``read_error``
+error on a state-cache write   ``write_error`` with the entry's address
+``DataReply`` for our stop     removed, ``unmatched_block``
+=============================  ============================================================
+
+When a read error and a write error are reported in the same cycle,
+``error_addr`` holds the reply's address first, then the block's, then the
+state cache's. A requester whose E or M grant arrives with ``error`` hands
+the line back with an ``EvictNotice``, which we take as usual.
+
+Verification
+------------
+
+The testbench in ``dv/home`` places home 0 on a real ring stop in a ring of
+behavioural agents: eight nodes and the bridge, each following the owner
+table and response rules of the ring protocol, a master that stamps slots
+and grants escalation one stop at a time, and an AXI memory model with
+random ready, a set latency and poisoned lines. A reference of every line's
+bits and memory, written from the protocol, checks each answer and each take
+at the stop. A silent answer is an error unless the line is still dirty when
+the trailing slot arrives, every ack must find the line clean, every reply
+must carry the reference data and flags, and memory must match the
+reference at the end. Every probe must come back with exactly one answer,
+and the agents check fills, Upgrade grants and reissue counts. The verdict
+counts every failed check and prints ``TEST PASSED`` only when there is
+none.
+
+=====================  ==============================================================
+test                   what it covers
+=====================  ==============================================================
+``hot_lines``          two lines, every agent contending
+``state_misses``       48 lines over a four-entry state cache
+``full_buffers``       slow memory (5% ready, latency 60), full trackers and buffers
+``axi_errors``         read and write errors on poisoned lines
+``escalation``         retry limit of 4, escalated probes in reserved slots, at most
+                       the limit plus 11 reissues
+``reset_mid_traffic``  three resets under traffic, a probe right after each
+``full_random``        the default 80 trackers, 32 lines
+``full_hot_slow``      the default trackers, three lines, slow memory
+=====================  ==============================================================
+
+All eight tests pass in the simulator and in the Verilator build. The home
+never asked for the grant in these tests, so the starvation path of a
+waiting reply is not covered yet, and neither is a full set of escalation
+records.

@@ -1,0 +1,1100 @@
+// Home 0 on its stop in a behavioural ring of node agents, the bridge and a memory model
+module tb_lnc_home_bench #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+);
+
+  import lnc_pkg::*;
+
+  localparam int Loop = 3 * Cfg.num_frames;
+  localparam int Stages = Loop - 2;
+  localparam int Window = Loop + 1;
+  localparam int Agents = 9;
+  localparam int Bridge = 8;
+  localparam int MasterStage = 18;
+  localparam stop_id_t HomeId = home_stop_id(0);
+  localparam int InitWrites = 1 << (Cfg.mem_bytes_log2 - 14);
+  localparam int MaxLines = 64;
+
+  typedef enum int {
+    Idle,
+    Queued,
+    Inserted,
+    WaitData
+  } phase_e;
+
+  typedef struct {
+    bit         active;
+    phase_e     phase;
+    msg_e       msg;
+    int         index;
+    int         inserted_at;
+    int         retries;
+    bit         stale;
+    bit         escalate;
+    line_mask_t mask;
+    line_data_t data;
+    bit         filled;
+    bit         fill_exclusive;
+    bit         fill_error;
+    line_data_t fill_data;
+  } request_t;
+
+  typedef struct {
+    slot_hdr_t  hdr;
+    line_data_t data;
+    bit         ownership;
+  } outgoing_t;
+
+  typedef struct {
+    bit valid;
+    msg_e msg;
+    int index;
+    stop_id_t source;
+    tag_t tag;
+  } seen_t;
+
+  typedef struct {
+    bit        valid;
+    bit        ours;
+    slot_hdr_t hdr;
+    bit        dirty;
+    bit        cached;
+    int        index;
+  } home_seen_t;
+
+  typedef struct {
+    stop_id_t   dest;
+    tag_t       tag;
+    line_addr_t line;
+    line_data_t data;
+    bit         exclusive;
+    bit         error;
+  } expected_t;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n = 1'b1;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Design under test
+  slot_t ring_q[Stages];
+  slot_t stop_out;
+  stop_view_t view;
+  line_data_t view_data;
+  stop_cmd_t cmd;
+  line_data_t insert_data;
+  logic take;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic init_done;
+  home_events_t events;
+
+  lnc_ring_stop #(
+      .Cfg   (Cfg),
+      .StopId(HomeId)
+  ) u_stop (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .slot_i       (ring_q[Stages-1]),
+      .slot_o       (stop_out),
+      .bypass_i     (1'b0),
+      .view_o       (view),
+      .view_data_o  (view_data),
+      .cmd_i        (cmd),
+      .insert_data_i(insert_data),
+      .take_i       (take)
+  );
+
+  lnc_home #(
+      .Cfg(Cfg)
+  ) u_home (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .view_i       (view),
+      .view_data_i  (view_data),
+      .cmd_o        (cmd),
+      .insert_data_o(insert_data),
+      .take_o       (take),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .init_done_o  (init_done),
+      .events_o     (events)
+  );
+
+  tb_lnc_home_mem #(
+      .Cfg(Cfg)
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  // Settings
+  int cycles;
+  int op_percent;
+  int num_lines;
+  int num_resets;
+  int escalate_after;
+  int read_errors;
+  int write_errors;
+  int watchdog;
+  int trace_line = -1;
+
+  // Line pool, all lines of home 0
+  line_addr_t lines[MaxLines];
+  int index_of[line_addr_t];
+
+  // Agents
+  line_state_e state[Agents][MaxLines];
+  line_data_t held[Agents][MaxLines];
+  int window[Agents][MaxLines];
+  request_t request[Agents];
+  stop_id_t record_source[Agents][MaxLines];
+  int record_timer[Agents][MaxLines];
+  outgoing_t outgoing[Agents][$];
+  seen_t seen[Agents][3];
+  bit grant_valid;
+  stop_id_t grant_stop;
+  bit home_starving;
+  int max_retries;
+  int count_grant_home, count_error_notice;
+  bit generate_ops;
+  int cycle;
+  int stamp;
+
+  // Reference of the home's bits and memory
+  bit ref_dirty[MaxLines];
+  bit ref_cached[MaxLines];
+  line_data_t ref_memory[MaxLines];
+  expected_t expected[$];
+  home_seen_t home_seen[4];
+  int expected_write_errors;
+  int seen_write_errors;
+  int seen_read_errors;
+  int model_init_done;
+
+  // Coverage of the listed situations
+  int count_ack, count_nack, count_silent, count_left, count_refill, count_escalated;
+  int count_crossing_writeback, count_crossing_notice, count_reply_home_last;
+  int count_reply_home_first, count_first_after_init, count_completed;
+
+  // Every failed check is counted, so the verdict cannot miss one
+  int error_count;
+
+  function automatic void report(string message);
+    error_count++;
+    $error("%s", message);
+  endfunction
+
+  function automatic int stage_of(int agent);
+    if (agent < 4) return 2 * agent + 1;
+    if (agent < 8) return 2 * agent + 3;
+    return 19;
+  endfunction
+
+  function automatic stop_id_t id_of(int agent);
+    return (agent == Bridge) ? stop_id_t'(IoStopId) : stop_id_t'(agent);
+  endfunction
+
+  function automatic int agent_of(stop_id_t id);
+    return (int'(id) == IoStopId) ? Bridge : int'(id);
+  endfunction
+
+  function automatic slot_t seal(slot_t slot);
+    slot.hdr.parity = hdr_parity(slot.hdr);
+    return slot;
+  endfunction
+
+  function automatic bit carries_line(int agent, int index);
+    foreach (outgoing[agent][k]) begin
+      if (outgoing[agent][k].ownership && outgoing[agent][k].hdr.line == lines[index]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t data;
+    for (int k = 0; k < 16; k++) data[32*k+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic void queue_block(int agent, msg_e msg, int index, stop_id_t dest, tag_t tag,
+                                      bit update_home, bit dirty, bit keep_shared, line_data_t data,
+                                      line_mask_t mask, bit ownership);
+    outgoing_t item;
+    item.hdr = '0;
+    item.hdr.valid = 1'b1;
+    item.hdr.msg = msg;
+    item.hdr.line = lines[index];
+    item.hdr.source = id_of(agent);
+    item.hdr.tag = tag;
+    item.hdr.dest = dest;
+    item.hdr.update_home = update_home;
+    item.hdr.dirty = dirty;
+    item.hdr.keep_shared = keep_shared;
+    item.hdr.byte_mask = mask;
+    item.data = data;
+    item.ownership = ownership;
+    outgoing[agent].push_back(item);
+  endfunction
+
+  // Owner's answer to another agent's probe, rules 1 to 6 and the owner table
+  function automatic probe_resp_t snoop_commit(int agent, seen_t probe, probe_resp_t field);
+    int index;
+    bit empty;
+    probe_resp_t resp;
+    bit owner;
+    index = probe.index;
+    empty = !field.ack && !field.nack;
+    owner = state[agent][index] inside {LineE, LineM};
+    resp  = RespNone;
+    if (empty) begin
+      if (window[agent][index] > 0 || carries_line(agent, index)) begin
+        resp.nack = 1'b1;
+      end else if (owner && record_timer[agent][index] > 0 &&
+                   record_source[agent][index] != probe.source) begin
+        resp.nack = 1'b1;
+      end else if (request[agent].active && request[agent].index == index &&
+                   request[agent].phase == WaitData) begin
+        resp.nack = 1'b1;
+      end else if (request[agent].active && request[agent].index == index &&
+                   request[agent].phase == Inserted && request[agent].msg == MsgUpgrade &&
+                   is_invalidating(
+              probe.msg
+          )) begin
+        resp.nack = 1'b1;
+      end else if (owner) begin
+        resp.ack = 1'b1;
+        case (probe.msg)
+          MsgReadShared: begin
+            resp.data_follows = 1'b1;
+            queue_block(agent, MsgDataReply, index, probe.source, probe.tag, 1'b1,
+                        state[agent][index] == LineM, 1'b0, held[agent][index], '1, 1'b1);
+            state[agent][index] = LineS;
+          end
+          MsgReadUnique, MsgUpgrade: begin
+            resp.data_follows = 1'b1;
+            queue_block(agent, MsgDataReply, index, probe.source, probe.tag, 1'b0, 1'b0, 1'b0,
+                        held[agent][index], '1, 1'b0);
+            state[agent][index] = LineI;
+          end
+          MsgReadOnce: begin
+            resp.data_follows = 1'b1;
+            queue_block(agent, MsgDataReply, index, probe.source, probe.tag, 1'b0, 1'b0, 1'b0,
+                        held[agent][index], '1, 1'b0);
+          end
+          MsgWriteFull: state[agent][index] = LineI;
+          MsgWritePartial: begin
+            if (state[agent][index] == LineM) begin
+              resp = RespNone;
+              resp.nack = 1'b1;
+              queue_block(agent, MsgWriteBack, index, HomeId, '0, 1'b0, 1'b1, 1'b0,
+                          held[agent][index], '1, 1'b1);
+            end
+            state[agent][index] = LineI;
+          end
+          MsgCleanLine: begin
+            if (state[agent][index] == LineM) begin
+              queue_block(agent, MsgWriteBack, index, HomeId, '0, 1'b0, 1'b1, 1'b1,
+                          held[agent][index], '1, 1'b1);
+              state[agent][index] = LineS;
+            end
+          end
+          MsgFlushLine: begin
+            if (state[agent][index] == LineM) begin
+              queue_block(agent, MsgWriteBack, index, HomeId, '0, 1'b0, 1'b1, 1'b0,
+                          held[agent][index], '1, 1'b1);
+            end else begin
+              queue_block(agent, MsgEvictNotice, index, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+            end
+            state[agent][index] = LineI;
+          end
+          default: ;
+        endcase
+        if (state[agent][index] != LineE && state[agent][index] != LineM) begin
+          window[agent][index] = Window;
+        end
+      end
+      if (resp != RespNone) begin
+        field = resp;
+      end
+    end
+    // Sharers invalidate unless nacked
+    if (is_invalidating(probe.msg) && !field.nack && state[agent][index] == LineS) begin
+      state[agent][index] = LineI;
+    end
+    if (is_invalidating(
+            probe.msg
+        ) && !field.nack && request[agent].active && request[agent].index == index && request[
+            agent].msg == MsgReadShared && request[agent].phase inside {Inserted, WaitData}) begin
+      request[agent].stale = 1'b1;
+    end
+    return field;
+  endfunction
+
+  // One agent acting on the slot at its stage
+  function automatic slot_t agent_step(int agent, slot_t slot);
+    seen_t probe;
+    int index;
+    bit mine;
+    probe = seen[agent][2];
+    for (int k = 2; k > 0; k--) seen[agent][k] = seen[agent][k-1];
+    seen[agent][0] = '{valid: 1'b0, msg: MsgReadShared, index: 0, source: '0, tag: '0};
+    if (!slot.hdr.ring_ready) return slot;
+
+    // Answer for the probe one frame ahead
+    if (probe.valid && is_probe_kind(slot.hdr.kind))
+      slot.hdr.resp = snoop_commit(agent, probe, slot.hdr.resp);
+
+    // Own probe back after one loop, its answer one frame later
+    if (request[agent].active && request[agent].phase == Inserted) begin
+      if (cycle == request[agent].inserted_at + Loop) begin
+        if (!(slot.hdr.valid && slot.hdr.source == id_of(agent))) begin
+          report($sformatf("agent %0d: own probe did not come back", agent));
+        end
+        slot.hdr.valid = 1'b0;
+        return slot;
+      end else if (cycle == request[agent].inserted_at + Loop + 3) begin
+        probe_resp_t resp;
+        resp = slot.hdr.resp;
+        slot.hdr.resp = RespNone;
+        if (resp.ack == resp.nack) begin
+          report($sformatf(
+                 "agent %0d: probe %s for line %h came back with response %b",
+                 agent,
+                 request[agent].msg.name(),
+                 lines[request[agent].index],
+                 resp
+                 ));
+          for (int a = 0; a < Agents; a++) begin
+            $display("  agent %0d state %s window %0d request %b/%s/%s queued %0d", a,
+                     state[a][request[agent].index].name(), window[a][request[agent].index],
+                     request[a].active, request[a].phase.name(), request[a].msg.name(),
+                     outgoing[a].size());
+          end
+          $display("  reference dirty %b cached %b", ref_dirty[request[agent].index],
+                   ref_cached[request[agent].index]);
+        end
+        complete_response(agent, resp);
+      end
+    end
+
+    if (!slot.hdr.valid) begin
+      // Insert a queued block, notice or probe
+      if (slot.hdr.reserved && slot.hdr.reserved_for != id_of(agent)) return slot;
+      if (outgoing[agent].size() > 0) begin
+        outgoing_t item;
+        item = outgoing[agent][0];
+        if (slot.hdr.kind == (item.hdr.msg == MsgEvictNotice ?
+                              (item.hdr.line[0] ? SlotProbeOdd : SlotProbeEven) : SlotBlock)) begin
+          slot.hdr.valid = 1'b1;
+          slot.hdr.msg = item.hdr.msg;
+          slot.hdr.line = item.hdr.line;
+          slot.hdr.source = item.hdr.source;
+          slot.hdr.tag = item.hdr.tag;
+          slot.hdr.escalated = 1'b0;
+          slot.hdr.dest = item.hdr.dest;
+          slot.hdr.update_home = item.hdr.update_home;
+          slot.hdr.dirty = item.hdr.dirty;
+          slot.hdr.keep_shared = item.hdr.keep_shared;
+          slot.hdr.exclusive = 1'b0;
+          slot.hdr.requester_taken = 1'b0;
+          slot.hdr.home_taken = 1'b0;
+          slot.hdr.error = item.hdr.error;
+          slot.hdr.byte_mask = item.hdr.byte_mask;
+          slot.data = item.data;
+          void'(outgoing[agent].pop_front());
+          index = index_of[item.hdr.line];
+          if (item.ownership) window[agent][index] = Window;
+          return slot;
+        end
+      end
+      if (request[agent].active && request[agent].phase == Queued &&
+          window[agent][request[agent].index] == 0 &&
+          (!request[agent].escalate || slot.hdr.reserved) &&
+          slot.hdr.kind == (lines[request[agent].index][0] ? SlotProbeOdd : SlotProbeEven)) begin
+        if (request[agent].msg == MsgUpgrade && state[agent][request[agent].index] != LineS) begin
+          request[agent].msg = MsgReadUnique;
+        end
+        slot.hdr.valid = 1'b1;
+        slot.hdr.msg = request[agent].msg;
+        slot.hdr.line = lines[request[agent].index];
+        slot.hdr.source = id_of(agent);
+        slot.hdr.tag = tag_t'(agent);
+        slot.hdr.escalated = request[agent].escalate;
+        slot.hdr.error = 1'b0;
+        request[agent].phase = Inserted;
+        request[agent].inserted_at = cycle;
+        request[agent].stale = 1'b0;
+        request[agent].filled = 1'b0;
+        if (request[agent].escalate) count_escalated++;
+      end
+      return slot;
+    end
+
+    index = index_of.exists(slot.hdr.line) ? index_of[slot.hdr.line] : -1;
+    mine  = slot.hdr.source == id_of(agent);
+    if (index < 0) return slot;
+
+    // Probes of others
+    if (is_probe_kind(slot.hdr.kind) && slot.hdr.msg != MsgEvictNotice && !mine) begin
+      seen[agent][0] = '{
+          valid: 1'b1,
+          msg: slot.hdr.msg,
+          index: index,
+          source: slot.hdr.source,
+          tag: slot.hdr.tag
+      };
+      if (slot.hdr.escalated) begin
+        record_source[agent][index] = slot.hdr.source;
+        record_timer[agent][index]  = 3 * Loop;
+      end
+    end
+
+    // Own ownership messages restart the window as they pass
+    if (mine && (slot.hdr.msg inside {MsgWriteBack, MsgEvictNotice, MsgDmaWrite} ||
+                 (slot.hdr.msg == MsgDataReply && slot.hdr.update_home))) begin
+      window[agent][index] = Window;
+    end
+
+    // Fills
+    if (slot.hdr.kind == SlotBlock && slot.hdr.msg == MsgDataReply && slot.hdr.dest == id_of(
+            agent
+        ) && !slot.hdr.requester_taken) begin
+      if (!(request[agent].active && request[agent].phase inside {Inserted, WaitData} &&
+            request[agent].index == index && !request[agent].filled)) begin
+        report($sformatf(
+               "agent %0d: fill for line %h without a waiting request", agent, slot.hdr.line));
+      end else if (request[agent].phase == WaitData) begin
+        complete_fill(agent, slot.hdr.exclusive, slot.hdr.error, slot.data);
+      end else begin
+        request[agent].filled = 1'b1;
+        request[agent].fill_exclusive = slot.hdr.exclusive;
+        request[agent].fill_error = slot.hdr.error;
+        request[agent].fill_data = slot.data;
+      end
+      if (slot.hdr.update_home && !slot.hdr.home_taken) begin
+        slot.hdr.requester_taken = 1'b1;
+        count_reply_home_last++;
+      end else begin
+        if (slot.hdr.update_home) count_reply_home_first++;
+        slot.hdr.valid = 1'b0;
+      end
+    end
+    return slot;
+  endfunction
+
+  function automatic void complete_response(int agent, probe_resp_t resp);
+    int index;
+    index = request[agent].index;
+    if (resp.nack || !resp.ack) begin
+      request[agent].retries++;
+      if (request[agent].retries > 300)
+        report($sformatf("agent %0d: more than 300 reissues", agent));
+      // Reissue bound under escalation: the retry limit, one per other agent, and three
+      if (escalate_after > 0 && request[agent].retries > escalate_after + Agents + 2) begin
+        report($sformatf(
+               "agent %0d: %0d reissues, past the escalation bound", agent, request[agent].retries
+               ));
+      end
+      if (escalate_after > 0 && request[agent].retries >= escalate_after) begin
+        request[agent].escalate = 1'b1;
+      end
+      if (request[agent].filled) report($sformatf("agent %0d: fill for a nacked probe", agent));
+      if (request[agent].msg == MsgUpgrade) request[agent].msg = MsgReadUnique;
+      request[agent].phase = Queued;
+      return;
+    end
+    case (request[agent].msg)
+      MsgUpgrade: begin
+        if (resp.data_follows) begin
+          request[agent].phase = WaitData;
+          if (request[agent].filled) begin
+            complete_fill(agent, request[agent].fill_exclusive, request[agent].fill_error,
+                          request[agent].fill_data);
+          end
+        end else begin
+          if (state[agent][index] != LineS) begin
+            report($sformatf(
+                   "agent %0d: Upgrade of line %h granted without data to a copy in %s",
+                   agent,
+                   lines[index],
+                   state[agent][index].name()
+                   ));
+          end
+          state[agent][index]   = LineM;
+          request[agent].active = 1'b0;
+          count_completed++;
+        end
+      end
+      MsgReadShared, MsgReadUnique, MsgReadOnce: begin
+        if (!resp.data_follows)
+          report($sformatf("agent %0d: read acked without data_follows", agent));
+        request[agent].phase = WaitData;
+        if (request[agent].filled) begin
+          complete_fill(agent, request[agent].fill_exclusive, request[agent].fill_error,
+                        request[agent].fill_data);
+        end
+      end
+      MsgWriteFull, MsgWritePartial: begin
+        queue_block(agent, MsgDmaWrite, index, HomeId, '0, 1'b0, 1'b1, 1'b0, request[agent].data,
+                    request[agent].mask, 1'b1);
+        if (request[agent].retries > max_retries) max_retries = request[agent].retries;
+        request[agent].active = 1'b0;
+        count_completed++;
+      end
+      default: begin
+        if (request[agent].retries > max_retries) max_retries = request[agent].retries;
+        request[agent].active = 1'b0;
+        count_completed++;
+      end
+    endcase
+  endfunction
+
+  function automatic void complete_fill(int agent, bit exclusive, bit error, line_data_t data);
+    int index;
+    index = request[agent].index;
+    request[agent].active = 1'b0;
+    count_completed++;
+    if (request[agent].retries > max_retries) max_retries = request[agent].retries;
+    if (agent == Bridge) return;
+
+    // An E or M grant whose data failed is handed back to the home
+    if (error) begin
+      if (exclusive || request[agent].msg != MsgReadShared) begin
+        queue_block(agent, MsgEvictNotice, index, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+        outgoing[agent][$].hdr.error = 1'b1;
+        count_error_notice++;
+      end
+      return;
+    end
+    held[agent][index] = data;
+    case (request[agent].msg)
+      MsgReadShared:
+      state[agent][index] = exclusive ? LineE : (request[agent].stale ? LineI : LineS);
+      default: state[agent][index] = LineM;
+    endcase
+  endfunction
+
+  // New work for idle agents
+  function automatic void start_op(int agent);
+    int index;
+    int pick;
+    index = $urandom_range(num_lines - 1);
+    if (request[agent].active || window[agent][index] > 0 || carries_line(agent, index)) return;
+    pick = $urandom_range(99);
+    request[agent].index = index;
+    request[agent].filled = 1'b0;
+    request[agent].retries = 0;
+    request[agent].escalate = 1'b0;
+    if (agent == Bridge) begin
+      request[agent].msg = pick < 40 ? MsgReadOnce : (pick < 70 ? MsgWriteFull : MsgWritePartial);
+      request[agent].data = random_line();
+      request[agent].mask = request[agent].msg == MsgWriteFull ? '1 :
+          line_mask_t'({$urandom, $urandom});
+      request[agent].active = 1'b1;
+      request[agent].phase = Queued;
+      return;
+    end
+    case (state[agent][index])
+      LineI: begin
+        request[agent].msg = pick < 50 ? MsgReadShared : (pick < 85 ? MsgReadUnique :
+                             (pick < 93 ? MsgCleanLine : MsgFlushLine));
+        request[agent].active = 1'b1;
+      end
+      LineS: begin
+        if (pick < 50) begin
+          request[agent].msg = MsgUpgrade;
+          request[agent].active = 1'b1;
+        end else if (pick < 60) begin
+          state[agent][index] = LineI;
+          request[agent].msg = MsgFlushLine;
+          request[agent].active = 1'b1;
+        end else begin
+          state[agent][index] = LineI;
+        end
+      end
+      LineE: begin
+        if (pick < 50) begin
+          state[agent][index] = LineM;
+          held[agent][index]  = random_line();
+        end else begin
+          state[agent][index] = LineI;
+          queue_block(agent, MsgEvictNotice, index, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+        end
+      end
+      LineM: begin
+        if (pick < 40) begin
+          held[agent][index] = random_line();
+        end else begin
+          queue_block(agent, MsgWriteBack, index, HomeId, '0, 1'b0, 1'b1, pick < 60,
+                      held[agent][index], '1, 1'b1);
+          state[agent][index] = pick < 60 ? LineS : LineI;
+        end
+      end
+      default: ;
+    endcase
+    if (request[agent].active) request[agent].phase = Queued;
+  endfunction
+
+  // Reference: the home's answers and takes seen at its stop
+  function automatic void check_home();
+    home_seen_t probe;
+    slot_hdr_t hdr;
+    int index;
+    hdr = view.hdr;
+    for (int k = 3; k > 0; k--) home_seen[k] = home_seen[k-1];
+    home_seen[0] = '{valid: 1'b0, ours: 1'b0, hdr: '0, dirty: 1'b0, cached: 1'b0, index: 0};
+    if (!view.valid) begin
+      if (cmd.resp_write || cmd.remove || cmd.insert || take) begin
+        report($sformatf("home acted on a slot that is not valid"));
+      end
+      return;
+    end
+    index = index_of.exists(hdr.line) ? index_of[hdr.line] : -1;
+
+    // Probe passing now
+    if (hdr.valid && is_probe_kind(hdr.kind) && hdr.msg != MsgEvictNotice) begin
+      home_seen[0].valid = 1'b1;
+      home_seen[0].ours  = line_home(Cfg, hdr.line) == 0;
+      home_seen[0].hdr   = hdr;
+      home_seen[0].index = index;
+      if (index >= 0) begin
+        home_seen[0].dirty  = ref_dirty[index];
+        home_seen[0].cached = ref_cached[index];
+        if (ref_dirty[index]) begin
+          foreach (outgoing[a]) begin
+            foreach (outgoing[a][k]) begin
+              if (outgoing[a][k].hdr.line == hdr.line && outgoing[a][k].hdr.msg == MsgWriteBack)
+                count_crossing_writeback++;
+              if (outgoing[a][k].hdr.line == hdr.line && outgoing[a][k].hdr.msg == MsgEvictNotice)
+                count_crossing_notice++;
+            end
+          end
+        end
+      end
+    end
+
+    // Answer for the probe one frame ahead
+    probe = home_seen[3];
+    if (probe.valid) begin
+      if (!probe.ours || probe.index < 0) begin
+        if (cmd.resp_write) report($sformatf("home answered a probe for another home's line"));
+      end else if (hdr.resp.ack || hdr.resp.nack) begin
+        if (cmd.resp_write)
+          report($sformatf("home overwrote an answer for line %h", probe.hdr.line));
+      end else if (!cmd.resp_write) begin
+        count_silent++;
+        // A block taken after the probe passed makes the home owner as well
+        if (!ref_dirty[probe.index]) begin
+          report($sformatf("home silent on line %h whose dirty bit is clear", probe.hdr.line));
+        end
+      end else if (cmd.resp.ack == cmd.resp.nack) begin
+        report($sformatf("home wrote response %b", cmd.resp));
+      end else if (cmd.resp.nack) begin
+        count_nack++;
+      end else begin
+        count_ack++;
+        apply_ack(probe);
+      end
+    end else if (cmd.resp_write) begin
+      report($sformatf("home wrote a response with no probe one frame ahead"));
+    end
+
+    if (trace_line >= 0 && hdr.valid && index == trace_line) begin
+      $display("%0d home view %s src %0d resp %b cmd rm %b take %b dirty %b", cycle,
+               hdr.msg.name(), hdr.source, hdr.resp, cmd.remove, take, ref_dirty[index]);
+    end
+    if (trace_line >= 0 && probe.valid && probe.index == trace_line) begin
+      $display("%0d home answer %b write %b for %s src %0d", cycle, cmd.resp, cmd.resp_write,
+               probe.hdr.msg.name(), probe.hdr.source);
+    end
+
+    // Blocks and notices for the home
+    if (hdr.valid && index >= 0 && line_home(Cfg, hdr.line) == 0) begin
+      if (hdr.msg == MsgEvictNotice && is_probe_kind(hdr.kind)) begin
+        if (cmd.remove) begin
+          ref_dirty[index]  = 1'b0;
+          ref_cached[index] = 1'b0;
+        end else begin
+          count_left++;
+        end
+      end else if (hdr.kind == SlotBlock && (hdr.msg inside {MsgWriteBack, MsgDmaWrite} ||
+                   (hdr.msg == MsgDataReply && hdr.update_home && !hdr.home_taken))) begin
+        if (cmd.remove && hdr.msg == MsgDataReply && !hdr.requester_taken) begin
+          report($sformatf("home removed a dirty reply before its requester took it"));
+        end
+        if (cmd.remove || take) begin
+          take_block(index, hdr, view_data);
+        end else begin
+          count_left++;
+        end
+      end else if (cmd.remove && hdr.kind == SlotBlock) begin
+        report($sformatf("home removed a block that is not its own"));
+      end
+    end else if (cmd.remove && !(hdr.kind == SlotBlock && hdr.msg == MsgDataReply &&
+                                 hdr.dest == HomeId)) begin
+      report($sformatf("home removed a message that is not its own"));
+    end
+
+    // Replies
+    if (cmd.insert) begin
+      if (cmd.remove) count_refill++;
+      check_reply(cmd.insert_hdr, insert_data);
+    end
+  endfunction
+
+  function automatic void apply_ack(home_seen_t probe);
+    int index;
+    index = probe.index;
+    if (!model_init_done) report($sformatf("home acked before its state region was zeroed"));
+    if (probe.dirty) report($sformatf("home acked line %h whose dirty bit is set", probe.hdr.line));
+    if (cmd.resp.exclusive != (probe.hdr.msg == MsgReadShared && !probe.cached)) begin
+      report($sformatf(
+             "home exclusive bit %b wrong for %s", cmd.resp.exclusive, probe.hdr.msg.name()));
+    end
+    if (cmd.resp.data_follows != (probe.hdr.msg inside {MsgReadShared, MsgReadUnique,
+                                                        MsgReadOnce})) begin
+      report($sformatf(
+             "home data_follows bit %b wrong for %s", cmd.resp.data_follows, probe.hdr.msg.name()));
+    end
+    if (cmd.resp.data_follows) begin
+      expected.push_back('{dest: probe.hdr.source, tag: probe.hdr.tag, line: probe.hdr.line,
+                         data: ref_memory[index], exclusive: cmd.resp.exclusive,
+                         error: u_mem.read_poison.exists(probe.hdr.line)});
+    end
+    case (probe.hdr.msg)
+      MsgReadShared: if (!probe.cached) ref_dirty[index] = 1'b1;
+      MsgReadUnique, MsgUpgrade, MsgWriteFull, MsgWritePartial: begin
+        ref_dirty[index]  = 1'b1;
+        ref_cached[index] = 1'b0;
+      end
+      MsgFlushLine: ref_cached[index] = 1'b0;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void take_block(int index, slot_hdr_t hdr, line_data_t data);
+    if (!ref_dirty[index])
+      report($sformatf("home took %s for line %h with dirty clear", hdr.msg.name(), hdr.line));
+    ref_dirty[index] = 1'b0;
+    case (hdr.msg)
+      MsgWriteBack: begin
+        ref_cached[index] = hdr.keep_shared;
+        ref_memory[index] = data;
+      end
+      MsgDmaWrite: begin
+        ref_cached[index] = 1'b0;
+        for (int b = 0; b < LineBytes; b++) begin
+          if (hdr.byte_mask[b]) ref_memory[index][8*b+:8] = data[8*b+:8];
+        end
+      end
+      default: begin
+        ref_cached[index] = 1'b1;
+        if (hdr.dirty) ref_memory[index] = data;
+      end
+    endcase
+    if (u_mem.write_poison.exists(hdr.line) && !(hdr.msg == MsgDataReply && !hdr.dirty)) begin
+      expected_write_errors++;
+    end
+  endfunction
+
+  function automatic void check_reply(slot_hdr_t hdr, line_data_t data);
+    foreach (expected[k]) begin
+      if (expected[k].dest == hdr.dest && expected[k].tag == hdr.tag &&
+          expected[k].line == hdr.line) begin
+        if (hdr.msg != MsgDataReply || hdr.update_home || hdr.source != HomeId) begin
+          report($sformatf("home reply header wrong: %p", hdr));
+        end
+        if (hdr.exclusive != expected[k].exclusive || hdr.error != expected[k].error) begin
+          report($sformatf(
+                 "home reply for line %h: exclusive %b error %b, expected %b %b",
+                 hdr.line,
+                 hdr.exclusive,
+                 hdr.error,
+                 expected[k].exclusive,
+                 expected[k].error
+                 ));
+        end
+        if (!hdr.error && data != expected[k].data) begin
+          report($sformatf("home reply for line %h carries wrong data", hdr.line));
+        end
+        expected.delete(k);
+        return;
+      end
+    end
+    report($sformatf("home sent a reply for line %h to %0d that nobody expects", hdr.line, hdr.dest
+           ));
+  endfunction
+
+  function automatic bit stop_starving(int id);
+    if (id == int'(HomeId)) return home_starving;
+    if (id == IoStopId) return request[Bridge].active && request[Bridge].escalate;
+    if (id < Bridge) return request[id].active && request[id].escalate;
+    return 0;
+  endfunction
+
+  // Master's grant decision, made as frame 0 enters
+  function automatic void update_grant();
+    if (!(grant_valid && stop_starving(int'(grant_stop)))) begin
+      grant_valid = 1'b0;
+      for (int k = 1; k <= NumStopIds; k++) begin
+        int id;
+        id = (int'(grant_stop) + k) % NumStopIds;
+        if (!grant_valid && stop_starving(id)) begin
+          grant_valid = 1'b1;
+          grant_stop  = stop_id_t'(id);
+          if (id == int'(HomeId)) count_grant_home++;
+        end
+      end
+    end
+    home_starving = 1'b0;
+  endfunction
+
+  // Ring step
+  always @(posedge clk) begin
+    slot_t stage[Stages];
+    if (rst_n) begin
+      cycle++;
+      model_init_done = u_mem.state_writes_done >= InitWrites;
+      check_home();
+      if (view.valid && cmd.starving) home_starving = 1'b1;
+      if (events.write_error) begin
+        seen_write_errors++;
+        if (!u_mem.write_poison.exists(line_addr_t'(events.error_addr >> 6))) begin
+          report($sformatf("write error reported at %h, which was not poisoned", events.error_addr
+                 ));
+        end
+      end
+      if (events.read_error) seen_read_errors++;
+      for (int k = 0; k < Stages; k++) stage[k] = ring_q[k];
+      for (int a = 0; a < Agents; a++) begin
+        for (int l = 0; l < num_lines; l++) begin
+          if (window[a][l] > 0) window[a][l]--;
+          if (record_timer[a][l] > 0) record_timer[a][l]--;
+        end
+        stage[stage_of(a)] = seal(agent_step(a, stage[stage_of(a)]));
+        if (generate_ops && $urandom_range(999) < op_percent) start_op(a);
+      end
+
+      // Master stamps
+      if (stamp == 0) update_grant();
+      stage[MasterStage].hdr.kind = slot_kind_e'(stamp % 3);
+      stage[MasterStage].hdr.frame = frame_t'(stamp / 3);
+      stage[MasterStage].hdr.ring_ready = 1'b1;
+      stage[MasterStage].hdr.starving = '0;
+      stage[MasterStage].hdr.reserved = grant_valid && stamp / 3 == 0;
+      stage[MasterStage].hdr.reserved_for = grant_valid ? grant_stop : '0;
+      stage[MasterStage] = seal(stage[MasterStage]);
+      stamp = (stamp + 1) % Loop;
+
+      ring_q[0] <= stop_out;
+      for (int k = 1; k < Stages; k++) ring_q[k] <= stage[k-1];
+    end
+  end
+
+  // Reset of every agent, the reference and the ring
+  task automatic reset_all();
+    rst_n = 1'b0;
+    for (int k = 0; k < Stages; k++) ring_q[k] = '0;
+    for (int a = 0; a < Agents; a++) begin
+      request[a] = '{
+          active: 0,
+          phase: Idle,
+          msg: MsgReadShared,
+          index: 0,
+          inserted_at: 0,
+          retries: 0,
+          stale: 0,
+          escalate: 0,
+          mask: '0,
+          data: '0,
+          filled: 0,
+          fill_exclusive: 0,
+          fill_error: 0,
+          fill_data: '0
+      };
+      outgoing[a].delete();
+      for (int k = 0; k < 3; k++)
+      seen[a][k] = '{valid: 0, msg: MsgReadShared, index: 0, source: '0, tag: '0};
+      for (int l = 0; l < MaxLines; l++) begin
+        state[a][l] = LineI;
+        window[a][l] = 0;
+        record_timer[a][l] = 0;
+      end
+    end
+    for (int k = 0; k < 4; k++)
+      home_seen[k] = '{valid: 0, ours: 0, hdr: '0, dirty: 0, cached: 0, index: 0};
+    expected.delete();
+    grant_valid = 1'b0;
+    grant_stop = '0;
+    home_starving = 1'b0;
+    repeat (3) @(negedge clk);
+    // In-flight writes are dropped by the reset, so the reference starts from memory
+    for (int l = 0; l < num_lines; l++) begin
+      ref_dirty[l]  = 1'b0;
+      ref_cached[l] = 1'b0;
+      ref_memory[l] = u_mem.read_line(lines[l]);
+    end
+    stamp = Stages - MasterStage - 1;
+    model_init_done = 0;
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_quiet(int limit);
+    int waited;
+    waited = 0;
+    forever begin
+      bit busy;
+      @(negedge clk);
+      busy = expected.size() > 0;
+      for (int a = 0; a < Agents; a++) begin
+        if (request[a].active || outgoing[a].size() > 0) busy = 1;
+      end
+      for (int k = 0; k < Stages; k++) if (ring_q[k].hdr.valid) busy = 1;
+      if (!busy) break;
+      waited++;
+      if (waited > limit) begin
+        report($sformatf("traffic did not drain within %0d cycles", limit));
+        break;
+      end
+    end
+    repeat (Loop * 4) @(negedge clk);
+  endtask
+
+  // Watchdog
+  initial begin
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
+    repeat (watchdog) @(posedge clk);
+    $fatal(1, "watchdog: %0d cycles", watchdog);
+  end
+
+  // Test sequence
+  initial begin
+    int first_access_agent;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("trace=%d", trace_line)) trace_line = -1;
+    if (!$value$plusargs("ops=%d", op_percent)) op_percent = 20;
+    if (!$value$plusargs("lines=%d", num_lines)) num_lines = 8;
+    if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
+    if (!$value$plusargs("escalate=%d", escalate_after)) escalate_after = 0;
+    if (!$value$plusargs("read_errors=%d", read_errors)) read_errors = 0;
+    if (!$value$plusargs("write_errors=%d", write_errors)) write_errors = 0;
+    if (!$value$plusargs("ready=%d", u_mem.ready_percent)) u_mem.ready_percent = 80;
+    if (!$value$plusargs("latency=%d", u_mem.latency)) u_mem.latency = 10;
+    if (num_lines > MaxLines) num_lines = MaxLines;
+
+    // Lines of home 0 below the state region, spread over many state-cache entries
+    for (int l = 0; l < num_lines; l++) begin
+      line_addr_t line;
+      do begin
+        line = line_addr_t'($urandom_range((1 << (Cfg.mem_bytes_log2 - 6)) - 1 - 64));
+        line[1] = 1'b0;
+      end while (index_of.exists(
+          line
+      ));
+      lines[l] = line;
+      index_of[line] = l;
+      if (trace_line >= 0) $display("line %0d = %h", l, line);
+      if (l >= 1 && l <= read_errors) u_mem.read_poison[line] = 1'b1;
+      if (l >= num_lines - write_errors) u_mem.write_poison[line] = 1'b1;
+    end
+
+    generate_ops = 0;
+    cycle = 0;
+    #1;
+    reset_all();
+
+    // First access: a probe that reaches the home in the first cycle after init
+    first_access_agent = 0;
+    request[first_access_agent] = '{
+        active: 1,
+        phase: Idle,
+        msg: MsgReadShared,
+        index: 0,
+        inserted_at: 0,
+        retries: 0,
+        stale: 0,
+        escalate: 0,
+        mask: '0,
+        data: '0,
+        filled: 0,
+        fill_exclusive: 0,
+        fill_error: 0,
+        fill_data: '0
+    };
+    wait (init_done);
+    if (!model_init_done) report($sformatf("init_done rose before every zeroing write completed"));
+    request[first_access_agent].phase = Queued;
+    wait_quiet(5000);
+    if (state[first_access_agent][0] != LineE) begin
+      report($sformatf("first access after initialization was not granted E"));
+    end else begin
+      count_first_after_init++;
+    end
+
+    for (int r = 0; r <= num_resets; r++) begin
+      generate_ops = 1;
+      repeat (cycles / (num_resets + 1)) @(negedge clk);
+      if (r < num_resets) begin
+        reset_all();
+        request[0] = '{
+            active: 1,
+            phase: Queued,
+            msg: MsgReadUnique,
+            index: 1,
+            inserted_at: 0,
+            retries: 0,
+            stale: 0,
+            escalate: 0,
+            mask: '0,
+            data: '0,
+            filled: 0,
+            fill_exclusive: 0,
+            fill_error: 0,
+            fill_data: '0
+        };
+        wait (init_done);
+      end
+    end
+    generate_ops = 0;
+    wait_quiet(40000);
+
+    // Memory against the reference; lines still held M are newer than memory by design
+    for (int l = 0; l < num_lines; l++) begin
+      if (u_mem.read_line(lines[l]) != ref_memory[l]) begin
+        report($sformatf("memory of line %h differs from the reference", lines[l]));
+      end
+    end
+    if (seen_write_errors != expected_write_errors) begin
+      report($sformatf(
+             "%0d write errors reported, %0d expected", seen_write_errors, expected_write_errors));
+    end
+    if (read_errors > 0 && seen_read_errors == 0) report($sformatf("no read error was reported"));
+    if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
+
+    $display("acks %0d nacks %0d silent %0d completed %0d", count_ack, count_nack, count_silent,
+             count_completed);
+    $display("left on ring %0d refills %0d escalated %0d", count_left, count_refill,
+             count_escalated);
+    $display("write-back crossing %0d notice crossing %0d reply home first %0d home last %0d",
+             count_crossing_writeback, count_crossing_notice, count_reply_home_first,
+             count_reply_home_last);
+    $display("read errors %0d write errors %0d first access %0d", seen_read_errors,
+             seen_write_errors, count_first_after_init);
+    $display("most reissues %0d home grants %0d error notices %0d", max_retries, count_grant_home,
+             count_error_notice);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+// Test top: 1 MiB memory, 64 state-cache entries, the default 80 trackers
+module tb_lnc_home_full;
+  function automatic lnc_pkg::cfg_t config_of();
+    lnc_pkg::cfg_t cfg;
+    cfg = lnc_pkg::DefaultCfg;
+    cfg.mem_bytes_log2 = 20;
+    cfg.state_cache_entries = 64;
+    return cfg;
+  endfunction
+
+  tb_lnc_home_bench #(.Cfg(config_of())) u_bench ();
+endmodule

@@ -1,0 +1,734 @@
+// Home agent on its ring stop. A probe for one of our lines is looked up in
+// the state cache as it passes, checked against the ordering table, the
+// transfer windows and the escalation records in the next cycle, decided in
+// the one after, and answered or ignored when its trailing slot arrives. Acked
+// reads get a tracker and a DataReply from memory, and incoming blocks and
+// notices go into buffers that write memory and update the bits on their own.
+module lnc_home #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter type axi_req_t = lnc_pkg::axi_req_t,
+    parameter type axi_rsp_t = lnc_pkg::axi_rsp_t,
+    parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
+    parameter type mem_done_t = lnc_pkg::mem_done_t,
+    parameter int unsigned HomeIndex = 0,
+    parameter int unsigned ReplyBuffers = 8,
+    parameter int unsigned BlockEntries = 4,
+    parameter int unsigned EscalationRecords = 4
+) (
+    input  logic                  clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Stop port. Parity is already folded into the view's valid bit.
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::stop_view_t   view_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  lnc_pkg::line_data_t   view_data_i,
+    output lnc_pkg::stop_cmd_t    cmd_o,
+    output lnc_pkg::line_data_t   insert_data_o,
+    output logic                  take_o,
+    // Memory
+    output axi_req_t              axi_req_o,
+    input  axi_rsp_t              axi_rsp_i,
+    // Status
+    output logic                  init_done_o,
+    output lnc_pkg::home_events_t events_o
+);
+
+  import lnc_pkg::*;
+
+  localparam stop_id_t StopId = home_stop_id(HomeIndex);
+  localparam int unsigned Loop = ring_stages(Cfg);
+  localparam int unsigned WindowLength = Loop + 1;
+  localparam int unsigned RecordLength = 3 * Loop;
+  localparam int unsigned WindowEntries = 2 * Cfg.num_frames + 2;
+  localparam int unsigned TimerWidth = $clog2(RecordLength + 1);
+  localparam int unsigned WindowIndexWidth = $clog2(WindowEntries);
+  localparam int unsigned Trackers = Cfg.home_trackers;
+  localparam int unsigned CountWidth = $clog2(Trackers + 1);
+  localparam int unsigned StateFills = 4;
+  localparam int unsigned WriteTags = 4;
+  localparam int unsigned ReplyTagBase = 0;
+  localparam int unsigned StateTagBase = ReplyTagBase + ReplyBuffers;
+  localparam int unsigned WriteTagBase = StateTagBase + StateFills;
+  localparam int unsigned StarveCycles = Cfg.retry_limit_reset * Loop;
+  localparam int unsigned StarveWidth = $clog2(StarveCycles + 2);
+
+  typedef logic [TimerWidth-1:0] timer_t;
+  typedef logic [WindowIndexWidth-1:0] window_index_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef struct packed {
+    logic       valid;
+    msg_e       msg;
+    line_addr_t line;
+    stop_id_t   source;
+    tag_t       tag;
+    logic       escalated;
+  } probe_t;
+
+  // What a decided probe will do when its trailing slot arrives
+  typedef struct packed {
+    logic        valid;
+    logic        answer;
+    probe_resp_t resp;
+    logic        allocate;
+    logic        update;
+    logic        dirty;
+    logic        cached;
+    logic        window;
+    line_addr_t  line;
+    stop_id_t    source;
+    tag_t        tag;
+  } decision_t;
+
+  logic init_done;
+  // Stamps, mask and parity of the slot are the stop's business
+  // verilator lint_off UNUSEDSIGNAL
+  slot_hdr_t hdr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign hdr = view_i.hdr;
+
+  // Slot classification
+  logic ours;
+  logic probe_slot;
+  logic block_slot;
+  logic probe_here;
+  logic notice_here;
+  logic block_here;
+
+  assign ours = line_home(Cfg, hdr.line) == HomeIndex;
+  assign probe_slot = is_probe_kind(hdr.kind);
+  assign block_slot = hdr.kind == SlotBlock;
+  assign probe_here = view_i.valid && hdr.valid && probe_slot && ours &&
+      (hdr.msg inside {[MsgReadShared : MsgFlushLine]});
+  assign notice_here = view_i.valid && hdr.valid && probe_slot && ours && hdr.msg == MsgEvictNotice;
+  assign block_here = view_i.valid && hdr.valid && block_slot;
+
+  // Probe stage 1: ordering table, windows and records
+  probe_t probe1_q;
+  probe_t probe2_q;
+  decision_t decide3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe1_q <= '0;
+    end else begin
+      probe1_q.valid <= probe_here;
+      if (probe_here) begin
+        probe1_q.msg       <= hdr.msg;
+        probe1_q.line      <= hdr.line;
+        probe1_q.source    <= hdr.source;
+        probe1_q.tag       <= hdr.tag;
+        probe1_q.escalated <= hdr.escalated;
+      end
+    end
+  end
+
+  logic tracker_busy;
+  logic block_busy;
+  logic window_hit;
+  logic record_other;
+  logic record_mine;
+  logic busy2_q;
+  logic taken2_q;
+  logic late_take;
+  logic window2_q;
+  logic record_other2_q;
+  logic record_mine2_q;
+
+  // Transfer windows, allocated in turn
+  logic [WindowEntries-1:0] window_live;
+  line_addr_t window_line_q[WindowEntries];
+  timer_t window_timer_q[WindowEntries];
+  window_index_t window_next_q;
+  logic window_open;
+
+  always_comb begin
+    window_hit = 1'b0;
+    for (int i = 0; i < WindowEntries; i++) begin
+      window_live[i] = window_timer_q[i] != '0;
+      if (window_live[i] && window_line_q[i] == probe1_q.line) begin
+        window_hit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < WindowEntries; i++) begin
+        window_timer_q[i] <= '0;
+      end
+      window_next_q <= '0;
+    end else begin
+      for (int i = 0; i < WindowEntries; i++) begin
+        if (window_live[i]) begin
+          window_timer_q[i] <= window_timer_q[i] - 1'b1;
+        end
+      end
+      if (window_open) begin
+        window_timer_q[window_next_q] <= timer_t'(WindowLength);
+        window_next_q <= (window_next_q == window_index_t'(WindowEntries - 1)) ?
+            '0 : window_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_open) begin
+      window_line_q[window_next_q] <= decide3_q.line;
+    end
+  end
+
+  // Escalation records
+  logic [EscalationRecords-1:0] record_live;
+  line_addr_t [EscalationRecords-1:0] record_line_q;
+  stop_id_t record_source_q[EscalationRecords];
+  timer_t record_timer_q[EscalationRecords];
+  logic record_seen;
+  logic record_match;
+  logic [EscalationRecords-1:0] record_refresh;
+  logic record_free_found;
+  logic [$clog2(EscalationRecords+1)-1:0] record_count;
+  int unsigned record_free_index;
+
+  assign record_seen = probe_here && hdr.escalated;
+
+  always_comb begin
+    record_match = 1'b0;
+    record_free_found = 1'b0;
+    record_free_index = 0;
+    record_count = '0;
+    record_other = 1'b0;
+    record_mine = 1'b0;
+    for (int i = 0; i < EscalationRecords; i++) begin
+      record_live[i] = record_timer_q[i] != '0;
+      record_refresh[i] = record_live[i] && record_line_q[i] == hdr.line &&
+          record_source_q[i] == hdr.source;
+      record_match = record_match || record_refresh[i];
+      record_count = record_count + record_live[i];
+      if (record_live[i] && record_line_q[i] == probe1_q.line) begin
+        if (record_source_q[i] == probe1_q.source) begin
+          record_mine = 1'b1;
+        end else begin
+          record_other = 1'b1;
+        end
+      end
+    end
+    for (int i = EscalationRecords - 1; i >= 0; i--) begin
+      if (!record_live[i]) begin
+        record_free_found = 1'b1;
+        record_free_index = i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < EscalationRecords; i++) begin
+        record_timer_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < EscalationRecords; i++) begin
+        if (record_seen && record_refresh[i]) begin
+          record_timer_q[i] <= timer_t'(RecordLength);
+        end else if (record_live[i]) begin
+          record_timer_q[i] <= record_timer_q[i] - 1'b1;
+        end
+      end
+      if (record_seen && !record_match && record_free_found) begin
+        record_timer_q[record_free_index] <= timer_t'(RecordLength);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (record_seen && !record_match && record_free_found) begin
+      record_line_q[record_free_index]   <= hdr.line;
+      record_source_q[record_free_index] <= hdr.source;
+    end
+  end
+
+  // Probe stage 2 registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe2_q        <= '0;
+      busy2_q         <= 1'b0;
+      window2_q       <= 1'b0;
+      record_other2_q <= 1'b0;
+      record_mine2_q  <= 1'b0;
+    end else begin
+      probe2_q        <= probe1_q;
+      busy2_q         <= tracker_busy || block_busy;
+      window2_q       <= window_hit;
+      record_other2_q <= record_other;
+      record_mine2_q  <= record_mine;
+    end
+  end
+
+  // State cache
+  logic state_lookup_valid;
+  line_addr_t state_lookup_line;
+  logic result_valid;
+  logic result_hit;
+  logic result_dirty;
+  logic result_cached;
+  logic state_update_valid;
+  line_addr_t state_update_line;
+  logic state_update_dirty;
+  logic state_update_cached;
+  logic [EscalationRecords-1:0] pin_valid;
+  logic state_mem_valid;
+  logic state_mem_ready;
+  mem_cmd_t state_mem_cmd;
+  logic state_done_valid;
+  mem_done_t mem_done;
+  logic mem_done_valid;
+  logic state_fill_error;
+  logic state_write_error;
+  addr_t state_error_addr;
+
+  logic block_lookup_valid;
+  line_addr_t block_lookup_line;
+  logic block_update_valid;
+  line_addr_t block_update_line;
+  logic block_update_cached;
+
+  // Probes use the lookup in probe-slot cycles and the buffers in block-slot cycles
+  assign state_lookup_valid = probe_here || block_lookup_valid;
+  assign state_lookup_line  = probe_here ? hdr.line : block_lookup_line;
+
+  for (genvar i = 0; i < EscalationRecords; i++) begin : g_pins
+    assign pin_valid[i] = record_live[i];
+  end
+
+  lnc_home_state #(
+      .Cfg         (Cfg),
+      .mem_cmd_t   (mem_cmd_t),
+      .mem_done_t  (mem_done_t),
+      .HomeIndex   (HomeIndex),
+      .NumFills    (StateFills),
+      .MaxPins     (EscalationRecords),
+      .UpdateWindow(2),
+      .TagBase     (StateTagBase)
+  ) u_state (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_valid_i  (state_lookup_valid),
+      .lookup_line_i   (state_lookup_line),
+      .result_valid_o  (result_valid),
+      .result_hit_o    (result_hit),
+      .result_dirty_o  (result_dirty),
+      .result_cached_o (result_cached),
+      .update_valid_i  (state_update_valid),
+      .update_line_i   (state_update_line),
+      .update_dirty_i  (state_update_dirty),
+      .update_cached_i (state_update_cached),
+      .pin_valid_i     (pin_valid),
+      .pin_line_i      (record_line_q),
+      .mem_cmd_valid_o (state_mem_valid),
+      .mem_cmd_ready_i (state_mem_ready),
+      .mem_cmd_o       (state_mem_cmd),
+      .mem_done_valid_i(state_done_valid),
+      .mem_done_i      (mem_done),
+      .init_done_o     (init_done),
+      .fill_error_o    (state_fill_error),
+      .write_error_o   (state_write_error),
+      .error_addr_o    (state_error_addr)
+  );
+
+  // Probe stage 2: decision
+  count_t free_count;
+  count_t tracker_room;
+  logic pending_allocate;
+  logic needs_tracker;
+  logic tracker_ok;
+  decision_t decide;
+
+  assign pending_allocate = decide3_q.valid && decide3_q.allocate;
+  assign tracker_room = free_count - count_t'(pending_allocate);
+  assign needs_tracker = probe2_q.msg inside {MsgReadShared, MsgReadUnique, MsgReadOnce};
+
+  // Every live record holds one tracker back for its own requester
+  assign tracker_ok = (probe2_q.escalated && record_mine2_q) ? tracker_room != '0 :
+      tracker_room > count_t'(record_count);
+
+  always_comb begin
+    decide = '0;
+    decide.valid = probe2_q.valid;
+    decide.line = probe2_q.line;
+    decide.source = probe2_q.source;
+    decide.tag = probe2_q.tag;
+    decide.answer = 1'b1;
+    decide.resp = RespNone;
+    // An open window nacks even with dirty set, because the new owner may not
+    // have read its ack yet when the probe passes it.
+    if (!init_done || busy2_q || late_take || !result_hit || window2_q) begin
+      decide.resp.nack = 1'b1;
+    end else if (result_dirty) begin
+      decide.answer = 1'b0;
+    end else if (record_other2_q || (needs_tracker && !tracker_ok)) begin
+      decide.resp.nack = 1'b1;
+    end else begin
+      decide.resp.ack = 1'b1;
+      decide.allocate = needs_tracker;
+      decide.resp.data_follows = needs_tracker;
+      decide.dirty = 1'b1;
+      decide.cached = 1'b0;
+      unique case (probe2_q.msg)
+        MsgReadShared: begin
+          decide.resp.exclusive = !result_cached;
+          decide.update = !result_cached;
+          decide.window = !result_cached;
+        end
+        MsgReadUnique, MsgUpgrade, MsgWriteFull, MsgWritePartial: begin
+          decide.update = 1'b1;
+          decide.window = 1'b1;
+        end
+        MsgFlushLine: begin
+          decide.update = 1'b1;
+          decide.dirty  = 1'b0;
+          decide.window = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide3_q <= '0;
+    end else begin
+      decide3_q <= decide;
+    end
+  end
+
+  // Probe stage 3: commit into an empty trailing response field
+  logic field_empty;
+  logic commit;
+  logic acked;
+
+  assign field_empty = view_i.valid && probe_slot && !hdr.resp.ack && !hdr.resp.nack;
+  assign commit = decide3_q.valid && decide3_q.answer && field_empty;
+  assign acked = commit && decide3_q.resp.ack;
+  assign window_open = acked && decide3_q.window;
+
+  // Block intake
+  logic block_mem_valid;
+  logic block_mem_ready;
+  mem_cmd_t block_mem_cmd;
+  logic block_done_valid;
+  logic block_write_error;
+  addr_t block_error_addr;
+  logic block_room;
+  logic block_alloc;
+  logic block_write;
+  logic block_cached;
+  logic reply_copy;
+  logic block_take;
+  logic block_remove;
+  logic unmatched;
+  logic notice_take;
+
+  assign reply_copy = block_here && ours && hdr.msg == MsgDataReply && hdr.update_home &&
+      !hdr.home_taken;
+  assign unmatched = block_here && hdr.msg == MsgDataReply && hdr.dest == StopId;
+  assign notice_take = init_done && notice_here && block_room;
+
+  always_comb begin
+    block_alloc  = 1'b0;
+    block_remove = 1'b0;
+    block_take   = 1'b0;
+    block_write  = 1'b1;
+    block_cached = 1'b0;
+    if (init_done && block_here && ours && block_room) begin
+      if (hdr.msg inside {MsgWriteBack, MsgDmaWrite}) begin
+        block_alloc  = 1'b1;
+        block_remove = 1'b1;
+        block_cached = hdr.msg == MsgWriteBack && hdr.keep_shared;
+      end else if (reply_copy) begin
+        block_alloc  = 1'b1;
+        block_write  = hdr.dirty;
+        block_cached = 1'b1;
+        block_remove = hdr.requester_taken;
+        block_take   = !hdr.requester_taken;
+      end
+    end
+    if (unmatched) begin
+      block_remove = 1'b1;
+    end
+    if (notice_take) begin
+      block_alloc = 1'b1;
+      block_write = 1'b0;
+    end
+  end
+
+  // A block taken after the lookup makes the home owner before its bits say
+  // so. The old owner's window may already be closed when this probe gets
+  // there, so we must answer, and we nack because the entry is busy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken2_q <= 1'b0;
+    end else begin
+      taken2_q <= block_alloc && hdr.line == probe1_q.line;
+    end
+  end
+
+  assign late_take = taken2_q || (block_alloc && hdr.line == probe2_q.line);
+
+  lnc_home_blocks #(
+      .Cfg       (Cfg),
+      .mem_cmd_t (mem_cmd_t),
+      .mem_done_t(mem_done_t),
+      .Entries   (BlockEntries),
+      .WriteTags (WriteTags),
+      .TagBase   (WriteTagBase)
+  ) u_blocks (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_i     (block_alloc),
+      .alloc_line_i      (hdr.line),
+      .alloc_write_i     (block_write),
+      .alloc_mask_i      (hdr.msg == MsgDmaWrite ? hdr.byte_mask : '1),
+      .alloc_data_i      (view_data_i),
+      .alloc_cached_i    (block_cached),
+      .room_o            (block_room),
+      .compare_line_i    (probe1_q.line),
+      .compare_busy_o    (block_busy),
+      .lookup_slot_i     (block_slot && !probe_here),
+      .lookup_valid_o    (block_lookup_valid),
+      .lookup_line_o     (block_lookup_line),
+      .result_valid_i    (result_valid),
+      .result_hit_i      (result_hit),
+      .update_valid_o    (block_update_valid),
+      .update_line_o     (block_update_line),
+      .update_cached_o   (block_update_cached),
+      .mem_cmd_valid_o   (block_mem_valid),
+      .mem_cmd_ready_i   (block_mem_ready),
+      .mem_cmd_o         (block_mem_cmd),
+      .mem_done_valid_i  (block_done_valid),
+      .mem_done_i        (mem_done),
+      .write_error_o     (block_write_error),
+      .write_error_addr_o(block_error_addr)
+  );
+
+  // Bit updates: probe commits and buffer updates fall in different slot kinds
+  assign state_update_valid  = (acked && decide3_q.update) || block_update_valid;
+  assign state_update_line   = block_update_valid ? block_update_line : decide3_q.line;
+  assign state_update_dirty  = block_update_valid ? 1'b0 : decide3_q.dirty;
+  assign state_update_cached = block_update_valid ? block_update_cached : decide3_q.cached;
+
+  // Replies
+  logic reply_mem_valid;
+  logic reply_mem_ready;
+  mem_cmd_t reply_mem_cmd;
+  logic reply_done_valid;
+  logic reply_read_error;
+  addr_t reply_error_addr;
+  logic staged;
+  slot_hdr_t staged_hdr;
+  line_data_t staged_data;
+  logic insert;
+
+  lnc_home_replies #(
+      .Cfg         (Cfg),
+      .mem_cmd_t   (mem_cmd_t),
+      .mem_done_t  (mem_done_t),
+      .StopId      (StopId),
+      .ReplyBuffers(ReplyBuffers),
+      .TagBase     (ReplyTagBase)
+  ) u_replies (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (acked && decide3_q.allocate),
+      .alloc_line_i     (decide3_q.line),
+      .alloc_source_i   (decide3_q.source),
+      .alloc_tag_i      (decide3_q.tag),
+      .alloc_exclusive_i(decide3_q.resp.exclusive),
+      .free_count_o     (free_count),
+      .compare_line_i   (probe1_q.line),
+      .compare_busy_o   (tracker_busy),
+      .mem_cmd_valid_o  (reply_mem_valid),
+      .mem_cmd_ready_i  (reply_mem_ready),
+      .mem_cmd_o        (reply_mem_cmd),
+      .mem_done_valid_i (reply_done_valid),
+      .mem_done_i       (mem_done),
+      .read_error_o     (reply_read_error),
+      .read_error_addr_o(reply_error_addr),
+      .insert_valid_o   (staged),
+      .insert_hdr_o     (staged_hdr),
+      .insert_data_o    (staged_data),
+      .insert_done_i    (insert)
+  );
+
+  // A home may refill a block slot it empties in the same pass
+  logic slot_free;
+
+  assign slot_free = !hdr.valid || block_remove;
+  assign insert = staged && view_i.valid && block_slot && slot_free &&
+      (!hdr.reserved || hdr.reserved_for == StopId);
+
+  // Block-slot starvation
+  logic [StarveWidth-1:0] starve_count_q;
+  logic starving_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_count_q <= '0;
+      starving_q <= 1'b0;
+    end else begin
+      if (!staged || insert) begin
+        starve_count_q <= '0;
+      end else if (starve_count_q <= StarveWidth'(StarveCycles)) begin
+        starve_count_q <= starve_count_q + 1'b1;
+      end
+      starving_q <= staged && !insert && starve_count_q > StarveWidth'(StarveCycles);
+    end
+  end
+
+  // Stop command
+  always_comb begin
+    cmd_o = StopCmdIdle;
+    cmd_o.remove = block_remove || notice_take;
+    cmd_o.insert = insert;
+    cmd_o.insert_hdr = staged_hdr;
+    cmd_o.resp_write = commit;
+    cmd_o.resp = decide3_q.resp;
+    cmd_o.starving = starving_q;
+  end
+
+  assign insert_data_o = staged_data;
+  assign take_o = block_take && !block_remove;
+
+  // Memory port: the state cache first, then block writes, then reply reads.
+  // The winner is loaded into a register, so a command under backpressure
+  // never changes when another source wins the next cycle.
+  logic mem_cmd_valid_q;
+  logic mem_cmd_ready;
+  mem_cmd_t mem_cmd_q;
+  logic mem_load;
+  logic pick_valid;
+  mem_cmd_t pick_cmd;
+
+  assign mem_load = !mem_cmd_valid_q || mem_cmd_ready;
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick_cmd = state_mem_cmd;
+    state_mem_ready = 1'b0;
+    block_mem_ready = 1'b0;
+    reply_mem_ready = 1'b0;
+    if (state_mem_valid || !init_done) begin
+      pick_valid = state_mem_valid;
+      state_mem_ready = mem_load;
+    end else if (block_mem_valid) begin
+      pick_valid = 1'b1;
+      pick_cmd = block_mem_cmd;
+      block_mem_ready = mem_load;
+    end else if (reply_mem_valid) begin
+      pick_valid = 1'b1;
+      pick_cmd = reply_mem_cmd;
+      reply_mem_ready = mem_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_cmd_valid_q <= 1'b0;
+    end else if (mem_load) begin
+      mem_cmd_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_load && pick_valid) begin
+      mem_cmd_q <= pick_cmd;
+    end
+  end
+
+  lnc_mem_port #(
+      .Cfg       (Cfg),
+      .axi_req_t (axi_req_t),
+      .axi_rsp_t (axi_rsp_t),
+      .mem_cmd_t (mem_cmd_t),
+      .mem_done_t(mem_done_t)
+  ) u_mem_port (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_i      (!init_done),
+      .cmd_valid_i (mem_cmd_valid_q),
+      .cmd_ready_o (mem_cmd_ready),
+      .cmd_i       (mem_cmd_q),
+      .done_valid_o(mem_done_valid),
+      .done_o      (mem_done),
+      .axi_req_o   (axi_req_o),
+      .axi_rsp_i   (axi_rsp_i)
+  );
+
+  // Completions by tag; during initialization every completion is a zeroing write
+  logic done_state_tag;
+  logic done_write_tag;
+
+  assign done_state_tag   = int'(mem_done.tag) >= StateTagBase && int'(mem_done.tag) < WriteTagBase;
+  assign done_write_tag   = int'(mem_done.tag) >= WriteTagBase;
+  assign state_done_valid = mem_done_valid && (!init_done || done_state_tag);
+  assign block_done_valid = mem_done_valid && init_done && done_write_tag;
+  assign reply_done_valid = mem_done_valid && init_done && !done_state_tag && !done_write_tag;
+
+  // Events
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      events_o <= '0;
+    end else begin
+      init_done_q <= init_done;
+      events_o.init_done <= init_done && !init_done_q;
+      events_o.nack_sent <= commit && decide3_q.resp.nack;
+      events_o.read_error <= reply_read_error || state_fill_error;
+      events_o.write_error <= block_write_error || state_write_error;
+      events_o.unmatched_block <= unmatched;
+      if (reply_read_error) begin
+        events_o.error_addr <= reply_error_addr;
+      end else if (block_write_error) begin
+        events_o.error_addr <= block_error_addr;
+      end else if (state_fill_error || state_write_error) begin
+        events_o.error_addr <= state_error_addr;
+      end
+    end
+  end
+
+  assign init_done_o = init_done;
+
+  // Checks
+  initial begin
+    assert (HomeIndex < Cfg.num_homes && WriteTagBase + WriteTags <= (1 << TagWidth))
+    else $fatal(1, "lnc_home: bad home index or tag split");
+  end
+
+  // No ack without a hit that showed the line clean and the home owner
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide.resp.ack |-> init_done && result_valid && result_hit && !result_dirty
+                   && !busy2_q && !late_take && !window2_q);
+  // One answer per probe, written only into an empty field of the same parity
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide3_q.valid && view_i.valid |-> probe_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit |-> (decide3_q.resp.ack ^ decide3_q.resp.nack));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe2_q.valid |-> result_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(acked && decide3_q.update && block_update_valid));
+  // Tracker bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acked && decide3_q.allocate |-> free_count != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   window_open |-> window_timer_q[window_next_q] == '0);
+  // Taken blocks always find an entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o || block_alloc) |-> block_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(notice_take && block_here));
+
+endmodule
