@@ -34,7 +34,8 @@ def read_tests(units):
     return tests
 
 
-def read_known():
+def read_known(backend):
+    """Lines are 'name reason', or 'name [sim] reason' for a failure in one backend only."""
     known = {}
     path = os.path.join(ROOT, "dv", "known_failures.list")
     if os.path.exists(path):
@@ -43,7 +44,13 @@ def read_known():
                 line = line.strip()
                 if line and not line.startswith("#"):
                     name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
+                    reason = reason.strip()
+                    only = re.match(r"\[(sim|verilator)\]\s*", reason)
+                    if only:
+                        if only.group(1) != backend:
+                            continue
+                        reason = reason[only.end():]
+                    known[name] = reason
     return known
 
 
@@ -98,7 +105,7 @@ def main():
         tests = [test for test in tests if test["name"] in args.only]
     if not tests:
         sys.exit("no tests found")
-    known = read_known()
+    known = read_known(args.backend)
     logs = os.path.join(args.build, args.backend)
     os.makedirs(logs, exist_ok=True)
 

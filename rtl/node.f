@@ -10,3 +10,6 @@ node/lnc_wb_buffer.sv
 node/lnc_node_req.sv
 node/lnc_node_snoop_half.sv
 node/lnc_node_snoop.sv
+node/lnc_l2_table.sv
+node/lnc_l2.sv
+node/lnc_node.sv

@@ -1,0 +1,2 @@
+-F ../../rtl/node.f
+tb_lnc_l2.sv

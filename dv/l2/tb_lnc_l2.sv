@@ -1,0 +1,713 @@
+// Unit testbench of lnc_l2 with a core model, a request engine and snoop side
+// stand-in, and a reference of every line's latest value.
+module tb_lnc_l2;
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam cfg_t Cfg = '{
+      num_nodes: 8,
+      num_homes: 2,
+      io_present: 1'b1,
+      num_frames: 8,
+      mem_bytes_log2: 32,
+      l2_sets: 4,
+      l2_ways: 8,
+      num_mshrs: 8,
+      wb_entries: 4,
+      filter_counters: 16384,
+      home_trackers: 80,
+      state_cache_entries: 512,
+      mem_outstanding: 16,
+      bridge_inflight: 16,
+      retry_limit_reset: 8,
+      fill_timeout_reset: 4096,
+      resv_window_reset: 32
+  };
+  localparam int unsigned Lines = 56;
+  localparam int unsigned Mshrs = 8;
+  localparam int unsigned Ids = 1 << CoreIdWidth;
+
+  logic clk;
+  logic rst_n;
+
+  core_req_t core_req;
+  core_rsp_t core_rsp;
+  logic miss_valid;
+  logic miss_ready;
+  miss_req_t miss;
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic fill_done_valid;
+  fill_done_t fill_done;
+  logic probe_seen_valid;
+  probe_seen_t probe_seen;
+  logic snoop_cmd_valid;
+  logic snoop_cmd_ready;
+  snoop_cmd_t snoop_cmd;
+  logic snoop_data_valid;
+  logic snoop_data_ready;
+  snoop_data_t snoop_data;
+  logic dir_valid;
+  logic dir_ready;
+  dir_update_t dir;
+  logic [1:0] handover;
+  logic send_valid;
+  logic send_ready;
+  block_send_t send;
+  line_data_t send_data;
+  logic idle;
+
+  lnc_l2 #(
+    .Cfg   (Cfg),
+    .StopId(stop_id_t'(2))
+  ) dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .core_req_i          (core_req),
+    .core_rsp_o          (core_rsp),
+    .miss_valid_o        (miss_valid),
+    .miss_ready_i        (miss_ready),
+    .miss_o              (miss),
+    .fill_valid_i        (fill_valid),
+    .fill_ready_o        (fill_ready),
+    .fill_i              (fill),
+    .fill_done_valid_o   (fill_done_valid),
+    .fill_done_o         (fill_done),
+    .probe_seen_valid_i  (probe_seen_valid),
+    .probe_seen_i        (probe_seen),
+    .snoop_cmd_valid_i   (snoop_cmd_valid),
+    .snoop_cmd_ready_o   (snoop_cmd_ready),
+    .snoop_cmd_i         (snoop_cmd),
+    .snoop_data_valid_o  (snoop_data_valid),
+    .snoop_data_ready_i  (snoop_data_ready),
+    .snoop_data_o        (snoop_data),
+    .dir_update_valid_o  (dir_valid),
+    .dir_update_ready_i  (dir_ready),
+    .dir_update_o        (dir),
+    .handover_i          (handover),
+    .block_send_valid_o  (send_valid),
+    .block_send_ready_i  (send_ready),
+    .block_send_o        (send),
+    .block_send_data_o   (send_data),
+    .idle_o              (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Settings
+  int unsigned cycles_limit = 60000;
+  int unsigned requests_target = 1500;
+  int unsigned snoop_rate = 6;
+  int unsigned send_stall = 20;
+  int unsigned stale_rate = 0;
+  int unsigned resets = 0;
+  bit trace;
+  int trace_line = -1;
+
+  // Reference: latest value of every line, and memory's copy
+  line_data_t latest[Lines];
+  line_data_t memory[Lines];
+
+  // Core model: L1 copy of every line
+  line_state_e l1_state[Lines];
+  logic l1_dirty[Lines];
+  int unsigned reads_out[Lines];
+  logic write_out[Lines];
+  logic id_busy[Ids];
+  core_request_t id_req[Ids];
+  int unsigned rcl_wait;
+  logic rcl_held;
+  core_recall_t rcl_seen;
+
+  // Request engine stand-in
+  typedef struct {
+    logic        valid;
+    line_addr_t  line;
+    msg_e        msg;
+    int unsigned timer;
+    logic        sent;
+    logic        copy_lost;
+    logic        stale;
+  } mshr_t;
+  mshr_t mshrs[Mshrs];
+
+  // Snoop side stand-in: a copy of the directory
+  line_state_e dual_state[Lines];
+  way_t dual_way[Lines];
+  logic snoop_waiting;
+  logic snoop_expect_data;
+  line_state_e snoop_old_state;
+
+  int unsigned errors;
+  int unsigned responses;
+  int unsigned issued;
+  int unsigned snoops;
+  int unsigned writebacks;
+  int unsigned notices;
+  int unsigned stale_fills;
+  int unsigned recalls;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int word = 0; word < LineWidth / 32; word++) value[word*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int index_of(line_addr_t line);
+    return int'(line);
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  // Hand-over cycles follow the frame: even half after the even probe slot
+  logic [1:0] phase;
+  assign handover = {phase == 2'd2, phase == 2'd1};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= '0;
+    else phase <= (phase == 2'd2) ? 2'd0 : phase + 2'd1;
+  end
+
+  task automatic reset_models();
+    for (int line = 0; line < Lines; line++) begin
+      // A node reset is only used on a drained node, so memory is current
+      memory[line] = latest[line];
+      l1_state[line] = LineI;
+      l1_dirty[line] = 1'b0;
+      reads_out[line] = 0;
+      write_out[line] = 1'b0;
+      dual_state[line] = LineI;
+    end
+    for (int id = 0; id < Ids; id++) id_busy[id] = 1'b0;
+    for (int m = 0; m < Mshrs; m++) mshrs[m].valid = 1'b0;
+    rcl_held = 1'b0;
+    snoop_waiting = 1'b0;
+  endtask
+
+  task automatic drive_idle();
+    core_req <= '0;
+    miss_ready <= 1'b0;
+    fill_valid <= 1'b0;
+    probe_seen_valid <= 1'b0;
+    snoop_cmd_valid <= 1'b0;
+    snoop_data_ready <= 1'b0;
+    send_ready <= 1'b0;
+    dir_ready <= 1'b1;
+  endtask
+
+  // New core request for a free id
+  task automatic new_request();
+    int id;
+    int line;
+    core_request_t request;
+    int pick;
+    id = -1;
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      int candidate;
+      candidate = $urandom_range(Ids - 1);
+      if (!id_busy[candidate]) id = candidate;
+    end
+    if (id < 0) return;
+    line = $urandom_range(Lines - 1);
+    if (write_out[line]) return;
+    request = '0;
+    request.id = core_id_t'(id);
+    request.addr = addr_t'(line) << LineOffsetWidth;
+    request.addr[5:3] = 3'($urandom);
+    pick = $urandom_range(99);
+    if (pick < 45) begin
+      if (l1_state[line] != LineI) return;
+      request.op = CoreReadShared;
+      reads_out[line]++;
+    end else begin
+      if (reads_out[line] != 0) return;
+      if (pick < 70) begin
+        if (l1_state[line] == LineM) return;
+        request.op = (l1_state[line] == LineS) ? CoreUpgrade : CoreReadUnique;
+      end else if (pick < 78) begin
+        request.op = CoreCleanLine;
+      end else if (pick < 86) begin
+        if (l1_state[line] != LineI) return;
+        request.op = CoreFlushLine;
+      end else begin
+        request.op = CoreAmo;
+      end
+      write_out[line] = 1'b1;
+    end
+    id_busy[id] = 1'b1;
+    id_req[id] = request;
+    core_req.req_valid <= 1'b1;
+    core_req.req <= request;
+    issued++;
+  endtask
+
+  // Core response checks against the reference
+  task automatic take_response(core_response_t rsp);
+    core_request_t request;
+    int line;
+    request = id_req[rsp.id];
+    line = index_of(request.addr[AddrWidth-1:LineOffsetWidth]);
+    if (!id_busy[rsp.id]) begin
+      fail($sformatf("response for idle id %0d", rsp.id));
+      return;
+    end
+    if (rcl_held) fail("response delivered while a recall waits for its answer");
+    id_busy[rsp.id] = 1'b0;
+    responses++;
+    last_progress = cycle;
+    unique case (request.op)
+      CoreReadShared: begin
+        reads_out[line]--;
+        if (rsp.kind != RspFill || !(rsp.state inside {LineS, LineI}))
+          fail($sformatf("read of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state));
+        if (rsp.data != latest[line]) fail($sformatf("read of line %0d returned stale data", line));
+        if (rsp.state == LineS) l1_state[line] = LineS;
+        else stale_fills++;
+      end
+      CoreReadUnique, CoreUpgrade: begin
+        write_out[line] = 1'b0;
+        if (rsp.state != LineM || !(rsp.kind inside {RspFill, RspGrant}))
+          fail($sformatf("write of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state));
+        if (rsp.kind == RspGrant && l1_state[line] != LineS)
+          fail($sformatf("grant for line %0d that the L1 does not hold", line));
+        if (rsp.kind == RspFill && rsp.data != latest[line])
+          fail($sformatf("write fill of line %0d returned stale data", line));
+        l1_state[line] = LineM;
+        l1_dirty[line] = 1'b0;
+        // Store a word
+        if ($urandom_range(3) != 0) begin
+          latest[line][int'(request.addr[5:3])*64+:64] = {$urandom, $urandom};
+          l1_dirty[line] = 1'b1;
+        end
+      end
+      CoreCleanLine, CoreFlushLine: begin
+        write_out[line] = 1'b0;
+        if (rsp.kind != RspDone) fail($sformatf("maintenance of line %0d answered %0d", line, rsp.kind));
+      end
+      default: begin
+        write_out[line] = 1'b0;
+        if (rsp.kind != RspError) fail("atomic not answered with an error");
+      end
+    endcase
+  endtask
+
+  // Recall answers and voluntary L1 evictions
+  task automatic drive_release();
+    core_release_t rel;
+    int line;
+    rel = '0;
+    if (rcl_held && rcl_wait == 0) begin
+      line = index_of(rcl_seen.line);
+      rel.line = rcl_seen.line;
+      rel.kind = ReleaseAck;
+      if (l1_state[line] == LineM && l1_dirty[line]) begin
+        rel.kind = ReleaseData;
+        rel.dirty = 1'b1;
+        rel.data = latest[line];
+        l1_dirty[line] = 1'b0;
+      end
+      unique case (rcl_seen.kind)
+        RecallInvalidate: l1_state[line] = LineI;
+        RecallShare: if (l1_state[line] != LineI) l1_state[line] = LineS;
+        default: ;
+      endcase
+      rcl_held = 1'b0;
+      core_req.rel_valid <= 1'b1;
+      core_req.rel <= rel;
+    end else if ($urandom_range(99) < 3) begin
+      line = $urandom_range(Lines - 1);
+      if (l1_state[line] == LineI || write_out[line] || reads_out[line] != 0) return;
+      rel.line = line_addr_t'(line);
+      rel.kind = ReleaseEvict;
+      if (l1_state[line] == LineM && l1_dirty[line]) begin
+        rel.kind = ReleaseWriteBack;
+        rel.dirty = 1'b1;
+        rel.data = latest[line];
+      end
+      l1_state[line] = LineI;
+      l1_dirty[line] = 1'b0;
+      core_req.rel_valid <= 1'b1;
+      core_req.rel <= rel;
+    end else if (rcl_held) begin
+      rcl_wait--;
+    end
+  endtask
+
+  // Engine stand-in: merge or allocate, then fill after a delay
+  function automatic int find_mshr(line_addr_t line);
+    for (int m = 0; m < Mshrs; m++) if (mshrs[m].valid && mshrs[m].line == line) return m;
+    return -1;
+  endfunction
+
+  function automatic int free_mshr();
+    for (int m = 0; m < Mshrs; m++) if (!mshrs[m].valid) return m;
+    return -1;
+  endfunction
+
+  int fill_mshr;
+  bit probe_driven;
+
+  task automatic engine_step();
+    int m;
+    if (hs_miss) begin
+      m = find_mshr(hs_miss_data.line);
+      if (m < 0) begin
+        m = free_mshr();
+        mshrs[m] = '{valid: 1'b1, line: hs_miss_data.line, msg: hs_miss_data.msg, timer: $urandom_range(40, 4),
+                     sent: 1'b0, copy_lost: 1'b0, stale: 1'b0};
+        // The request engine converts an Upgrade allocated in the cycle its copy is lost
+        if (hs_probe_seen && !hs_probe_seen_data.nacked && hs_probe_seen_data.line == hs_miss_data.line &&
+            is_invalidating(hs_probe_seen_data.msg) && hs_miss_data.msg == MsgUpgrade)
+          mshrs[m].copy_lost = 1'b1;
+      end
+    end
+    if (hs_fill) begin
+      mshrs[fill_mshr].sent = 1'b1;
+      fill_valid <= 1'b0;
+      fill_mshr = -1;
+    end
+    if (hs_done) begin
+      if (!mshrs[hs_done_data.mshr].valid || !mshrs[hs_done_data.mshr].sent)
+        fail($sformatf("fill done for MSHR %0d that has no fill", hs_done_data.mshr));
+      mshrs[hs_done_data.mshr].valid = 1'b0;
+    end
+    for (int i = 0; i < Mshrs; i++) if (mshrs[i].valid && mshrs[i].timer != 0) mshrs[i].timer--;
+    if (fill_mshr < 0) begin
+      for (int i = 0; i < Mshrs; i++) begin
+        if (fill_mshr < 0 && mshrs[i].valid && !mshrs[i].sent && mshrs[i].timer == 0) begin
+          fill_t value;
+          int line;
+          line = index_of(mshrs[i].line);
+          value = '0;
+          value.mshr = mshr_index_t'(i);
+          value.line = mshrs[i].line;
+          value.data = latest[line];
+          unique case (mshrs[i].msg)
+            MsgReadShared: value.state = mshrs[i].stale ? LineI : ($urandom_range(1) ? LineE : LineS);
+            MsgReadUnique: value.state = LineM;
+            MsgUpgrade: begin
+              value.state = LineM;
+              value.grant = !mshrs[i].copy_lost;
+            end
+            default: begin
+              value.state = LineI;
+              value.grant = 1'b1;
+            end
+          endcase
+          fill_mshr = i;
+          fill_valid <= 1'b1;
+          fill <= value;
+        end
+      end
+    end
+    miss_ready <= $urandom_range(99) < 80 && (free_mshr() >= 0 || (miss_valid && !hs_miss &&
+        find_mshr(miss.line) >= 0));
+  endtask
+
+
+  // Snoop stand-in: legal commands for lines the directory copy holds
+  task automatic snoop_step();
+    int line;
+    snoop_cmd_t value;
+    if (hs_snoop_cmd) snoop_cmd_valid <= 1'b0;
+    if (hs_dir) begin
+      dir_update_t dir;
+      dir = hs_dir_data;
+      line = index_of(dir.line);
+      unique case (dir.op)
+        DirFill: begin
+          if (dual_state[line] != LineI) fail($sformatf("install of line %0d held already", line));
+          dual_state[line] = dir.state;
+          dual_way[line] = dir.way;
+        end
+        DirEvict: begin
+          if (dual_state[line] != dir.state)
+            fail($sformatf("eviction of line %0d in state %0d, directory has %0d", line, dir.state,
+                           dual_state[line]));
+          dual_state[line] = LineI;
+        end
+        default: begin
+          if (dual_state[line] == LineI) fail($sformatf("state change of absent line %0d", line));
+          dual_state[line] = dir.state;
+        end
+      endcase
+    end
+    if (snoop_waiting || (snoop_cmd_valid && !hs_snoop_cmd)) return;
+    if ($urandom_range(99) >= snoop_rate) return;
+    line = $urandom_range(Lines - 1);
+    if (dual_state[line] == LineI) return;
+    begin
+      int m;
+      m = find_mshr(line_addr_t'(line));
+      // An Upgrade whose grant is offered or taken owns the line and nacks
+      if (m >= 0 && !(mshrs[m].msg == MsgUpgrade && !mshrs[m].sent && fill_mshr != m)) return;
+      if (m >= 0 && dual_state[line] != LineS) return;
+      if (m >= 0) mshrs[m].copy_lost = 1'b1;
+    end
+    value = '0;
+    value.line = line_addr_t'(line);
+    value.way = dual_way[line];
+    snoop_old_state = dual_state[line];
+    if (dual_state[line] == LineS) begin
+      value.action = SnoopInvalidate;
+      dual_state[line] = LineI;
+    end else begin
+      // Owned lines are never dropped without their data here, because a WriteFull
+      // would need the write's new value in the reference
+      unique case ($urandom_range(2))
+        0: begin
+          value.action = SnoopShare;
+          value.need_data = 1'b1;
+          dual_state[line] = LineS;
+        end
+        1: begin
+          value.action = SnoopGiveUp;
+          value.need_data = 1'b1;
+          dual_state[line] = LineI;
+        end
+        default: begin
+          value.action = SnoopFetch;
+          value.need_data = 1'b1;
+        end
+      endcase
+    end
+    // Every invalidating probe is announced at its commit, before the command
+    if (value.action inside {SnoopInvalidate, SnoopGiveUp}) begin
+      probe_seen_valid <= 1'b1;
+      probe_seen <= '{line: value.line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
+      probe_driven = 1'b1;
+    end
+    snoop_expect_data = value.need_data;
+    snoop_waiting = value.need_data;
+    snoops++;
+    snoop_cmd_valid <= 1'b1;
+    snoop_cmd <= value;
+  endtask
+
+  task automatic check_snoop_data();
+    int line;
+    snoop_data_t snoop_data;
+    snoop_data = hs_snoop_payload;
+    line = index_of(snoop_data.line);
+    if (!snoop_waiting) fail("snoop data nobody asked for");
+    if (snoop_data.line != snoop_cmd.line) fail("snoop data for another line");
+    if (snoop_data.data != latest[line]) fail($sformatf("snoop data of line %0d stale", line));
+    if (snoop_old_state == LineE && snoop_data.dirty) fail("clean E line replied dirty");
+    if (snoop_data.data != memory[line] && !snoop_data.dirty)
+      fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line, snoop_old_state, snoop_cmd.action, l1_state[line]));
+    if (snoop_cmd.action != SnoopFetch) memory[line] = latest[line];
+    snoop_waiting = 1'b0;
+    last_progress = cycle;
+  endtask
+
+  task automatic check_send();
+    int line;
+    block_send_t send;
+    line_data_t send_data;
+    send = hs_send_hdr;
+    send_data = hs_send_data;
+    line = index_of(send.hdr.line);
+    if (send.hdr.msg == MsgWriteBack) begin
+      writebacks++;
+      if (send_data != latest[line]) fail($sformatf("write-back of line %0d stale", line));
+      memory[line] = latest[line];
+    end else if (send.hdr.msg == MsgEvictNotice) begin
+      notices++;
+      if (latest[line] != memory[line]) fail($sformatf("notice for modified line %0d", line));
+    end else begin
+      fail("unexpected block message");
+    end
+    if (send.hdr.dest != home_stop_id(line_home(Cfg, send.hdr.line))) fail("block to the wrong home");
+  endtask
+
+  // Stale marks for read misses in flight
+  task automatic probe_step();
+    if (probe_driven) return;
+    if (stale_rate != 0 && $urandom_range(99) < stale_rate / 4) begin
+      for (int m = 0; m < Mshrs; m++) begin
+        if (mshrs[m].valid && mshrs[m].msg == MsgReadShared && $urandom_range(3) == 0) begin
+          probe_seen_valid <= 1'b1;
+          probe_seen <= '{line: mshrs[m].line, msg: MsgReadUnique, source: stop_id_t'(5),
+                          nacked: 1'b0};
+          if (!mshrs[m].sent) mshrs[m].stale = 1'b1;
+          break;
+        end
+      end
+    end
+  endtask
+
+  int unsigned reset_points[$];
+
+  // Handshakes sampled before each rising edge
+  logic hs_req, hs_rel, hs_rsp, hs_rcl, hs_snoop_data, hs_send, hs_miss, hs_fill, hs_done, hs_dir;
+  logic hs_snoop_cmd, hs_idle, hs_req_stall, hs_rel_stall, hs_probe_seen;
+  probe_seen_t hs_probe_seen_data;
+  core_response_t hs_rsp_data;
+  core_recall_t hs_rcl_data;
+  snoop_data_t hs_snoop_payload;
+  block_send_t hs_send_hdr;
+  line_data_t hs_send_data;
+  miss_req_t hs_miss_data;
+  fill_done_t hs_done_data;
+  dir_update_t hs_dir_data;
+
+  task automatic sample();
+    hs_req = core_req.req_valid && core_rsp.req_ready;
+    hs_req_stall = core_req.req_valid && !core_rsp.req_ready;
+    hs_rel = core_req.rel_valid && core_rsp.rel_ready;
+    hs_rel_stall = core_req.rel_valid && !core_rsp.rel_ready;
+    hs_rsp = core_rsp.rsp_valid && core_req.rsp_ready;
+    hs_rsp_data = core_rsp.rsp;
+    hs_rcl = core_rsp.rcl_valid && core_req.rcl_ready;
+    hs_rcl_data = core_rsp.rcl;
+    hs_snoop_data = snoop_data_valid && snoop_data_ready;
+    hs_snoop_payload = snoop_data;
+    hs_send = send_valid && send_ready;
+    hs_send_hdr = send;
+    hs_send_data = send_data;
+    hs_miss = miss_valid && miss_ready;
+    hs_miss_data = miss;
+    hs_fill = fill_valid && fill_ready;
+    hs_done = fill_done_valid;
+    hs_done_data = fill_done;
+    hs_dir = dir_valid && dir_ready;
+    hs_dir_data = dir;
+    hs_snoop_cmd = snoop_cmd_valid && snoop_cmd_ready;
+    hs_idle = idle;
+    hs_probe_seen = probe_seen_valid;
+    hs_probe_seen_data = probe_seen;
+  endtask
+
+  initial begin
+    void'($value$plusargs("cycles=%d", cycles_limit));
+    void'($value$plusargs("requests=%d", requests_target));
+    void'($value$plusargs("snoop_rate=%d", snoop_rate));
+    void'($value$plusargs("send_stall=%d", send_stall));
+    void'($value$plusargs("stale_rate=%d", stale_rate));
+    void'($value$plusargs("resets=%d", resets));
+    trace = $test$plusargs("trace_cycles");
+    void'($value$plusargs("trace_line=%d", trace_line));
+    for (int line = 0; line < Lines; line++) begin
+      latest[line] = random_line();
+    end
+    for (int r = 0; r < resets; r++) reset_points.push_back($urandom_range(requests_target - 100, 100));
+    errors = 0;
+    responses = 0;
+    issued = 0;
+    cycle = 0;
+    last_progress = 0;
+    fill_mshr = -1;
+    reset_models();
+    drive_idle();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      sample();
+      if (trace) begin
+        $display("%0d st %0d op %0d fill %b/%b held %b hand %0d/%0d slot %b conflict %b res %b fire %b dir %b",
+                 cycle, dut.state_q, dut.op_q, fill_valid, fill_ready, dut.fill_held_q, dut.hand_q,
+                 dut.hand_kind, handover, dut.hand_conflict, dut.hand_resources, dut.hand_fire,
+                 dir_valid);
+      end
+      @(posedge clk);
+      cycle++;
+
+      // Reset in mid-traffic, then a request in the first cycle after it
+      if (reset_points.size() != 0 && issued >= reset_points[0]) begin
+        void'(reset_points.pop_front());
+        #1 rst_n = 1'b0;
+        reset_models();
+        drive_idle();
+        fill_mshr = -1;
+        @(posedge clk);
+        @(posedge clk);
+        #1 rst_n = 1'b1;
+        new_request();
+        last_progress = cycle;
+        continue;
+      end
+
+      // Handshakes of the cycle that just ended
+      if (hs_req) core_req.req_valid <= 1'b0;
+      if (hs_rel) core_req.rel_valid <= 1'b0;
+      if (hs_rsp && trace_line >= 0 && id_req[hs_rsp_data.id].addr[AddrWidth-1:6] == trace_line)
+        $display("%0d rsp id %0d op %0d kind %0d state %0d", cycle, hs_rsp_data.id,
+                 id_req[hs_rsp_data.id].op, hs_rsp_data.kind, hs_rsp_data.state);
+      if (hs_dir && hs_dir_data.line == trace_line)
+        $display("%0d dir op %0d state %0d", cycle, hs_dir_data.op, hs_dir_data.state);
+      if (hs_snoop_cmd && snoop_cmd.line == trace_line)
+        $display("%0d snoop action %0d", cycle, snoop_cmd.action);
+      if (hs_rsp) take_response(hs_rsp_data);
+      if (hs_rcl) begin
+        if (rcl_held) fail("second recall before the first was answered");
+        rcl_held = 1'b1;
+        rcl_seen = hs_rcl_data;
+        rcl_wait = $urandom_range(6);
+        recalls++;
+        last_progress = cycle;
+      end
+      if (hs_snoop_data) check_snoop_data();
+      if (hs_send) check_send();
+      probe_driven = 1'b0;
+      probe_seen_valid <= 1'b0;
+      engine_step();
+      snoop_step();
+      probe_step();
+
+      if (!hs_req_stall && issued < requests_target &&
+          $urandom_range(99) < 60) begin
+        core_req.req_valid <= 1'b0;
+        new_request();
+      end
+      if (!hs_rel_stall) begin
+        core_req.rel_valid <= 1'b0;
+        drive_release();
+      end
+      core_req.rsp_ready <= $urandom_range(99) < 70;
+      core_req.rcl_ready <= $urandom_range(99) < 70;
+      snoop_data_ready <= $urandom_range(99) < 80;
+      send_ready <= $urandom_range(99) >= send_stall;
+      dir_ready <= 1'b1;
+
+      if (issued >= requests_target && responses + 0 == issued_done() && hs_idle && !snoop_waiting &&
+          !(snoop_cmd_valid && !hs_snoop_cmd) && fill_mshr < 0) break;
+      if (cycle > cycles_limit || cycle - last_progress > 3000) begin
+        $display("state %0d op %0d fill_held %b table valid %b pick %b miss_valid %b rcl %b held %b", dut.state_q, dut.op_q, dut.fill_held_q, dut.table_valid, dut.table_pick_valid, miss_valid, dut.rcl_valid_q, rcl_held);
+        for (int m = 0; m < Mshrs; m++) $display("mshr %0d v %b line %0d msg %0d sent %b", m, mshrs[m].valid, mshrs[m].line, mshrs[m].msg, mshrs[m].sent);
+        for (int id = 0; id < Ids; id++) if (id_busy[id]) $display("id %0d op %0d line %0d phase %0d", id, id_req[id].op, id_req[id].addr[AddrWidth-1:6], dut.u_table.phase_q[id]);
+        $fatal(1, "watchdog: cycle %0d, %0d of %0d requests answered", cycle, responses, issued);
+      end
+    end
+
+    if (responses == 0 || writebacks + notices == 0 || snoops == 0)
+      fail($sformatf("traffic too thin: %0d responses %0d write-backs %0d notices %0d snoops",
+                     responses, writebacks, notices, snoops));
+    $display("cycles %0d responses %0d snoops %0d recalls %0d write-backs %0d notices %0d stale fills %0d",
+             cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d checks failed", errors);
+    end
+  end
+
+  function automatic int unsigned issued_done();
+    int unsigned busy;
+    busy = 0;
+    for (int id = 0; id < Ids; id++) if (id_busy[id]) busy++;
+    return (busy == 0) ? responses : responses + 1;
+  endfunction
+
+endmodule

@@ -1,0 +1,571 @@
+// Node smoke test: one lnc_node on a proof-size ring with a scripted home,
+// a scripted remote node and a core model checked against a reference memory.
+module tb_lnc_node;
+
+  import lnc_pkg::*;
+
+  localparam cfg_t Cfg = FormalCfg;
+  localparam int unsigned Stops = num_stops(Cfg);
+  localparam int unsigned Loop = ring_stages(Cfg);
+  localparam stop_id_t HomeId = home_stop_id(0);
+  localparam stop_id_t RemoteId = stop_id_t'(2);
+  localparam int unsigned Lines = 1 << (Cfg.mem_bytes_log2 - LineOffsetWidth);
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Ring
+  slot_t master_out;
+  slot_t [Stops-1:0] link;
+  logic ring_ready;
+  stop_view_t [Stops-1:0] view;
+  line_data_t [Stops-1:0] view_data;
+  stop_cmd_t [Stops-1:0] cmd;
+  line_data_t [Stops-1:0] insert_data;
+  logic [Stops-1:0] take;
+
+  // Outputs only watched in waveforms
+  // verilator lint_off PINCONNECTEMPTY
+  lnc_ring_master #(
+      .Cfg(Cfg)
+  ) u_master (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .slot_i       (link[Stops-1]),
+      .slot_o       (master_out),
+      .ring_ready_o (ring_ready),
+      .grant_valid_o(),
+      .grant_stop_o (),
+      .events_o     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  for (genvar position = 0; position < Stops; position++) begin : g_stops
+    lnc_ring_stop #(
+        .Cfg   (Cfg),
+        .StopId(stop_at_position(Cfg, position))
+    ) u_stop (
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .slot_i       ((position == 0) ? master_out : link[(position+Stops-1)%Stops]),
+        .slot_o       (link[position]),
+        .bypass_i     (1'b0),
+        .view_o       (view[position]),
+        .view_data_o  (view_data[position]),
+        .cmd_i        (cmd[position]),
+        .insert_data_i(insert_data[position]),
+        .take_i       (take[position])
+    );
+  end
+
+  function automatic int position_of(stop_id_t id);
+    for (int position = 0; position < Stops; position++) begin
+      if (stop_at_position(Cfg, position) == id) return position;
+    end
+    return -1;
+  endfunction
+
+  localparam int DutPosition = 2;
+  localparam int HomePosition = 1;
+  localparam int RemotePosition = 4;
+
+  // Device under test, stop 0
+  core_req_t core_req;
+  core_rsp_t core_rsp;
+  rt_cfg_t rt_cfg;
+  node_events_t events;
+  node_power_status_t power_status;
+
+  assign rt_cfg = '{
+          retry_limit: RetryCountWidth'(Cfg.retry_limit_reset),
+          fill_timeout: 16'(Cfg.fill_timeout_reset),
+          resv_window: 8'(Cfg.resv_window_reset),
+          filter_enable: 1'b1
+      };
+
+  lnc_node #(
+      .Cfg   (Cfg),
+      .StopId(stop_id_t'(0))
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .core_req_i   (core_req),
+      .core_rsp_o   (core_rsp),
+      .view_i       (view[DutPosition]),
+      .view_data_i  (view_data[DutPosition]),
+      .cmd_o        (cmd[DutPosition]),
+      .insert_data_o(insert_data[DutPosition]),
+      .take_o       (take[DutPosition]),
+      .ready_i      (ring_ready),
+      .rt_cfg_i     (rt_cfg),
+      .power_i      ('0),
+      .power_o      (power_status),
+      .events_o     (events)
+  );
+
+  // The I/O stop and node 1 stay idle
+  assign cmd[0] = StopCmdIdle;
+  assign insert_data[0] = '0;
+  assign take[0] = 1'b0;
+  assign cmd[3] = StopCmdIdle;
+  assign insert_data[3] = '0;
+  assign take[3] = 1'b0;
+
+  int unsigned errors;
+  longint unsigned cycle;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  // Reference memory: the latest store to every line
+  line_data_t latest[Lines];
+
+  function automatic line_data_t pattern(int line, int version);
+    line_data_t value;
+    for (int word = 0; word < LineWidth / 32; word++) value[word*32+:32] = {line[15:0], version[7:0], word[7:0]};
+    return value;
+  endfunction
+
+  // Scripted home: dirty and cached bits, memory, one reply queue
+  line_data_t memory[Lines];
+  logic dirty[Lines];
+  logic cached[Lines];
+  int unsigned window[Lines];
+
+  typedef struct {
+    logic        valid;
+    logic        answer;
+    probe_resp_t resp;
+    msg_e        msg;
+    line_addr_t  line;
+    stop_id_t    source;
+    tag_t        tag;
+  } home_decision_t;
+
+  home_decision_t home_pipe[3];
+  slot_hdr_t reply_queue[$];
+  int unsigned writebacks_taken;
+  int unsigned notices_taken;
+
+  function automatic logic reply_pending(line_addr_t line);
+    foreach (reply_queue[i]) if (reply_queue[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    stop_cmd_t command;
+    line_data_t data;
+    logic take_block;
+    slot_hdr_t hdr;
+    home_decision_t decision;
+    command = StopCmdIdle;
+    data = '0;
+    take_block = 1'b0;
+    hdr = view[HomePosition].hdr;
+    decision = '{valid: 1'b0, answer: 1'b0, resp: RespNone, msg: MsgReadShared, line: '0,
+                 source: '0, tag: '0};
+    if (!rst_n) begin
+      foreach (home_pipe[i]) home_pipe[i].valid = 1'b0;
+      reply_queue.delete();
+    end else if (view[HomePosition].valid) begin
+      for (int line = 0; line < Lines; line++) if (window[line] != 0) window[line]--;
+
+      // Commit of the probe seen three cycles ago
+      if (home_pipe[2].valid && home_pipe[2].answer && hdr.resp == RespNone) begin
+        command.resp_write = 1'b1;
+        command.resp = home_pipe[2].resp;
+        if (home_pipe[2].resp.ack) begin
+          int line;
+          line = int'(home_pipe[2].line);
+          unique case (home_pipe[2].msg)
+            MsgReadShared: if (!cached[line]) dirty[line] = 1'b1;
+            MsgReadUnique, MsgUpgrade: begin
+              dirty[line] = 1'b1;
+              cached[line] = 1'b0;
+              window[line] = Loop + 1;
+            end
+            default: ;
+          endcase
+          if (home_pipe[2].msg inside {MsgReadShared, MsgReadUnique}) begin
+            slot_hdr_t reply;
+            reply = '0;
+            reply.valid = 1'b1;
+            reply.msg = MsgDataReply;
+            reply.line = home_pipe[2].line;
+            reply.source = HomeId;
+            reply.tag = home_pipe[2].tag;
+            reply.dest = home_pipe[2].source;
+            reply.exclusive = home_pipe[2].resp.exclusive;
+            reply_queue.push_back(reply);
+          end
+        end
+      end
+      home_pipe[2] = home_pipe[1];
+      home_pipe[1] = home_pipe[0];
+
+      // Probe decision: answer only while the home owns the line
+      if (is_probe_kind(hdr.kind) && hdr.valid && hdr.msg inside {[MsgReadShared : MsgFlushLine]} &&
+          hdr.source != HomeId) begin
+        int line;
+        line = int'(hdr.line);
+        decision.valid = 1'b1;
+        decision.msg = hdr.msg;
+        decision.line = hdr.line;
+        decision.source = hdr.source;
+        decision.tag = hdr.tag;
+        if (window[line] != 0 || reply_pending(hdr.line)) begin
+          decision.answer = 1'b1;
+          decision.resp.nack = 1'b1;
+        end else if (!dirty[line]) begin
+          decision.answer = 1'b1;
+          decision.resp.ack = 1'b1;
+          decision.resp.exclusive = hdr.msg == MsgReadShared && !cached[line];
+          decision.resp.data_follows = hdr.msg inside {MsgReadShared, MsgReadUnique};
+        end
+      end
+      home_pipe[0] = decision;
+
+      // Notices and blocks for the home
+      if (is_probe_kind(hdr.kind) && hdr.valid && hdr.msg == MsgEvictNotice) begin
+        dirty[int'(hdr.line)] = 1'b0;
+        cached[int'(hdr.line)] = 1'b0;
+        command.remove = 1'b1;
+        notices_taken++;
+      end
+      if (hdr.kind == SlotBlock && hdr.valid) begin
+        if (hdr.msg == MsgWriteBack) begin
+          memory[int'(hdr.line)] = view_data[HomePosition];
+          dirty[int'(hdr.line)] = 1'b0;
+          cached[int'(hdr.line)] = hdr.keep_shared;
+          command.remove = 1'b1;
+          writebacks_taken++;
+        end else if (hdr.msg == MsgDataReply && hdr.update_home && !hdr.home_taken) begin
+          memory[int'(hdr.line)] = view_data[HomePosition];
+          dirty[int'(hdr.line)] = 1'b0;
+          cached[int'(hdr.line)] = 1'b1;
+          if (hdr.requester_taken) command.remove = 1'b1;
+          else take_block = 1'b1;
+        end
+      end
+
+      // Replies from memory, into an empty block slot or one just emptied
+      if (hdr.kind == SlotBlock && (!hdr.valid || command.remove) && reply_queue.size() != 0 &&
+          !(hdr.reserved && hdr.reserved_for != HomeId)) begin
+        command.insert = 1'b1;
+        command.insert_hdr = reply_queue.pop_front();
+        data = memory[int'(command.insert_hdr.line)];
+      end
+    end
+    cmd[HomePosition] <= command;
+    insert_data[HomePosition] <= data;
+    take[HomePosition] <= take_block;
+  end
+
+  // Scripted remote node: one ReadUnique at a time, then a write-back
+  typedef enum logic [2:0] {
+    RemoteIdle,
+    RemoteSend,
+    RemoteFlight,
+    RemoteResponse,
+    RemoteData,
+    RemoteWriteBack
+  } remote_phase_e;
+
+  remote_phase_e remote_phase;
+  line_addr_t remote_line;
+  line_data_t remote_data;
+  int unsigned remote_countdown;
+  logic remote_done;
+  logic [1:0] remote_tag;
+
+  always @(negedge clk) begin
+    stop_cmd_t command;
+    line_data_t data;
+    logic take_block;
+    slot_hdr_t hdr;
+    command = StopCmdIdle;
+    data = '0;
+    take_block = 1'b0;
+    hdr = view[RemotePosition].hdr;
+    if (!rst_n) begin
+      remote_phase = RemoteIdle;
+    end else if (view[RemotePosition].valid) begin
+      if (remote_countdown != 0) begin
+        remote_countdown--;
+        if (remote_countdown == 0) begin
+          command.resp_write = 1'b1;
+          command.resp = RespNone;
+          if (hdr.resp.ack && !hdr.resp.nack) begin
+            remote_phase = RemoteData;
+          end else begin
+            remote_phase = RemoteSend;
+          end
+        end
+      end
+      unique case (remote_phase)
+        RemoteSend: begin
+          if (is_probe_kind(hdr.kind) && !hdr.valid && (hdr.kind == SlotProbeOdd) == remote_line[0] &&
+              !(hdr.reserved && hdr.reserved_for != RemoteId)) begin
+            command.insert = 1'b1;
+            command.insert_hdr = '0;
+            command.insert_hdr.valid = 1'b1;
+            command.insert_hdr.msg = MsgReadUnique;
+            command.insert_hdr.line = remote_line;
+            command.insert_hdr.source = RemoteId;
+            command.insert_hdr.tag = tag_t'(remote_tag);
+            remote_phase = RemoteFlight;
+          end
+        end
+        RemoteFlight: begin
+          if (hdr.valid && hdr.source == RemoteId && is_probe_kind(hdr.kind)) begin
+            command.remove = 1'b1;
+            remote_countdown = 3;
+            remote_phase = RemoteResponse;
+          end
+        end
+        RemoteData: begin
+          if (hdr.kind == SlotBlock && hdr.valid && hdr.msg == MsgDataReply && hdr.dest == RemoteId &&
+              !hdr.requester_taken) begin
+            remote_data = view_data[RemotePosition];
+            if (remote_data != latest[int'(remote_line)])
+              fail($sformatf("remote fill of line %h is stale", remote_line));
+            if (hdr.update_home) fail("data reply for a ReadUnique asks the home to take it");
+            command.remove = 1'b1;
+            // Store a new version and write it back
+            remote_data = pattern(int'(remote_line), 200);
+            latest[int'(remote_line)] = remote_data;
+            remote_phase = RemoteWriteBack;
+          end
+        end
+        RemoteWriteBack: begin
+          if (hdr.kind == SlotBlock && !hdr.valid && !command.remove &&
+              !(hdr.reserved && hdr.reserved_for != RemoteId)) begin
+            command.insert = 1'b1;
+            command.insert_hdr = '0;
+            command.insert_hdr.valid = 1'b1;
+            command.insert_hdr.msg = MsgWriteBack;
+            command.insert_hdr.line = remote_line;
+            command.insert_hdr.source = RemoteId;
+            command.insert_hdr.dirty = 1'b1;
+            data = remote_data;
+            remote_phase = RemoteIdle;
+            remote_done = 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+    cmd[RemotePosition] <= command;
+    insert_data[RemotePosition] <= data;
+    take[RemotePosition] <= take_block;
+  end
+
+  // Core model with an L1 copy of every line it touches
+  line_state_e l1_state[Lines];
+  line_data_t l1_data[Lines];
+  logic l1_dirty[Lines];
+  core_id_t next_id;
+  logic rsp_seen;
+  core_response_t rsp_last;
+  int unsigned recalls;
+
+  // Recall answers, one at a time
+  always @(posedge clk) begin
+    if (rst_n && core_rsp.rcl_valid && core_req.rcl_ready) begin
+      core_recall_t recall;
+      core_release_t release_message;
+      int line;
+      recall = core_rsp.rcl;
+      line = int'(recall.line);
+      release_message = '0;
+      release_message.line = recall.line;
+      release_message.kind = ReleaseAck;
+      if (l1_dirty[line]) begin
+        release_message.kind = ReleaseData;
+        release_message.dirty = 1'b1;
+        release_message.data = l1_data[line];
+        l1_dirty[line] = 1'b0;
+      end
+      unique case (recall.kind)
+        RecallInvalidate: l1_state[line] = LineI;
+        RecallShare: if (l1_state[line] != LineI) l1_state[line] = LineS;
+        default: ;
+      endcase
+      recalls++;
+      core_req.rel_valid <= 1'b1;
+      core_req.rel <= release_message;
+    end else if (core_req.rel_valid && core_rsp.rel_ready) begin
+      core_req.rel_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_seen <= 1'b0;
+    if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready) begin
+      rsp_seen <= 1'b1;
+      rsp_last <= core_rsp.rsp;
+    end
+  end
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // One core request, answered and checked
+  task automatic core_access(core_op_e op, line_addr_t line, logic store);
+    core_request_t request;
+    core_response_t response;
+    int index;
+    longint unsigned start;
+    index = int'(line);
+    request = '0;
+    request.op = op;
+    request.id = next_id;
+    request.addr = addr_t'(line) << LineOffsetWidth;
+    next_id++;
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = request;
+    do @(posedge clk); while (!core_rsp.req_ready);
+    #1 core_req.req_valid = 1'b0;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      #1;
+      if (cycle - start > 2000) begin
+        fail($sformatf("no response to op %0d on line %h", op, line));
+        return;
+      end
+    end while (!rsp_seen);
+    response = rsp_last;
+    if (response.id != request.id) fail("response for another id");
+    unique case (op)
+      CoreReadShared: begin
+        if (response.kind != RspFill || !(response.state inside {LineS, LineE}))
+          fail($sformatf("read of %h answered kind %0d state %0d", line, response.kind, response.state));
+        if (response.data != latest[index]) fail($sformatf("read of line %h returned stale data", line));
+        l1_state[index] = response.state;
+        l1_data[index] = response.data;
+      end
+      CoreReadUnique, CoreUpgrade: begin
+        if (response.state != LineM) fail($sformatf("write of %h answered state %0d", line, response.state));
+        if (response.kind == RspFill) begin
+          if (response.data != latest[index]) fail($sformatf("write fill of line %h is stale", line));
+          l1_data[index] = response.data;
+        end else if (response.kind != RspGrant || l1_state[index] != LineS) begin
+          fail($sformatf("write of %h answered kind %0d with L1 state %0d", line, response.kind,
+                         l1_state[index]));
+        end
+        l1_state[index] = LineM;
+        if (store) begin
+          l1_data[index][63:0] = {32'hC0DE0000 | 32'(index), cycle[31:0]};
+          l1_dirty[index] = 1'b1;
+          latest[index] = l1_data[index];
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Lines of set 0 (even) and set 1 (odd)
+  localparam line_addr_t LineA = 34'h100;
+  localparam line_addr_t LineB = 34'h104;
+  localparam line_addr_t LineC = 34'h101;
+
+  task automatic wait_remote();
+    longint unsigned start;
+    start = cycle;
+    while (!remote_done && cycle - start < 2000) @(posedge clk);
+    if (!remote_done) fail("remote ReadUnique did not complete");
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    next_id = '0;
+    recalls = 0;
+    writebacks_taken = 0;
+    notices_taken = 0;
+    remote_done = 1'b0;
+    remote_countdown = 0;
+    remote_tag = 2'd1;
+    core_req = '0;
+    core_req.rsp_ready = 1'b1;
+    core_req.rcl_ready = 1'b1;
+    for (int line = 0; line < Lines; line++) begin
+      latest[line] = pattern(line, 0);
+      memory[line] = latest[line];
+      dirty[line] = 1'b0;
+      cached[line] = 1'b0;
+      window[line] = 0;
+      l1_state[line] = LineI;
+      l1_dirty[line] = 1'b0;
+    end
+    // Another sharer of C makes the home grant S
+    cached[int'(LineC)] = 1'b1;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    #1 rst_n = 1'b1;
+    wait (ring_ready);
+
+    // Read miss filled by the home, E grant
+    core_access(CoreReadShared, LineA, 1'b0);
+    if (!dirty[int'(LineA)]) fail("read of an uncached line not granted E by the home");
+
+    // Write miss
+    core_access(CoreReadUnique, LineB, 1'b1);
+
+    // Read-Only copy, then an Upgrade granted by the home
+    core_access(CoreReadShared, LineC, 1'b0);
+    if (l1_state[int'(LineC)] != LineS) fail("read of a cached line not granted S");
+    core_access(CoreUpgrade, LineC, 1'b1);
+
+    // A remote write miss takes B away with its dirty data
+    remote_line = LineB;
+    remote_phase = RemoteSend;
+    wait_remote();
+    wait_cycles(4 * Loop);
+    if (l1_state[int'(LineB)] != LineI) fail("line B still held in the L1 after the remote write miss");
+
+    // Evictions: set 0 and set 1 are refilled until A and C leave
+    core_access(CoreReadShared, 34'h108, 1'b0);
+    core_access(CoreReadShared, 34'h10c, 1'b0);
+    core_access(CoreReadShared, 34'h110, 1'b0);
+    core_access(CoreReadShared, 34'h105, 1'b0);
+    core_access(CoreReadShared, 34'h109, 1'b0);
+    core_access(CoreReadShared, 34'h10d, 1'b0);
+    wait_cycles(6 * Loop);
+    if (memory[int'(LineC)] != latest[int'(LineC)]) fail("write-back of line C did not reach the home");
+    if (memory[int'(LineB)] != latest[int'(LineB)]) fail("remote write-back of line B did not reach the home");
+    if (dirty[int'(LineA)] || dirty[int'(LineC)]) fail("home still marks an evicted line owned");
+
+    // B again, now served by the home with the remote node's data
+    core_access(CoreReadShared, LineB, 1'b0);
+    core_access(CoreReadShared, LineC, 1'b0);
+
+    $display("recalls %0d write-backs %0d notices %0d at the home", recalls, writebacks_taken,
+             notices_taken);
+    if (writebacks_taken < 2 || notices_taken < 1 || recalls < 1)
+      fail("smoke test did not exercise write-backs, notices and recalls");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d checks failed", errors);
+    end
+  end
+
+  // Watchdog
+  initial begin
+    #200000;
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule

@@ -1,0 +1,431 @@
+// Node agent of one ring stop. It joins the L2, the request engine and the
+// snoop unit, and builds the one stop command of each cycle from the request
+// engine's command, the snoop unit's response write and the send queue.
+// Blocks and notices from the three units are staged in one block register
+// and one notice register per parity, so every insert header comes from a
+// flop, and each waits there for an empty slot of its kind.
+module lnc_node #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = '0,
+    parameter type core_req_t = lnc_pkg::core_req_t,
+    parameter type core_rsp_t = lnc_pkg::core_rsp_t
+) (
+    input  logic                        clk_i,
+    // Assertions sample the reset in disable iff, and the core port is gated by it
+    // verilator lint_off SYNCASYNCNET
+    input  logic                        rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  core_req_t                   core_req_i,
+    output core_rsp_t                   core_rsp_o,
+    input  lnc_pkg::stop_view_t         view_i,
+    input  lnc_pkg::line_data_t         view_data_i,
+    output lnc_pkg::stop_cmd_t          cmd_o,
+    output lnc_pkg::line_data_t         insert_data_o,
+    output logic                        take_o,
+    input  logic                        ready_i,
+    input  lnc_pkg::rt_cfg_t            rt_cfg_i,
+    // The power manager is not built, so its requests are not read yet
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::node_power_ctrl_t   power_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output lnc_pkg::node_power_status_t power_o,
+    output lnc_pkg::node_events_t       events_o
+);
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam int unsigned Mshrs = Cfg.num_mshrs;
+  localparam int unsigned LoopCycles = ring_stages(Cfg);
+  localparam int unsigned LoopCycleWidth = $clog2(LoopCycles);
+  localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceSnoop = 0;
+  localparam int unsigned SourceL2 = 1;
+  localparam int unsigned SourceRequest = 2;
+
+  // Core port, closed until the ring and the homes are ready
+  core_req_t l2_core_req;
+  core_rsp_t l2_core_rsp;
+  logic port_open;
+
+  assign port_open = ready_i && rst_ni;
+
+  always_comb begin
+    l2_core_req = core_req_i;
+    l2_core_req.req_valid = core_req_i.req_valid && ready_i;
+    l2_core_req.rel_valid = core_req_i.rel_valid && ready_i;
+    core_rsp_o = l2_core_rsp;
+    core_rsp_o.req_ready = l2_core_rsp.req_ready && port_open;
+    core_rsp_o.rel_ready = l2_core_rsp.rel_ready && port_open;
+  end
+
+  // Hand-over cycles follow the bank-read cycle of each half
+  logic [1:0] handover_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handover_q <= '0;
+    end else begin
+      handover_q[0] <= view_i.valid && view_i.hdr.kind == SlotProbeEven;
+      handover_q[1] <= view_i.valid && view_i.hdr.kind == SlotProbeOdd;
+    end
+  end
+
+  // Miss and fill
+  logic miss_valid;
+  logic miss_ready;
+  miss_req_t miss;
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic fill_done_valid;
+  fill_done_t fill_done;
+
+  // Snoop side
+  mshr_view_t [Mshrs-1:0] mshr_view;
+  logic probe_seen_valid;
+  probe_seen_t probe_seen;
+  logic snoop_cmd_valid;
+  logic snoop_cmd_ready;
+  snoop_cmd_t snoop_cmd;
+  logic snoop_data_valid;
+  logic snoop_data_ready;
+  snoop_data_t snoop_data;
+  logic dir_update_valid;
+  logic dir_update_ready;
+  dir_update_t dir_update;
+  logic snoop_resp_write;
+  probe_resp_t snoop_resp;
+
+  // Send sources
+  logic [NumSources-1:0] source_valid;
+  logic [NumSources-1:0] source_ready;
+  block_send_t [NumSources-1:0] source_item;
+  line_data_t [NumSources-1:0] source_data;
+
+  // Inserts reported to the snoop unit's transfer windows
+  logic sent_valid;
+  line_addr_t sent_line;
+
+  // Unit events
+  node_events_t request_events;
+  node_events_t snoop_events;
+
+  // Request engine command
+  stop_cmd_t request_cmd;
+  logic request_take;
+
+  // Outputs with no user until the power manager and the atomics unit join
+  // verilator lint_off UNUSEDSIGNAL
+  logic l2_idle;
+  logic [Mshrs-1:0] mshr_stale;
+  logic snoop_clear_busy;
+  logic invalidation_valid;
+  line_addr_t invalidation_line;
+  logic windows_closed;
+  // verilator lint_on UNUSEDSIGNAL
+
+  lnc_l2 #(
+      .Cfg       (Cfg),
+      .StopId    (StopId),
+      .core_req_t(core_req_t),
+      .core_rsp_t(core_rsp_t)
+  ) u_l2 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .core_req_i        (l2_core_req),
+      .core_rsp_o        (l2_core_rsp),
+      .miss_valid_o      (miss_valid),
+      .miss_ready_i      (miss_ready),
+      .miss_o            (miss),
+      .fill_valid_i      (fill_valid),
+      .fill_ready_o      (fill_ready),
+      .fill_i            (fill),
+      .fill_done_valid_o (fill_done_valid),
+      .fill_done_o       (fill_done),
+      .probe_seen_valid_i(probe_seen_valid),
+      .probe_seen_i      (probe_seen),
+      .snoop_cmd_valid_i (snoop_cmd_valid),
+      .snoop_cmd_ready_o (snoop_cmd_ready),
+      .snoop_cmd_i       (snoop_cmd),
+      .snoop_data_valid_o(snoop_data_valid),
+      .snoop_data_ready_i(snoop_data_ready),
+      .snoop_data_o      (snoop_data),
+      .dir_update_valid_o(dir_update_valid),
+      .dir_update_ready_i(dir_update_ready),
+      .dir_update_o      (dir_update),
+      .handover_i        (handover_q),
+      .block_send_valid_o(source_valid[SourceL2]),
+      .block_send_ready_i(source_ready[SourceL2]),
+      .block_send_o      (source_item[SourceL2]),
+      .block_send_data_o (source_data[SourceL2]),
+      .idle_o            (l2_idle)
+  );
+
+  // The snoop unit keeps the transfer windows but has no port that reports
+  // them per MSHR, so rule 10 of the protocol is not enforced here yet.
+  lnc_node_req #(
+      .Cfg   (Cfg),
+      .StopId(StopId)
+  ) u_request (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (ready_i),
+      .miss_valid_i      (miss_valid),
+      .miss_ready_o      (miss_ready),
+      .miss_i            (miss),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_o            (fill),
+      .fill_done_valid_i (fill_done_valid),
+      .fill_done_i       (fill_done),
+      .mshr_view_o       (mshr_view),
+      .mshr_stale_o      (mshr_stale),
+      .mshr_window_i     ('0),
+      .probe_seen_valid_i(probe_seen_valid),
+      .probe_seen_i      (probe_seen),
+      .view_i            (view_i),
+      .view_data_i       (view_data_i),
+      .cmd_o             (request_cmd),
+      .take_o            (request_take),
+      .block_send_valid_o(source_valid[SourceRequest]),
+      .block_send_ready_i(source_ready[SourceRequest]),
+      .block_send_o      (source_item[SourceRequest]),
+      .block_send_data_o (source_data[SourceRequest]),
+      .rt_cfg_i          (rt_cfg_i),
+      .events_o          (request_events)
+  );
+
+  // No reservation and no cold start until the atomics unit and the power manager exist
+  lnc_node_snoop #(
+      .Cfg   (Cfg),
+      .StopId(StopId)
+  ) u_snoop (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .rt_cfg_i            (rt_cfg_i),
+      .clear_i             (1'b0),
+      .clear_busy_o        (snoop_clear_busy),
+      .view_i              (view_i),
+      .view_data_i         (view_data_i),
+      .resp_write_o        (snoop_resp_write),
+      .resp_o              (snoop_resp),
+      .mshr_view_i         (mshr_view),
+      .probe_seen_valid_o  (probe_seen_valid),
+      .probe_seen_o        (probe_seen),
+      .invalidation_valid_o(invalidation_valid),
+      .invalidation_line_o (invalidation_line),
+      .reservation_valid_i (1'b0),
+      .reservation_line_i  ('0),
+      .snoop_cmd_valid_o   (snoop_cmd_valid),
+      .snoop_cmd_ready_i   (snoop_cmd_ready),
+      .snoop_cmd_o         (snoop_cmd),
+      .snoop_data_valid_i  (snoop_data_valid),
+      .snoop_data_ready_o  (snoop_data_ready),
+      .snoop_data_i        (snoop_data),
+      .dir_update_valid_i  (dir_update_valid),
+      .dir_update_ready_o  (dir_update_ready),
+      .dir_update_i        (dir_update),
+      .block_send_valid_o  (source_valid[SourceSnoop]),
+      .block_send_ready_i  (source_ready[SourceSnoop]),
+      .block_send_o        (source_item[SourceSnoop]),
+      .block_send_data_o   (source_data[SourceSnoop]),
+      .sent_valid_i        (sent_valid),
+      .sent_line_i         (sent_line),
+      .windows_closed_o    (windows_closed),
+      .events_o            (snoop_events)
+  );
+
+  // Staging registers of the send queue
+  logic block_valid_q;
+  slot_hdr_t block_hdr_q;
+  line_data_t block_data_q;
+  logic [1:0] notice_valid_q;
+  slot_hdr_t [1:0] notice_hdr_q;
+
+  // Source arbitration into free staging registers
+  logic [NumSources-1:0] source_notice;
+  logic [NumSources-1:0] source_request;
+  logic [NumSources-1:0] source_grant;
+  logic [$clog2(NumSources)-1:0] grant_index;
+  logic grant_valid;
+  logic block_stage_free;
+  logic [1:0] notice_stage_free;
+  logic stage_load;
+  slot_hdr_t load_hdr;
+
+  for (genvar source = 0; source < NumSources; source++) begin : g_sources
+    assign source_notice[source] = source_item[source].hdr.msg == MsgEvictNotice;
+    assign source_request[source] = source_valid[source] && (source_notice[source] ?
+        !notice_valid_q[line_parity(source_item[source].hdr.line)] : !block_valid_q);
+  end
+
+  lnc_rr_arbiter #(
+      .NumRequesters(NumSources)
+  ) u_source_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (source_request),
+      .grant_o      (source_grant),
+      .grant_index_o(grant_index),
+      .valid_o      (grant_valid),
+      .ready_i      (1'b1)
+  );
+
+  assign source_ready = source_grant;
+  assign stage_load = grant_valid;
+  assign load_hdr = source_item[grant_index].hdr;
+
+  // Slot checks for the queue's inserts
+  logic slot_free;
+  logic block_insert;
+  logic notice_insert;
+  logic notice_parity;
+  logic view_probe;
+
+  assign view_probe = is_probe_kind(view_i.hdr.kind);
+  assign notice_parity = view_i.hdr.kind == SlotProbeOdd;
+  assign slot_free = view_i.valid && !view_i.hdr.valid &&
+      (!view_i.hdr.reserved || view_i.hdr.reserved_for == StopId);
+  assign block_insert = slot_free && view_i.hdr.kind == SlotBlock && block_valid_q;
+  assign notice_insert = slot_free && view_probe && notice_valid_q[notice_parity] &&
+      !request_cmd.insert;
+
+  assign block_stage_free = !block_valid_q;
+  assign notice_stage_free = ~notice_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_valid_q  <= 1'b0;
+      notice_valid_q <= '0;
+    end else begin
+      if (block_insert) block_valid_q <= 1'b0;
+      if (notice_insert) notice_valid_q[notice_parity] <= 1'b0;
+      if (stage_load) begin
+        if (load_hdr.msg == MsgEvictNotice) begin
+          notice_valid_q[line_parity(load_hdr.line)] <= 1'b1;
+        end else begin
+          block_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_load) begin
+      if (load_hdr.msg == MsgEvictNotice) begin
+        notice_hdr_q[line_parity(load_hdr.line)] <= load_hdr;
+      end else begin
+        block_hdr_q  <= load_hdr;
+        block_data_q <= source_data[grant_index];
+      end
+    end
+  end
+
+  assign sent_valid = block_insert || notice_insert;
+  assign sent_line  = block_insert ? block_hdr_q.line : notice_hdr_q[notice_parity].line;
+
+  // Wait for a slot, counted in loops, asks for the starvation grant
+  logic [LoopCycleWidth-1:0] wait_cycles_q;
+  logic [LoopCountWidth-1:0] wait_loops_q;
+  logic send_starving_q;
+  logic send_waiting;
+
+  assign send_waiting = block_valid_q || notice_valid_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q   <= '0;
+      wait_loops_q    <= '0;
+      send_starving_q <= 1'b0;
+    end else if (sent_valid || !send_waiting) begin
+      wait_cycles_q   <= '0;
+      wait_loops_q    <= '0;
+      send_starving_q <= 1'b0;
+    end else begin
+      if (wait_cycles_q == LoopCycleWidth'(LoopCycles - 1)) begin
+        wait_cycles_q <= '0;
+        if (wait_loops_q != '1) wait_loops_q <= wait_loops_q + 1'b1;
+      end else begin
+        wait_cycles_q <= wait_cycles_q + 1'b1;
+      end
+      if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) send_starving_q <= 1'b1;
+    end
+  end
+
+  // Stop command
+  always_comb begin
+    cmd_o = request_cmd;
+    cmd_o.starving = request_cmd.starving || send_starving_q;
+    if (snoop_resp_write) begin
+      cmd_o.resp_write = 1'b1;
+      cmd_o.resp = snoop_resp;
+    end
+    if (block_insert) begin
+      cmd_o.insert = 1'b1;
+      cmd_o.insert_hdr = block_hdr_q;
+    end else if (notice_insert) begin
+      cmd_o.insert = 1'b1;
+      cmd_o.insert_hdr = notice_hdr_q[notice_parity];
+    end
+  end
+
+  assign insert_data_o = block_data_q;
+  assign take_o = request_take;
+
+  // The power manager is not built: the node never reports itself drained
+  assign power_o = '0;
+
+  assign events_o = request_events | snoop_events;
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial begin
+    assert (cfg_valid(Cfg))
+    else $fatal(1, "lnc_node: invalid configuration");
+  end
+
+  // One writer of the response field per cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(snoop_resp_write && request_cmd.resp_write))
+  else $error("lnc_node: request engine and snoop unit write one response field");
+
+  // The queue fills only empty slots that the request engine does not use
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (block_insert || notice_insert) |-> !view_i.hdr.valid && !request_cmd.remove)
+  else $error("lnc_node: send queue insert into a slot that is not empty");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(block_insert && notice_insert))
+  else $error("lnc_node: block and notice inserted together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   block_insert |-> request_cmd.insert == 1'b0)
+  else $error("lnc_node: request engine inserts into a block slot");
+
+  // Staged messages ride the right slot kind
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   block_valid_q |-> block_hdr_q.msg inside {MsgDataReply, MsgWriteBack})
+  else $error("lnc_node: staged block holds message %0d", block_hdr_q.msg);
+  for (genvar parity = 0; parity < 2; parity++) begin : g_notice_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     notice_valid_q[parity] |-> notice_hdr_q[parity].msg == MsgEvictNotice &&
+                     line_parity(notice_hdr_q[parity].line) == 1'(parity))
+    else $error("lnc_node: staged notice in the wrong parity register");
+  end
+
+  // A source is taken only into a free staging register
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stage_load |-> (source_notice[grant_index] ?
+                   notice_stage_free[line_parity(load_hdr.line)] : block_stage_free))
+  else $error("lnc_node: send source taken into a full staging register");
+
+  // Hand-over strobes never overlap
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(&handover_q))
+  else $error("lnc_node: both halves in their hand-over cycle");
+
+  // Nothing accepted from the core before the ring is ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !ready_i |-> !core_rsp_o.req_ready && !core_rsp_o.rel_ready)
+  else $error("lnc_node: core port open before the ring is ready");
+`endif
+
+endmodule
