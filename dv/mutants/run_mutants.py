@@ -31,6 +31,17 @@ def waivers():
     return found
 
 
+def proved():
+    path = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
+    found = set()
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    found.add(line.split("\t", 1)[0])
+    return found
+
+
 def test_line(name):
     unit, test = name.split("/", 1)
     with open(os.path.join(ROOT, "dv", unit, "tests.list")) as handle:
@@ -92,6 +103,7 @@ def main():
     if not table:
         sys.exit("the mutant table has no rows")
     waived = waivers()
+    equivalent = proved()
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     args.build = os.path.abspath(args.build)
@@ -105,10 +117,12 @@ def main():
                 killed += 1
             elif outcome == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
+            elif outcome == "survived" and row["id"] in equivalent:
+                note = " (listed as proved equivalent: make mutants-prove)"
             else:
                 bad += 1
             print(f"mutant {row['id']:>3} {row['unit']:12s} {row['file']}:{row['line']:<5} {outcome}{note}", flush=True)
-    print(f"{killed} killed, {bad} not killed or not run, {len(table) - killed - bad} waived")
+    print(f"{killed} killed, {bad} not killed or not run, {len(table) - killed - bad} waived or proved equivalent")
     sys.exit(1 if bad else 0)
 
 
