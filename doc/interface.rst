@@ -157,7 +157,7 @@ offset                      register                access  reset           desc
 ``0x000``                   ``ID``                  RO      ``0x4C4E4352``  block identifier (ASCII ``LNCR``)
 ``0x004``                   ``VERSION``             RO      ``0x00010000``  register map version 1.0
 ``0x008``                   ``BUILD``               RO      ``0x00001828``  build configuration
-``0x010``                   ``CONFIG``              RW      ``0x00012008``  retry limit, reservation window, filter
+``0x010``                   ``CONFIG``              RW      ``0x00012006``  retry limit, reservation window, filter
 ``0x014``                   ``FILL_TIMEOUT``        RW      ``0x00001000``  fill timeout
 ``0x018``                   ``COUNTER_CONTROL``     RW      ``0x00000001``  counter enable and clear
 ``0x01C``                   ``HOME_INIT``           RO      ``0x00000000``  state-region initialization per home
@@ -207,7 +207,7 @@ in the middle of a transaction.
 ====  =================  ======  =====  ================================================
 bits  field              access  reset  meaning
 ====  =================  ======  =====  ================================================
-4:0   ``RETRY_LIMIT``    RW      8      reissues before a request asks for escalation
+4:0   ``RETRY_LIMIT``    RW      6      reissues before a request asks for escalation
 15:8  ``RESV_WINDOW``    RW      32     length of the LR/SC reservation window in cycles
 16    ``FILTER_ENABLE``  RW      1      presence filter may skip dual-tag bank reads
 ====  =================  ======  =====  ================================================

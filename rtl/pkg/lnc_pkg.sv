@@ -68,7 +68,7 @@ package lnc_pkg;
     state_cache_entries: 512,
     mem_outstanding: 16,
     bridge_inflight: 16,
-    retry_limit_reset: 8,
+    retry_limit_reset: 6,
     fill_timeout_reset: 4096,
     resv_window_reset: 32
   };
@@ -89,7 +89,7 @@ package lnc_pkg;
     state_cache_entries: 512,
     mem_outstanding: 16,
     bridge_inflight: 16,
-    retry_limit_reset: 8,
+    retry_limit_reset: 6,
     fill_timeout_reset: 4096,
     resv_window_reset: 32
   };
