@@ -72,6 +72,84 @@ requests, and the node accepts a release without waiting for anything but
 its L2 array. Fills carry the state the L1 may keep (I, S, E or M). A fill
 with state I returns data for the waiting access only.
 
+Responses
+~~~~~~~~~
+
+Every request gets exactly one response with the request's ``id``. Ids
+may be reused once their response has been taken, and responses to
+different ids come back in any order.
+
+==================  ============================================================
+request             response
+==================  ============================================================
+``ReadShared``      ``Fill`` with state S, or state I when the data is valid for
+                    this access only (the line is not kept)
+``ReadUnique``      ``Fill`` with state M
+``Upgrade``         ``Grant`` (no data) when the L1's copy is still current, or
+                    ``Fill`` with state M when it was lost while the request
+                    waited
+``CleanLine``       ``Done`` once the line is clean in the L2 and in memory
+``FlushLine``       ``Done`` once no cache of the cluster holds the line
+AMO, LR, SC         ``Error``: the atomics unit is not built yet
+==================  ============================================================
+
+The L1 is never given E. A core that holds a line S and wants to write
+sends ``Upgrade`` or ``ReadUnique``, and the node answers from its own L2
+without ring traffic when the L2 holds the line E or M. Before a
+``CleanLine`` or ``FlushLine`` of a line that the L1 holds M, the core
+writes the line back on the release channel.
+
+Recalls
+~~~~~~~
+
+======================  =====================  =========================================
+recall                  L1 state afterwards    answer on the release channel
+======================  =====================  =========================================
+``RecallInvalidate``    I                      ``ReleaseData`` with the line if it was
+                                               M, else ``ReleaseAck``
+``RecallShare``         S                      the same
+``RecallFetch``         unchanged              the same
+======================  =====================  =========================================
+
+The state change takes effect when the recall is taken. A recall that
+crosses an L1 write-back of the same line (``ReleaseWriteBack``) is
+answered with ``ReleaseAck`` after the write-back. The node gives the
+core no fill or grant until the core has answered every recall caused by
+a probe that passed the node before that fill or grant arrived, so a core
+that has seen a later store can never read an older copy from its L1.
+
+DMA port
+--------
+
+The DMA port is an AXI4 slave with 256-bit data and 4-bit IDs. It takes
+INCR and WRAP bursts of any legal length, narrow and unaligned transfers,
+and splits each burst into line operations, up to 16 in flight. Reads of
+a line return its latest value in the cluster, wherever it is cached.
+Writes of a full line replace it, and partial writes are merged at the
+home with the byte strobes.
+
+=====================================================  ====================================
+access                                                 response
+=====================================================  ====================================
+any line of the burst outside memory or in a home's    ``DECERR``, no line is read or
+state region (the top 1/256 of memory)                 written
+``FIXED`` burst, reserved burst type, WRAP of an       ``SLVERR``, no line is read or
+illegal length or alignment, size above 32 bytes       written (``SLVERR`` wins over
+                                                       ``DECERR``)
+exclusive access (``AxLOCK`` = 1)                      done as a normal access, ``OKAY``
+line read that the home's memory answers with an       ``SLVERR`` on the beats of that line
+error
+=====================================================  ====================================
+
+Read data of one ID returns in request order, and B responses of one ID
+return in request order. A write burst of one ID takes effect only after
+every earlier write burst of that ID has taken effect, so a later
+same-ID write is never visible before an earlier one. Bursts of different
+IDs are independent. Between a read and a write to the same line the
+order is free in AXI; the bridge orders them by when each took its
+buffer. A write is complete, and its B response sent, once its data is
+ordered at the home, so every load that starts after B sees it.
+
 Registers
 ---------
 

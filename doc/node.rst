@@ -56,38 +56,56 @@ Interfaces
 Every channel below is valid/ready unless it says otherwise. Payloads are
 held stable until taken.
 
-=================  =================  ==================  ===============================================
-channel            from               to                  payload and contract
-=================  =================  ==================  ===============================================
-miss               ``lnc_l2``         ``lnc_node_req``    ``miss_req_t``. A request that the L2 cannot
-                                                          serve. The request engine merges it into an
-                                                          MSHR of the same line or allocates one, and
-                                                          is not ready while it can do neither.
-fill               ``lnc_node_req``   ``lnc_l2``          ``fill_t``. Data or an Upgrade grant with the
-                                                          state to keep. State I means the data serves
-                                                          the waiting accesses only (stale fill).
-fill done          ``lnc_l2``         ``lnc_node_req``    ``fill_done_t``, a pulse. The line is
-                                                          installed and every merged access answered,
-                                                          so the MSHR may stop nacking and free.
-MSHR view          ``lnc_node_req``   ``lnc_node_snoop``  ``mshr_view_t [MSHRs]``, a level. Read at the
-                                                          decision stage of every probe.
-probe seen         ``lnc_node_snoop`` ``lnc_node_req``    ``probe_seen_t``, a pulse at commit time for
-                                                          every invalidating probe from another stop,
-                                                          with whether its response field held a nack.
-                                                          Drives Upgrade conversion and stale fills.
-snoop command      ``lnc_node_snoop`` ``lnc_l2``          ``snoop_cmd_t``. Change the core-side copy
-                                                          (invalidate, share, give up) or fetch data.
-                                                          The L2 recalls the L1 first where it holds the
-                                                          line.
-snoop data         ``lnc_l2``         ``lnc_node_snoop``  ``snoop_data_t``. Data for an owner reply,
-                                                          after any recall.
-directory update   ``lnc_l2``         ``lnc_node_snoop``  ``dir_update_t``. Every install, eviction and
-                                                          core-side state change, for the dual tags and
-                                                          the presence filter.
-block send         any unit           ``lnc_node``        ``block_send_t`` with 512-bit data. Data
-                                                          replies, write-backs and notices wait here for
-                                                          a slot of their kind.
-=================  =================  ==================  ===============================================
+======================  ====================  ================================  ==================================================
+channel                 from                  to                                payload and contract
+======================  ====================  ================================  ==================================================
+miss                    ``lnc_l2``            ``lnc_node_req``                  ``miss_req_t``. A request that the L2 cannot
+                                                                                serve. The request engine merges it into an MSHR
+                                                                                of the same line or allocates one, and is not
+                                                                                ready while it can do neither. The payload is held
+                                                                                until taken, except that a pending Upgrade whose
+                                                                                copy is lost turns into ReadUnique while offered.
+fill                    ``lnc_node_req``      ``lnc_l2``                        ``fill_t``. Data or an Upgrade grant with the
+                                                                                state to keep. State I means the data serves the
+                                                                                waiting accesses only (stale fill).
+stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level. The L2 reads it in the
+                                                                                hand-over cycle to decide whether a Read-Only fill
+                                                                                is kept.
+fill done               ``lnc_l2``            ``lnc_node_req``                  ``fill_done_t``, a pulse in the hand-over cycle.
+                                                                                The line is installed and every merged access
+                                                                                answered, so the MSHR may stop nacking and free.
+MSHR view               ``lnc_node_req``      ``lnc_node_snoop``                ``mshr_view_t [MSHRs]``, a level. Read at the
+                                                                                decision stage of every probe.
+probe seen              ``lnc_node_snoop``    ``lnc_node_req``, ``lnc_l2``      ``probe_seen_t`` with a valid strobe, a pulse at
+                                                                                commit time for every invalidating probe from
+                                                                                another stop, with whether the probe left the node
+                                                                                nacked. Drives Upgrade conversion and stale fills.
+invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  The line of a sharer invalidation decided at t+2,
+                                                                                a level for one cycle at the commit. A queued
+                                                                                Upgrade of that line waits one frame.
+snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
+                                                                                (invalidate, share, give up) or fetch data. The L2
+                                                                                recalls the L1 first where it holds the line, and
+                                                                                accepts every command within a bound, because
+                                                                                sharer invalidations cannot be refused.
+snoop data              ``lnc_l2``            ``lnc_node_snoop``                ``snoop_data_t``. Data for an owner reply, after
+                                                                                any recall.
+hand-over               ``lnc_node``          ``lnc_l2``                        One strobe per parity, the bank-read cycle of that
+                                                                                half of the snoop pipeline. Core-side changes that
+                                                                                a probe can see happen only then.
+directory update        ``lnc_l2``            ``lnc_node_snoop``                ``dir_update_t``, offered only in the hand-over
+                                                                                cycle of the line's parity, where the snoop unit
+                                                                                holds ready high. For ``DirEvict`` the state is
+                                                                                the one left. Every install, eviction and core-
+                                                                                side state change, for the dual tags and the
+                                                                                presence filter.
+block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
+                                                                                write-backs and notices wait here for a slot of
+                                                                                their kind.
+sent                    ``lnc_node``          ``lnc_node_snoop``                A line address and a pulse when the node inserts a
+                                                                                block or notice. It restarts the transfer window
+                                                                                of the line.
+======================  ====================  ================================  ==================================================
 
 The ring port
 -------------
