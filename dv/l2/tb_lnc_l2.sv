@@ -111,9 +111,12 @@ module tb_lnc_l2;
   line_data_t latest[Lines];
   line_data_t memory[Lines];
 
-  // Core model: L1 copy of every line
+  // Core model: L1 copy of every line. Every line the L1 drops is released,
+  // so the L2's presence bit is exact and a recall may only name a line the
+  // L1 holds or one whose release has not been taken yet.
   line_state_e l1_state[Lines];
   logic l1_dirty[Lines];
+  logic drop_pending[Lines];
   int unsigned reads_out[Lines];
   logic write_out[Lines];
   logic id_busy[Ids];
@@ -182,6 +185,7 @@ module tb_lnc_l2;
       memory[line] = latest[line];
       l1_state[line] = LineI;
       l1_dirty[line] = 1'b0;
+      drop_pending[line] = 1'b0;
       reads_out[line] = 0;
       write_out[line] = 1'b0;
       dual_state[line] = LineI;
@@ -334,6 +338,7 @@ module tb_lnc_l2;
       end
       l1_state[line] = LineI;
       l1_dirty[line] = 1'b0;
+      drop_pending[line] = 1'b1;
       core_req.rel_valid <= 1'b1;
       core_req.rel <= rel;
     end else if (rcl_held) begin
@@ -552,6 +557,7 @@ module tb_lnc_l2;
   probe_seen_t hs_probe_seen_data;
   core_response_t hs_rsp_data;
   core_recall_t hs_rcl_data;
+  core_release_t hs_rel_data;
   snoop_data_t hs_snoop_payload;
   block_send_t hs_send_hdr;
   line_data_t hs_send_data;
@@ -564,6 +570,7 @@ module tb_lnc_l2;
     hs_req_stall = core_req.req_valid && !core_rsp.req_ready;
     hs_rel = core_req.rel_valid && core_rsp.rel_ready;
     hs_rel_stall = core_req.rel_valid && !core_rsp.rel_ready;
+    hs_rel_data = core_req.rel;
     hs_rsp = core_rsp.rsp_valid && core_req.rsp_ready;
     hs_rsp_data = core_rsp.rsp;
     hs_rcl = core_rsp.rcl_valid && core_req.rcl_ready;
@@ -648,15 +655,24 @@ module tb_lnc_l2;
         $display("%0d dir op %0d state %0d", cycle, hs_dir_data.op, hs_dir_data.state);
       if (hs_snoop_cmd && snoop_cmd.line == trace_line)
         $display("%0d snoop action %0d", cycle, snoop_cmd.action);
+      if (hs_rcl && hs_rcl_data.line == trace_line)
+        $display("%0d recall kind %0d", cycle, hs_rcl_data.kind);
+      if (hs_rel && hs_rel_data.line == trace_line)
+        $display("%0d release kind %0d", cycle, hs_rel_data.kind);
       if (hs_rsp) take_response(hs_rsp_data);
       if (hs_rcl) begin
         if (rcl_held) fail("second recall before the first was answered");
+        if (l1_state[index_of(hs_rcl_data.line)] == LineI && !drop_pending[index_of(hs_rcl_data.line)])
+          fail($sformatf("recall %0d of line %0d that the L1 does not hold", hs_rcl_data.kind,
+                         hs_rcl_data.line));
         rcl_held = 1'b1;
         rcl_seen = hs_rcl_data;
         rcl_wait = $urandom_range(6);
         recalls++;
         last_progress = cycle;
       end
+      if (hs_rel && hs_rel_data.kind inside {ReleaseEvict, ReleaseWriteBack})
+        drop_pending[index_of(hs_rel_data.line)] = 1'b0;
       if (hs_snoop_data) check_snoop_data();
       if (hs_send) check_send();
       probe_driven = 1'b0;

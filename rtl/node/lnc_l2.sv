@@ -433,6 +433,7 @@ module lnc_l2 #(
   logic rcl_valid_q;
   core_recall_t rcl_q;
   logic rcl_dirty_q;
+  logic rcl_dropped_q;
   line_data_t rcl_data_q;
 
   // Release being applied
@@ -774,7 +775,7 @@ module lnc_l2 #(
         tag_write_valid = 1'b1;
         tag_write_line = rcl_q.line;
         tag_write_state = rcl_dirty_q ? LineM : line_state_q;
-        tag_write_l1 = rcl_q.kind != RecallInvalidate;
+        tag_write_l1 = rcl_q.kind != RecallInvalidate && !rcl_dropped_q;
         if (!rcl_dirty_q || data_ready) begin
           unique case (after_q)
             AfterSnoop: next_state = snoop_q.need_data ? StDataRead : StSnoopTag;
@@ -958,10 +959,17 @@ module lnc_l2 #(
       fill_stale_q <= 1'b0;
       rcl_valid_q <= 1'b0;
       rcl_dirty_q <= 1'b0;
+      rcl_dropped_q <= 1'b0;
       victim_busy_q <= 1'b0;
       snoop_conflict_q <= 1'b0;
       answer_mask_q <= '0;
       hit_q <= 1'b0;
+      way_q <= '0;
+      line_state_q <= LineI;
+      l1_q <= 1'b0;
+      install_hit_q <= 1'b0;
+      install_state_q <= LineI;
+      exclude_q <= '0;
       hand_q <= HandNoInstall;
       victim_line_q <= '0;
       after_q <= AfterSnoop;
@@ -975,7 +983,8 @@ module lnc_l2 #(
         fill_held_q <= 1'b1;
         fill_stale_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
             probe_seen_i.line == fill_i.line;
-      end else if (probe_seen_valid_i && !probe_seen_i.nacked && probe_seen_i.line == fill_q.line) begin
+      end else if (fill_held_q && probe_seen_valid_i && !probe_seen_i.nacked &&
+                   probe_seen_i.line == fill_q.line) begin
         fill_stale_q <= 1'b1;
       end
 
@@ -1070,7 +1079,7 @@ module lnc_l2 #(
         end
         StRecallDone: begin
           if (rcl_dirty_q) line_state_q <= LineM;
-          l1_q <= rcl_q.kind != RecallInvalidate;
+          l1_q <= rcl_q.kind != RecallInvalidate && !rcl_dropped_q;
         end
         StAnswer: begin
           if (answer_mask_q != '0 && (!answer_reply || rsp_push_ready)) begin
@@ -1091,10 +1100,17 @@ module lnc_l2 #(
       end else if (state_q == StRecall && !rcl_valid_q && rsp_count == '0 && !rsp_out_valid) begin
         rcl_valid_q <= 1'b1;
         rcl_dirty_q <= 1'b0;
+        rcl_dropped_q <= 1'b0;
       end
       if (state_q == StRecallWait && rel_valid && core_rel.line == rcl_q.line &&
           (core_rel.kind == ReleaseData || core_rel.kind == ReleaseWriteBack) && core_rel.dirty) begin
         rcl_dirty_q <= 1'b1;
+      end
+
+      // An L1 eviction that crosses the recall leaves the L1 without the line
+      if (state_q == StRecallWait && rel_valid && core_rel.line == rcl_q.line &&
+          core_rel.kind inside {ReleaseEvict, ReleaseWriteBack}) begin
+        rcl_dropped_q <= 1'b1;
       end
     end
   end

@@ -341,7 +341,7 @@ module lnc_node_req #(
     free_index = '0;
     merge_index = '0;
     for (int i = NumMshrs - 1; i >= 0; i--) begin
-      line_live[i] = state_q[i] != StIdle && line_q[i] == miss_i.line;
+      line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
       mergeable[i] = line_live[i] && !miss_maintenance &&
           !(msg_q[i] inside {MsgCleanLine, MsgFlushLine}) &&
           !(state_q[i] inside {StNotice, StFilling});

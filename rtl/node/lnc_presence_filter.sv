@@ -47,9 +47,10 @@ module lnc_presence_filter #(
   localparam word_addr_t LastWord = word_addr_t'(Sets - 1);
   localparam counter_t MaxCount = counter_t'(Ways);
 
-  // Line parity picks the half, so the even half is the lower address range
+  // Line parity picks the half, so the even half is the lower address range.
+  // The set is rotated rather than sliced so that a two-set half still builds.
   function automatic word_addr_t word_of(logic [SetWidth-1:0] set);
-    return {set[0], set[SetWidth-1:1]};
+    return word_addr_t'({set, set} >> 1);
   endfunction
 
   // The tag folded onto itself by XOR in HashWidth-bit pieces
