@@ -19,7 +19,10 @@ while IFS=$'\t' read -r id top nomatch files; do
   work="$root/$build/$id"
   rm -rf "$work"; mkdir -p "$work/gate"
   cp -r rtl "$work/gate/"
-  [ "$(sed -n "${line}p" "$work/gate/$file")" = "$old" ] || { echo "mutant $id: line gone" >&2; status=1; continue; }
+  if [ "$(sed -n "${line}p" "$work/gate/$file")" != "$old" ]; then
+    line=$(OLD="$old" awk '$0 == ENVIRON["OLD"] {print NR}' "$work/gate/$file")
+    [ "$(wc -w <<< "$line")" = 1 ] || { echo "mutant $id: line gone" >&2; status=1; continue; }
+  fi
   NEW="$new" awk -v n="$line" 'NR == n {print ENVIRON["NEW"]; next} {print}' "$root/$file" > "$work/gate/$file"
 
   gold_files=""; gate_files=""

@@ -62,9 +62,13 @@ def one(row, args):
     target = os.path.join(folder, row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
+    # A line that moved is found again by its text, if that text is unique
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return row, "line gone"
+        places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if len(places) != 1:
+            return row, "line gone"
+        number = places[0]
     lines[number - 1] = row["new"]
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
