@@ -357,15 +357,19 @@ module lnc_ring_master #(
   assert property (ring_ready_o |=> ring_ready_o);
 
   // Data registers load only for a valid block slot
+  // The previous value is kept in a shadow register because one simulator
+  // returns wrong $past values for nets declared inside a generate loop.
   for (genvar i = 0; i < Stages; i++) begin : g_data_enable
-    line_data_t held;
-    logic       enable;
+    line_data_t previous_q;
+    logic       enable_q;
 
-    assign held   = data_q[i];
-    assign enable = load[i];
+    always_ff @(posedge clk_i) begin
+      previous_q <= data_q[i];
+      enable_q   <= load[i];
+    end
 
     mst_data_enable :
-    assert property (!enable |=> held === $past(held));
+    assert property (!enable_q |-> data_q[i] === previous_q);
   end
 
   mst_known :
