@@ -84,7 +84,9 @@ def verilator_build(unit, top, build, timeout):
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-O1", "--x-assign", "unique", "--x-initial", "unique",
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
-               "-Mdir", folder, "-o", "simv", "-j", "2"]
+               "-Mdir", folder, "-o", "simv", "-j", "1",
+               # Tests are short, so an unoptimized C++ build is faster overall
+               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
     code, _ = run(command, log, timeout)
     return (os.path.join(folder, "simv") if code == 0 else None), log
 
@@ -112,7 +114,7 @@ def main():
     binaries = {}
     if args.backend == "verilator":
         pairs = sorted({(test["unit"], test["top"]) for test in tests})
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
             built = pool.map(lambda pair: (pair, verilator_build(*pair, args.build, args.timeout)), pairs)
             for pair, (binary, log) in built:
                 binaries[pair] = (binary, log)
