@@ -98,6 +98,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--known-timeout", type=int, default=90,
+                        help="seconds for a test listed as a known failure")
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--only", nargs="*", help="test names unit/name")
     args = parser.parse_args()
@@ -131,7 +133,8 @@ def main():
             if binary is None:
                 return test, f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, log
             command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["args"]
-        code, seconds = run(command, log, args.timeout)
+        limit = args.known_timeout if test["name"] in known else args.timeout
+        code, seconds = run(command, log, limit)
         return test, verdict(code, log), seconds, log
 
     passed = failed = known_failed = 0

@@ -5,3 +5,4 @@ io/lnc_io_axi_slots.sv
 io/lnc_io_axi_read.sv
 io/lnc_io_axi_write.sv
 io/lnc_io_axi.sv
+io/lnc_io_bridge.sv
