@@ -72,6 +72,20 @@ requests, and the node accepts a release without waiting for anything but
 its L2 array. Fills carry the state the L1 may keep (I, S, E or M). A fill
 with state I returns data for the waiting access only.
 
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` is synchronized inside the block, so the logic leaves reset two
+clock edges after ``rst_ni`` rises. After that the ring master stamps the
+ring in one loop (``3 x Cfg.num_frames`` cycles) and each home zeroes its
+state region through its memory port, one 32-byte write per 128 lines of
+the home's memory. A home of ``DefaultCfg`` (4 GiB of memory, two homes)
+therefore issues 262,144 writes, and a small test memory of 16 MiB needs
+1,024. The memory ports carry only these writes until the homes report
+``HOME_INIT.DONE``. Until every home is done, every core port and the DMA
+port hold their ready signals low. The APB port works from the first
+cycle after the internal reset ends.
+
 Responses
 ~~~~~~~~~
 
