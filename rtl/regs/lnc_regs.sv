@@ -87,7 +87,9 @@ module lnc_regs #(
   word_t                 rdata_q;
   logic                  start;
 
-  assign start = apb_req_i.psel && !access_q && !ready_q;
+  // The edge that ends the synchronized reset still holds the flops in
+  // reset, so a request seen there is taken at the next edge
+  assign start = rst_ni && apb_req_i.psel && !access_q && !ready_q;
 
   // Address decode
   word_index_t word;
