@@ -8,9 +8,17 @@ driven by an AXI4 master model and the APB4 port by a register driver. All
 of them report what they see to one transaction-level reference model,
 which is written from the specification and never from the design. A test
 is chosen with ``+test=NAME``, and ``+size=N`` sets the length of a random
-workload. ``tb_cluster`` builds ``DefaultCfg`` (or the configuration named
-by the ``LNC_TB_CFG`` define), and ``tb_cluster_formal`` builds
-``FormalCfg``.
+workload. ``tb_cluster`` builds ``DefaultCfg`` with a 16 MiB memory
+(``lnc_tb_pkg::TestCfg``, so that each home zeroes its state region in
+1,024 writes instead of 262,144), or the configuration of ``lnc_pkg`` named
+by the ``LNC_TB_CFG`` define. ``tb_cluster_full`` builds ``DefaultCfg``
+with its full memory, and ``tb_cluster_formal`` builds ``FormalCfg``.
+
+Every test first reads ``ID`` and then polls ``HOME_INIT`` until every
+home is done, for at most one ring loop plus 8 cycles per state-region
+write of a home plus 1,000 cycles. The APB driver starts no transfer
+before the block's internal reset has ended, two edges after ``rst_ni``
+rises.
 
 Every test ends the same way. The cores give back their L1 lines, one core
 after another issues a FlushLine for every line the test touched, the
@@ -36,7 +44,8 @@ AXI4 memory            sparse memory, read latency (20 cycles in the throughput 
                        and DECERR, DECERR outside memory, writes committed at the response
 DMA master             INCR, WRAP and FIXED bursts, narrow, unaligned and sparse-strobe transfers,
                        exclusive accesses, W ahead of AW, random B and R ready, per-ID order of
-                       responses, expected response per burst
+                       responses, expected response per burst (SLVERR before DECERR, DECERR for
+                       any beat outside memory or in a state region)
 APB driver             one transfer at a time, optional idle cycles, PSLVERR reported to the test
 =====================  ==========================================================================
 
@@ -44,8 +53,9 @@ The interfaces carry the protocol assertions: valid held until ready with
 a stable payload on every channel, legal AXI4 bursts (WRAP length and
 alignment, no 4 KiB crossing, exclusive size and alignment), WLAST and
 RLAST on the right beat, no response without a transaction, no valid or
-ready during reset, known control after reset, and the APB4 setup and
-access phases.
+ready during reset, known control after reset, the APB4 setup and
+access phases, exactly one wait state per transfer, and no ``PSEL`` while
+the block is in reset.
 
 Reference model
 ---------------
@@ -94,7 +104,10 @@ LR/SC reservation                              an SC succeeds only after an LR o
 nothing lost or applied twice                  every memory write is a value the line held, and the final image equals the
                                                end of the store order
 every request completes                        request watchdog per core request and DMA line operation
-responses match requests                       response IDs, kinds and states legal for the request
+responses match requests                       response IDs, kinds and states legal for the request: ReadShared
+                                               Fill S or I, ReadUnique Fill M, Upgrade Grant or Fill M (the L1 is
+                                               never given E), CleanLine and FlushLine Done, AMO, LR and SC Error
+                                               with the line unchanged
 DMA per-ID order and responses                 B and R in issue order per ID, RLAST placement, expected response per burst
 no protocol error                              ``ERROR_STATUS`` bits 3:0 and the error counters stay zero
 =============================================  ================================================================================
@@ -110,14 +123,15 @@ Tests
 =============================  ===============================================  ==============================  ======================================
 test                           stimulus                                         covers                          cover points
 =============================  ===============================================  ==============================  ======================================
-``smoke``                      each core stores and reloads a private line,     ring end to end                 fills E and S, DMA read and write
+``smoke``                      each core stores and reloads a private line,     ring end to end                 fills M and S, DMA read and write
                                all read one shared line, 20 DMA bursts
 ``random_mixed``               per core 50% private, 50% over 16 KiB shared,    loads, ownership, atomics,      Upgrade answered with data, stale
-                               loads, stores of 1 to 8 bytes, AMOs, LR/SC,      nothing lost, completion,       (I) fills, SC failures, recalls of
-                               clean, flush, evictions, 16-line L1s; DMA        backpressure, DMA errors        every kind, DMA FIXED and decode
-                               bursts with FIXED and state-region targets;                                      errors
+                               loads, stores of 1 to 8 bytes, AMOs, LR/SC,      nothing lost, completion,       (I) fills, atomics answered with
+                               clean, flush, evictions, 16-line L1s; DMA        backpressure, DMA errors        Error, recalls of every kind, DMA
+                               bursts with FIXED and state-region targets;                                      FIXED and decode errors
                                70% ready on every channel
 ``random_mixed_formal``        ``random_mixed`` at ``FormalCfg``                as above at proof size          as above
+``smoke_full_memory``          ``smoke`` at ``DefaultCfg`` with 4 GiB memory    initialization of the product   262,144 state writes per home
 ``dma_coherence``              cores and DMA on the same 16 KiB                 DMA coherence, partial writes   DMA write beside an M owner
 ``mem_error``                  SLVERR and DECERR on memory reads of 9 lines,    error path to cores and DMA     error fill, DMA SLVERR
                                then a random stream
@@ -128,8 +142,10 @@ test                           stimulus                                         
                                cleared and frozen around the run
 ``throughput``                 uniform random over 4 MiB, 70% loads, 16         utilization 80%, nacks 10%      MSHRs all busy, block-slot occupancy
                                requests per core, 20-cycle memory reads
-``tts_lock``                   Test&Test&Set (AMO swap) on one lock by every    progress target, 16 reissues    escalation grants
-                               core, counter increment in the critical section
+``tts_lock``                   Test&Test&Set on one lock by every core, the     progress target, 16 reissues    escalation grants
+                               set a swap done by the L1 on its M copy (the
+                               cluster answers AMOs with Error), counter
+                               increment in the critical section
 ``corner_upgrade_race``        two sharers; one stores (Upgrade) while a third  write-on-clean losing to a      Upgrade answered with data
                                core stores (ReadUnique), offsets -9 to 9        write miss
                                cycles, every pair
@@ -137,7 +153,8 @@ test                           stimulus                                         
                                writes 0 to 30 cycles later                      owner
 ``corner_wb_cross_read``       owner M flushes the line or evicts it from its   write-back crossing a read      (none at the ports)
                                L2 set, another core reads, offsets -6 to 12     miss at the home
-``corner_notice_cross_probe``  first reader holds E, then flushes or evicts     E eviction notice crossing a    E fill of a fresh line
+``corner_notice_cross_probe``  first reader holds E, then flushes or evicts     E eviction notice crossing a    S fill of a fresh line (the node
+                                                                                                                holds it E)
                                it from its L2 set while another core reads or   probe
                                writes, offsets -6 to 12
 ``corner_power_down``          node 2 holds 16 M lines and 8 misses when        power-down with dirty lines     drained, flushed, windows closed,
@@ -194,7 +211,6 @@ Status
 ------
 
 The self-tests pass in the simulator and in Verilator. The cluster tests
-have been compiled against a port-only stand-in of ``lnc_cluster`` and run
-on the behavioural stand-in, but not yet on the design. The measurement
+run on the design. The measurement
 tests and ``corner_power_down`` need the counters and power registers, so
 they fail on the stand-in, which has neither.

@@ -30,6 +30,8 @@ package lnc_apb_driver_pkg;
       apb_req_t next;
       int unsigned waited;
       @(posedge vif.clk_i);
+      // No access starts before the block's internal reset has ended
+      while (!vif.block_ready) @(posedge vif.clk_i);
       while (($urandom % 100) < idle_percent) @(posedge vif.clk_i);
       next = '0;
       next.paddr = addr;

@@ -8,6 +8,24 @@ interface lnc_apb_if (
   apb_req_t req;
   apb_rsp_t rsp;
 
+  // The block synchronizes rst_ni and leaves reset two edges after it
+  // rises; block_ready mirrors that, high from the first cycle after the
+  // internal reset ends
+  logic [1:0] reset_sync;
+  logic block_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_sync <= '0;
+    else reset_sync <= {reset_sync[0], 1'b1};
+  end
+
+  assign block_ready = reset_sync[1];
+
+  // The driver starts no transfer while the block is in reset
+  a_no_select_in_reset :
+  assert property (@(posedge clk_i) !block_ready |-> !req.psel)
+  else $error("apb: PSEL high while the block is in reset");
+
   // Setup is followed by access, and the transfer holds still until PREADY
   a_setup_then_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -27,6 +45,12 @@ interface lnc_apb_if (
       req.psel
   ) |-> !req.penable)
   else $error("apb: transfer started in the access phase");
+  // Exactly one wait state: PREADY low in the first access cycle, high in
+  // the second
+  a_one_wait_state :
+  assert property (@(posedge clk_i) disable iff (!block_ready)
+                   req.psel && !req.penable ##1 req.psel && req.penable |-> !rsp.pready ##1 rsp.pready)
+  else $error("apb: PREADY not in the second access cycle");
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req.psel && req.penable |-> !$isunknown(
       {rsp.pready, rsp.pslverr}

@@ -238,18 +238,34 @@ package lnc_cluster_env_pkg;
       write_reg(lnc_reg_map::CounterControl, 32'h0);
     endtask
 
-    task wait_init(int unsigned limit);
+    // State-region writes of one home during initialization: one per 128
+    // lines of the home's share of memory
+    function longint init_writes_per_home();
+      return (longint'(1) << (cfg.mem_bytes_log2 - LineOffsetWidth - 7)) / cfg.num_homes;
+    endfunction
+
+    // Initialization takes one ring loop plus the state-region writes; the
+    // limit allows cycles_per_write for each write through the memory model
+    task wait_init(int unsigned cycles_per_write);
       logic [31:0] value;
       logic [31:0] all_homes;
+      longint start;
+      longint limit;
       int unsigned polls;
       all_homes = (32'h1 << cfg.num_homes) - 1;
+      limit = 3 * cfg.num_frames + init_writes_per_home() * cycles_per_write + 1000;
+      start = ref_model.cycle;
       polls = 0;
       do begin
         read_reg(lnc_reg_map::HomeInit, value);
         polls++;
-      end while ((value & all_homes) != all_homes && polls < limit);
+      end while ((value & all_homes) != all_homes && ref_model.cycle - start < limit);
       if ((value & all_homes) != all_homes)
-        fail($sformatf("HOME_INIT still 0x%0h after %0d polls", value, polls));
+        fail($sformatf("HOME_INIT still 0x%0h after %0d cycles (%0d writes per home)", value,
+                       ref_model.cycle - start, init_writes_per_home()));
+      else
+        $display("tb_cluster: HOME_INIT 0x%0h after %0d cycles, %0d polls", value, ref_model.cycle - start,
+                 polls);
     endtask
 
     // Protocol errors raise the interrupt in every test; home AXI errors

@@ -15,7 +15,8 @@ package lnc_core_model_pkg;
     OpClean,
     OpFlush,
     OpEvict,
-    OpPause
+    OpPause,
+    OpSwap
   } core_op_kind_e;
 
   // One access of the core's pending_ops
@@ -247,6 +248,16 @@ package lnc_core_model_pkg;
       if (ref_model != null) ref_model.core_store(node, op.addr, op.size, op.data);
     endfunction
 
+    // Swap done by the L1 on a line it holds E or M: the old word is read
+    // and the new one written in the same cycle
+    function void swap_bytes(lnc_core_op op);
+      line_addr_t line;
+      line = line_of(op.addr);
+      op.result = take_word(l1[line].data, offset_of(op.addr), op.size);
+      if (ref_model != null) ref_model.core_load_hit(node, op.addr, op.size, l1[line].data);
+      store_bytes(op);
+    endfunction
+
     function void finish(lnc_core_op op);
       op.done = 1'b1;
       op.finished = cycle;
@@ -324,7 +335,8 @@ package lnc_core_model_pkg;
             finish(op);
             return;
           end
-          store_bytes(op);
+          if (op.kind == OpSwap) swap_bytes(op);
+          else store_bytes(op);
         end
         CoreAmo, CoreLoadReserved: begin
           op.result = response_word(response.data, op.addr, op.size == 8);
@@ -378,10 +390,11 @@ package lnc_core_model_pkg;
           end
           return send(op, CoreReadShared);
         end
-        OpStore: begin
+        OpStore, OpSwap: begin
           if (holds(line) && l1[line].state inside {LineE, LineM}) begin
             op.hit = 1'b1;
-            store_bytes(op);
+            if (op.kind == OpSwap) swap_bytes(op);
+            else store_bytes(op);
             hits++;
             finish(op);
             return 1'b1;

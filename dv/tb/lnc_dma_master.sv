@@ -183,22 +183,25 @@ package lnc_dma_master_pkg;
       return txn;
     endfunction
 
-    // Response rules of the I/O bridge
+    // Response rules of the I/O bridge: SLVERR for a burst the bridge does
+    // not take, which wins over DECERR for a line outside memory or in a
+    // state region
     function void expect_bridge(lnc_axi_txn txn);
-      addr_t last;
-      last = txn.ax.addr + addr_t'(axi_bytes(txn.ax.size) * (int'(txn.ax.len) + 1)) - 1;
-      if (!in_memory(
-              cfg, txn.ax.addr
-          ) || !in_memory(
-              cfg, last
-          ) || in_state_region(
-              cfg, txn.ax.addr
-          ) || in_state_region(
-              cfg, last
-          )) begin
-        txn.expect_resp = AxiRespDecerr;
-      end else if (txn.ax.burst == AxiBurstFixed) begin
+      bit wrap_legal;
+      bit decode_error;
+      wrap_legal = txn.ax.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
+                   (txn.ax.addr & addr_t'(axi_bytes(txn.ax.size) - 1)) == 0;
+      decode_error = 1'b0;
+      for (int n = 0; n <= int'(txn.ax.len); n++) begin
+        addr_t addr;
+        addr = axi_beat_addr(txn.ax, n);
+        if (!in_memory(cfg, addr) || in_state_region(cfg, addr)) decode_error = 1'b1;
+      end
+      if (txn.ax.burst inside {AxiBurstFixed, 2'b11} || txn.ax.size > 3'd5 ||
+          (txn.ax.burst == AxiBurstWrap && !wrap_legal)) begin
         txn.expect_resp = AxiRespSlverr;
+      end else if (decode_error) begin
+        txn.expect_resp = AxiRespDecerr;
       end else begin
         txn.expect_resp = AxiRespOkay;
       end

@@ -558,9 +558,12 @@ package lnc_ref_model_pkg;
 
     function bit legal_response(core_op_e op, core_rsp_kind_e kind, line_state_e state);
       case (op)
-        CoreReadShared: return kind == RspFill && state inside {LineI, LineS, LineE};
-        CoreReadUnique: return kind == RspFill && state inside {LineE, LineM};
-        CoreUpgrade:    return kind inside {RspFill, RspGrant} && state inside {LineE, LineM};
+        // The L1 is never given E
+        CoreReadShared: return kind == RspFill && state inside {LineI, LineS};
+        CoreReadUnique: return kind == RspFill && state == LineM;
+        CoreUpgrade:    return kind inside {RspFill, RspGrant} && state == LineM;
+        // No atomics unit: AMO, LR and SC are answered with Error
+        CoreAmo, CoreLoadReserved, CoreStoreConditional: return kind == RspError;
         default:        return kind == RspDone;
       endcase
     endfunction
@@ -639,6 +642,15 @@ package lnc_ref_model_pkg;
       open_requests.delete(key);
       entry = get_line(ticket.line);
       op = ticket.request.op;
+
+      // Atomics end in Error and change nothing
+      if (op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}) begin
+        if (!legal_response(op, response.kind, response.state))
+          violation($sformatf("%s answered with kind %0d, not Error", ticket.what, response.kind));
+        if (ticket.observer != null) unwatch(entry, ticket.observer);
+        if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
+        return;
+      end
 
       if (response.kind == RspError) begin
         if (!allow_error_responses) violation({ticket.what, " completed with an error"});

@@ -8,6 +8,17 @@ package lnc_tb_pkg;
 
   localparam int unsigned CoreIds = 1 << CoreIdWidth;
 
+  // Test configurations: the product with a smaller memory, so that the
+  // homes zero their state regions in 1,024 writes each instead of 262,144
+  function automatic cfg_t with_memory(cfg_t cfg, int unsigned mem_bytes_log2);
+    cfg_t result;
+    result = cfg;
+    result.mem_bytes_log2 = mem_bytes_log2;
+    return result;
+  endfunction
+
+  localparam cfg_t TestCfg = with_memory(DefaultCfg, 24);
+
   // Initial memory contents
   // Every address that was never written reads as a hash of its word
   // address, so a fill that returns the wrong line is caught at once.

@@ -328,7 +328,7 @@ package lnc_workloads_pkg;
       if (nack_sum * 100 > seen_sum * 10) env.fail("throughput: nacks over 10% of probes");
     endtask
 
-    // Test&Test&Set on one lock by every core
+    // Test&Test&Set on one lock by every core, the set a swap in the L1
     int lock_holder;
     int unsigned acquisitions;
 
@@ -344,8 +344,8 @@ package lnc_workloads_pkg;
             env.cycles(pick(2, 10));
             continue;
           end
-          op = make_op(OpAmo, env.plan.lock_addr, 8, 64'd1);
-          op.amo = AmoSwap;
+          // The cluster answers AMOs with Error, so the L1 swaps on its M copy
+          op = make_op(OpSwap, env.plan.lock_addr, 8, 64'd1);
           run_op(core, op);
           acquired = !op.error && op.result == 0;
         end
@@ -518,8 +518,9 @@ package lnc_workloads_pkg;
           addr = line_addr(env.plan.directed(3), index++);
           exclusive_before = cover_fill_exclusive;
           load(owner, addr, op);
-          if (op.fill_state != LineE) begin
-            env.fail($sformatf("corner_notice_cross_probe: first reader of a fresh line got %s, not E",
+          // The node holds a fresh line E, but the L1 is never given E
+          if (op.fill_state != LineS) begin
+            env.fail($sformatf("corner_notice_cross_probe: first reader of a fresh line got %s, not S",
                                state_name(op.fill_state)));
           end
           run_op(owner, make_op(OpEvict, addr));
@@ -622,7 +623,7 @@ package lnc_workloads_pkg;
       logic [31:0] id;
       env.read_reg(lnc_reg_map::Id, id);
       if (id != 32'h4c4e_4352) env.fail($sformatf("ID reads 0x%08h", id));
-      env.wait_init(10000);
+      env.wait_init(8);
       env.enable_error_irq(name != "mem_error");
       case (name)
         "smoke": smoke();

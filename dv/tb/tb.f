@@ -12,3 +12,4 @@ lnc_cluster_env.sv
 lnc_workloads.sv
 tb_cluster.sv
 tb_cluster_formal.sv
+tb_cluster_full.sv

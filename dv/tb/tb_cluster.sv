@@ -1,6 +1,10 @@
 // Top-level testbench of lnc_cluster; the test is chosen with +test=NAME
-`ifndef LNC_TB_CFG
-`define LNC_TB_CFG DefaultCfg
+// The default is the product with a 16 MiB memory; LNC_TB_CFG names a
+// configuration of lnc_pkg instead
+`ifdef LNC_TB_CFG
+`define LNC_TB_CFG_VALUE lnc_pkg::`LNC_TB_CFG
+`else
+`define LNC_TB_CFG_VALUE lnc_tb_pkg::TestCfg
 `endif
 
 // The testbench's own self-test puts a behavioural stand-in here
@@ -9,7 +13,7 @@
 `endif
 
 module tb_cluster #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::`LNC_TB_CFG
+  parameter lnc_pkg::cfg_t Cfg = `LNC_TB_CFG_VALUE
 );
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
@@ -141,7 +145,8 @@ module tb_cluster #(
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
 
-    $display("tb_cluster: test %s, %0d nodes, %0d homes, %0d frames", test, Nodes, Homes, Cfg.num_frames);
+    $display("tb_cluster: test %s, %0d nodes, %0d homes, %0d frames, %0d MiB memory", test, Nodes, Homes,
+             Cfg.num_frames, (longint'(1) << Cfg.mem_bytes_log2) >> 20);
     workloads.run(test, size);
     env.finish(test);
     env.check_error_status(test == "mem_error");
