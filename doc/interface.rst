@@ -69,7 +69,7 @@ release   core to node  ``core_release_t``   recall answers and L1 write-backs
 
 The core must answer a recall without waiting for any of its own
 requests, and the node accepts a release without waiting for anything but
-its L2 array. Fills carry the state the L1 may keep (I, S, E or M). A fill
+its L2 array. Fills carry the state the L1 may keep (I, S or M). A fill
 with state I returns data for the waiting access only.
 
 Reset and initialization

@@ -5,6 +5,14 @@
 // every grant, keeps line data of its own and writes every change through
 // to the home memories. It exists only to run the top-level testbench
 // before the design does.
+//
+// At its ports it follows the interface specification: rst_ni is
+// synchronized and the logic leaves reset two edges after it rises; the
+// ring stamp (3 x num_frames cycles) is followed by each home zeroing its
+// state region, one 32-byte write per 128 lines of its memory, and core
+// and DMA ready stay low until every home is done. ReadShared is filled S,
+// ReadUnique filled M, Upgrade granted (or filled M when the copy is gone),
+// the L1 is never given E, and AMO, LR and SC are answered with Error.
 module lnc_tb_ideal_cluster #(
   parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
   parameter type core_req_t = lnc_pkg::core_req_t,
@@ -31,16 +39,32 @@ module lnc_tb_ideal_cluster #(
 
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Homes = Cfg.num_homes;
-  localparam int unsigned InitCycles = 40;
+  // State-region writes of each home: one per 128 lines of its memory
+  localparam longint InitWrites = (longint'(1) << (Cfg.mem_bytes_log2 - LineOffsetWidth - 7)) / Homes;
 
   // Directory and line data
   line_state_e dir[line_addr_t][Nodes];
   line_data_t lines[line_addr_t];
   bit dirty[line_addr_t];
-  bit reserved[Nodes];
-  line_addr_t reserved_line[Nodes];
   core_release_t answers[Nodes][$];
   bit ready;
+
+  // rst_ni is synchronized: the logic leaves reset two edges after it rises
+  logic [1:0] reset_sync;
+  logic rst_n;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_sync <= '0;
+    else reset_sync <= {reset_sync[0], 1'b1};
+  end
+
+  assign rst_n = reset_sync[1];
+
+  // The logic below enters reset with rst_ni at once, whatever the
+  // synchronizer held before, and leaves it with rst_n
+
+  // Homes that have zeroed their state region
+  logic [Homes-1:0] home_done;
 
   // Planted faults that the testbench must catch: 1 leaves sharers of a
   // written line alone, 2 drops L1 write-back data, 3 serves reads without
@@ -76,13 +100,9 @@ module lnc_tb_ideal_cluster #(
     if (!dir.exists(line)) for (int n = 0; n < Nodes; n++) dir[line][n] = LineI;
   endfunction
 
-  function automatic void lose_reservations(line_addr_t line, int except);
-    for (int n = 0; n < Nodes; n++) if (n != except && reserved_line[n] == line) reserved[n] = 1'b0;
-  endfunction
-
   // Releases are taken every cycle; recall answers wait for the engine
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni or negedge rst_n) begin
+    if (!rst_ni || !rst_n) begin
       for (int n = 0; n < Nodes; n++) begin
         release_ready[n] <= 1'b0;
         answers[n].delete();
@@ -152,6 +172,66 @@ module lnc_tb_ideal_cluster #(
     if (!error && !lines.exists(line)) lines[line] = value;
   endtask
 
+  // Line k of home h's share of the state region (the top 1/256 of memory)
+  function automatic line_addr_t state_line(int home, longint index);
+    line_addr_t base;
+    base = line_of(state_region_base(Cfg));
+    if (Homes == 1) return base + line_addr_t'(index);
+    return base + line_addr_t'(((index >> 1) << 2) + (home << 1) + (index & 1));
+  endfunction
+
+  // Initialization: every home zeroes its state region through its memory
+  // port, 32 bytes a write, with AW and W together and B taken every cycle
+  task automatic init_homes();
+    longint issued[Homes];
+    longint acked[Homes];
+    bit aw_pend[Homes];
+    bit w_pend[Homes];
+    bit all_done;
+    for (int h = 0; h < Homes; h++) begin
+      issued[h] = 0;
+      acked[h] = 0;
+      aw_pend[h] = 1'b0;
+      w_pend[h] = 1'b0;
+      mem_req_o[h].b_ready <= 1'b1;
+    end
+    forever begin
+      for (int h = 0; h < Homes; h++) begin
+        if (!aw_pend[h] && !w_pend[h] && issued[h] < InitWrites) begin
+          mem_req_o[h].aw_valid <= 1'b1;
+          mem_req_o[h].aw <= '{id: '0, addr: addr_of(state_line(h, issued[h] >> 1)) + addr_t'((issued[h] & 1) * 32),
+                               len: 8'd0, size: 3'd5, burst: AxiBurstIncr, lock: 1'b0, cache: 4'b0011,
+                               prot: 3'b000, qos: 4'h0};
+          mem_req_o[h].w_valid <= 1'b1;
+          mem_req_o[h].w <= '{data: '0, strb: '1, last: 1'b1};
+          aw_pend[h] = 1'b1;
+          w_pend[h] = 1'b1;
+          issued[h]++;
+        end else begin
+          if (!aw_pend[h]) mem_req_o[h].aw_valid <= 1'b0;
+          if (!w_pend[h]) mem_req_o[h].w_valid <= 1'b0;
+        end
+      end
+      @(posedge clk_i);
+      all_done = 1'b1;
+      for (int h = 0; h < Homes; h++) begin
+        if (aw_pend[h] && mem_rsp_i[h].aw_ready) aw_pend[h] = 1'b0;
+        if (w_pend[h] && mem_rsp_i[h].w_ready) w_pend[h] = 1'b0;
+        if (mem_rsp_i[h].b_valid) acked[h]++;
+        if (acked[h] == InitWrites && !home_done[h]) begin
+          home_done[h] <= 1'b1;
+          mem_req_o[h].b_ready <= 1'b0;
+        end
+        if (acked[h] < InitWrites) all_done = 1'b0;
+      end
+      if (all_done) break;
+    end
+    for (int h = 0; h < Homes; h++) begin
+      mem_req_o[h].aw_valid <= 1'b0;
+      mem_req_o[h].w_valid <= 1'b0;
+    end
+  endtask
+
   task automatic fetch(line_addr_t line, output bit error);
     error = 1'b0;
     if (!lines.exists(line)) memory_read(line, error);
@@ -198,16 +278,19 @@ module lnc_tb_ideal_cluster #(
     core_response_t value;
     line_addr_t line;
     bit error;
-    bit others;
-    logic [63:0] old;
-    int unsigned size;
     line = line_of(request.addr);
     touch(line);
     value = '0;
     value.id = request.id;
     value.kind = RspDone;
     value.state = LineI;
-    size = request.double_word ? 8 : 4;
+
+    // No atomics unit: AMO, LR and SC end in Error and change nothing
+    if (request.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}) begin
+      value.kind = RspError;
+      respond(node, value);
+      return;
+    end
 
     case (request.op)
       CoreReadShared: if (fault != 3) recall_others(node, line, RecallShare, 1'b1);
@@ -221,47 +304,19 @@ module lnc_tb_ideal_cluster #(
       return;
     end
 
-    others = 1'b0;
-    for (int n = 0; n < Nodes; n++) if (n != node && dir[line][n] != LineI) others = 1'b1;
     case (request.op)
+      // The L1 is never given E, even when no other core holds the line
       CoreReadShared: begin
         value.kind = RspFill;
-        value.state = others ? LineS : LineE;
+        value.state = LineS;
         value.data = lines[line];
-        dir[line][node] = value.state;
+        dir[line][node] = LineS;
       end
       CoreReadUnique, CoreUpgrade: begin
         value.kind = (request.op == CoreUpgrade && dir[line][node] == LineS) ? RspGrant : RspFill;
         value.state = LineM;
         value.data = lines[line];
         dir[line][node] = LineM;
-        lose_reservations(line, node);
-      end
-      CoreAmo: begin
-        old = take_word(lines[line], offset_of(request.addr), size);
-        value.data = lines[line];
-        lines[line] = merge_bytes(lines[line],
-                                  place_word(offset_of(request.addr), size,
-                                             amo_result(request.amo, old, request_word(request.data,
-                                                        request.double_word), request.double_word)),
-                                  size_mask(offset_of(request.addr), size));
-        dirty[line] = 1'b1;
-        lose_reservations(line, node);
-      end
-      CoreLoadReserved: begin
-        value.data = lines[line];
-        reserved[node] = 1'b1;
-        reserved_line[node] = line;
-      end
-      CoreStoreConditional: begin
-        value.sc_fail = !(reserved[node] && reserved_line[node] == line);
-        if (!value.sc_fail) begin
-          lines[line] = merge_bytes(lines[line], place_word(offset_of(request.addr), size, request.data),
-                                    size_mask(offset_of(request.addr), size));
-          dirty[line] = 1'b1;
-          lose_reservations(line, node);
-        end
-        reserved[node] = 1'b0;
       end
       default: ;
     endcase
@@ -274,8 +329,8 @@ module lnc_tb_ideal_cluster #(
   axi_w_t dma_w[$];
   axi_ax_t dma_ar[$];
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always @(posedge clk_i or negedge rst_ni or negedge rst_n) begin
+    if (!rst_ni || !rst_n) begin
       dma_aw.delete();
       dma_w.delete();
       dma_ar.delete();
@@ -292,14 +347,20 @@ module lnc_tb_ideal_cluster #(
     end
   end
 
+  // SLVERR for a burst the bridge does not take (FIXED, reserved type,
+  // WRAP of an illegal length or alignment, beats above 32 bytes), which
+  // wins over DECERR for any line outside memory or in a state region
   function automatic logic [1:0] dma_check(axi_ax_t ax);
-    addr_t last;
-    last = ax.addr + addr_t'(axi_bytes(ax.size) * (int'(ax.len) + 1)) - 1;
-    if (!in_memory(Cfg, ax.addr) || !in_memory(Cfg, last) || in_state_region(Cfg, ax.addr) ||
-        in_state_region(Cfg, last)) begin
-      return AxiRespDecerr;
+    if (ax.burst inside {AxiBurstFixed, 2'b11} || ax.size > 3'd5) return AxiRespSlverr;
+    if (ax.burst == AxiBurstWrap && (!(ax.len inside {8'd1, 8'd3, 8'd7, 8'd15}) ||
+                                     (ax.addr & addr_t'(axi_bytes(ax.size) - 1)) != 0)) begin
+      return AxiRespSlverr;
     end
-    if (ax.burst == AxiBurstFixed) return AxiRespSlverr;
+    for (int n = 0; n <= int'(ax.len); n++) begin
+      addr_t addr;
+      addr = axi_beat_addr(ax, n);
+      if (!in_memory(Cfg, addr) || in_state_region(Cfg, addr)) return AxiRespDecerr;
+    end
     return AxiRespOkay;
   endfunction
 
@@ -349,7 +410,6 @@ module lnc_tb_ideal_cluster #(
         end else begin
           lines[line] = merge_bytes(lines[line], data[line], mask[line]);
           dirty[line] = 1'b1;
-          lose_reservations(line, -1);
           memory_write(line);
         end
       end
@@ -408,6 +468,7 @@ module lnc_tb_ideal_cluster #(
   // counter control only; every other offset answers PSLVERR
   logic [31:0] irq_enable;
   logic [31:0] counter_control;
+  logic [Homes-1:0] home_init;
 
   function automatic bit apb_read(logic [ApbAddrWidth-1:0] addr, output logic [31:0] value);
     value = '0;
@@ -415,7 +476,7 @@ module lnc_tb_ideal_cluster #(
       12'h000: value = 32'h4c4e_4352;
       12'h004: value = 32'h0001_0000;
       12'h018: value = counter_control;
-      12'h01c: value = (32'h1 << Homes) - 1;
+      12'h01c: value = 32'(home_init);
       12'h020: value = '0;
       12'h024: value = irq_enable;
       12'h080, 12'h084, 12'h088, 12'h08c: value = '0;
@@ -424,22 +485,63 @@ module lnc_tb_ideal_cluster #(
     return 1'b1;
   endfunction
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  // One wait state: the request is captured in the first cycle with PSEL
+  // high and no transfer in progress (normally the setup cycle), a write
+  // takes effect at the end of the first access cycle, and PREADY is high
+  // in the second with the read value of the end of the setup cycle
+  logic apb_busy;
+  logic apb_access;
+  logic apb_write;
+  logic apb_known;
+  logic [ApbAddrWidth-1:0] apb_addr;
+  logic [31:0] apb_wdata;
+  logic [31:0] apb_value;
+
+  always @(posedge clk_i or negedge rst_ni or negedge rst_n) begin
+    if (!rst_ni || !rst_n) begin
       apb_rsp_o <= '0;
       irq_enable <= '0;
       counter_control <= 32'h1;
+      home_init <= '0;
+      apb_busy <= 1'b0;
+      apb_access <= 1'b0;
+      apb_write <= 1'b0;
+      apb_known <= 1'b0;
+      apb_addr <= '0;
+      apb_wdata <= '0;
+      apb_value <= '0;
     end else begin
       logic [31:0] value;
       bit known;
-      apb_rsp_o.pready <= apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready;
-      known = apb_read(apb_req_i.paddr, value);
-      if (apb_req_i.pwrite && !(apb_req_i.paddr inside {12'h018, 12'h024})) known = 1'b0;
-      apb_rsp_o.pslverr <= apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready && !known;
-      apb_rsp_o.prdata <= (known && !apb_req_i.pwrite) ? value : '0;
-      if (apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready && apb_req_i.pwrite && known) begin
-        if (apb_req_i.paddr == 12'h024) irq_enable <= apb_req_i.pwdata;
-        else counter_control <= {31'h0, apb_req_i.pwdata[0]};
+      // The init_done event is registered before HOME_INIT shows it
+      home_init <= home_done;
+      apb_rsp_o.pready <= 1'b0;
+      apb_rsp_o.pslverr <= 1'b0;
+      apb_rsp_o.prdata <= '0;
+      if (!apb_busy) begin
+        if (apb_req_i.psel) begin
+          known = apb_read(apb_req_i.paddr, value);
+          if (apb_req_i.pwrite && !(apb_req_i.paddr inside {12'h018, 12'h024})) known = 1'b0;
+          apb_busy <= 1'b1;
+          apb_access <= 1'b0;
+          apb_write <= apb_req_i.pwrite;
+          apb_known <= known;
+          apb_addr <= apb_req_i.paddr;
+          apb_wdata <= apb_req_i.pwdata;
+          apb_value <= value;
+        end
+      end else if (!apb_access) begin
+        apb_access <= 1'b1;
+        apb_rsp_o.pready <= 1'b1;
+        apb_rsp_o.pslverr <= !apb_known;
+        apb_rsp_o.prdata <= (apb_known && !apb_write) ? apb_value : '0;
+        if (apb_write && apb_known) begin
+          if (apb_addr == 12'h024) irq_enable <= apb_wdata;
+          else counter_control <= {31'h0, apb_wdata[0]};
+        end
+      end else begin
+        apb_busy <= 1'b0;
+        apb_access <= 1'b0;
       end
     end
   end
@@ -449,22 +551,23 @@ module lnc_tb_ideal_cluster #(
 
   initial begin
     ready = 1'b0;
+    home_done = '0;
     next_node = 0;
-    for (int n = 0; n < Nodes; n++) begin
-      core_q[n] = '0;
-      reserved[n] = 1'b0;
-      reserved_line[n] = '0;
-    end
+    for (int n = 0; n < Nodes; n++) core_q[n] = '0;
     for (int h = 0; h < Homes; h++) mem_req_o[h] = '0;
     dma_q = '0;
     forever begin
       @(posedge clk_i);
-      if (!rst_ni) begin
+      if (!rst_n) begin
         ready = 1'b0;
+        home_done <= '0;
         continue;
       end
       if (!ready) begin
-        repeat (InitCycles) @(posedge clk_i);
+        // The ring master stamps the ring in one loop, then the homes
+        // zero their state regions; the ports open once all are done
+        repeat (3 * Cfg.num_frames - 1) @(posedge clk_i);
+        init_homes();
         ready = 1'b1;
         continue;
       end

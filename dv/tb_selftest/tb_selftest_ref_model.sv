@@ -131,56 +131,46 @@ module tb_selftest_ref_model;
         return "never the latest";
       end
       7: begin
-        name = "two AMOs in either order";
+        name = "two AMOs answered with Error leave the line alone";
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd2));
         wait_cycles(10);
-        model.core_response(1, response(1, RspDone, LineI, initial_a), '0);
-        model.core_response(0, response(1, RspDone, LineI,
-                                        with_word(initial_a, 0, initial_a[63:0] + 64'd2)), '0);
-        model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd3));
+        model.core_response(1, response(1, RspError, LineI), '0);
+        model.core_response(0, response(1, RspError, LineI), '0);
+        model.compare_memory(line_a, initial_a);
         return "";
       end
       8: begin
-        name = "two AMOs return the same old value";
+        name = "an AMO answered with its old value";
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
-        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd2));
         wait_cycles(10);
-        model.core_response(1, response(1, RspDone, LineI, initial_a), '0);
         model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
-        return "no legal place";
+        return "not Error";
       end
       9: begin
-        name = "LR and a successful SC";
+        name = "LR and SC answered with Error leave the line alone";
         model.core_request(0, request(CoreLoadReserved, 5, LineBase));
         wait_cycles(4);
-        model.core_response(0, response(5, RspDone, LineI, initial_a), '0);
+        model.core_response(0, response(5, RspError, LineI), '0);
         model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
         wait_cycles(4);
-        model.core_response(0, response(6, RspDone, LineI, '0, 1'b0), '0);
-        model.compare_memory(line_a, with_word(initial_a, 0, 64'h55));
+        model.core_response(0, response(6, RspError, LineI), '0);
+        model.compare_memory(line_a, initial_a);
         return "";
       end
       10: begin
-        name = "an SC succeeds after another core stored between it and its LR";
+        name = "an LR answered with the line's data";
         model.core_request(0, request(CoreLoadReserved, 5, LineBase));
         wait_cycles(4);
         model.core_response(0, response(5, RspDone, LineI, initial_a), '0);
-        fill(1, 1, CoreReadUnique, LineM, initial_a);
-        store(1, 8, 64'h77);
-        model.core_lose(1, line_a, LineI, '0);
-        wait_cycles(2);
-        model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
-        wait_cycles(4);
-        model.core_response(0, response(6, RspDone, LineI, '0, 1'b0), '0);
-        return "wrote the line between";
+        return "not Error";
       end
       11: begin
-        name = "an SC succeeds without an LR";
+        name = "an SC answered with success";
         model.core_request(2, request(CoreStoreConditional, 6, LineBase, 64'h55));
         wait_cycles(4);
         model.core_response(2, response(6, RspDone, LineI, '0, 1'b0), '0);
-        return "without a reservation";
+        return "not Error";
       end
       12: begin
         name = "two cores hold the line M";
@@ -333,12 +323,16 @@ module tb_selftest_ref_model;
         return "stored while holding the line S";
       end
       30: begin
-        name = "an AMO completes while another core holds the line M";
+        name = "an AMO answered with Error while another core holds the line M";
         fill(0, 1, CoreReadUnique, LineM, initial_a);
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(5);
-        model.core_response(1, response(1, RspDone, LineI, initial_a), '0);
-        return "no legal place";
+        model.core_response(1, response(1, RspError, LineI), '0);
+        store(0, 0, 64'h1111_2222_3333_4444);
+        model.core_load_hit(0, LineBase, 8, after_x);
+        model.core_lose(0, line_a, LineI, '0);
+        model.compare_memory(line_a, after_x);
+        return "";
       end
       31: begin
         name = "an error response where none was injected";
@@ -348,21 +342,17 @@ module tb_selftest_ref_model;
         return "completed with an error";
       end
       32: begin
-        name = "a failed SC leaves the line alone";
-        model.core_request(0, request(CoreLoadReserved, 5, LineBase));
-        wait_cycles(4);
-        model.core_response(0, response(5, RspDone, LineI, initial_a), '0);
+        name = "an SC answered with a failure";
         model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
         wait_cycles(4);
         model.core_response(0, response(6, RspDone, LineI, '0, 1'b1), '0);
-        model.compare_memory(line_a, initial_a);
-        return "";
+        return "not Error";
       end
       33: begin
-        name = "a failed SC whose data still reaches memory";
+        name = "an SC answered with Error whose data still reaches memory";
         model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
         wait_cycles(4);
-        model.core_response(0, response(6, RspDone, LineI, '0, 1'b1), '0);
+        model.core_response(0, response(6, RspError, LineI), '0);
         model.compare_memory(line_a, with_word(initial_a, 0, 64'h55));
         return "memory holds";
       end
@@ -372,11 +362,40 @@ module tb_selftest_ref_model;
         return "answered with kind";
       end
       35: begin
-        name = "an E grant with no other holder, silent upgrade and a recall that shares";
+        name = "a ReadShared answered with an E fill";
         fill(0, 1, CoreReadShared, LineE, initial_a);
-        store(0, 0, 64'h1111_2222_3333_4444);
-        model.core_lose(0, line_a, LineS, after_x);
-        fill(1, 1, CoreReadShared, LineS, after_x);
+        return "answered with kind";
+      end
+      36: begin
+        name = "a ReadUnique answered with an E fill";
+        fill(0, 1, CoreReadUnique, LineE, initial_a);
+        return "answered with kind";
+      end
+      37: begin
+        name = "an Upgrade granted E";
+        fill(0, 1, CoreReadShared, LineS, initial_a);
+        model.core_request(0, request(CoreUpgrade, 2, LineBase));
+        wait_cycles(3);
+        model.core_response(0, response(2, RspGrant, LineE), initial_a);
+        return "answered with kind";
+      end
+      38: begin
+        name = "an AMO answered with Error whose result still reaches memory";
+        model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(5);
+        model.core_response(0, response(1, RspError, LineI), '0);
+        model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd1));
+        return "memory holds";
+      end
+      39: begin
+        name = "a Read-Only fill for this access only, then an Upgrade answered with data";
+        fill(0, 1, CoreReadShared, LineI, initial_a);
+        fill(1, 1, CoreReadShared, LineS, initial_a);
+        model.core_lose(1, line_a, LineI, '0);
+        fill(1, 2, CoreUpgrade, LineM, initial_a);
+        store(1, 0, 64'h1111_2222_3333_4444);
+        model.core_lose(1, line_a, LineS, after_x);
+        fill(0, 3, CoreReadShared, LineS, after_x);
         model.core_load_hit(0, LineBase, 8, after_x);
         model.core_load_hit(1, LineBase, 8, after_x);
         return "";
