@@ -132,7 +132,11 @@ def main():
             binary, build_log = binaries[(test["unit"], test["top"])]
             if binary is None:
                 return test, f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, log
-            command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["args"]
+            # +zero_start: registers start at zero rather than random values, for
+            # benches whose resets come through a synchronizer that a two-state
+            # start may leave low with no falling edge
+            start = "0" if "+zero_start" in test["args"] else "2"
+            command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+rand+reset+{start}"] + test["args"]
         limit = args.known_timeout if test["name"] in known else args.timeout
         code, seconds = run(command, log, limit)
         return test, verdict(code, log), seconds, log

@@ -30,10 +30,15 @@ interface lnc_core_if (
   assert property (p_hold(rsp.rcl_valid, req.rcl_ready, 1024'(rsp.rcl)))
   else $error("core%0d: recall changed or dropped before it was accepted", node);
 
-  // Nothing is accepted or offered while the cluster is in reset
+  // Nothing is accepted or offered while the cluster is in reset. The check
+  // starts at the second edge because a two-state simulator shows register
+  // values from before the first reset edge.
+  bit reset_edge_seen = 1'b0;
+  always @(posedge clk_i) if (!rst_ni) reset_edge_seen <= 1'b1;
+
   a_reset_quiet :
   assert property (@(posedge clk_i)
-                                  !rst_ni |-> !rsp.req_ready && !rsp.rel_ready && !rsp.rsp_valid &&
+                                  !rst_ni && reset_edge_seen |-> !rsp.req_ready && !rsp.rel_ready && !rsp.rsp_valid &&
                                   !rsp.rcl_valid)
   else $error("core%0d: port active during reset", node);
   a_known :

@@ -119,9 +119,13 @@ module tb_cluster #(
     if (env != null && rst_n) env.ref_model.tick();
   end
 
+  // The interrupt is watched only out of reset, because a two-state start
+  // can show a rising edge before the first reset edge
   always @(posedge irq) begin
-    irq_rises++;
-    if (!allow_irq) $error("tb_cluster: interrupt raised in a test that injects no errors");
+    if (rst_n) begin
+      irq_rises++;
+      if (!allow_irq) $error("tb_cluster: interrupt raised in a test that injects no errors");
+    end
   end
 
   initial begin
