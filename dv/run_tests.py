@@ -113,6 +113,12 @@ def main():
     logs = os.path.join(args.build, args.backend)
     os.makedirs(logs, exist_ok=True)
 
+    # +simulator_only: the test is skipped in Verilator, for runs too long for it
+    skipped = [test for test in tests if args.backend == "verilator" and "+simulator_only" in test["args"]]
+    tests = [test for test in tests if test not in skipped]
+    for test in skipped:
+        print(f"{args.backend:9s} {test['name']:48s}   SKIPPED (+simulator_only: too long for this backend)")
+
     binaries = {}
     if args.backend == "verilator":
         pairs = sorted({(test["unit"], test["top"]) for test in tests})
@@ -163,7 +169,7 @@ def main():
         print(f"{known_failed} listed known issue(s) failed as listed in dv/known_failures.list")
     for name in fixed:
         print(f"{name} passes but is listed as a known failure: take it off the list")
-    print(f"{passed} passed, {failed + len(fixed)} failed")
+    print(f"{passed} passed, {failed + len(fixed)} failed" + (f", {len(skipped)} skipped" if skipped else ""))
     sys.exit(1 if failed or fixed else 0)
 
 
