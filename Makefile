@@ -15,7 +15,7 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator elab model mutants mutants-prove mutants-draw clean
+.PHONY: tool-check all ci lint test test-sim test-verilator elab model formal mutants mutants-prove mutants-draw clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$name $$runflags; \
 	done
+
+formal:
+	mkdir -p $(BUILD)/formal
+	cd dv/formal/ring && sby -f --prefix $(abspath $(BUILD))/formal/ring ring.sby
 
 mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

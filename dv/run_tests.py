@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run every dv/*/tests.list in the simulator or in Verilator."""
+"""Run every tests.list under dv/ in the simulator or in Verilator."""
 import argparse
 import concurrent.futures
 import glob
@@ -16,8 +16,8 @@ FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILI
 
 def read_tests(units):
     tests = []
-    for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.list"))):
-        unit = os.path.basename(os.path.dirname(listing))
+    for listing in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "tests.list"), recursive=True)):
+        unit = os.path.relpath(os.path.dirname(listing), os.path.join(ROOT, "dv"))
         if units and unit not in units:
             continue
         with open(listing) as handle:
@@ -78,7 +78,7 @@ def verdict(code, log):
 
 
 def verilator_build(unit, top, build, timeout):
-    folder = os.path.join(build, "vl", f"{unit}_{top}")
+    folder = os.path.join(build, "vl", f"{unit.replace('/', '_')}_{top}")
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",

@@ -1,0 +1,520 @@
+// Ring proof harness: the master and every stop of one configuration in a loop
+module lnc_ring_formal #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::FormalCfg
+) (
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input lnc_pkg::stop_cmd_t  [        lnc_pkg::num_stops(Cfg)-1:0] cmd_i,
+    input lnc_pkg::line_data_t [        lnc_pkg::num_stops(Cfg)-1:0] insert_data_i,
+    input logic                [        lnc_pkg::num_stops(Cfg)-1:0] take_i,
+    input logic                [        lnc_pkg::num_stops(Cfg)-1:0] bypass_i,
+    // Picks the insert that the message scoreboard follows
+    input logic                                                      watch_i,
+    input logic                [$clog2(lnc_pkg::num_stops(Cfg))-1:0] watch_stop_i
+);
+
+  import lnc_pkg::*;
+
+  localparam int unsigned Stops = num_stops(Cfg);
+  localparam int unsigned Loop = ring_stages(Cfg);
+  localparam int unsigned Padding = Loop - 2 * Stops;
+  localparam int unsigned PositionWidth = $clog2(Loop);
+  localparam int unsigned EdgeLimit = 2 * Loop + 1;
+  localparam int unsigned EdgeWidth = $clog2(EdgeLimit + 1);
+
+  typedef logic [PositionWidth-1:0] position_t;
+  typedef logic [EdgeWidth-1:0] edge_count_t;
+
+  // Each helper reads only some header fields
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Ring position of a stop's first stage, after the master's stages
+  function automatic position_t first_stage(int unsigned position);
+    return position_t'(Padding + 2 * position);
+  endfunction
+
+  function automatic logic is_home(stop_id_t id);
+    return id >= stop_id_t'(HomeStopBase) && id < stop_id_t'(IoStopId);
+  endfunction
+
+  function automatic logic is_block_msg(msg_e msg);
+    return msg inside {MsgDataReply, MsgWriteBack, MsgDmaWrite};
+  endfunction
+
+  // Slot a message rides, by opcode and line parity
+  function automatic logic fits_slot(slot_hdr_t message, slot_kind_e kind);
+    if (message.msg > MsgDmaWrite) return 1'b0;
+    if (is_block_msg(message.msg)) return kind == SlotBlock;
+    return kind == (line_parity(message.line) ? SlotProbeOdd : SlotProbeEven);
+  endfunction
+
+  function automatic slot_hdr_t message_of(slot_hdr_t hdr);
+    slot_hdr_t message;
+    message                 = '0;
+    message.msg             = hdr.msg;
+    message.line            = hdr.line;
+    message.source          = hdr.source;
+    message.tag             = hdr.tag;
+    message.escalated       = hdr.escalated;
+    message.dest            = hdr.dest;
+    message.update_home     = hdr.update_home;
+    message.dirty           = hdr.dirty;
+    message.keep_shared     = hdr.keep_shared;
+    message.exclusive       = hdr.exclusive;
+    message.requester_taken = hdr.requester_taken;
+    message.home_taken      = hdr.home_taken;
+    message.error           = hdr.error;
+    message.byte_mask       = hdr.byte_mask;
+    return message;
+  endfunction
+
+  // Message fields less the two delivery bits that a take sets
+  function automatic slot_hdr_t message_core(slot_hdr_t hdr);
+    slot_hdr_t message;
+    message                 = message_of(hdr);
+    message.requester_taken = 1'b0;
+    message.home_taken      = 1'b0;
+    return message;
+  endfunction
+
+  // Fields that belong to the slot rather than to its message
+  function automatic slot_hdr_t stamps_of(slot_hdr_t hdr);
+    slot_hdr_t stamps;
+    stamps              = '0;
+    stamps.kind         = hdr.kind;
+    stamps.frame        = hdr.frame;
+    stamps.ring_ready   = hdr.ring_ready;
+    stamps.reserved     = hdr.reserved;
+    stamps.reserved_for = hdr.reserved_for;
+    stamps.starving     = hdr.starving;
+    return stamps;
+  endfunction
+
+  function automatic slot_kind_e kind_of_slot(position_t slot);
+    kind_of_slot = SlotProbeEven;
+    for (int unsigned s = 0; s < Loop; s++) begin
+      if (slot == position_t'(s)) kind_of_slot = slot_kind_e'(s % 3);
+    end
+  endfunction
+
+  function automatic frame_t frame_of_slot(position_t slot);
+    frame_of_slot = '0;
+    for (int unsigned s = 0; s < Loop; s++) begin
+      if (slot == position_t'(s)) frame_of_slot = frame_t'(s / 3);
+    end
+  endfunction
+
+  // Agent command as the stop must apply it
+  function automatic logic insert_allowed(slot_hdr_t hdr, stop_cmd_t cmd, stop_id_t id);
+    return cmd.insert && (!hdr.valid || (is_home(id) && hdr.kind == SlotBlock && cmd.remove)) &&
+        fits_slot(cmd.insert_hdr, hdr.kind) && !(hdr.reserved && hdr.reserved_for != id);
+  endfunction
+
+  function automatic logic take_allowed(slot_hdr_t hdr, stop_cmd_t cmd, logic take);
+    return take && hdr.kind == SlotBlock && hdr.valid && !cmd.remove;
+  endfunction
+
+  function automatic slot_hdr_t stop_next(slot_hdr_t hdr, stop_cmd_t cmd, logic take,
+                                          logic bypassed, logic active, stop_id_t id);
+    slot_hdr_t next;
+    next = hdr;
+    if (!bypassed && cmd.starving) next.starving[id] = 1'b1;
+    if (active) begin
+      if (take_allowed(hdr, cmd, take)) begin
+        if (is_home(id)) next.home_taken = 1'b1;
+        else next.requester_taken = 1'b1;
+      end
+      if (cmd.resp_write && is_probe_kind(hdr.kind)) next.resp = cmd.resp;
+      if (cmd.remove) next.valid = 1'b0;
+      if (insert_allowed(hdr, cmd, id)) begin
+        next.msg             = cmd.insert_hdr.msg;
+        next.line            = cmd.insert_hdr.line;
+        next.source          = cmd.insert_hdr.source;
+        next.tag             = cmd.insert_hdr.tag;
+        next.escalated       = cmd.insert_hdr.escalated;
+        next.dest            = cmd.insert_hdr.dest;
+        next.update_home     = cmd.insert_hdr.update_home;
+        next.dirty           = cmd.insert_hdr.dirty;
+        next.keep_shared     = cmd.insert_hdr.keep_shared;
+        next.exclusive       = cmd.insert_hdr.exclusive;
+        next.requester_taken = cmd.insert_hdr.requester_taken;
+        next.home_taken      = cmd.insert_hdr.home_taken;
+        next.error           = cmd.insert_hdr.error;
+        next.byte_mask       = cmd.insert_hdr.byte_mask;
+        next.valid           = 1'b1;
+      end
+    end
+    next.parity = 1'b0;
+    return next;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ring
+  slot_t                    master_in;
+  slot_t                    master_out;
+  slot_t        [Stops-1:0] stop_in;
+  slot_t        [Stops-1:0] stop_out;
+  stop_view_t   [Stops-1:0] view;
+  logic                     ring_ready;
+  logic                     grant_valid;
+  // The payload, the grantee and the events are outside these properties
+  // verilator lint_off UNUSEDSIGNAL
+  line_data_t   [Stops-1:0] view_data;
+  stop_id_t                 grant_stop;
+  ring_events_t             events;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign master_in = stop_out[Stops-1];
+
+  lnc_ring_master #(
+      .Cfg(Cfg)
+  ) u_master (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slot_i       (master_in),
+      .slot_o       (master_out),
+      .ring_ready_o (ring_ready),
+      .grant_valid_o(grant_valid),
+      .grant_stop_o (grant_stop),
+      .events_o     (events)
+  );
+
+  for (genvar p = 0; p < Stops; p++) begin : g_stop
+    if (p == 0) begin : g_first
+      assign stop_in[p] = master_out;
+    end else begin : g_next
+      assign stop_in[p] = stop_out[p-1];
+    end
+
+    lnc_ring_stop #(
+        .Cfg   (Cfg),
+        .StopId(stop_at_position(Cfg, p))
+    ) u_stop (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .slot_i       (stop_in[p]),
+        .slot_o       (stop_out[p]),
+        .bypass_i     (bypass_i[p]),
+        .view_o       (view[p]),
+        .view_data_o  (view_data[p]),
+        .cmd_i        (cmd_i[p]),
+        .insert_data_i(insert_data_i[p]),
+        .take_i       (take_i[p])
+    );
+  end
+
+  // Edges since reset and the slot the master wrote last
+  edge_count_t edges;
+  position_t   head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges <= '0;
+      head  <= position_t'(Loop - 1);
+    end else begin
+      if (edges != edge_count_t'(EdgeLimit)) edges <= edges + 1'b1;
+      head <= (head == position_t'(Loop - 1)) ? '0 : head + 1'b1;
+    end
+  end
+
+  // Every header in ring order. The master's first stage has no port, so
+  // position 0 stays zero and is left out of the checks.
+  slot_hdr_t [Loop-1:0] stage;
+
+  assign stage[0] = '0;
+  for (genvar j = 1; j < Padding; j++) begin : g_padding
+    if (j == Padding - 1) begin : g_out
+      assign stage[j] = master_out.hdr;
+    end else begin : g_hidden
+      assign stage[j] = '0;
+    end
+  end
+  for (genvar p = 0; p < Stops; p++) begin : g_stage
+    assign stage[Padding+2*p]   = view[p].hdr;
+    assign stage[Padding+2*p+1] = stop_out[p].hdr;
+  end
+
+  // Agent's side of each stop
+  logic      [Stops-1:0] in_bypass;
+  logic      [Stops-1:0] active;
+  logic      [Stops-1:0] insert_ok;
+  logic      [Stops-1:0] remove_ok;
+  logic      [Stops-1:0] take_ok;
+  logic      [Stops-1:0] reserved_other;
+  slot_hdr_t [Stops-1:0] expected_out;
+
+  // The stop registers its bypass input and leaves reset in bypass
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_bypass <= '1;
+    else in_bypass <= bypass_i;
+  end
+
+  for (genvar p = 0; p < Stops; p++) begin : g_agent
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+
+    assign active[p] = !in_bypass[p] && view[p].valid;
+    assign insert_ok[p] = active[p] && insert_allowed(view[p].hdr, cmd_i[p], Id);
+    assign remove_ok[p] = active[p] && cmd_i[p].remove;
+    assign take_ok[p] = active[p] && take_allowed(view[p].hdr, cmd_i[p], take_i[p]);
+    assign reserved_other[p] = active[p] && view[p].hdr.reserved && view[p].hdr.reserved_for != Id;
+    assign expected_out[p] = stop_next(
+        view[p].hdr, cmd_i[p], take_i[p], in_bypass[p], active[p], Id
+    );
+  end
+
+  // Message scoreboard: one watched insert followed around the ring
+  logic      watch_live;
+  position_t watch_origin;
+  position_t watch_position;
+  slot_hdr_t watch_message;
+  logic      watch_start;
+  position_t watch_next;
+
+  assign watch_start = !watch_live && watch_i && int'(watch_stop_i) < Stops &&
+      insert_ok[watch_stop_i];
+  assign watch_next = (watch_position == position_t'(Loop - 1)) ? '0 : watch_position + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_live     <= 1'b0;
+      watch_origin   <= '0;
+      watch_position <= '0;
+      watch_message  <= '0;
+    end else if (watch_start) begin
+      watch_live     <= 1'b1;
+      watch_origin   <= first_stage(int'(watch_stop_i));
+      watch_position <= first_stage(int'(watch_stop_i)) + 1'b1;
+      watch_message  <= message_of(cmd_i[watch_stop_i].insert_hdr);
+    end else if (watch_live) begin
+      watch_position <= watch_next;
+      for (int unsigned p = 0; p < Stops; p++) begin
+        if (watch_position == first_stage(p)) begin
+          if (remove_ok[p]) watch_live <= 1'b0;
+          if (take_ok[p]) begin
+            if (is_home(stop_at_position(Cfg, p))) watch_message.home_taken <= 1'b1;
+            else watch_message.requester_taken <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  slot_hdr_t watch_stage;
+  assign watch_stage = stage[watch_position];
+
+  // Values one and two cycles back, for the transfer checks
+  slot_hdr_t [Stops-1:0] stop_in_last;
+  slot_hdr_t [Stops-1:0] view_last;
+  slot_hdr_t [Stops-1:0] expected_last;
+  logic      [Stops-1:0] reserved_last;
+  logic      [Stops-1:0] kept_last;
+  slot_hdr_t [      1:0] master_in_last;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < Stops; p++) begin
+      stop_in_last[p]  <= stop_in[p].hdr;
+      view_last[p]     <= view[p].hdr;
+      expected_last[p] <= expected_out[p];
+      reserved_last[p] <= reserved_other[p];
+      kept_last[p]     <= view[p].hdr.valid && !remove_ok[p];
+    end
+    master_in_last <= {master_in_last[0], master_in.hdr};
+  end
+
+  // Proof set-up: one reset in the first cycle
+`ifdef FORMAL
+  logic formal_started = 1'b0;
+
+  always_ff @(posedge clk_i) formal_started <= 1'b1;
+
+  always_comb assume (rst_ni == formal_started);
+`endif
+
+  // verilog_format: off
+  // Hand-wrapped, the formatter breaks these expressions at every call
+
+  // Inserted headers name one of two lines and a defined opcode
+  for (genvar p = 0; p < Stops; p++) begin : g_lines
+    contract_two_lines :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     cmd_i[p].insert_hdr.line <= line_addr_t'(1));
+
+    contract_opcode :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     cmd_i[p].insert_hdr.msg <= MsgDmaWrite);
+  end
+
+  // The slot rules that a correct agent keeps. The reservation rule is left
+  // out on purpose, so that the stop's own refusal is what the proof checks.
+  // FREE_COMMANDS drops the rest as well and checks every refusal.
+`ifndef FREE_COMMANDS
+  for (genvar p = 0; p < Stops; p++) begin : g_contract
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+
+    contract_valid_view :
+    assume property (@(posedge clk_i) !rst_ni || in_bypass[p] || view[p].valid ||
+                     !(cmd_i[p].insert || cmd_i[p].remove || cmd_i[p].resp_write || take_i[p]));
+
+    contract_empty_slot :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     !view[p].hdr.valid ||
+                     (is_home(Id) && view[p].hdr.kind == SlotBlock && cmd_i[p].remove));
+
+    contract_slot_kind :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     fits_slot(cmd_i[p].insert_hdr, view[p].hdr.kind));
+
+    contract_resp_probe :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].resp_write ||
+                     is_probe_kind(view[p].hdr.kind));
+
+    contract_take_block :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !take_i[p] ||
+                     take_allowed(view[p].hdr, cmd_i[p], take_i[p]));
+  end
+`endif
+
+  // Stamps: every position holds the slot the master stamped for it
+  for (genvar j = Padding - 1; j < Loop; j++) begin : g_stamp
+    position_t slot;
+
+    assign slot = (head >= position_t'(j)) ? head - position_t'(j) : head + position_t'(Loop - j);
+
+    stamp_kind_frame :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     (edges > edge_count_t'(j) ?
+                        stage[j].kind == kind_of_slot(slot) &&
+                        stage[j].frame == frame_of_slot(slot) :
+                        stage[j].kind == SlotProbeEven && stage[j].frame == '0 && !stage[j].valid));
+
+    stamp_ring_ready :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     stage[j].ring_ready == (edges > edge_count_t'(j + Loop)));
+
+    // Nothing can be written into a slot before it carries ring_ready
+    message_none_before_ready :
+    assert property (@(posedge clk_i) !rst_ni || stage[j].ring_ready ||
+                     (!stage[j].valid && message_of(stage[j]) == '0 && stage[j].resp == '0));
+  end
+
+  stamp_master_clears_starving :
+  assert property (@(posedge clk_i) !rst_ni || master_out.hdr.starving == '0);
+
+  for (genvar p = 0; p < Stops; p++) begin : g_stop_checks
+    // Stamps kept by the stop
+    stamp_stop_keeps :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 ||
+                     stamps_of(stop_out[p].hdr) == stamps_of(expected_last[p]));
+
+    // Messages: link, stop and removal
+    message_link :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 ||
+                     (view[p].hdr.valid == stop_in_last[p].valid &&
+                      message_of(view[p].hdr) == message_of(stop_in_last[p])));
+
+    message_stop :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 ||
+                     (stop_out[p].hdr.valid == expected_last[p].valid &&
+                      message_of(stop_out[p].hdr) == message_of(expected_last[p])));
+
+    // Responses
+    resp_link :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 ||
+                     view[p].hdr.resp == stop_in_last[p].resp);
+
+    resp_stop :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 ||
+                     stop_out[p].hdr.resp == expected_last[p].resp);
+
+    // Reservations: a slot reserved for another stop leaves with what it held
+    reserved_not_filled :
+    assert property (@(posedge clk_i) !rst_ni || edges == '0 || !reserved_last[p] ||
+                     !stop_out[p].hdr.valid ||
+                     (kept_last[p] && message_core(stop_out[p].hdr) == message_core(view_last[p])));
+
+    // Parity
+    parity_stop_out :
+    assert property (@(posedge clk_i) !rst_ni || hdr_parity_ok(stop_out[p].hdr));
+
+    parity_view :
+    assert property (@(posedge clk_i) !rst_ni || view[p].parity_ok);
+
+    // Ring ready
+    ready_view_valid :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     view[p].valid == (!in_bypass[p] && view[p].hdr.ring_ready &&
+                                       view[p].parity_ok));
+
+    ready_first_view :
+    assert property (@(posedge clk_i) !rst_ni || !view[p].valid ||
+                     (view[p].hdr.ring_ready &&
+                      edges > edge_count_t'(Loop + int'(first_stage(p)))));
+  end
+
+  // Master: messages and responses pass, parity is good, ring_ready on time
+  message_master :
+  assert property (@(posedge clk_i) !rst_ni || edges < edge_count_t'(2) ||
+                   (master_out.hdr.valid == master_in_last[1].valid &&
+                    message_of(master_out.hdr) == message_of(master_in_last[1])));
+
+  resp_master :
+  assert property (@(posedge clk_i) !rst_ni || edges < edge_count_t'(2) ||
+                   master_out.hdr.resp == master_in_last[1].resp);
+
+  parity_master_out :
+  assert property (@(posedge clk_i) !rst_ni || hdr_parity_ok(master_out.hdr));
+
+  ready_master :
+  assert property (@(posedge clk_i) !rst_ni || ring_ready == (edges >= edge_count_t'(2 * Loop)));
+
+  // Message scoreboard: the watched message is in its slot, whole, until removed
+  message_watched :
+  assert property (@(posedge clk_i) !rst_ni || !watch_live ||
+                   watch_position < position_t'(Padding - 1) ||
+                   (watch_stage.valid && message_of(watch_stage) == watch_message));
+
+  // Harness counters stay in range, which induction cannot see by itself
+  helper_edges_range :
+  assert property (@(posedge clk_i) !rst_ni || edges <= edge_count_t'(EdgeLimit));
+
+  helper_head_range :
+  assert property (@(posedge clk_i) !rst_ni || head < position_t'(Loop));
+
+  helper_watch_range :
+  assert property (@(posedge clk_i) !rst_ni || watch_position < position_t'(Loop));
+
+  // Concurrent forms for simulation
+`ifndef SYNTHESIS
+  `include "lnc_ring_formal_sva.svh"
+`endif
+
+  // Reachability of the behaviour under test
+  cover_watched_returns :
+  cover property (@(posedge clk_i) watch_live && watch_position == watch_origin);
+
+  cover_grant :
+  cover property (@(posedge clk_i) grant_valid);
+
+  for (genvar p = 0; p < Stops; p++) begin : g_cover
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+
+    cover_reserved_refused :
+    cover property (@(posedge clk_i) reserved_other[p] && !view[p].hdr.valid &&
+                    cmd_i[p].insert && fits_slot(cmd_i[p].insert_hdr, view[p].hdr.kind));
+
+    cover_resp_write :
+    cover property (@(posedge clk_i) active[p] && cmd_i[p].resp_write);
+
+    cover_take :
+    cover property (@(posedge clk_i) take_ok[p]);
+
+    if (is_home(Id)) begin : g_home
+      cover_block_refill :
+      cover property (@(posedge clk_i) insert_ok[p] && remove_ok[p]);
+    end
+  end
+
+  // verilog_format: on
+
+endmodule
