@@ -15,7 +15,7 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator elab model formal mutants mutants-prove mutants-draw clean
+.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal mutants mutants-prove mutants-draw clean
 
 all: lint test elab
 
@@ -35,7 +35,12 @@ test: test-sim test-verilator
 test-sim:
 	SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py --backend sim --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
 
+# The cluster benches take several minutes in Verilator, so CI runs them in
+# the simulator only and test-verilator-all adds them
 test-verilator:
+	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-units tb $(if $(UNITS),--units $(UNITS))
+
+test-verilator-all:
 	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
 
 elab:

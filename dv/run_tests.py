@@ -98,13 +98,14 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--known-timeout", type=int, default=90,
+    parser.add_argument("--known-timeout", type=int, default=60,
                         help="seconds for a test listed as a known failure")
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--skip-units", nargs="*", default=[])
     parser.add_argument("--only", nargs="*", help="test names unit/name")
     args = parser.parse_args()
 
-    tests = read_tests(args.units)
+    tests = [test for test in read_tests(args.units) if test["unit"] not in args.skip_units]
     if args.only:
         tests = [test for test in tests if test["name"] in args.only]
     if not tests:

@@ -91,10 +91,12 @@ models, outside CI. The tools behind each step are listed in
 
 Unit testbenches sit in `dv/<unit>/` and the top-level testbench, its
 bus-functional models and the transaction-level reference model in
-`dv/tb/`. Every test list runs in the simulator with assertions on and in
-Verilator. The cluster benches start from zero in Verilator (`+zero_start`)
-and `tb/smoke_full_memory` runs in the simulator only, because it takes a
-million cycles.
+`dv/tb/`. Every test list runs in the simulator with assertions on, and every unit
+list also in Verilator. The cluster benches take several minutes in
+Verilator, so CI runs them in the simulator only and `make
+test-verilator-all` adds them, outside CI. There they start from zero
+(`+zero_start`), and `tb/smoke_full_memory` runs in the simulator only,
+because it takes a million cycles.
 
 The mutant table `dv/mutants/mutants.tsv` holds 26 of the 30 rows: the
 units not built yet (atomics and power manager) and the I/O bridge's ring
