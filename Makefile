@@ -19,7 +19,7 @@ tool-check:
 
 all: lint test elab
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 lint:
 	@set -e; for build in $(LINT_BUILDS); do \

@@ -71,8 +71,9 @@ make ci
 which runs `make lint` (Verilator `-Wall` and slang on every listed
 build), `make elab` (synthesis reads each build and refuses latches,
 combinational loops, undriven and multiply driven nets), `make test` (every
-test list under `dv/` in the simulator and in Verilator) and `make mutants`
-(the mutant table in `dv/mutants/`). `make model` runs the two protocol
+test list under `dv/` in the simulator, and the unit lists in Verilator),
+`make formal` (the ring proofs) and `make mutants` (the mutant table in
+`dv/mutants/`). `make model` runs the two protocol
 models, outside CI. The tools behind each step are listed in
 `tools/README.rst`.
 
@@ -110,7 +111,7 @@ and the snoop pipeline of one node cycle by cycle. What each leaves out is
 written in `doc/protocol.rst` and `doc/snoop_pipeline.rst`.
 
 The ring's invariants are proved in SymbiYosys on the proof size (three
-nodes, one home, the I/O stop, four frames) by `make formal`, outside CI:
+nodes, one home, the I/O stop, four frames) by `make formal`, in CI:
 slots are never created or destroyed and keep their stamps, a message
 changes or leaves only by an agent's command, the response field changes
 only by a response write, no stop fills a slot reserved for another, and
@@ -144,9 +145,9 @@ Not built:
 - The power manager: node drain, L2 flush walk, stop bypass, clock enables
   and cold-tag wake. `lnc_cluster` holds every stop out of bypass.
 - Proofs of the protocol invariants over nodes and homes (three nodes, one
-  home, two lines); only the ring's are written. The coverage and formal
-  CI targets, synthesis of the full design (`make synth`) and place and
-  route (`make pnr`). `syn/lnc.sdc` is written but has not been run.
+  home, two lines); only the ring's are written. The coverage target,
+  synthesis of the full design (`make synth`) and place and route (`make
+  pnr`). `syn/lnc.sdc` is written but has not been run.
 
 Known weaknesses:
 
