@@ -33,7 +33,7 @@ transfer windows        lines whose ownership this node gave away, or is
                         after the message was last seen
 reservation             the line held by an LR reservation
 escalation records      line and source of every escalated probe seen in the
-                        last two loops
+                        last three loops
 ======================  ====================================================
 
 Stages
@@ -124,8 +124,11 @@ that it is clean everywhere.
 
 The owner's action for row 5 is a data reply and a move to S for
 ``ReadShared``, a data reply with no state change for ``ReadOnce``, and a
-move to I for ``ReadUnique``, ``Upgrade``, ``WriteFull`` and ``WritePartial``
-(with data for ``ReadUnique``). Every action except the one for
+move to I for ``ReadUnique``, ``WriteFull`` and ``WritePartial`` (with data
+for ``ReadUnique``). A node owner never has to answer an ``Upgrade``,
+because an ``Upgrade`` comes only from a node that holds S, so the home is
+the owner. The ring protocol specification makes a node owner that sees one
+nack it and count a protocol error. Every action except the one for
 ``ReadOnce`` opens the transfer window. ``CleanLine`` and ``FlushLine`` are
 answered on the same path, with a write-back or notice as the action and S
 or I as the new state, as the protocol specification gives them.

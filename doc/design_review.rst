@@ -1,0 +1,215 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+by working concrete cases through its rules, and the ring protocol was then
+model-checked, which found further faults. Each row gives the failing case,
+its severity, the fix and the test or run that covers it; rows R are from
+the review of the plan, D from a second review, and M from the protocol
+model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The home acks a ``ReadUnique``. A sharer downstream of the home sees
+       the ack already written, does nothing under "first response wins", and
+       keeps a stale S copy after the writer stores. ``Upgrade``,
+       ``WriteFull`` and ``FlushLine`` fail the same way.
+     - high
+     - Sharers invalidate on every invalidating probe unless the trailing
+       slot carries a nack. "First response wins" governs only the response
+       write and owner actions.
+     - ``dir_r1_sharer_downstream_of_home``, make model (ring protocol model)
+   * - R2
+     - A node's ``ReadShared`` is acked by the home with S, and then a
+       ``ReadUnique`` that had already passed the node is acked too. The
+       node installs its old-data fill as S beside the writer's M.
+     - high
+     - An S fill is use-once if an invalidating probe passed the node,
+       unnacked as far as the node can see, between the read's insertion and
+       the fill (rule 7).
+     - ``dir_r2_read_fill_passed_by_write``, make model
+   * - R3
+     - An M owner acks a ``CleanLine``, writes back and keeps S. The home
+       clears both bits and grants E to the next reader, which then stores
+       silently beside the cleaner's S copy.
+     - high
+     - ``WriteBack`` carries ``keep_shared``, with which the home sets
+       ``cached``.
+     - ``dir_r3_clean_keeps_shared``, make model
+   * - R4
+     - A DMA partial write to a line held S by two nodes: the home merges and
+       clears its bits while the sharers keep pre-DMA data. An E owner had no
+       action, so it either overwrote the DMA bytes later or nobody answered.
+     - high
+     - Sharers invalidate; an E owner acks and invalidates; an M owner nacks,
+       writes back and goes to I.
+     - ``dir_r4_partial_write_sharers_and_e``, make model
+   * - R5
+     - Reserving one probe slot of each parity in every frame reserves all
+       16 probe slots. A node with a queued ``EvictNotice`` never sends it,
+       nacks the granted stop under its window, and the grant never ends.
+     - high
+     - Only the slots of one frame per loop are reserved; all others stay
+       free, notices included.
+     - ``dir_r5_notice_under_grant``, make model
+   * - R6
+     - Test&Test&Set: a sharer's pending ``Upgrade`` nacks the escalated
+       requester, the home's record nacks the ``Upgrade``, the sharer reissues
+       the ``Upgrade``, and the escalated requester is nacked every loop.
+     - high
+     - Every nacked ``Upgrade`` is reissued as ``ReadUnique``, so one
+       ``Upgrade`` nacks for one flight only. Letting escalated probes
+       override the protection was rejected, because an ``Upgrade`` ahead of
+       the escalated probe could still be acked at the home without data.
+     - ``dir_r6_upgrade_against_escalation``, ``tts_lock``, make model
+   * - R7
+     - Starving stops keep reissuing while they wait for the single grant and
+       are nacked by the records every loop. The third stop in line exceeds
+       16 reissues, the last about 29.
+     - high
+     - A stop with its starving bit set holds the request without reissuing,
+       count frozen, until granted.
+     - ``dir_r7_starving_stops_hold``, make model
+   * - R8
+     - After reset every port stays not ready until the homes have zeroed
+       their state regions, which they do through their memory ports, so
+       reset never ends.
+     - high
+     - The memory ports run during initialization and carry only the zeroing
+       writes. Only the core ports and the DMA port wait.
+     - ``dir_r8_reset_then_first_access``
+   * - R9
+     - A header bit flips in a ``DataReply``. Stops ignore the slot for ever,
+       and the requester waits for ever while nacking the line.
+     - medium
+     - The master frees a slot that fails parity. An acked fill missing past
+       the fill timeout completes with an error and returns ownership with a
+       notice. A lost dirty reply or write-back still leaves the line
+       unowned (see the protocol specification's error section).
+     - ``dir_r9_lost_fill_times_out``
+   * - R10
+     - The presence filter and the dual-tag bank were read in the same
+       cycle, so the filter could not gate the bank read, and reading them in
+       series cannot close timing.
+     - medium
+     - Filter at t, bank at t+1 only when the counter is nonzero, decision at
+       t+2, commit at t+3, with bypass of the previous commit.
+     - ``dir_r10_filter_gates_bank_read``, make model (snoop pipeline model)
+   * - R11
+     - Block slots: 0.533 probes per cycle, 1.3 blocks per miss and 12 stages
+       each need 8.3 of the 8 block slots, and home 1's replies averaged 14
+       stages in the first ring order.
+     - medium
+     - Ring order master, I/O stop, home 0, nodes 0 to 3, home 1, nodes 4 to
+       7; the budget treats block slots as binding and counts notices.
+     - ``dir_r11_block_slots_from_home0``, ``throughput``
+   * - D1
+     - A ``WritePartial`` reaches an E owner whose L1 has silently written
+       the line. Acking and invalidating loses the L1's bytes, or merges the
+       DMA bytes into stale memory.
+     - high
+     - An E owner whose L1 holds the line nacks, recalls it, writes back if
+       modified or sends a notice if clean, and goes to I. Without the line
+       in its L1 it acks and invalidates.
+     - ``dir_d1_partial_write_to_exclusive_l1``, make model
+   * - D2
+     - A home's incoming blocks wait on a request tracker or a state-cache
+       fill, which waits on a block slot, which the waiting blocks occupy.
+     - high
+     - Block buffers are separate from the trackers and always drain to
+       memory. A home may leave a block on the ring while they are full.
+     - ``dir_d2_home_buffers_drain``, make model
+   * - D3
+     - A fill for a second line reaches the core before the core has
+       answered the recall of a first line invalidated earlier by the same
+       writer, so the core reads the new second line and the old first one.
+     - high
+     - No fill or grant is delivered to the core before it has answered every
+       recall caused by probes that passed the node earlier.
+     - ``dir_d3_recall_before_fill``
+   * - D4
+     - Other stops keep every block slot busy, an owner's reply never leaves,
+       and its requester nacks the line until the fill timeout.
+     - high
+     - The reserved frame's block slot is reserved too. A stop that has
+       waited the retry limit in loops for a block slot asks for the grant.
+       The fill timeout's reset value lies above the resulting bound.
+     - ``dir_d4_block_slot_starvation``
+   * - D5
+     - An escalated probe is nacked at the home for a state-cache miss or a
+       full tracker on every pass, so escalation does not bound its reissues.
+     - high
+     - While a record lives, the home holds a tracker for the escalated
+       requester and pins the line's state-cache entry.
+     - ``dir_d5_escalated_probe_state_cache``, make model
+   * - D6
+     - Homes that nack for full trackers, and that cannot reuse the block
+       slot they have just emptied, miss the nack and utilization targets.
+     - medium
+     - A home may refill a block slot it empties in the same pass, and has a
+       tracker for every miss that can be outstanding in the cluster. It
+       nacks only for unknown state, a busy line or another requester's
+       record.
+     - ``dir_d6_home_nacks_only_by_rule``, ``throughput``
+   * - M1
+     - An E owner evicts, and the home leaves the ``EvictNotice`` on the ring.
+       The notice comes round exactly one loop later, in the slot whose
+       response field answers another node's probe. The owner's one-loop
+       window has just closed, so it stays silent, and the home, still dirty,
+       is silent too: the probe returns with no response.
+     - high
+     - The transfer window lasts one loop plus one cycle, so it is still open
+       in the cycle the message comes round (rule 9).
+     - ``model_notice_returns_at_window_end``, make model
+   * - M2
+     - An M owner evicts, the home leaves the ``WriteBack`` on the ring, and
+       the owner's core misses on the same line at once. The owner sends a
+       ``ReadShared`` while its own window is open; the home is still dirty
+       and a stop never answers its own probe, so nobody answers.
+     - high
+     - A stop inserts no request probe for a line while its own window on
+       that line is open (rule 10).
+     - ``model_request_inside_own_window``, make model
+   * - M3
+     - An escalated request is reissued every two loops, so a record of two
+       loops expires in the cycle its next pass arrives. A plain
+       ``ReadShared`` one frame ahead is acked E in that gap, and the
+       escalated request is nacked again.
+     - medium
+     - Records live three loops.
+     - ``model_record_outlives_reissue``, make model
+   * - M4
+     - Two nodes hold S. One flushes; the other's ``Upgrade`` is inserted
+       before the acked ``FlushLine`` passes it, so it drops its copy. The
+       ``Upgrade`` reaches the home, still owner with no window, and is acked:
+       the node owns the line without data.
+     - high
+     - The home opens its transfer window on every invalidating probe it
+       acks, ``FlushLine`` included (rule 11).
+     - ``model_upgrade_after_acked_flush``, make model
+   * - M5
+     - A draining node's last ``WriteBack`` is left on the ring by the home.
+       A window counted in commits, or cleared when the block leaves, reads
+       closed before the block comes round; the node enters bypass and
+       probes to the line find no responder.
+     - high
+     - The window is timed in cycles from the last pass of the message, and
+       the drain waits until the node has no message left on the ring.
+     - ``model_drain_with_circulating_writeback``, make model
+   * - M6
+     - The model's worst case is the retry limit plus 4 escalated reissues
+       with three nodes, one of them per other node's pending ``Upgrade``.
+       With eight nodes and the retry limit at 8 the bound is 18, above the
+       Test&Test&Set target of 16.
+     - medium
+     - The reset value of the retry limit is 6, which bounds every request at
+       16 reissues with eight nodes.
+     - ``tts_lock``, ``dir_r7_starving_stops_hold``, make model

@@ -1,0 +1,707 @@
+Ring protocol
+=============
+
+Lancelet-CRI keeps the eight L2s, the two homes and the I/O bridge coherent
+by snooping on one unidirectional slotted ring. Every request is a probe
+that travels the whole ring once and is seen by every stop. The agent that
+owns the line answers it, in a response field that trails the probe by one
+frame, and sends the data in a block slot straight to the requester. There
+is no directory and no backpressure: an agent that cannot act nacks, and
+the requester reissues. The protocol is the snooping protocol of the
+slotted-ring multiprocessors thesis (chapter 2, sections 2.2 and 2.3.3),
+extended with an Exclusive state, clean-eviction notices, DMA coherence,
+maintenance operations, starvation escalation and node power-down.
+
+This document is the reference for the node request engine, the snoop
+unit, the home agent, the I/O bridge and the ring master, and for the
+transaction-level model that the tests check against. Field and message
+names are those of ``lnc_pkg``.
+
+Ring, frames and slots
+----------------------
+
+The ring has ``3 x Cfg.num_frames`` stages (24 in the product), and a slot
+moves one stage per cycle, so a message comes back to its sender after one
+loop of 24 cycles. Each frame holds an even probe slot, an odd probe slot
+and a block slot, in that order. A probe for line address ``A`` rides a
+probe slot whose parity equals bit 0 of ``A``. Two probes to the same line
+therefore pass a stop at least one frame (three cycles) apart.
+
+The response to a probe is written into the ``resp`` field of the next
+slot of the same parity, one frame behind the probe. We call that slot the
+trailing slot. A stop sees a probe in its first stage at cycle t and sees
+the trailing slot at t+3, and that is where it commits its answer. The
+sender removes its probe when the probe comes back and reads and clears
+the response three cycles later.
+
+Notices ride probe slots of their line's parity but are addressed to the
+home, which removes them. Blocks ride block slots, are addressed, and are
+removed by the last agent that must take them. A stop that removes a
+message lets that slot pass empty on the same pass. Only a home may
+refill a block slot that it has just emptied.
+
+Header fields
+~~~~~~~~~~~~~
+
+=====================  ==========  ===========================================================
+field                  slots       meaning in the protocol
+=====================  ==========  ===========================================================
+``kind``, ``frame``    all         stamped by the master at initialization, never changed
+``valid``              all         a message occupies the slot
+``msg``                all         message type (``msg_e``)
+``line``               all         line address
+``source``, ``tag``    all         sending stop and its transaction tag
+``resp``               probe       answer to the probe one frame ahead: ``ack``, ``nack``,
+                                   ``exclusive`` (E grant), ``data_follows`` (set with every ack
+                                   that a ``DataReply`` follows)
+``escalated``          probe       the probe is sent under an escalation grant
+``reserved``,          all         stamped by the master on the three slots of the reserved
+``reserved_for``                   frame; only the named stop inserts into them
+``dest``               block       requester of a ``DataReply``
+``update_home``        block       the home must also take this ``DataReply``
+``dirty``              block       the data differs from memory
+``keep_shared``        block       a ``WriteBack`` whose sender keeps a Read-Only copy
+``exclusive``          block       the ``DataReply`` grants E (copy of the response bit)
+``requester_taken``,   block       delivery bits of a ``DataReply`` with ``update_home``
+``home_taken``
+``error``              block,      data lost or failed (AXI read error, fill timeout notice)
+                       probe
+``byte_mask``          block       bytes written by a ``DmaWrite``
+``starving``           all         one bit per stop asking for the escalation grant
+=====================  ==========  ===========================================================
+
+A response field with both ``ack`` and ``nack`` set, or a probe that
+comes back with neither, is a protocol error. It is counted, raises the
+interrupt and is treated as a nack.
+
+Messages
+--------
+
+=======================  =====  ================================  ====================================
+message                  slot   sent by                           meaning
+=======================  =====  ================================  ====================================
+``MsgReadShared``        probe  node                              read miss
+``MsgReadUnique``        probe  node                              write miss, AMO or LR miss, failed
+                                                                  Upgrade
+``MsgUpgrade``           probe  node                              write to a Read-Only copy
+``MsgReadOnce``          probe  bridge                            DMA read, no copy kept
+``MsgWriteFull``         probe  bridge                            DMA write of a whole line
+``MsgWritePartial``      probe  bridge                            DMA write of some bytes of a line
+``MsgCleanLine``         probe  node                              make memory current, copies stay
+``MsgFlushLine``         probe  node                              make memory current, drop all copies
+``MsgEvictNotice``       probe  node                              an E line was dropped clean
+``MsgDataReply``         block  owner or home                     line data for a requester
+``MsgWriteBack``         block  node                              dirty line returned to the home
+``MsgDmaWrite``          block  bridge                            DMA data, merged by ``byte_mask``
+=======================  =====  ================================  ====================================
+
+Line states and ownership
+-------------------------
+
+A node holds each line in one of four states. I is invalid, S (Read-Only)
+is a clean copy that others may share, E (Exclusive) is a clean copy that
+nobody else holds, and M (Read-Write) is the only copy and may be
+modified. A node in E may be written by its L1 without any message, so E
+and M both answer as owner.
+
+Every line has exactly one owner at any time: the home, a node in E or M,
+or the bridge while a DMA write is on its way to memory. The owner answers
+probes. The home keeps two bits per line:
+
+===========  ===================================================================
+bit          meaning
+===========  ===================================================================
+``dirty``    an agent other than the home owns the line (a node in E or M, a
+             ``DataReply`` or ``WriteBack`` still travelling to the home, or the
+             bridge during a DMA write)
+``cached``   a node may hold an S copy
+===========  ===================================================================
+
+So the home answers a probe only when ``dirty`` is clear, and grants E on
+a read only when ``cached`` is clear as well. The bits change as follows:
+
+======================================================  ===========  ===========
+event at the home                                       ``dirty``    ``cached``
+======================================================  ===========  ===========
+acks ``ReadShared`` with ``cached`` clear (E grant)     set          unchanged
+acks ``ReadShared`` with ``cached`` set                 unchanged    unchanged
+acks ``ReadUnique``, ``Upgrade``, ``WriteFull`` or      set          clear
+``WritePartial``
+acks ``FlushLine``                                      unchanged    clear
+takes a ``DataReply`` with ``update_home``              clear        set
+takes a ``WriteBack`` with ``keep_shared``              clear        set
+takes a ``WriteBack`` without ``keep_shared``, a        clear        clear
+``DmaWrite`` or an ``EvictNotice``
+======================================================  ===========  ===========
+
+A ``cached`` bit that is set while no copy exists (an S line dropped
+silently) only costs an S grant where E was possible. It is never wrong.
+
+Response rules
+--------------
+
+These rules decide who answers a probe and what the others do. Each stop
+computes its answer when the probe passes at t and commits it when the
+trailing slot arrives at t+3. Rules 1 to 8 come from the slotted-ring
+protocol. Rules 9 to 11 were added because the protocol model found a
+failing case without them, and rule 12 states a property that the model
+checks.
+
+1. **First response wins.** A stop writes the response field, or takes an
+   owner's action (state change, data reply, ownership transfer), only if
+   the trailing slot arrives with an empty field. An owner that finds a
+   response already written does nothing.
+
+2. **Sharers invalidate unless nacked.** A node holding S invalidates its
+   copy on every invalidating probe (``ReadUnique``, ``Upgrade``,
+   ``WriteFull``, ``WritePartial``, ``FlushLine``) unless the trailing slot
+   carries a nack. A sharer downstream of the owner sees the ack and still
+   invalidates.
+
+3. **The owner answers.** The home answers when ``dirty`` is clear, a node
+   when it holds E or M. An answer is an ack with the action in the owner
+   table below, or a nack when the owner cannot act now (reply buffer full,
+   reservation window, an escalation record for another requester).
+
+4. **The old owner covers the transfer.** An agent that gave up ownership
+   nacks every probe to that line for one transfer window after the
+   message that carries ownership was last seen passing it. The messages
+   are the probe's ack, a ``DataReply`` with ``update_home``, a
+   ``WriteBack``, an ``EvictNotice`` and a ``DmaWrite``. A message that is
+   still queued holds the window open, and one that comes round again
+   restarts it. The home is an agent like any other here: it opens its
+   window when it acks a probe that takes ownership away.
+
+5. **The new owner nacks until its fill lands.** A requester learns that
+   it won from the response field. From then until its data (for an
+   ``Upgrade``, its grant) is installed, it nacks every probe to the line.
+   This applies to E and M grants and to the bridge between the ack of a
+   DMA write and the insertion of its ``DmaWrite``. An S grant does not
+   make the requester an owner.
+
+6. **A pending Upgrade protects its copy for one flight.** A node whose
+   ``Upgrade`` is on the ring nacks any other invalidating probe to the
+   line whose response field is still empty, escalated probes included, and
+   keeps its copy. If the other probe was already acked, the node
+   invalidates its copy. A nacked ``Upgrade`` is always reissued as
+   ``ReadUnique`` (thesis, section 2.3.3, footnote 8), so one ``Upgrade``
+   can nack other requesters during one flight only. An ``Upgrade`` that
+   has not been inserted when its copy is invalidated is converted to
+   ``ReadUnique`` before insertion.
+
+7. **A read fill can be stale on arrival.** If an invalidating probe to
+   the line passes a node between the insertion of its ``ReadShared`` and
+   the landing of the fill, and the node does not see that probe nacked,
+   an S fill is returned to the core for the waiting access only, with
+   state I, and the line is not kept. The node cannot see a nack written
+   downstream of it, so this is conservative. E fills are safe because the
+   granting owner nacks under rule 4. The mark is cleared when the
+   ``ReadShared`` is reissued, because a probe that passed before the
+   reissue is ahead of the new one.
+
+8. **The home nacks when it does not know.** A state-cache miss, a line
+   busy in the home's ordering table or an uninitialized state region is a
+   nack, subject to rule 1. A node owner downstream of such a home then
+   stays silent.
+
+9. **The transfer window includes the loop's end.** The window is one
+   loop plus one cycle long (25 cycles in the product). A counter is loaded
+   with that value each time the ownership message passes, and the stop
+   nacks while it is nonzero. A message that comes round arrives exactly
+   one loop later, and in that cycle the stop can be committing an answer
+   for the probe one frame ahead. With a window of exactly one loop the
+   stop sees a closed window there, stays silent, and only then notices its
+   own message. The window must be timed in cycles. A count of probe
+   commits, or a window that closes when the message is seen to leave,
+   reads closed between two passes of a message that the home left on the
+   ring, and the power manager's drain would then let the node enter bypass
+   while its ``WriteBack`` still needs it.
+
+10. **No request while the own window is open.** A stop does not insert a
+    request probe for a line while its own transfer window on that line is
+    open. A stop never answers its own probe, so during its window nobody
+    would answer: the home still has ``dirty`` set. The request waits in
+    its MSHR, and the window closes within one loop of the last pass of the
+    message.
+
+11. **The home's window also follows a FlushLine ack.** The home opens its
+    transfer window when it acks any invalidating probe, ``FlushLine``
+    included, although a flush moves no ownership. A node whose ``Upgrade``
+    was inserted before an acked flush passed it has dropped its copy under
+    rule 6, and its ``Upgrade`` reaches the home less than one loop later.
+    Without the window the home, still owner with ``dirty`` clear, would
+    ack it and the node would own the line without data.
+
+12. **Only the home answers an Upgrade.** While a node holds a line in E
+    or M no other node holds it, so an ``Upgrade`` can reach a node owner
+    only after its requester lost its copy to an acked probe. That probe's
+    acker nacks the ``Upgrade`` under rule 4, or its new owner does under
+    rule 5, before the new owner's fill can land. The protocol model checks
+    that a node owner never has to answer an ``Upgrade``. The snoop unit
+    nacks one if it ever sees it and counts it as a protocol error, because
+    an ack without data would leave the requester owning stale data. The
+    home acks an ``Upgrade`` without data, and rules 4, 6 and 11 make sure
+    that the requester still holds S when it does.
+
+Owner actions
+~~~~~~~~~~~~~
+
+The owner's ack comes with these actions. A node owner whose L1 holds the
+line recalls it first where the table says so. The recall answer arrives
+before the data is sent, and the ack is committed at t+3 regardless,
+because the transfer window covers the time the reply waits.
+
+====================  ==============================================  ==============================================
+probe                 home (``dirty`` clear)                          node in E or M
+====================  ==============================================  ==============================================
+``ReadShared``        ack (with ``exclusive`` if ``cached`` is        ack; ``DataReply`` to requester with
+                      clear); ``DataReply`` from memory               ``update_home``, ``dirty`` if M; go to S
+``ReadUnique``        ack; ``DataReply`` from memory                  ack; ``DataReply`` to requester; go to I
+``Upgrade``           ack, no data                                    never happens (rule 12); nack and count a
+                                                                      protocol error
+``ReadOnce``          ack; ``DataReply`` to the bridge                ack; ``DataReply`` to the bridge; state kept
+``WriteFull``         ack                                             ack; go to I, data dropped
+``WritePartial``      ack                                             M, or E with the line in its L1: nack,
+                                                                      recall, ``WriteBack`` if modified else
+                                                                      ``EvictNotice``, go to I.
+                                                                      E without the line in its L1: ack, go to I
+``CleanLine``         ack                                             M: ack, ``WriteBack`` with ``keep_shared``,
+                                                                      go to S. E: ack, recall, and a modified L1
+                                                                      line is written back in the same way
+``FlushLine``         ack                                             ack; ``WriteBack`` if modified, else
+                                                                      ``EvictNotice``; go to I
+====================  ==============================================  ==============================================
+
+A node owner that needs a block buffer or notice buffer that is busy nacks
+and takes no action. The ``WritePartial`` nack of an owner that holds
+modified data is required: after an ack the bridge sends its bytes to the
+home at once, and they would be merged into stale memory and then
+overwritten by the ``WriteBack``.
+
+Transactions
+------------
+
+The examples use the product ring. Positions are counted from the master:
+the I/O stop (D), home 0 (H0), nodes 0 to 3, home 1 (H1) and nodes 4 to 7.
+Line ``A`` belongs to H0 and line ``B`` to H1. Times are in cycles from the
+insertion of the first probe.
+
+Read miss served by the home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Node 2 misses on ``A``, which nobody holds. It inserts ``ReadShared`` into
+the next free probe slot of ``A``'s parity. The probe passes node 3, H1,
+nodes 4 to 7, the master and D, which find nothing to do, and reaches H0. ``dirty``
+and ``cached`` are clear, so H0 acks with ``exclusive`` in the trailing
+slot, sets ``dirty`` and opens its window, and queues a ``DataReply`` with
+``exclusive``. The probe returns to node 2 at 24, the ack at 27, and node
+2 installs E when the reply lands. With ``cached`` set, H0 acks without
+``exclusive``, leaves ``dirty`` clear, and node 2 installs S.
+
+Read miss served by an owner, dirty reply
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Node 5 holds ``A`` in M and node 1 reads it. Node 5 acks, goes to S,
+opens its window, and sends a ``DataReply`` with ``dest`` node 1,
+``update_home`` and ``dirty``. H0 stays silent because ``dirty`` is set.
+Both node 1 and H0 must take the block. Each copies the data and sets its
+delivery bit (``requester_taken``, ``home_taken``), and whichever sets the
+second bit removes the block. Here the block passes H0 first (nodes 6 and
+7, the master, D, H0, node 0, node 1), H0 takes it, clears ``dirty`` and sets
+``cached``, and node 1 removes it. If H0's block buffers are full it leaves
+the block, node 1 takes its copy and lets it pass, and H0 takes it on the
+next loop and removes it. Each pass of the block restarts node 5's window.
+
+Write miss
+~~~~~~~~~~
+
+Node 0 writes ``A``, which it does not hold. It sends ``ReadUnique``. The
+owner acks, sends a ``DataReply`` without ``update_home``, and opens its
+window. Every node holding S invalidates (rule 2). Node 0 reads the ack,
+nacks every probe to ``A`` until the data lands (rule 5), installs M and
+performs the store. A home owner sets ``dirty`` and clears ``cached``. A
+node owner goes to I, and ``dirty`` stays set.
+
+Upgrade and its conversion
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Node 0 writes ``A``, which it holds in S. It sends ``Upgrade``. The home
+acks without data, sets ``dirty`` and clears ``cached``, and the sharers
+invalidate. Node 0 reads the ack, still holds S, and goes to M. If the
+``Upgrade`` is nacked, node 0 reissues it as ``ReadUnique``, whether or not
+it still holds S. If its copy is invalidated before the ``Upgrade`` is
+inserted, the request goes out as ``ReadUnique`` at once.
+
+Write-backs and keep-shared
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A node that evicts an M line goes to I, queues a ``WriteBack`` and keeps
+its window open until the block has been gone for one window. The home
+takes it, writes memory, clears ``dirty`` and clears ``cached``. A clean
+(``CleanLine`` on an M line) sends the ``WriteBack`` with ``keep_shared``
+and keeps an S copy, and the home then sets ``cached``. Without the flag a
+later reader would be granted E beside the cleaner's S copy. A node that
+drops an S line sends nothing. A core request to a line whose
+``WriteBack`` or notice has not yet left the node waits until it has, and
+then until the node's window on the line has closed (rule 10).
+
+E grant and EvictNotice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A node that evicts an E line whose L1 copy is clean goes to I and sends an
+``EvictNotice`` in a probe slot of the line's parity. The home removes it,
+clears ``dirty`` and ``cached``, and owns the line again. Until then the
+node nacks probes to the line under rule 4. If the home cannot take the
+notice, the notice comes round, and its pass restarts the node's window
+(rule 9). If the L1 has modified the line, the eviction is a
+``WriteBack``.
+
+CleanLine and FlushLine
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A core's clean or flush of a line that its node owns is done locally: M
+sends a ``WriteBack`` (with ``keep_shared`` for a clean), E sends an
+``EvictNotice`` for a flush and nothing for a clean. A clean of an S line
+is done at once, since memory is current or is being updated by a dirty
+reply. A flush of an S line drops the node's copy and sends ``FlushLine``
+to drop every other copy. A clean or flush of a line the node does not
+hold sends ``CleanLine`` or ``FlushLine``, which the owner answers as in
+the owner table. The operation completes at the ack. Memory may be written
+a little later, but until it is, ``dirty`` is set and the old owner's
+window covers the line, so no agent can read stale memory.
+
+ReadOnce
+~~~~~~~~
+
+The bridge reads a line with ``ReadOnce``. The owner acks and sends a
+``DataReply`` to the bridge, and nobody changes state. An S copy is
+unaffected.
+
+WriteFull and WritePartial
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge sends ``WriteFull`` or ``WritePartial``. Sharers invalidate.
+The owner acks: the home sets ``dirty`` and clears ``cached``, a node goes
+to I (a ``WritePartial`` to M, or to E with the line in the L1, is nacked
+first and written back as in the owner table). Ownership now sits at the
+bridge, which nacks probes to the line (rule 5) and sends a ``DmaWrite``
+with ``byte_mask``. The home writes memory with the mask, clears ``dirty``
+and ``cached``, and the bridge's window (rule 4) runs from the last pass of
+the ``DmaWrite``. The bridge completes the AXI write when the ``DmaWrite``
+is inserted, because from then on no agent can read the line before the
+home has merged it. Writes of one AXI ID are issued in order.
+
+Escalation
+~~~~~~~~~~
+
+Every request counts its reissues. When the count reaches the retry limit
+(``CONFIG.RETRY_LIMIT``) the stop sets its ``starving`` bit and holds the
+request, without reissuing and with the count frozen. A stop that has
+waited more than the retry limit in loops for a free probe slot or block
+slot asks in the same way.
+
+The master grants one stop at a time, round robin. For the granted stop it
+stamps ``reserved`` and ``reserved_for`` on the even probe slot, the odd
+probe slot and the block slot of one frame per loop. Only that stop
+inserts into reserved slots, and it sends its held requests there with
+``escalated`` set. A nacked escalated request waits for the next reserved
+slot, and these reissues are counted. All other slots stay free for every
+stop, notices included. The grant ends when the stop has not requested for
+one loop.
+
+Every agent that sees an escalated probe records its line and source.
+The record lives three loops (72 cycles) and every escalated pass
+restarts it. While the record lives, an owner nacks requests from other
+sources for that line, and the home holds a tracker for the escalated
+requester and pins the line's state-cache entry, so it never nacks the
+escalated probe for lack of room or state. An escalated request is
+reissued every two loops (one loop for the probe, one frame for the
+response, then the next reserved frame), and a record of two loops would
+expire in the very cycle its next pass arrives. Rule 6 still applies to
+escalated probes.
+
+A reservation window (LR) never nacks an escalated probe. The owner drops
+the reservation, and the SC fails.
+
+Reissue bound
+~~~~~~~~~~~~~
+
+After the grant, an escalated request can still be nacked by:
+
+- a transfer that was under way when the record was set (the window of the
+  old owner and rule 5 at the new owner), once;
+- an owner that evicts the line while the record lives, once for the
+  window and once more if the home leaves the ``WriteBack`` or notice on
+  the ring;
+- a pending ``Upgrade`` of another node (rule 6), at most once per other
+  node, since the nacked ``Upgrade`` returns as ``ReadUnique`` and the
+  record keeps that from winning;
+- a line busy in the home's ordering table or an owner's full reply
+  buffer, while a block waits for a block slot.
+
+The protocol model, with three nodes and a retry limit of 2, finds a
+request that needs 4 escalated reissues: one for a transfer under way, one
+for the owner's clean, one for the home leaving that ``WriteBack`` on the
+ring, and one for the former owner's ``Upgrade``. It finds none that needs
+5. For ``N`` nodes and retry limit ``L`` we therefore take
+``L + (N - 1) + 3`` as the bound, which is ``L + 5`` for three nodes and
+``L + 10`` for eight. The Test&Test&Set target of 16 reissues needs ``L``
+at most 6 with eight nodes, so the reset value of ``RETRY_LIMIT`` is 6.
+
+Where requests meet
+-------------------
+
+The owner serializes requests to one line. The outcome depends only on the
+order in which the probes reach the owner and on the rules above.
+
+============================================  =================================================================
+case                                          outcome
+============================================  =================================================================
+two reads, home owns                          both acked in ring order; the home serves the second only after
+                                              its first reply has left (ordering table, else nack)
+read and write miss                           the one that reaches the owner first wins; a read acked first
+                                              gets its data, and its S fill is use-once if the write miss
+                                              passed it unnacked (rule 7)
+two write misses                              the first to reach the owner wins; the second is nacked by the
+                                              old owner's window or by the winner (rules 4 and 5) and reissues
+two Upgrades from sharers                     each nacks the other if it sees it with an empty field (rule 6);
+                                              both reissue as ``ReadUnique``. If one is acked first, the other
+                                              node invalidates and its ``Upgrade`` is nacked
+Upgrade and write miss                        see corner case 1 below
+write-back and a request                      see corner case 3 below
+notice and a request                          see corner case 4 below
+DMA write and a core request                  the owner orders them; the loser is nacked by the bridge
+                                              (rule 5) or by the old owner's window
+DMA write and a flush or clean                ordered by the owner like any two requests; a ``WritePartial``
+                                              meeting an M owner is nacked until the ``WriteBack`` lands
+request and a node powering down              the draining node answers as owner until it has written the line
+                                              back, then nacks under rule 4 until the window closes
+requests on two lines                         independent, except for shared buffers (one reply buffer and one
+                                              notice buffer per node in the model, the home's trackers) and
+                                              the reserved frame
+============================================  =================================================================
+
+Corner cases
+------------
+
+1. **A write-on-clean that loses to a concurrent write miss.** Nodes 1
+   and 3 hold ``A`` in S and the home owns it. Node 6 sends
+   ``ReadUnique``, and node 1 then sends ``Upgrade``. The ``ReadUnique``
+   reaches the home first (H0 comes before node 1 on its way) and is acked.
+   Node 1 sees it acked, invalidates its copy, and keeps its ``Upgrade`` in
+   flight. The ``Upgrade`` reaches H0 inside the home's window and is
+   nacked, so node 1 reissues it as ``ReadUnique`` and receives node 6's
+   data after node 6 has stored. If the writer is node 0 instead, its
+   ``ReadUnique`` passes node 1 before H0. Node 1, with its ``Upgrade`` on
+   the ring and the field still empty, nacks it and keeps its copy (rule
+   6). Node 1's ``Upgrade`` is acked by H0, and node 0's reissued
+   ``ReadUnique`` finds node 1 as M owner.
+
+2. **A third probe passing the old owner while the block travels.** Node
+   5 owns ``A`` in M, node 0's ``ReadUnique`` is acked by node 5, and the
+   ``DataReply`` travels towards node 0. Node 2's ``ReadShared`` passes
+   node 5 during that time. Node 5 nacks it (rule 4) if node 5 is reached
+   first. If node 0 is reached first and has read its ack, node 0 nacks it
+   (rule 5). A probe that passes node 0 before node 0 has read its ack
+   reaches node 5 less than one loop after node 5's ack and is nacked
+   there, so the two windows leave no gap.
+
+3. **A write-back crossing a read miss at the home.** Node 5 evicts ``A``
+   from M and sends a ``WriteBack``, and node 2's ``ReadShared`` reaches H0
+   before the block. H0 still has ``dirty`` set and stays silent, and node
+   5 nacks under rule 4. Node 2 reissues and is served by H0 from the new
+   data. If the ``WriteBack`` reaches H0 before the ``ReadShared`` commits,
+   H0 acks and serves the written-back data. Node 5 never answers a probe
+   with data from its write-back buffer.
+
+4. **An Exclusive eviction notice crossing a probe.** Node 5 drops ``A``
+   from E and sends an ``EvictNotice`` while node 2's ``ReadUnique`` is on
+   the ring. If the probe reaches H0 before the notice, H0 has ``dirty`` set
+   and is silent, and node 5 nacks under rule 4. If H0 could not take the
+   notice, the notice comes round past node 5 in the cycle in which node 5
+   may be committing the answer for node 2's probe, and rule 9 keeps that
+   answer a nack. Node 2 reissues and H0, now owner, acks.
+
+5. **Powering down a node that holds dirty lines and has probes
+   outstanding.** The power manager stops the node's core requests. The
+   node's outstanding requests complete normally, reissues and escalation
+   included. The node recalls its L1 and walks its L2, sending a
+   ``WriteBack`` for every M line and an ``EvictNotice`` for every E line,
+   and dropping S lines. It keeps snooping throughout: it answers as owner
+   for lines it has not written back yet, nacks under rule 4 for lines it
+   has, and takes its own fills. It enters bypass only when it holds no
+   line, no MSHR, no queued block or notice, none of its messages is still
+   on the ring, every window has closed (rule 9) and no probe is waiting
+   for its commit. A stop in bypass passes every slot
+   unchanged. A ``DataReply`` that the node already took may still be
+   circulating for the home and passes the bypassed stop.
+
+Errors and timeouts
+-------------------
+
+A header parity error makes every stop ignore the slot, and the master
+frees it. The message is lost, and the protocol recovers as follows:
+
+- A sender reads the response field of its trailing slot one loop and one
+  frame after inserting the probe, whether or not the probe came back. A
+  field without an answer, or a lost trailing slot, counts as a nack and
+  the request is reissued. If the lost answer was an ack, the owner has
+  already given the line away and the line is left without an owner, as
+  below.
+
+- A requester whose acked fill has not arrived within the fill timeout
+  (``CONFIG`` fill timeout, reset value above the longest wait of a reply
+  for a block slot under escalation) completes the request to its core
+  with an error. If the grant was E or M, it sends an ``EvictNotice`` with
+  ``error`` set, so that the home owns the line again with the last data
+  written to memory. A block that arrives after the timeout matches no
+  request and is removed and counted.
+- A lost ``DataReply`` with ``update_home``, ``WriteBack`` or
+  ``EvictNotice`` leaves ``dirty`` set with no owner. Every later probe to
+  the line comes back without a response and is counted as a protocol
+  error, and the line stays unusable until a cluster reset. SECDED on slot
+  headers, which is later work, would correct these errors.
+- An AXI read error at the home sets ``error`` in the ``DataReply``. The
+  requester completes with an error and does not keep the line.
+
+Resets
+------
+
+A cluster reset (``rst_ni``) empties the ring and every agent. The master
+stamps ``kind`` and ``frame`` during the first loop and the homes zero
+their state regions, so every line starts home-owned with ``dirty`` and
+``cached`` clear and no windows or records. Until both have finished, the
+core ports and the DMA port are not ready, so the first request is seen on
+a fully initialized ring.
+
+A node-local reset is used only by the power manager and only while the
+node's stop is in bypass, after the drain described in corner case 5. At
+that point the node holds no line, no request and no window, and nothing
+on the ring is addressed to it, so the reset has no effect on the
+protocol. On wake the node comes out of reset with cold tags and an empty
+presence filter, the stop leaves bypass, and the node ignores response
+fields for probes it did not see, which is at most one frame of them. No
+other node-local reset exists. The power manager asserts it only after the
+drain has finished and bypass is in place, and releases bypass only after
+the reset has ended.
+
+Protocol model
+--------------
+
+``dv/murphi/ring_protocol.m`` is a Murphi model of the messages, checked
+with rumur by ``make model``. It has three nodes, one home, the I/O bridge
+and two lines, and models the ring as six slots in order: two frames of an
+even probe slot, an odd probe slot and a block slot, one stage per stop
+(master, I/O stop, home, nodes 0 to 2). Six stages is the smallest ring
+with a stage for each of the five stops, and with two slots per parity two
+probes to one line can be on the ring together. Line 0 is even and line 1
+is odd. A probe's answer rides the same-parity slot one frame behind it, as
+on the real ring, and every stop keeps, per parity, the probe it saw one
+frame earlier.
+
+One rule moves the whole ring by one stage and lets every stop act on the
+slot in front of it. Core requests, the bridge's requests, stores to E and
+M lines, evictions, power-down and wake are separate rules that can fire
+between any two ring steps. Inside a ring step the home may nack a request
+once for unknown state (never while an escalation record pins the line),
+may leave any block or notice on the ring once, and an E owner may find
+the line in its L1 on a ``WritePartial``. A message that a state does not
+expect is an error.
+
+Each line carries a data value of 0 to 2, advanced by every store and DMA
+write, and the model checks:
+
+- at most one node holds a line in E or M, then no other node holds it,
+  and the home has ``dirty`` set;
+- every valid copy holds the latest store, the home's memory does whenever
+  ``dirty`` is clear, and every owner serves the latest store;
+- every fill carries the data its owner served, and a ``WriteBack`` or
+  dirty reply carries the latest store when the home takes it;
+- a ``WritePartial`` is merged into current memory;
+- every probe comes back with exactly one answer, no two owners answer one
+  probe, an ``Upgrade`` is acked without data only to a node that still
+  holds S, and no node owner is ever asked to answer an ``Upgrade``;
+- every awaited fill and every probe in flight is on its way, so no
+  request waits for a message that no longer exists;
+- nothing is addressed to a node in bypass;
+- no request is reissued more than ``RETRY_LIMIT + ESCALATED_RETRIES``
+  times (2 + 4).
+
+Data values are stored relative to the latest store of their line, so
+states that differ only by the absolute value fold together. Windows and
+records are counted in the stop's commits of the line's parity rather than
+in stages, which is exact for every decision taken at a commit. The drain
+check, which is taken between commits, also waits for the node's messages
+to leave the ring, as a window timed in stages does.
+
+The whole model does not fit in five minutes, so one run checks six
+scenarios side by side, each a starting state of its own. Every scenario
+has loads, stores, evictions and escalation, and the table gives what each
+adds and its size.
+
+==============  ========================  =====  ===========  ===========  ==========
+scenario        nodes issuing requests    lines  at once      home nacks,  states
+                                                              refusals
+==============  ========================  =====  ===========  ===========  ==========
+Core            0, 1, 2                   1      3            yes           4,079,708
+TwoLines        0 and 1 on line 0, 1 and  2      1            yes           3,947,695
+                2 on line 1
+CrossLines      0 on line 0, 1 on both    2      2            no              760,524
+Dma             0, 1 and the bridge       1      3            yes           3,798,491
+Maintenance     0, 1 with clean, flush    1      2            yes             579,733
+PowerDown       0, 1, 2; node 2 drains,   1      2            yes           3,545,819
+                enters bypass and wakes
+==============  ========================  =====  ===========  ===========  ==========
+
+``make model`` (rumur 2025.02.02, C compiled with ``-O2 -mcx16``, one
+thread per core, ``--pack-state off``) explores 16,711,970 states and fires
+37,658,110 rules, and finds no error. On the 8-core build machine the
+check took 84 seconds while other jobs kept the load average near 8, and
+145 seconds near 20, with 14 seconds more to generate and compile. The
+constants at the top of the model size each scenario and select them
+(``SCENARIOS``).
+
+Larger configurations were run by hand with the same model:
+
+==========================================  ============  =======  ===================================
+configuration                               states        time     result
+==========================================  ============  =======  ===================================
+Core with two lines (3 nodes, 3 requests)   181,600,000   900 s    no error, stopped, not exhaustive
+Dma with three nodes and the bridge         50,169,539    376 s    no error, exhaustive
+Maintenance with three nodes, 3 requests    38,872,534    256 s    no error, exhaustive
+PowerDown with two lines (3 nodes)          153,870,000   600 s    no error, stopped, not exhaustive
+==========================================  ============  =======  ===================================
+
+Each fix of rules 9, 10 and 11, the three-loop record and the drain
+condition was taken out of the model in turn, and the default run then
+fails (no response, reissue bound, an ``Upgrade`` granted without a copy,
+and a message from a node in bypass).
+
+The model leaves out the following:
+
+- eight nodes and the second home;
+- more than one outstanding request per node (one MSHR) or at the bridge,
+  so secondary misses and per-ID ordering are not modelled;
+- more than one reply buffer and one notice buffer per node, and more than
+  one reply tracker per line at the home;
+- memory latency, state-cache fills and the recall round trip (the home
+  decides at once, and a recall is answered before the reply leaves);
+- LR/SC reservations and AMOs other than a store;
+- the block-slot starvation request and the wait for a free probe slot, so
+  escalation comes only from nacks, and no check that a request waiting
+  for a free slot or for the grant gets one (a rumur liveness property for
+  it did not finish in reasonable time, so deadlock freedom rests on the
+  two checks above and the reissue bound);
+- header parity errors, the fill timeout and AXI errors;
+- the master's stamping of reserved slots, replaced by reserving frame 0
+  for the current grant;
+- home nacks for unknown state more than once per request, and a block or
+  notice left on the ring more than once;
+- the cycle-by-cycle snoop pipeline (a stop decides when the trailing slot
+  arrives, with the state of that moment), which the snoop pipeline model
+  covers;
+- in the default run, the combinations that no scenario has. Three nodes
+  with DMA, and three nodes with clean and flush, were checked
+  exhaustively by hand as listed above. Three nodes with two lines and
+  concurrent requests, and power-down with two lines, were only searched
+  for the time given there.

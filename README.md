@@ -157,6 +157,11 @@ Known weaknesses:
 - The reference model opens a pending write for an AMO or SC that the
   design answers with an error, so a read returning such a value is not
   flagged until the final memory check.
+- The snoop unit acks an `Upgrade` that it sees as a node owner, where
+  the protocol specification says a node owner nacks it and counts a
+  protocol error. The protocol model shows the case cannot arise.
+- The directed tests that the test plan derives from the design review and
+  the protocol model counterexamples are written down but not implemented.
 - Synthesis warns of two reads past the end of a three-entry array in
   `lnc_node` and of subroutines in `lnc_node_snoop_half` that read module
   variables directly.
