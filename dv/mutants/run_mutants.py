@@ -4,14 +4,13 @@ import argparse
 import concurrent.futures
 import csv
 import os
-import re
 import shlex
 import shutil
 import subprocess
 import sys
 
-ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import ROOT, read_tests, verdict  # noqa: E402
 
 
 def rows():
@@ -19,37 +18,24 @@ def rows():
         return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
 
 
-def waivers():
-    path = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+def listed(file_name):
+    """Rows of a TSV keyed by mutant id: the rest of the line, or '' when there is none."""
+    path = os.path.join(ROOT, "dv", "mutants", file_name)
     found = {}
     if os.path.exists(path):
         with open(path) as handle:
             for line in handle:
                 if line.strip() and not line.startswith("#"):
-                    ident, _, reason = line.rstrip("\n").partition("\t")
-                    found[ident] = reason
+                    ident, _, rest = line.rstrip("\n").partition("\t")
+                    found[ident] = rest
     return found
 
 
-def proved():
-    path = os.path.join(ROOT, "dv", "mutants", "equivalent.tsv")
-    found = set()
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.strip() and not line.startswith("#"):
-                    found.add(line.split("\t", 1)[0])
-    return found
-
-
-def test_line(name):
-    unit, test = name.split("/", 1)
-    with open(os.path.join(ROOT, "dv", unit, "tests.list")) as handle:
-        for line in handle:
-            words = shlex.split(line.split("#", 1)[0])
-            if words and words[0] == test:
-                return unit, words
-    raise SystemExit(f"test {name} is not in dv/{unit}/tests.list")
+def test_named(name):
+    for test in read_tests(None):
+        if test["name"] == name:
+            return test
+    raise SystemExit(f"test {name} is in no tests.list")
 
 
 def one(row, args):
@@ -73,24 +59,21 @@ def one(row, args):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
-    unit, words = test_line(row["test"])
-    filelist = os.path.join("dv", unit, "tb.f")
+    test = test_named(row["test"])
     log = os.path.join(folder, "run.log")
-    build = shlex.split(args.sim_build) + ["-F", filelist, "--top", words[1]]
+    build = shlex.split(args.sim_build) + ["-F", test["filelist"], "--top", test["top"]]
     if subprocess.run(build, cwd=folder, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                       stdin=subprocess.DEVNULL).returncode != 0:
         return row, "does not build"
-    command = shlex.split(args.sim_cmd) + ["-F", filelist, "--top", words[1], "--seed", words[2]] + words[3:]
+    command = shlex.split(args.sim_cmd) + ["-F", test["filelist"], "--top", test["top"],
+                                           "--seed", test["seed"]] + test["args"]
     try:
         with open(log, "w") as out:
             code = subprocess.run(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=args.timeout).returncode
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (no kill)"
-    text = open(log, errors="replace").read()
-    if code != 0 or FAIL_LINE.search(text) or "TEST PASSED" not in text:
-        return row, "killed"
-    return row, "survived"
+    return row, "survived" if verdict(code, log) is None else "killed"
 
 
 def main():
@@ -106,8 +89,8 @@ def main():
     table = rows()
     if not table:
         sys.exit("the mutant table has no rows")
-    waived = waivers()
-    equivalent = proved()
+    waived = listed("waivers.tsv")
+    equivalent = listed("equivalent.tsv")
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     args.build = os.path.abspath(args.build)
