@@ -19,8 +19,9 @@ unit                job
                     cycle) and the block send queue
 ==================  =====================================================
 
-The atomics unit (``lnc_node_amo``) joins later between ``lnc_l2`` and
-the data array.
+The atomics unit (``lnc_node_amo``) sits beside the L2 pipeline. It
+computes every read-modify-write on a line that the node owns and keeps
+the LR reservation.
 
 Ports of ``lnc_node``
 ---------------------
@@ -71,9 +72,11 @@ fill                    ``lnc_node_req``      ``lnc_l2``                        
 stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level. The L2 reads it in the
                                                                                 hand-over cycle to decide whether a Read-Only fill
                                                                                 is kept.
-fill done               ``lnc_l2``            ``lnc_node_req``                  ``fill_done_t``, a pulse in the hand-over cycle.
-                                                                                The line is installed and every merged access
-                                                                                answered, so the MSHR may stop nacking and free.
+fill done               ``lnc_l2``            ``lnc_node_req``                  ``fill_done_t``, a pulse once the line is installed
+                                                                                and the core has taken every response that the
+                                                                                fill answers. Only then may the MSHR stop nacking
+                                                                                and free, because a fill of E or M held in the
+                                                                                response channel still belongs to the core.
 MSHR view               ``lnc_node_req``      ``lnc_node_snoop``                ``mshr_view_t [MSHRs]``, a level. Read at the
                                                                                 decision stage of every probe.
 probe seen              ``lnc_node_snoop``    ``lnc_node_req``, ``lnc_l2``      ``probe_seen_t`` with a valid strobe, a pulse at
@@ -85,9 +88,20 @@ invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  
                                                                                 Upgrade of that line waits one frame.
 snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
                                                                                 (invalidate, share, give up) or fetch data. The L2
-                                                                                recalls the L1 first where it holds the line, and
-                                                                                accepts every command within a bound, because
-                                                                                sharer invalidations cannot be refused.
+                                                                                takes a command in the cycle it is offered, ahead
+                                                                                of every other source, and finishes a state change
+                                                                                in one pass. An L1 copy that the change removes is
+                                                                                marked in the core-side tags as owing a recall.
+                                                                                Only a command that needs data from the L1 waits,
+                                                                                in room that ``reply room`` promised.
+snoop lock              ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_lock_t [2]``, a level per half. Valid from
+                                                                                the owner decision at t+2 until the probe's command
+                                                                                has entered the L2 pipeline, or until the commit
+                                                                                cycle when the probe leaves no command. Core
+                                                                                requests to a locked line park.
+reply room              ``lnc_l2``            ``lnc_node_snoop``                A level. The L2 has room to park one more owner
+                                                                                reply that waits for an L1 recall. Without it the
+                                                                                owner nacks any probe that needs data.
 snoop data              ``lnc_l2``            ``lnc_node_snoop``                ``snoop_data_t``. Data for an owner reply, after
                                                                                 any recall.
 hand-over               ``lnc_node``          ``lnc_l2``                        One strobe per parity, the bank-read cycle of that
@@ -105,6 +119,21 @@ block send              any unit              ``lnc_node``                      
 sent                    ``lnc_node``          ``lnc_node_snoop``                A line address and a pulse when the node inserts a
                                                                                 block or notice. It restarts the transfer window
                                                                                 of the line.
+atomic operation        ``lnc_l2``            ``lnc_node_amo``                  ``amo_req_t`` and the line's data, a pulse from the
+                                                                                L2 pipeline's data stage for an AMO, LR or SC on
+                                                                                a line that the node owns.
+atomic result           ``lnc_node_amo``      ``lnc_l2``                        ``amo_rsp_t``, a pulse ``AmoLatency`` cycles after
+                                                                                the operation: the new line, whether to write it,
+                                                                                the old word and the SC outcome.
+reservation clear       ``lnc_l2``            ``lnc_node_amo``                  A line address and a pulse for every eviction and
+                                                                                every snoop command that takes a line from the L2.
+reservation             ``lnc_node_amo``      ``lnc_node_snoop``, ``lnc_l2``    ``reservation_t``, a level. The snoop unit nacks
+                                                                                probes from other stops to the line while
+                                                                                ``window`` is high, escalated probes excepted.
+power                   ``lnc_node``          ``lnc_l2``, ``lnc_node_snoop``    ``node_power_ctrl_t``: ``drain`` closes the core
+                                                                                request channel, ``flush`` starts the L2 walk that
+                                                                                writes back M lines and sends notices for E lines,
+                                                                                ``cold_init`` clears the tags, dual tags and filter.
 ======================  ====================  ================================  ==================================================
 
 The ring port

@@ -140,8 +140,12 @@ module lnc_l2_table #(
   end
 
   assign miss_valid_o = miss_valid_q;
+  // The ordering bits of an atomic are not needed for a miss
+  // verilator lint_off UNUSEDSIGNAL
+  core_request_t request;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_comb begin
-    core_request_t request;
     request = req_q[miss_id_q];
     miss_o = '{
         msg: msg_q[miss_id_q],

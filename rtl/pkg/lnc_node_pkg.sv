@@ -100,6 +100,51 @@ package lnc_node_pkg;
     logic       nacked;
   } probe_seen_t;
 
+  // Snoop unit to L2: a line whose owner decision is between t+2 and the
+  // moment its command (or its nack) reaches the L2. Core requests to the
+  // line park until the lock drops. One entry per half, a level.
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } snoop_lock_t;
+
+  // L2 pipeline to the atomics unit: one read-modify-write on a line the
+  // node owns, with the line's current data
+  localparam int unsigned AmoLatency = 2;
+
+  typedef struct packed {
+    core_op_e                   op;
+    amo_op_e                    amo;
+    logic                       double_word;
+    logic [LineOffsetWidth-1:0] offset;
+    logic [WordWidth-1:0]       operand;
+    line_addr_t                 line;
+  } amo_req_t;
+
+  // Atomics unit to L2 pipeline, AmoLatency cycles later. write is low for
+  // LR and for a failed SC, so the line is left as it was.
+  typedef struct packed {
+    logic                 write;
+    logic                 sc_fail;
+    logic [WordWidth-1:0] old;
+    line_data_t           data;
+  } amo_rsp_t;
+
+  // Atomics unit to snoop unit and L2: the LR reservation. window is high
+  // while probes from other stops to the line are nacked.
+  typedef struct packed {
+    logic       valid;
+    logic       window;
+    line_addr_t line;
+  } reservation_t;
+
+  // Natural alignment of an AMO, LR or SC
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic amo_misaligned(addr_t addr, logic double_word);
+    return double_word ? (addr[2:0] != 3'd0) : (addr[1:0] != 2'd0);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Any node unit to the node's ring port: one block to send
   typedef struct packed {
     slot_hdr_t hdr;

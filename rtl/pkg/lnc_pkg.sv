@@ -251,6 +251,7 @@ package lnc_pkg;
     line_mask_t  byte_mask;
     // every slot
     stop_mask_t  starving;
+    stop_mask_t  block_starving;
     logic        parity;
   } slot_hdr_t;
 
@@ -289,6 +290,7 @@ package lnc_pkg;
     logic        resp_write;
     probe_resp_t resp;
     logic        starving;
+    logic        block_starving;
   } stop_cmd_t;
 
   localparam stop_cmd_t StopCmdIdle = '0;
@@ -361,6 +363,8 @@ package lnc_pkg;
     addr_t              addr;
     amo_op_e            amo;
     logic               double_word;
+    logic               aq;
+    logic               rl;
     logic [WordWidth-1:0] data;
   } core_request_t;
 
@@ -528,6 +532,10 @@ package lnc_pkg;
     logic                       fill_timeout;
     logic                       bad_response;
     logic                       unmatched_block;
+    logic                       amo_done;
+    logic                       sc_success;
+    logic                       sc_failure;
+    logic                       resv_nack;
   } node_events_t;
 
   typedef struct packed {
@@ -539,7 +547,17 @@ package lnc_pkg;
     logic   parity_error;
     frame_t parity_frame;
     logic   grant_change;
+    logic   block_grant_change;
   } ring_events_t;
+
+  // Occupancy of the slot leaving a stop, after the agent's command
+  typedef struct packed {
+    logic probe_slot;
+    logic probe_busy;
+    logic notice_busy;
+    logic block_slot;
+    logic block_busy;
+  } stop_events_t;
 
   typedef struct packed {
     logic  init_done;
@@ -548,6 +566,16 @@ package lnc_pkg;
     logic  write_error;
     addr_t error_addr;
     logic  unmatched_block;
+    logic  read_line;
+    logic  write_back;
+    logic  notice;
+    logic  dma_write;
+    logic  state_hit;
+    logic  state_miss;
+    logic  nack_state_miss;
+    logic  nack_busy;
+    logic  nack_full;
+    logic  nack_init;
   } home_events_t;
 
   typedef struct packed {
@@ -558,7 +586,8 @@ package lnc_pkg;
     logic unmatched_block;
   } bridge_events_t;
 
-  // Power manager to a node and its stop
+  // Power manager to a node and its stop. drain closes the core request
+  // channel, flush starts the L2 walk, cold_init clears the tags and filter.
   typedef struct packed {
     logic drain;
     logic flush;
@@ -568,6 +597,8 @@ package lnc_pkg;
     logic cold_init;
   } node_power_ctrl_t;
 
+  // drained: no core request in the node, every MSHR idle and the send queue
+  // empty; flushed: the walk has left no E or M line in the L2
   typedef struct packed {
     logic drained;
     logic flushed;

@@ -12,7 +12,10 @@ module lnc_regs_counters #(
     input  logic                      rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  lnc_pkg::node_events_t     node_events_i  [         Cfg.num_nodes],
+    // The block grant's change event has no counter yet
+    // verilator lint_off UNUSEDSIGNAL
     input  lnc_pkg::ring_events_t     ring_events_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  lnc_pkg::home_events_t     home_events_i  [         Cfg.num_homes],
     input  lnc_pkg::bridge_events_t   bridge_events_i,
     input  logic                      enable_i,

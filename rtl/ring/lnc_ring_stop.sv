@@ -49,6 +49,7 @@ module lnc_ring_stop #(
     part.reserved = 1'b0;
     part.reserved_for = '0;
     part.starving = '0;
+    part.block_starving = '0;
     part.parity = 1'b0;
     return part;
   endfunction
@@ -171,6 +172,7 @@ module lnc_ring_stop #(
       hdr2_d.reserved     = hdr1_q.reserved;
       hdr2_d.reserved_for = hdr1_q.reserved_for;
       hdr2_d.starving     = hdr1_q.starving;
+      hdr2_d.block_starving = hdr1_q.block_starving;
     end
     hdr2_d.valid = valid_out;
     if (take_go) begin
