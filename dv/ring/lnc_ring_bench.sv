@@ -33,6 +33,7 @@ module lnc_ring_bench #(
   logic         grant_valid;
   stop_id_t     grant_stop;
   ring_events_t events;
+  stop_events_t stop_events [  Stops];
 
   for (genvar k = 0; k < Stops; k++) begin : g_link
     if (k == 0) begin : g_first
@@ -74,7 +75,8 @@ module lnc_ring_bench #(
         .view_data_o  (view_data[k]),
         .cmd_i        (cmd[k]),
         .insert_data_i(insert_data[k]),
-        .take_i       (take[k])
+        .take_i       (take[k]),
+        .events_o     (stop_events[k])
     );
 
     // The illegal-command test drives what these rules forbid on purpose
@@ -82,7 +84,7 @@ module lnc_ring_bench #(
       if ($test$plusargs("test=illegal")) begin
         $assertoff(0, u_stop.cmd_insert_actionable, u_stop.cmd_insert_empty,
                    u_stop.cmd_insert_kind, u_stop.cmd_insert_reserved, u_stop.cmd_remove_valid,
-                   u_stop.g_refill_rule.cmd_refill, u_stop.cmd_resp_probe, u_stop.cmd_take_block);
+                   u_stop.cmd_refill, u_stop.cmd_resp_probe, u_stop.cmd_take_block);
       end
     end
   end
@@ -135,10 +137,17 @@ module lnc_ring_bench #(
   longint       grant_cycle         [    $];
   int           grant_who           [    $];
   int           reserved_loops;
+  int           block_reserved_loops;
+  int           count_block_grant_change;
+  longint       block_grant_cycle   [    $];
+  int           block_grant_who     [    $];
   int           loop_reserved;
   int           loop_reserved_frame;
+  int           loop_block_reserved;
   bit           loop_grant_valid;
   int           loop_grant_stop;
+  bit           loop_block_grant_valid;
+  int           loop_block_grant_stop;
 
   initial begin
     geometry = new(Cfg);
@@ -205,6 +214,23 @@ module lnc_ring_bench #(
     if (events !== model.events) begin
       fail($sformatf("events %p, reference %p", events, model.events));
     end
+    if (u_master.block_grant_valid_q !== model.block_grant_valid ||
+        (model.block_grant_valid && int'(u_master.block_grant_stop_q) != model.block_grant_stop))
+    begin
+      fail($sformatf(
+           "block grant %b/%0d, reference %b/%0d",
+           u_master.block_grant_valid_q,
+           u_master.block_grant_stop_q,
+           model.block_grant_valid,
+           model.block_grant_stop
+           ));
+    end
+    for (int p = 0; p < Stops; p++) begin
+      if (stop_events[p] !== model.stop_events[p]) begin
+        fail($sformatf("position %0d events %p, reference %p", p, stop_events[p],
+                       model.stop_events[p]));
+      end
+    end
   endfunction
 
   // Stamps follow from the cycle count alone
@@ -240,18 +266,20 @@ module lnc_ring_bench #(
       slot_hdr_t entering;
       slot_hdr_t leaving;
       bit        acted;
-      bit        home_block;
+      bit        refill;
       bit        foreign;
       entering = stage1_before[p];
       leaving  = stop_out[p].hdr;
       if (!active_before[p] && leaving != entering)
         fail($sformatf("position %0d changed a slot in bypass", p));
       foreign = entering.reserved && entering.reserved_for != geometry.id_at[p];
-      home_block = geometry.is_home(p) && entering.kind == SlotBlock;
-      if (!entering.valid && leaving.valid && foreign) begin
+      acted = active_before[p] && entering.ring_ready && hdr_parity_ok(entering);
+      refill = entering.kind == SlotBlock && cmd_before[p].remove && acted;
+      if ((!entering.valid || refill) && leaving.valid && foreign &&
+          message_of(leaving) != message_of(entering)) begin
         fail($sformatf("position %0d filled a slot reserved for %0d", p, entering.reserved_for));
       end
-      if (entering.valid && leaving.valid && !home_block) begin
+      if (entering.valid && leaving.valid && !refill) begin
         slot_hdr_t old_message;
         slot_hdr_t new_message;
         old_message = message_of(entering);
@@ -262,8 +290,7 @@ module lnc_ring_bench #(
           fail($sformatf("position %0d replaced a message without emptying the slot", p));
         end
       end
-      acted = active_before[p] && entering.ring_ready && hdr_parity_ok(entering);
-      if (entering.valid && leaving.valid && cmd_before[p].remove && acted && !home_block) begin
+      if (entering.valid && leaving.valid && cmd_before[p].remove && acted && !refill) begin
         fail($sformatf("position %0d removed a message and the slot left full", p));
       end
       if (leaving.kind != entering.kind || leaving.frame != entering.frame) begin
@@ -288,20 +315,36 @@ module lnc_ring_bench #(
       grant_cycle.push_back(cycle);
       grant_who.push_back(grant_valid ? int'(grant_stop) : -1);
     end
+    count_block_grant_change += events.block_grant_change;
+    if (events.block_grant_change) begin
+      block_grant_cycle.push_back(cycle);
+      block_grant_who.push_back(u_master.block_grant_valid_q ?
+                                int'(u_master.block_grant_stop_q) : -1);
+    end
 
     // The slot that entered the master at this edge
     if (cycle < 1) return;
     index = int'((cycle - 1) % Loop);
     if (index == 0) begin
       loop_reserved = 0;
+      loop_block_reserved = 0;
       loop_grant_valid = grant_valid;
       loop_grant_stop = grant_stop;
+      loop_block_grant_valid = u_master.block_grant_valid_q;
+      loop_block_grant_stop = u_master.block_grant_stop_q;
     end
-    if (dut_hdr[0].reserved) begin
+    // Probe grant: the two probe slots of one frame; block grant: block slot of frame 0
+    if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
+      if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
+        fail($sformatf("block slot of frame %0d reserved for %0d", dut_hdr[0].frame,
+                       dut_hdr[0].reserved_for));
+      end
+      loop_block_reserved++;
+    end else if (dut_hdr[0].reserved) begin
       if (loop_reserved == 0) loop_reserved_frame = dut_hdr[0].frame;
       if (dut_hdr[0].frame != frame_t'(loop_reserved_frame) ||
           int'(dut_hdr[0].reserved_for) != loop_grant_stop) begin
-        fail("reservation outside the loop's frame or for another stop");
+        fail("probe reservation outside the loop's frame or for another stop");
       end
       loop_reserved++;
     end
@@ -309,14 +352,21 @@ module lnc_ring_bench #(
       longint loop_number;
       loop_number = (cycle - 1) / Loop + 1;
       if (loop_grant_valid && loop_number >= 2) begin
-        if (loop_reserved != 3)
-          fail($sformatf("%0d slots reserved in a granted loop", loop_reserved));
+        if (loop_reserved != 2)
+          fail($sformatf("%0d probe slots reserved in a granted loop", loop_reserved));
         if (loop_reserved_frame != int'((loop_number - 2) % Frames)) begin
           fail($sformatf("loop %0d reserved frame %0d", loop_number, loop_reserved_frame));
         end
         reserved_loops++;
       end else if (loop_reserved != 0) begin
-        fail("slots reserved in a loop without a grant");
+        fail("probe slots reserved in a loop without a grant");
+      end
+      if (loop_block_grant_valid && loop_number >= 2) begin
+        if (loop_block_reserved != 1)
+          fail($sformatf("%0d block slots reserved in a block-granted loop", loop_block_reserved));
+        block_reserved_loops++;
+      end else if (loop_block_reserved != 0) begin
+        fail("block slot reserved in a loop without a block grant");
       end
     end
   endfunction
@@ -331,6 +381,9 @@ module lnc_ring_bench #(
     count_block_busy = 0;
     count_parity = 0;
     count_grant_change = 0;
+    count_block_grant_change = 0;
+    block_grant_cycle.delete();
+    block_grant_who.delete();
     parity_frames.delete();
     grant_cycle.delete();
     grant_who.delete();
@@ -348,7 +401,8 @@ module lnc_ring_bench #(
       for (int j = 0; j < Loop; j++) begin
         if (dut_hdr[j] !== '0) fail($sformatf("stage %0d not cleared by reset", j));
       end
-      if (ring_ready !== 1'b0 || grant_valid !== 1'b0 || events !== '0) begin
+      if (ring_ready !== 1'b0 || grant_valid !== 1'b0 || events !== '0 ||
+          u_master.block_grant_valid_q !== 1'b0) begin
         fail("master outputs not cleared by reset");
       end
       for (int p = 0; p < Stops; p++) begin
@@ -743,6 +797,164 @@ module lnc_ring_bench #(
       end
     end
     if (board.refills < Cfg.num_homes) fail("no home refill seen");
+
+    // A node takes its reply and sends a write-back in the same block slot
+    home  = geometry.pos_of[HomeStopBase];
+    reply = board.make_block(home, MsgDataReply, node, 0, 0);
+    agents[home].queue(reply, cycle);
+    wait_inserted(reply, 2 * Loop);
+    arrive = reply.insert_cycle + geometry.distance(home, node);
+    back   = board.make_block(node, MsgWriteBack, geometry.pos_of[HomeStopBase], 0, 0);
+    agents[node].queue(back, cycle, arrive);
+    while (cycle < arrive + 1) next_cycle();
+    drain(4);
+    if (reply.remover != node || reply.remove_cycle != arrive || back.insert_cycle != arrive ||
+        back.frame != reply.frame) begin
+      fail($sformatf(
+           "node refill: reply removed at %0d, write-back inserted at %0d",
+           reply.remove_cycle,
+           back.insert_cycle
+           ));
+    end
+  endtask
+
+  // Block grant
+  // The bound on a waiting block's insertion with r other requesters in the
+  // rotation, in loops: one or two loops before it asks, two for its bit to
+  // reach a closed window, five per holder ahead of it, two for the reserved
+  // slot to reach it empty.
+  function automatic int block_bound(int others);
+    return (6 + 5 * others) * Loop;
+  endfunction
+
+  task automatic test_block_grant();
+    int      home;
+    int      victim;
+    int      dest;
+    int      probe_stop;
+    int      requesters[$];
+    ring_msg stuck;
+    ring_msg probe;
+    ring_msg block;
+    ring_msg waiting[int];
+    longint  start;
+    int      both_loops;
+    int      holders[$];
+
+    apply_reset(2);
+    wait_ready();
+
+    // A home stream fills every block slot leaving home 0. The node right after
+    // it sends a write-back that only the block grant lets out.
+    home   = geometry.pos_of[HomeStopBase];
+    victim = home + 1;
+    dest   = victim + 1;
+    while (dest + 1 < Stops && !geometry.is_home(dest + 1)) dest++;
+    stuck  = board.make_block(victim, MsgWriteBack, geometry.pos_of[HomeStopBase], 0, 0);
+    start  = cycle + 2 * Loop;
+    while (!stuck.inserted && cycle - start <= 2 * block_bound(0)) begin
+      while (agents[home].send_q.size() < 3) begin
+        agents[home].queue(board.make_block(home, MsgDataReply, dest, 0, 0), cycle);
+      end
+      if (cycle == start) agents[victim].queue(stuck, cycle);
+      next_cycle();
+    end
+    if (!stuck.inserted) begin
+      fail("the write-back behind the home stream never left");
+    end else begin
+      $display("block_grant: write-back inserted %0d cycles after queueing, bound %0d",
+               stuck.insert_cycle - start, block_bound(0));
+      if (stuck.insert_cycle - start > block_bound(0)) fail("write-back waited past the bound");
+      if (stuck.insert_cycle - start < Loop) fail("the home stream did not hold the write-back");
+      if (!stuck.in_reserved_slot || stuck.frame != 0 || stuck.kind != SlotBlock) begin
+        fail("write-back did not leave in the reserved block slot of frame 0");
+      end
+    end
+    if (block_grant_who.size() == 0 || block_grant_who[0] != int'(geometry.id_at[victim])) begin
+      fail("the block grant did not go to the waiting node");
+    end
+    drain(20);
+    next_cycle(4 * Loop);
+    if (u_master.block_grant_valid_q) fail("block grant still held after the stream");
+
+    // Probe and block grants held by different stops at once
+    probe_stop = first_node(-1);
+    probe = board.make_probe(probe_stop, MsgReadUnique, 1);
+    probe.reserved_only = 1;
+    probe.hdr.escalated = 1;
+    agents[probe_stop].force_starving = 1;
+    agents[probe_stop].queue(probe, cycle);
+    block = board.make_block(home, MsgDataReply, probe_stop, 0, 0);
+    block.reserved_only = 1;
+    agents[home].queue(block, cycle);
+    both_loops = 0;
+    start = cycle;
+    while (!(probe.inserted && block.inserted) && cycle - start < 20 * Loop) begin
+      if (int'((cycle - 1) % Loop) == 0 && grant_valid && u_master.block_grant_valid_q) begin
+        if (int'(grant_stop) != int'(geometry.id_at[probe_stop]) ||
+            int'(u_master.block_grant_stop_q) != int'(geometry.id_at[home])) begin
+          fail("grants held by the wrong stops");
+        end
+        both_loops++;
+      end
+      next_cycle();
+    end
+    agents[probe_stop].force_starving = 0;
+    if (!probe.inserted || !block.inserted) fail("escalated probe or reserved block not sent");
+    if (both_loops == 0) fail("the two grants were never held at once");
+    if (!probe.in_reserved_slot || !block.in_reserved_slot) fail("sent outside reserved slots");
+    drain(20);
+    next_cycle(4 * Loop);
+
+    // Rotation: every stop but home 0 holds a block that only a reserved slot takes
+    for (int p = 0; p < Stops; p++) begin
+      ring_msg m;
+      if (p == home) continue;
+      if (geometry.is_home(p)) m = board.make_block(p, MsgDataReply, first_node(p), 0, 0);
+      else m = board.make_block(p, write_msg(p), home, 0, 0);
+      m.reserved_only = 1;
+      agents[p].queue(m, cycle);
+      waiting[p] = m;
+      requesters.push_back(p);
+    end
+    start = cycle;
+    while (cycle - start <= block_bound(requesters.size() - 1) + Loop) begin
+      bit all;
+      all = 1;
+      foreach (waiting[p]) if (!waiting[p].inserted) all = 0;
+      if (all) break;
+      next_cycle();
+    end
+    foreach (waiting[p]) begin
+      if (!waiting[p].inserted) begin
+        fail($sformatf("block of position %0d not sent", p));
+      end else if (waiting[p].insert_cycle - start > block_bound(requesters.size() - 1)) begin
+        fail($sformatf(
+             "block of position %0d took %0d cycles, bound %0d",
+             p,
+             waiting[p].insert_cycle - start,
+             block_bound(requesters.size() - 1)
+             ));
+      end
+    end
+    drain(20);
+    next_cycle(4 * Loop);
+
+    // Each requester held the grant once, in stop-id order from the pointer
+    foreach (block_grant_who[i]) if (block_grant_who[i] >= 0) holders.push_back(block_grant_who[i]);
+    if (holders.size() < requesters.size() + 2) begin
+      fail($sformatf("%0d block grants for %0d requesters", holders.size(), requesters.size()));
+    end else begin
+      int wraps;
+      wraps = 0;
+      for (int i = 3; i < holders.size(); i++) if (holders[i] <= holders[i-1]) wraps++;
+      if (wraps > 1 || holders.size() != requesters.size() + 2) begin
+        fail("block grants out of round-robin order");
+      end
+    end
+    if (u_master.block_grant_valid_q) fail("block grant still held at the end");
+    $display("block_grant: %0d block grant changes, %0d reserved block loops",
+             count_block_grant_change, block_reserved_loops);
   endtask
 
   // Dirty replies: the nearer taker marks the block, the farther removes it
@@ -1158,6 +1370,7 @@ module lnc_ring_bench #(
       "bypass": test_bypass();
       "parity": test_parity();
       "grant": test_grant();
+      "block_grant": test_block_grant();
       "reset_mid": test_reset_mid();
       "illegal": test_illegal();
       "random": test_random();

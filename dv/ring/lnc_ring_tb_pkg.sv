@@ -547,6 +547,13 @@ package lnc_ring_tb_pkg;
     bit           grant_valid;
     int           grant_stop;
     int           rr_next;
+    stop_mask_t   block_seen;
+    bit           block_grant_valid;
+    int           block_grant_stop;
+    int           block_rr_next;
+    int           rest          [];
+    stop_events_t stop_events   [];
+    stop_events_t stop_events_d [];
     longint       steps;
     longint       trail_due   [$ ];
     ring_events_t events;
@@ -565,6 +572,9 @@ package lnc_ring_tb_pkg;
       data = new[geometry.loop_len];
       load = new[geometry.loop_len];
       active = new[geometry.stops];
+      rest = new[geometry.stops];
+      stop_events = new[geometry.stops];
+      stop_events_d = new[geometry.stops];
       cmd = new[geometry.stops];
       insert_data = new[geometry.stops];
       take = new[geometry.stops];
@@ -580,7 +590,11 @@ package lnc_ring_tb_pkg;
         hdr[j]  = '0;
         load[j] = 0;
       end
-      foreach (active[p]) active[p] = 0;
+      foreach (active[p]) begin
+        active[p] = 0;
+        rest[p] = 0;
+        stop_events[p] = '0;
+      end
       phase = 0;
       index = 0;
       resv_frame = 0;
@@ -588,6 +602,10 @@ package lnc_ring_tb_pkg;
       grant_valid = 0;
       grant_stop = 0;
       rr_next = 0;
+      block_seen = '0;
+      block_grant_valid = 0;
+      block_grant_stop = 0;
+      block_rr_next = 0;
       steps = 0;
       trail_due.delete();
       events = '0;
@@ -624,6 +642,7 @@ package lnc_ring_tb_pkg;
         end
       end
       foreach (active[p]) active[p] = !bypass[p];
+      stop_events = stop_events_d;
       hdr  = nh;
       data = nd;
       load = nl;
@@ -639,6 +658,7 @@ package lnc_ring_tb_pkg;
       bit        ok;
       bit        act;
       bit        inserting;
+      bit        resting;
       int        s1;
       s1 = geometry.stage1(pos);
       h = hdr[s1];
@@ -649,11 +669,13 @@ package lnc_ring_tb_pkg;
       act = active[pos] && h.ring_ready && ok;
       out = h;
       inserting = 0;
+      resting = rest[pos] > 0;
+      if (resting) rest[pos]--;
       if (act) begin
         bit fits;
         bit room;
         fits = int'(c.insert_hdr.msg) <= int'(MsgDmaWrite) && slot_for(c.insert_hdr) == h.kind;
-        room = !h.valid || (home && h.kind == SlotBlock && c.remove);
+        room = !h.valid || (h.kind == SlotBlock && c.remove);
         inserting = c.insert && fits && room && !(h.reserved && h.reserved_for != id);
         if (c.remove && h.valid) out.valid = 0;
         if (inserting) begin
@@ -680,6 +702,20 @@ package lnc_ring_tb_pkg;
         if (c.resp_write && is_probe_slot(h.kind)) out.resp = c.resp;
       end
       if (active[pos] && c.starving) out.starving[id] = 1'b1;
+      if (active[pos] && c.block_starving && !resting) out.block_starving[id] = 1'b1;
+      // Two loops of rest after a block insert into a reserved slot or while asking
+      if (inserting && h.kind == SlotBlock && ((h.reserved && h.reserved_for == id) ||
+                                               c.block_starving)) begin
+        rest[pos] = 2 * geometry.loop_len;
+      end
+      stop_events_d[pos] = '0;
+      stop_events_d[pos].probe_slot = h.ring_ready && is_probe_slot(h.kind);
+      stop_events_d[pos].block_slot = h.ring_ready && h.kind == SlotBlock;
+      if (h.ring_ready && ok && out.valid) begin
+        stop_events_d[pos].probe_busy = is_probe_slot(h.kind) && out.msg != MsgEvictNotice;
+        stop_events_d[pos].notice_busy = is_probe_slot(h.kind) && out.msg == MsgEvictNotice;
+        stop_events_d[pos].block_busy = h.kind == SlotBlock;
+      end
       out.parity = hdr_parity(out) ^ !ok;
       out_load   = out.valid && h.kind == SlotBlock;
       out_data   = out_load ? (inserting ? insert_data[pos] : data[s1]) : data[s1+1];
@@ -692,14 +728,24 @@ package lnc_ring_tb_pkg;
       bit         checking;
       bit         fail;
       bit         reserve;
+      int         reserve_for;
       bit         old_valid;
       int         old_stop;
+      bit         old_block_valid;
+      int         old_block_stop;
       stop_mask_t collected;
+      stop_mask_t block_collected;
       kind = slot_kind_e'(index % 3);
       frame = index / 3;
       checking = phase != 0;
       fail = checking && !hdr_parity_ok(link);
-      reserve = grant_valid && frame == resv_frame;
+      if (kind == SlotBlock) begin
+        reserve = block_grant_valid && frame == 0;
+        reserve_for = block_grant_stop;
+      end else begin
+        reserve = grant_valid && frame == resv_frame;
+        reserve_for = grant_stop;
+      end
       if (!checking || fail) begin
         out = '0;
         out.kind = kind;
@@ -709,11 +755,12 @@ package lnc_ring_tb_pkg;
         out = link;
         out.ring_ready = 1;
         out.starving = '0;
+        out.block_starving = '0;
         if (trail_due.size() > 0 && trail_due[0] == steps) out.resp = RespNone;
       end
       if (trail_due.size() > 0 && trail_due[0] == steps) void'(trail_due.pop_front());
       out.reserved = reserve;
-      out.reserved_for = reserve ? stop_id_t'(grant_stop) : '0;
+      out.reserved_for = reserve ? stop_id_t'(reserve_for) : '0;
       out.parity = hdr_parity(out);
       out_load = checking && !fail && link.valid && kind == SlotBlock;
       out_data = out_load ? link_data : data[0];
@@ -731,8 +778,11 @@ package lnc_ring_tb_pkg;
       end
 
       collected = (checking && !fail) ? (link.starving & present) : '0;
+      block_collected = (checking && !fail) ? (link.block_starving & present) : '0;
       old_valid = grant_valid;
       old_stop  = grant_stop;
+      old_block_valid = block_grant_valid;
+      old_block_stop  = block_grant_stop;
       if (index == geometry.loop_len - 1) begin
         if (checking) begin
           if (!(grant_valid && seen[grant_stop])) begin
@@ -747,14 +797,30 @@ package lnc_ring_tb_pkg;
               end
             end
           end
+          if (!(block_grant_valid && block_seen[block_grant_stop])) begin
+            block_grant_valid = 0;
+            for (int k = 0; k < NumStopIds; k++) begin
+              int candidate;
+              candidate = (block_rr_next + k) % NumStopIds;
+              if (!block_grant_valid && block_seen[candidate]) begin
+                block_grant_valid = 1;
+                block_grant_stop = candidate;
+                block_rr_next = (candidate + 1) % NumStopIds;
+              end
+            end
+          end
           resv_frame = (resv_frame + 1) % geometry.frames;
         end
         seen = collected;
+        block_seen = block_collected;
         if (phase < 2) phase++;
       end else begin
         seen |= collected;
+        block_seen |= block_collected;
       end
       events.grant_change = (grant_valid != old_valid) || (grant_valid && grant_stop != old_stop);
+      events.block_grant_change = (block_grant_valid != old_block_valid) ||
+          (block_grant_valid && block_grant_stop != old_block_stop);
       ring_ready = phase == 2;
       index = (index + 1) % geometry.loop_len;
     endfunction
@@ -781,7 +847,9 @@ package lnc_ring_tb_pkg;
     probe_resp_t  fixed_resp;
     int           accept_percent;
     int           starve_after;
+    int           block_after;
     bit           force_starving;
+    bit           force_block_starving;
     bit           bypassed;
     longint       bypass_since;
     bit           illegal;
@@ -797,6 +865,7 @@ package lnc_ring_tb_pkg;
       id = geometry.id_at[pos];
       home = geometry.is_home(pos);
       accept_percent = 100;
+      block_after = geometry.loop_len;
       first_valid = -1;
     endfunction
 
@@ -804,6 +873,7 @@ package lnc_ring_tb_pkg;
       send_q.delete();
       trail_q.delete();
       force_starving = 0;
+      force_block_starving = 0;
       bypassed = 0;
       first_valid = -1;
     endfunction
@@ -820,7 +890,23 @@ package lnc_ring_tb_pkg;
 
     function bit starving();
       if (force_starving) return 1;
-      foreach (send_q[i]) if (send_q[i].reserved_only) return 1;
+      foreach (send_q[i]) begin
+        if (send_q[i].reserved_only && !is_block_msg(send_q[i].hdr.msg)) return 1;
+      end
+      return 0;
+    endfunction
+
+    // A block that has waited one loop asks for the block grant
+    function bit block_starving(longint cycle);
+      if (force_block_starving) return 1;
+      foreach (send_q[i]) begin
+        longint since;
+        if (!is_block_msg(send_q[i].hdr.msg)) continue;
+        if (send_q[i].reserved_only) return 1;
+        since = send_q[i].ready_cycle > send_q[i].queued_cycle ? send_q[i].ready_cycle :
+            send_q[i].queued_cycle;
+        if (block_after > 0 && cycle - since >= block_after) return 1;
+      end
       return 0;
     endfunction
 
@@ -865,7 +951,8 @@ package lnc_ring_tb_pkg;
       // Escalation of messages that waited too long
       if (starve_after > 0) begin
         foreach (send_q[i]) begin
-          if (!send_q[i].reserved_only && cycle - send_q[i].queued_cycle > starve_after) begin
+          if (!send_q[i].reserved_only && !is_block_msg(send_q[i].hdr.msg) &&
+              cycle - send_q[i].queued_cycle > starve_after) begin
             send_q[i].reserved_only = 1;
             if (!is_block_msg(send_q[i].hdr.msg)) send_q[i].hdr.escalated = 1;
           end
@@ -891,6 +978,7 @@ package lnc_ring_tb_pkg;
           cmd.resp_write = 1'($urandom);
           cmd.resp = probe_resp_t'($urandom);
           cmd.starving = 1'($urandom);
+          cmd.block_starving = 1'($urandom);
           insert_data = random_line_data();
           take = 1'($urandom);
           junk_commands++;
@@ -905,7 +993,10 @@ package lnc_ring_tb_pkg;
           take = 1'($urandom);
           illegal_counts[0]++;
         end
-        if (!(bypassed && cycle > bypass_since)) cmd.starving = starving();
+        if (!(bypassed && cycle > bypass_since)) begin
+          cmd.starving = starving();
+          cmd.block_starving = block_starving(cycle);
+        end
         return;
       end
       if (first_valid < 0) first_valid = cycle;
@@ -974,8 +1065,9 @@ package lnc_ring_tb_pkg;
         end
       end
 
-      // Insertion into an empty slot, or a home's refill of a block slot
-      if ((!h.valid || (home && removing && h.kind == SlotBlock)) &&
+      // Insertion into an empty slot, or the refill of a block slot
+      cmd.block_starving = block_starving(cycle);
+      if ((!h.valid || (removing && h.kind == SlotBlock)) &&
           !(h.reserved && h.reserved_for != id)) begin
         foreach (send_q[i]) begin
           if (fits(send_q[i], h, cycle)) begin
@@ -1045,8 +1137,8 @@ package lnc_ring_tb_pkg;
           illegal_counts[3]++;
         end
         4:
-        if (removing && !(home && h.kind == SlotBlock)) begin
-          // Refill of a slot this stop empties
+        if (removing && h.kind != SlotBlock) begin
+          // Refill of a probe slot this stop empties
           cmd.insert = 1;
           cmd.insert_hdr = random_hdr();
           cmd.insert_hdr.msg = h.kind == SlotBlock ? MsgDataReply : MsgReadShared;

@@ -2,8 +2,9 @@
 // per frame, and every slot is rewritten as it enters the first of them. After
 // reset the first loop stamps kind and frame into empty slots and the second
 // sets ring_ready. From then on it frees slots that fail parity, collects and
-// clears the starvation masks, grants one starving stop at a time and stamps
-// that stop's reservation on one frame per loop.
+// clears both starvation masks, and runs two round-robin grants. The probe
+// grant reserves the two probe slots of one frame per loop, moving on a frame
+// every loop, and the block grant reserves the block slot of frame 0.
 module lnc_ring_master #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
@@ -26,6 +27,7 @@ module lnc_ring_master #(
   localparam int unsigned Stages = (Padding < 1) ? 1 : Padding;
   localparam int unsigned NumFrames = Cfg.num_frames;
   localparam frame_t LastFrame = frame_t'(NumFrames - 1);
+  localparam frame_t BlockFrame = frame_t'(0);
 
   if (Padding < 1) begin : g_bad_padding
     $fatal(1, "lnc_ring_master: %0d frames leave %0d padding stages", NumFrames, Padding);
@@ -94,6 +96,9 @@ module lnc_ring_master #(
   stop_id_t         grant_stop_q;
   frame_t           resv_frame_q;
   stop_mask_t       seen_q;
+  logic             block_grant_valid_q;
+  stop_id_t         block_grant_stop_q;
+  stop_mask_t       block_seen_q;
 
   // Parity check and the fresh header
   logic             parity_fail;
@@ -110,8 +115,17 @@ module lnc_ring_master #(
   assign hdr_in = slot_i.hdr;
   assign parity_fail = checking && !hdr_parity_ok(hdr_in);
   assign restamp = !checking || parity_fail;
-  assign reserve_here = grant_valid_q && (frame_q == resv_frame_q);
-  assign reserve_for = reserve_here ? grant_stop_q : '0;
+  always_comb begin
+    reserve_here = 1'b0;
+    reserve_for  = '0;
+    if (kind_q == SlotBlock) begin
+      reserve_here = block_grant_valid_q && (frame_q == BlockFrame);
+      reserve_for  = reserve_here ? block_grant_stop_q : '0;
+    end else begin
+      reserve_here = grant_valid_q && (frame_q == resv_frame_q);
+      reserve_for  = reserve_here ? grant_stop_q : '0;
+    end
+  end
 
   // A freed probe may already have collected answers in the trailing slot of
   // its parity, three slots behind. Nobody would clear them, so we do.
@@ -131,6 +145,7 @@ module lnc_ring_master #(
     kept              = hdr_in;
     kept.ring_ready   = 1'b1;
     kept.starving     = '0;
+    kept.block_starving = '0;
     kept.reserved     = reserve_here;
     kept.reserved_for = reserve_for;
     if (clear_resp) begin
@@ -139,6 +154,7 @@ module lnc_ring_master #(
     kept.parity = hdr_in.parity
         ^ !hdr_in.ring_ready
         ^ (^hdr_in.starving)
+        ^ (^hdr_in.block_starving)
         ^ (hdr_in.reserved ^ reserve_here)
         ^ (^(hdr_in.reserved_for ^ reserve_for))
         ^ (clear_resp && (^hdr_in.resp));
@@ -249,6 +265,56 @@ module lnc_ring_master #(
     end
   end
 
+  // Block grant
+  // Decided at the same point as the probe grant, from its own mask
+  stop_mask_t block_collected;
+  logic       block_keep;
+  logic       block_pick_valid;
+  stop_mask_t block_pick_onehot;
+  stop_id_t   block_pick_stop;
+  logic       block_pick_accept;
+  logic       block_grant_valid_d;
+  stop_id_t   block_grant_stop_d;
+
+  assign block_collected = (checking && !parity_fail) ? (hdr_in.block_starving & StopsPresent) : '0;
+  assign block_keep = block_grant_valid_q && block_seen_q[block_grant_stop_q];
+  assign block_pick_accept = decide && !block_keep && block_pick_valid;
+
+  lnc_rr_arbiter #(
+      .NumRequesters(NumStopIds)
+  ) u_block_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (block_seen_q),
+      .grant_o      (block_pick_onehot),
+      .grant_index_o(block_pick_stop),
+      .valid_o      (block_pick_valid),
+      .ready_i      (block_pick_accept)
+  );
+
+  always_comb begin
+    block_grant_valid_d = block_grant_valid_q;
+    block_grant_stop_d  = block_grant_stop_q;
+    if (decide && !block_keep) begin
+      block_grant_valid_d = block_pick_valid;
+      if (block_pick_valid) begin
+        block_grant_stop_d = block_pick_stop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_seen_q        <= '0;
+      block_grant_valid_q <= 1'b0;
+      block_grant_stop_q  <= '0;
+    end else begin
+      block_seen_q        <= loop_end ? block_collected : (block_seen_q | block_collected);
+      block_grant_valid_q <= block_grant_valid_d;
+      block_grant_stop_q  <= block_grant_stop_d;
+    end
+  end
+
   // Events
   ring_events_t events_d;
 
@@ -265,6 +331,8 @@ module lnc_ring_master #(
     events_d.parity_frame = parity_fail ? frame_q : '0;
     events_d.grant_change = (grant_valid_d != grant_valid_q) ||
                             (grant_valid_d && (grant_stop_d != grant_stop_q));
+    events_d.block_grant_change = (block_grant_valid_d != block_grant_valid_q) ||
+        (block_grant_valid_d && (block_grant_stop_d != block_grant_stop_q));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,9 +373,9 @@ module lnc_ring_master #(
   mst_stage_copy :
   assert property (##1 hdr_q[0] == $past(hdr_d));
 
-  // Every header leaves the master with good parity and a cleared mask
+  // Every header leaves the master with good parity and cleared masks
   mst_parity_out :
-  assert property (hdr_parity_ok(hdr_d) && hdr_d.starving == '0);
+  assert property (hdr_parity_ok(hdr_d) && hdr_d.starving == '0 && hdr_d.block_starving == '0);
 
   mst_first_loop_empty :
   assert property (!checking |-> !hdr_d.valid && !hdr_d.ring_ready);
@@ -325,13 +393,39 @@ module lnc_ring_master #(
   mst_trailing_clear :
   assert property (clear_resp |-> hdr_d.resp == RespNone);
 
-  // Reservations cover the three slots of one frame while a grant lives
+  // The probe grant reserves the probe slots of one frame, the block grant the
+  // block slot of frame 0
   mst_reserved_stamp :
   assert property (hdr_d.reserved == reserve_here &&
-                   (!reserve_here || hdr_d.reserved_for == grant_stop_q));
+                   (!reserve_here || hdr_d.reserved_for ==
+                    ((kind_q == SlotBlock) ? block_grant_stop_q : grant_stop_q)));
 
-  mst_reserve_here :
-  assert property (reserve_here == (grant_valid_q && frame_q == resv_frame_q));
+  mst_reserve_probe :
+  assert property (kind_q != SlotBlock |->
+                   reserve_here == (grant_valid_q && frame_q == resv_frame_q));
+
+  mst_reserve_block :
+  assert property (kind_q == SlotBlock |->
+                   reserve_here == (block_grant_valid_q && frame_q == BlockFrame));
+
+  mst_block_grant_present :
+  assert property (block_grant_valid_q |-> StopsPresent[block_grant_stop_q]);
+
+  mst_block_grant_loop_aligned :
+  assert property (!decide |-> block_grant_valid_d == block_grant_valid_q &&
+                   block_grant_stop_d == block_grant_stop_q);
+
+  mst_block_grant_ends :
+  assert property (decide && block_grant_valid_q && !block_seen_q[block_grant_stop_q] |->
+                   !block_grant_valid_d || block_grant_stop_d != block_grant_stop_q);
+
+  mst_block_grant_held :
+  assert property (decide && block_keep |->
+                   block_grant_valid_d && block_grant_stop_d == block_grant_stop_q);
+
+  mst_block_grant_requested :
+  assert property (decide && !block_keep && block_pick_valid |-> block_seen_q[block_pick_stop] &&
+                   block_pick_onehot == (stop_mask_t'(1) << block_pick_stop));
 
   mst_grant_present :
   assert property (grant_valid_q |-> StopsPresent[grant_stop_q]);
@@ -373,7 +467,8 @@ module lnc_ring_master #(
   end
 
   mst_known :
-  assert property (!$isunknown({hdr_q[0], events_o, grant_valid_q, grant_stop_q}));
+  assert property (!$isunknown({hdr_q[0], events_o, grant_valid_q, grant_stop_q,
+                                block_grant_valid_q, block_grant_stop_q}));
 `endif
 
 endmodule

@@ -2,7 +2,10 @@
 // the first register and answers in the same cycle with a command that shapes
 // the slot on its way into the second, so all of the agent's decision sits
 // between the two registers. In bypass the same registers carry every slot
-// unchanged and the agent is ignored.
+// unchanged and the agent is ignored. After the stop sends a block into a
+// slot reserved for it, or while asking for the block grant, it keeps its
+// block-starvation bit down for two loops, so the master sees a whole window
+// without it and passes the block grant on.
 module lnc_ring_stop #(
     parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = lnc_pkg::stop_id_t'(0)
@@ -23,7 +26,8 @@ module lnc_ring_stop #(
     input  lnc_pkg::stop_cmd_t  cmd_i,
     // verilator lint_on UNUSEDSIGNAL
     input  lnc_pkg::line_data_t insert_data_i,
-    input  logic                take_i
+    input  logic                take_i,
+    output lnc_pkg::stop_events_t events_o
 );
 
   import lnc_pkg::*;
@@ -32,6 +36,8 @@ module lnc_ring_stop #(
   localparam bit IsHome = (StopIndex >= HomeStopBase) && (StopIndex < HomeStopBase + Cfg.num_homes);
   localparam bit IsNode = StopIndex < Cfg.num_nodes;
   localparam bit IsIo = Cfg.io_present && (StopIndex == IoStopId);
+  localparam int unsigned RestCycles = 2 * ring_stages(Cfg);
+  localparam int unsigned RestWidth = $clog2(RestCycles + 1);
 
   if (!(IsHome || IsNode || IsIo)) begin : g_bad_stop_id
     $fatal(1, "lnc_ring_stop: stop id %0d is not part of the configuration", StopIndex);
@@ -115,6 +121,9 @@ module lnc_ring_stop #(
   logic take_go;
   logic resp_go;
   logic starve_go;
+  logic block_starve_go;
+  logic reserved_mine;
+  logic block_rest;
   logic valid_out;
 
   assign is_block = hdr1_q.kind == SlotBlock;
@@ -123,18 +132,16 @@ module lnc_ring_stop #(
   assign insert_kind = kind_for(cmd_i.insert_hdr.msg, line_parity(cmd_i.insert_hdr.line));
   assign insert_fits = known_msg(cmd_i.insert_hdr.msg) && (insert_kind == hdr1_q.kind);
 
-  // Only a home may refill a block slot that it empties in the same pass
-  if (IsHome) begin : g_home_room
-    assign room = !hdr1_q.valid || (is_block && cmd_i.remove);
-  end else begin : g_room
-    assign room = !hdr1_q.valid;
-  end
+  // A block slot may be refilled in the pass that empties it, a probe slot never
+  assign room = !hdr1_q.valid || (is_block && cmd_i.remove);
+  assign reserved_mine = hdr1_q.reserved && (hdr1_q.reserved_for == StopId);
 
   assign remove_go = act && cmd_i.remove;
   assign insert_go = act && cmd_i.insert && insert_fits && !reserved_other && room;
   assign take_go   = act && take_i && hdr1_q.valid && is_block && !cmd_i.remove;
   assign resp_go   = act && cmd_i.resp_write && is_probe;
   assign starve_go = active_q && cmd_i.starving;
+  assign block_starve_go = active_q && cmd_i.block_starving && !block_rest;
   assign valid_out = (hdr1_q.valid && !remove_go) || insert_go;
 
   // Outgoing parity
@@ -156,7 +163,8 @@ module lnc_ring_stop #(
       ^ (insert_go && (old_message_parity ^ new_message_parity))
       ^ (take_go && !taken_before)
       ^ (resp_go && ((^hdr1_q.resp) ^ (^cmd_i.resp)))
-      ^ (starve_go && !hdr1_q.starving[StopIndex]);
+      ^ (starve_go && !hdr1_q.starving[StopIndex])
+      ^ (block_starve_go && !hdr1_q.block_starving[StopIndex]);
 
   // Outgoing header
   slot_hdr_t hdr2_d;
@@ -188,7 +196,27 @@ module lnc_ring_stop #(
     if (starve_go) begin
       hdr2_d.starving[StopIndex] = 1'b1;
     end
+    if (block_starve_go) begin
+      hdr2_d.block_starving[StopIndex] = 1'b1;
+    end
     hdr2_d.parity = parity_out;
+  end
+
+  // Rest after a reserved block insert
+  logic [RestWidth-1:0] rest_count_q;
+  logic                 rest_start;
+
+  assign rest_start = insert_go && is_block && (reserved_mine || cmd_i.block_starving);
+  assign block_rest = rest_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_count_q <= '0;
+    end else if (rest_start) begin
+      rest_count_q <= RestWidth'(RestCycles);
+    end else if (block_rest) begin
+      rest_count_q <= rest_count_q - 1'b1;
+    end
   end
 
   // Second stage
@@ -217,6 +245,31 @@ module lnc_ring_stop #(
 
   assign slot_o.hdr  = hdr2_q;
   assign slot_o.data = data2_q;
+
+  // Occupancy of the leaving slot
+  // A header that arrived with bad parity leaves with bad parity, so the flag
+  // of the first stage stands for the leaving header too.
+  stop_events_t events_d;
+  logic         counted;
+
+  assign counted = hdr1_q.ring_ready && parity_ok_q;
+
+  always_comb begin
+    events_d             = '0;
+    events_d.probe_slot  = hdr1_q.ring_ready && is_probe;
+    events_d.block_slot  = hdr1_q.ring_ready && is_block;
+    events_d.probe_busy  = counted && is_probe && hdr2_d.valid && (hdr2_d.msg != MsgEvictNotice);
+    events_d.notice_busy = counted && is_probe && hdr2_d.valid && (hdr2_d.msg == MsgEvictNotice);
+    events_d.block_busy  = counted && is_block && hdr2_d.valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_o <= '0;
+    end else begin
+      events_o <= events_d;
+    end
+  end
 
 `ifndef SYNTHESIS
   default clocking cb @(posedge clk_i);
@@ -262,15 +315,9 @@ module lnc_ring_stop #(
   assert property (active_q && cmd_i.remove |-> act && hdr1_q.valid)
   else $error("stop %0d: remove without a message", StopIndex);
 
-  if (IsHome) begin : g_refill_rule
-    cmd_refill :
-    assert property (active_q && cmd_i.remove && cmd_i.insert |-> is_block)
-    else $error("stop %0d: refill of a probe slot it empties", StopIndex);
-  end else begin : g_refill_rule
-    cmd_refill :
-    assert property (!(active_q && cmd_i.remove && cmd_i.insert))
-    else $error("stop %0d: refill of a slot it empties", StopIndex);
-  end
+  cmd_refill :
+  assert property (active_q && cmd_i.remove && cmd_i.insert |-> is_block)
+  else $error("stop %0d: refill of a probe slot it empties", StopIndex);
 
   cmd_resp_probe :
   assert property (active_q && cmd_i.resp_write |-> act && is_probe)
@@ -305,19 +352,14 @@ module lnc_ring_stop #(
 
   stop_silent_agent :
   assert property (!cmd_i.remove && !cmd_i.insert && !cmd_i.resp_write && !cmd_i.starving &&
-                   !take_i |-> hdr2_d == hdr1_q);
+                   !cmd_i.block_starving && !take_i |-> hdr2_d == hdr1_q);
 
-  // A removed message leaves the stop in an empty slot unless a home refills it
+  // A removed message leaves the stop in an empty slot unless a block is refilled
   stop_remove_empties :
   assert property (remove_go && !insert_go |-> !hdr2_d.valid);
 
-  if (IsHome) begin : g_stop_refill_home
-    stop_refill_block :
-    assert property (remove_go && insert_go |-> is_block);
-  end else begin : g_stop_refill
-    stop_no_refill :
-    assert property (!(remove_go && insert_go));
-  end
+  stop_refill_block :
+  assert property (remove_go && insert_go |-> is_block);
 
   // Insertion only into an empty slot of the right kind that is free for this stop
   stop_insert_rules :
@@ -351,6 +393,27 @@ module lnc_ring_stop #(
   stop_starving :
   assert property (hdr2_d.starving == (hdr1_q.starving | (starve_go ? own_bit : '0)));
 
+  stop_block_starving :
+  assert property (hdr2_d.block_starving ==
+                   (hdr1_q.block_starving | (block_starve_go ? own_bit : '0)));
+
+  // Two loops without the block-starvation bit after a reserved block insert
+  stop_block_rest :
+  assert property (rest_start |=> !block_starve_go [* RestCycles]);
+
+  stop_rest_count :
+  assert property (rest_count_q <= RestWidth'(RestCycles));
+
+  // Events follow the leaving slot
+  stop_events_slot :
+  assert property (##1 events_o.probe_slot == (slot_o.hdr.ring_ready &&
+                                               is_probe_kind(slot_o.hdr.kind)) &&
+                   events_o.block_slot == (slot_o.hdr.ring_ready && slot_o.hdr.kind == SlotBlock));
+
+  stop_events_busy :
+  assert property (##1 (events_o.probe_busy || events_o.notice_busy || events_o.block_busy) |->
+                   slot_o.hdr.valid && hdr_parity_ok(slot_o.hdr));
+
   // Parity is regenerated on a good header and a bad one stays bad
   stop_parity_good :
   assert property (hdr_parity_ok(hdr1_q) |-> hdr_parity_ok(hdr2_d));
@@ -376,7 +439,7 @@ module lnc_ring_stop #(
 
   // No unknowns leave the stop
   stop_known :
-  assert property (!$isunknown({hdr2_q, view_o.valid}));
+  assert property (!$isunknown({hdr2_q, view_o.valid, events_o}));
 `endif
 
 endmodule

@@ -48,6 +48,10 @@ module lnc_cluster #(
   stop_cmd_t  cmd[NumStops];
   line_data_t insert_data[NumStops];
   logic       take[NumStops];
+  // Slot occupancy per position, for the counters
+  // verilator lint_off UNUSEDSIGNAL
+  lnc_pkg::stop_events_t stop_events[NumStops];
+  // verilator lint_on UNUSEDSIGNAL
 
   logic         ring_ready;
   ring_events_t ring_events;
@@ -84,7 +88,8 @@ module lnc_cluster #(
         .view_data_o  (view_data[position]),
         .cmd_i        (cmd[position]),
         .insert_data_i(insert_data[position]),
-        .take_i       (take[position])
+        .take_i       (take[position]),
+        .events_o     (stop_events[position])
     );
   end
 
