@@ -161,8 +161,16 @@ module tb_lnc_home_bench #(
   bit grant_valid;
   stop_id_t grant_stop;
   bit home_starving;
+  bit home_block_starving;
+  bit block_grant_valid;
   int max_retries;
   int count_grant_home, count_error_notice;
+
+  // Home events against what the stop port shows
+  int event_count[string];
+  int port_count[string];
+  int port_pending[string];
+  bit lookup_pending[3];
   bit generate_ops;
   int cycle;
   int stamp;
@@ -834,6 +842,7 @@ module tb_lnc_home_bench #(
 
   function automatic bit stop_starving(int id);
     if (id == int'(HomeId)) return home_starving;
+    // Only the home asks for the block grant in this bench
     if (id == IoStopId) return request[Bridge].active && request[Bridge].escalate;
     if (id < Bridge) return request[id].active && request[id].escalate;
     return 0;
@@ -849,11 +858,13 @@ module tb_lnc_home_bench #(
         if (!grant_valid && stop_starving(id)) begin
           grant_valid = 1'b1;
           grant_stop  = stop_id_t'(id);
-          if (id == int'(HomeId)) count_grant_home++;
         end
       end
     end
+    if (home_block_starving && !block_grant_valid) count_grant_home++;
+    block_grant_valid = home_block_starving;
     home_starving = 1'b0;
+    home_block_starving = 1'b0;
   endfunction
 
   // Ring step
@@ -864,6 +875,7 @@ module tb_lnc_home_bench #(
       model_init_done = u_mem.state_writes_done >= InitWrites;
       check_home();
       if (view.valid && cmd.starving) home_starving = 1'b1;
+      if (view.valid && cmd.block_starving) home_block_starving = 1'b1;
       if (events.write_error) begin
         seen_write_errors++;
         if (!u_mem.write_poison.exists(line_addr_t'(events.error_addr >> 6))) begin
@@ -872,6 +884,7 @@ module tb_lnc_home_bench #(
         end
       end
       if (events.read_error) seen_read_errors++;
+      count_home_events();
       for (int k = 0; k < Stages; k++) stage[k] = ring_q[k];
       for (int a = 0; a < Agents; a++) begin
         for (int l = 0; l < num_lines; l++) begin
@@ -888,8 +901,15 @@ module tb_lnc_home_bench #(
       stage[MasterStage].hdr.frame = frame_t'(stamp / 3);
       stage[MasterStage].hdr.ring_ready = 1'b1;
       stage[MasterStage].hdr.starving = '0;
-      stage[MasterStage].hdr.reserved = grant_valid && stamp / 3 == 0;
-      stage[MasterStage].hdr.reserved_for = grant_valid ? grant_stop : '0;
+      stage[MasterStage].hdr.block_starving = '0;
+      // Probe grant on the probe slots of frame 0, block grant on its block slot
+      if (stamp % 3 == 2) begin
+        stage[MasterStage].hdr.reserved = block_grant_valid && stamp / 3 == 0;
+        stage[MasterStage].hdr.reserved_for = block_grant_valid ? HomeId : '0;
+      end else begin
+        stage[MasterStage].hdr.reserved = grant_valid && stamp / 3 == 0;
+        stage[MasterStage].hdr.reserved_for = grant_valid ? grant_stop : '0;
+      end
       stage[MasterStage] = seal(stage[MasterStage]);
       stamp = (stamp + 1) % Loop;
 
@@ -898,9 +918,67 @@ module tb_lnc_home_bench #(
     end
   end
 
+  // Each event must pulse once for every matching action seen at the stop port.
+  // Lookups are probes of our lines that passed the stop after initialization.
+  function automatic void count_home_events();
+    bit ours;
+    bit probe;
+    ours = line_home(Cfg, view.hdr.line) == 0;
+    probe = view.valid && view.hdr.valid && ours && is_probe_kind(view.hdr.kind);
+    // Events are registered, so an action is matched one cycle later, and one
+    // that a reset cuts off is dropped with its event
+    foreach (port_pending[name]) port_count[name] += port_pending[name];
+    port_pending.delete();
+    // A probe's lookup result comes two cycles after it passed, once
+    // initialized, and its event a cycle later
+    port_count["lookup"] += lookup_pending[2];
+    lookup_pending[2] = lookup_pending[1] && u_home.init_done;
+    lookup_pending[1] = lookup_pending[0];
+    lookup_pending[0] = probe && view.hdr.msg != MsgEvictNotice;
+    event_count["read_line"] += events.read_line;
+    event_count["write_back"] += events.write_back;
+    event_count["notice"] += events.notice;
+    event_count["dma_write"] += events.dma_write;
+    event_count["lookup"] += events.state_hit + events.state_miss;
+    event_count["state_miss"] += events.state_miss;
+    event_count["nack"] += events.nack_state_miss + events.nack_busy + events.nack_full +
+        events.nack_init;
+    event_count["nack_state_miss"] += events.nack_state_miss;
+    event_count["nack_sent"] += events.nack_sent;
+    if (events.state_hit && events.state_miss) report("state hit and miss in one cycle");
+    if (view.valid && cmd.resp_write && cmd.resp.ack && cmd.resp.data_follows)
+      port_pending["read_line"]++;
+    if (view.valid && cmd.resp_write && cmd.resp.nack) port_pending["nack"]++;
+    if (view.valid && view.hdr.valid && view.hdr.kind == SlotBlock && ours) begin
+      if (view.hdr.msg == MsgWriteBack && cmd.remove) port_pending["write_back"]++;
+      if (view.hdr.msg == MsgDmaWrite && cmd.remove) port_pending["dma_write"]++;
+    end
+    if (probe && view.hdr.msg == MsgEvictNotice && cmd.remove) port_pending["notice"]++;
+  endfunction
+
+  function automatic void check_home_events();
+    string names[$] = '{"read_line", "write_back", "notice", "dma_write", "lookup", "nack"};
+    foreach (names[i]) begin
+      if (event_count[names[i]] != port_count[names[i]]) begin
+        report($sformatf("%0d %s events, %0d seen at the stop port", event_count[names[i]],
+                         names[i], port_count[names[i]]));
+      end
+    end
+    if (event_count["nack_sent"] != event_count["nack"]) report("nack causes do not add up");
+    if (event_count["nack_state_miss"] > event_count["state_miss"]) begin
+      report("more state-miss nacks than state misses");
+    end
+    $display("home events: reads %0d write-backs %0d notices %0d DMA writes %0d lookups %0d misses %0d nacks %0d",
+             event_count["read_line"], event_count["write_back"], event_count["notice"],
+             event_count["dma_write"], event_count["lookup"], event_count["state_miss"],
+             event_count["nack"]);
+  endfunction
+
   // Reset of every agent, the reference and the ring
   task automatic reset_all();
     rst_n = 1'b0;
+    port_pending.delete();
+    lookup_pending = '{0, 0, 0};
     for (int k = 0; k < Stages; k++) ring_q[k] = '0;
     for (int a = 0; a < Agents; a++) begin
       request[a] = '{
@@ -934,6 +1012,8 @@ module tb_lnc_home_bench #(
     grant_valid = 1'b0;
     grant_stop = '0;
     home_starving = 1'b0;
+    home_block_starving = 1'b0;
+    block_grant_valid = 1'b0;
     repeat (3) @(negedge clk);
     // In-flight writes are dropped by the reset, so the reference starts from memory
     for (int l = 0; l < num_lines; l++) begin
@@ -1077,6 +1157,7 @@ module tb_lnc_home_bench #(
     end
     if (read_errors > 0 && seen_read_errors == 0) report($sformatf("no read error was reported"));
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
+    check_home_events();
 
     $display("acks %0d nacks %0d silent %0d completed %0d", count_ack, count_nack, count_silent,
              count_completed);

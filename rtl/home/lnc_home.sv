@@ -52,8 +52,7 @@ module lnc_home #(
   localparam int unsigned ReplyTagBase = 0;
   localparam int unsigned StateTagBase = ReplyTagBase + ReplyBuffers;
   localparam int unsigned WriteTagBase = StateTagBase + StateFills;
-  localparam int unsigned StarveCycles = Cfg.retry_limit_reset * Loop;
-  localparam int unsigned StarveWidth = $clog2(StarveCycles + 2);
+  localparam int unsigned BlockWaitWidth = $clog2(Loop);
 
   typedef logic [TimerWidth-1:0] timer_t;
   typedef logic [WindowIndexWidth-1:0] window_index_t;
@@ -68,8 +67,17 @@ module lnc_home #(
     logic       escalated;
   } probe_t;
 
+  typedef enum logic [2:0] {
+    NackNone,
+    NackInit,
+    NackStateMiss,
+    NackBusy,
+    NackFull
+  } nack_cause_e;
+
   // What a decided probe will do when its trailing slot arrives
   typedef struct packed {
+    nack_cause_e cause;
     logic        valid;
     logic        answer;
     probe_resp_t resp;
@@ -367,10 +375,21 @@ module lnc_home #(
     // have read its ack yet when the probe passes it.
     if (!init_done || busy2_q || late_take || !result_hit || window2_q) begin
       decide.resp.nack = 1'b1;
+      if (!init_done) begin
+        decide.cause = NackInit;
+      end else if (!result_hit) begin
+        decide.cause = NackStateMiss;
+      end else begin
+        decide.cause = NackBusy;
+      end
     end else if (result_dirty) begin
       decide.answer = 1'b0;
-    end else if (record_other2_q || (needs_tracker && !tracker_ok)) begin
+    end else if (record_other2_q) begin
       decide.resp.nack = 1'b1;
+      decide.cause = NackBusy;
+    end else if (needs_tracker && !tracker_ok) begin
+      decide.resp.nack = 1'b1;
+      decide.cause = NackFull;
     end else begin
       decide.resp.ack = 1'b1;
       decide.allocate = needs_tracker;
@@ -564,28 +583,28 @@ module lnc_home #(
       .insert_done_i    (insert)
   );
 
-  // A home may refill a block slot it empties in the same pass
+  // A block slot may be refilled in the pass that empties it
   logic slot_free;
 
   assign slot_free = !hdr.valid || block_remove;
   assign insert = staged && view_i.valid && block_slot && slot_free &&
       (!hdr.reserved || hdr.reserved_for == StopId);
 
-  // Block-slot starvation
-  logic [StarveWidth-1:0] starve_count_q;
-  logic starving_q;
+  // Block grant request after one loop of waiting
+  logic [BlockWaitWidth-1:0] block_wait_q;
+  logic block_starving_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      starve_count_q <= '0;
-      starving_q <= 1'b0;
+      block_wait_q <= '0;
+      block_starving_q <= 1'b0;
+    end else if (!staged || insert) begin
+      block_wait_q <= '0;
+      block_starving_q <= 1'b0;
+    end else if (block_wait_q == BlockWaitWidth'(Loop - 1)) begin
+      block_starving_q <= 1'b1;
     end else begin
-      if (!staged || insert) begin
-        starve_count_q <= '0;
-      end else if (starve_count_q <= StarveWidth'(StarveCycles)) begin
-        starve_count_q <= starve_count_q + 1'b1;
-      end
-      starving_q <= staged && !insert && starve_count_q > StarveWidth'(StarveCycles);
+      block_wait_q <= block_wait_q + 1'b1;
     end
   end
 
@@ -597,7 +616,7 @@ module lnc_home #(
     cmd_o.insert_hdr = staged_hdr;
     cmd_o.resp_write = commit;
     cmd_o.resp = decide3_q.resp;
-    cmd_o.starving = starving_q;
+    cmd_o.block_starving = block_starving_q;
   end
 
   assign insert_data_o = staged_data;
@@ -692,6 +711,16 @@ module lnc_home #(
       events_o.read_error <= reply_read_error || state_fill_error;
       events_o.write_error <= block_write_error || state_write_error;
       events_o.unmatched_block <= unmatched;
+      events_o.read_line <= acked && decide3_q.allocate;
+      events_o.write_back <= block_alloc && block_here && hdr.msg == MsgWriteBack;
+      events_o.notice <= notice_take;
+      events_o.dma_write <= block_alloc && block_here && hdr.msg == MsgDmaWrite;
+      events_o.state_hit <= probe2_q.valid && init_done && result_hit;
+      events_o.state_miss <= probe2_q.valid && init_done && !result_hit;
+      events_o.nack_state_miss <= commit && decide3_q.cause == NackStateMiss;
+      events_o.nack_busy <= commit && decide3_q.cause == NackBusy;
+      events_o.nack_full <= commit && decide3_q.cause == NackFull;
+      events_o.nack_init <= commit && decide3_q.cause == NackInit;
       if (reply_read_error) begin
         events_o.error_addr <= reply_error_addr;
       end else if (block_write_error) begin
@@ -730,5 +759,11 @@ module lnc_home #(
   // Taken blocks always find an entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o || block_alloc) |-> block_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(notice_take && block_here));
+  // Every nack has exactly one cause
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide.valid && decide.answer |-> decide.resp.nack == (decide.cause != NackNone));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $countones({events_o.nack_state_miss, events_o.nack_busy, events_o.nack_full,
+                               events_o.nack_init}) == 32'(events_o.nack_sent));
 
 endmodule

@@ -440,14 +440,14 @@ module lnc_io_bridge #(
     done_q.data = done_data_q;
   end
 
-  // Waiting for a free probe or block slot, counted in loops
+  // Waiting for a free probe slot, counted in loops
   logic [$clog2(LoopCycles)-1:0] wait_cycles_q;
   logic [LoopCountWidth-1:0] wait_loops_q;
   logic wait_starving_q;
   logic any_waiting;
 
   always_comb begin
-    any_waiting = staging_valid_q;
+    any_waiting = 1'b0;
     for (int i = 0; i < NumSlots; i++) begin
       if (normal_ok[0][i] || normal_ok[1][i]) any_waiting = 1'b1;
     end
@@ -458,7 +458,7 @@ module lnc_io_bridge #(
       wait_cycles_q   <= '0;
       wait_loops_q    <= '0;
       wait_starving_q <= 1'b0;
-    end else if (probe_fire || block_fire || !any_waiting) begin
+    end else if (probe_fire || !any_waiting) begin
       wait_cycles_q   <= '0;
       wait_loops_q    <= '0;
       wait_starving_q <= 1'b0;
@@ -470,6 +470,24 @@ module lnc_io_bridge #(
         wait_cycles_q <= wait_cycles_q + 1'b1;
       end
       if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) wait_starving_q <= 1'b1;
+    end
+  end
+
+  // The staged DmaWrite asks for the block grant after one loop
+  logic [$clog2(LoopCycles)-1:0] block_wait_q;
+  logic block_starving_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_wait_q     <= '0;
+      block_starving_q <= 1'b0;
+    end else if (block_fire || !staging_valid_q) begin
+      block_wait_q     <= '0;
+      block_starving_q <= 1'b0;
+    end else if (block_wait_q == ($clog2(LoopCycles))'(LoopCycles - 1)) begin
+      block_starving_q <= 1'b1;
+    end else begin
+      block_wait_q <= block_wait_q + 1'b1;
     end
   end
 
@@ -509,6 +527,7 @@ module lnc_io_bridge #(
       else take_o = 1'b1;
     end
     cmd_o.starving = starving_q;
+    cmd_o.block_starving = block_starving_q;
   end
 
   assign insert_data_o = staging_data_q;

@@ -326,20 +326,24 @@ module lnc_node #(
   assign sent_valid = block_insert || notice_insert;
   assign sent_line  = block_insert ? block_hdr_q.line : notice_hdr_q[notice_parity].line;
 
-  // Wait for a slot, counted in loops, asks for the starvation grant
+  // Wait for a slot
+  // A notice asks for the probe grant after the retry limit in loops, the
+  // staged block asks for the block grant after one loop.
   logic [LoopCycleWidth-1:0] wait_cycles_q;
   logic [LoopCountWidth-1:0] wait_loops_q;
   logic send_starving_q;
   logic send_waiting;
+  logic [LoopCycleWidth-1:0] block_wait_q;
+  logic block_starving_q;
 
-  assign send_waiting = block_valid_q || notice_valid_q != '0;
+  assign send_waiting = notice_valid_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_cycles_q   <= '0;
       wait_loops_q    <= '0;
       send_starving_q <= 1'b0;
-    end else if (sent_valid || !send_waiting) begin
+    end else if (notice_insert || !send_waiting) begin
       wait_cycles_q   <= '0;
       wait_loops_q    <= '0;
       send_starving_q <= 1'b0;
@@ -354,10 +358,25 @@ module lnc_node #(
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_wait_q     <= '0;
+      block_starving_q <= 1'b0;
+    end else if (block_insert || !block_valid_q) begin
+      block_wait_q     <= '0;
+      block_starving_q <= 1'b0;
+    end else if (block_wait_q == LoopCycleWidth'(LoopCycles - 1)) begin
+      block_starving_q <= 1'b1;
+    end else begin
+      block_wait_q <= block_wait_q + 1'b1;
+    end
+  end
+
   // Stop command
   always_comb begin
     cmd_o = request_cmd;
     cmd_o.starving = request_cmd.starving || send_starving_q;
+    cmd_o.block_starving = block_starving_q;
     if (snoop_resp_write) begin
       cmd_o.resp_write = 1'b1;
       cmd_o.resp = snoop_resp;
