@@ -159,6 +159,8 @@ module tb_lnc_io_bridge #(
   longint unsigned node_window[int][longint unsigned];
   bit poisoned[longint unsigned];
   longint unsigned dma_on_ring[longint unsigned];
+  longint unsigned home_window[longint unsigned];
+  bit wb_on_ring[longint unsigned];
 
   // Reference memory from the AXI rules, with bytes made unknown by resets
   byte unsigned ref_mem[longint unsigned];
@@ -265,6 +267,13 @@ module tb_lnc_io_bridge #(
     if (!is_read && !is_write) return;
     if (id >= stop_id_t'(HomeStopBase) && id < IoId) begin
       if (line_home(TbCfg, line_addr_t'(line)) != int'(id - stop_id_t'(HomeStopBase))) return;
+      // The home covers a transfer it acked, dirty or not, until one loop
+      // and a cycle after the ack passed it
+      if (home_window.exists(line) && cycle - 3 <= home_window[line]) begin
+        write = 1'b1;
+        resp.nack = 1'b1;
+        return;
+      end
       if (dirty.exists(line) && dirty[line]) return;
       write = 1'b1;
       if (!probe.escalated && $urandom_range(99) < home_nack) begin
@@ -279,6 +288,7 @@ module tb_lnc_io_bridge #(
         block_queue[k].push_back(reply);
       end else begin
         dirty[line] = 1;
+        home_window[line] = cycle + Loop + 1;
       end
     end else if (is_node(id)) begin
       if (owner.exists(line) && owner[line] == int'(id)) begin
@@ -420,6 +430,7 @@ module tb_lnc_io_bridge #(
                 removed = 1;
               end
             end else if (v.hdr.msg == MsgWriteBack) begin
+              wb_on_ring.delete(line);
               home_mem[line] = view_data[k];
               dirty[line] = 0;
               node_window[int'(v.hdr.source)][line] = cycle + 2 * Loop;
@@ -433,6 +444,7 @@ module tb_lnc_io_bridge #(
         if (!removed && may_insert(v, id)) begin
           if (v.hdr.kind == SlotBlock && block_queue[k].size() > 0) begin
             automatic block_t b = block_queue[k].pop_front();
+            if (b.hdr.msg == MsgWriteBack) wb_on_ring[b.hdr.line] = 1;
             tb_cmd[k].insert = 1'b1;
             tb_cmd[k].insert_hdr = b.hdr;
             tb_data[k] = b.data;
@@ -470,22 +482,106 @@ module tb_lnc_io_bridge #(
   end
 
   // Bridge traffic seen on the ring
+  // Rules 4 and 5 decide every nack of the bridge. It owns a line from the
+  // cycle after it reads the ack of its write until it inserts the DmaWrite,
+  // and its window runs for one loop and a cycle after each pass of that
+  // DmaWrite. A probe that passes in either nacks; one that passes up to three
+  // cycles before the bridge owns the line may nack, since the commit finds
+  // the bridge owner.
+  typedef struct {
+    bit              valid;
+    longint unsigned line;
+    bit              must;
+    bit              may;
+  } bridge_seen_t;
+
+  bridge_seen_t    bridge_seen[3];
+  msg_e            bridge_msg[longint unsigned];
+  longint unsigned bridge_returned[longint unsigned];
+  longint unsigned bridge_owner_from[longint unsigned];
+  longint unsigned bridge_last_pass[longint unsigned];
+
+  function automatic void bridge_reset();
+    foreach (bridge_seen[i]) bridge_seen[i] = '{valid: 0, line: 0, must: 0, may: 0};
+    bridge_msg.delete();
+    bridge_returned.delete();
+    bridge_owner_from.delete();
+    bridge_last_pass.delete();
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       automatic stop_view_t v = view[BridgePos];
       automatic stop_cmd_t c = cmd[BridgePos];
+      automatic int slot = int'(cycle % 3);
+      automatic bridge_seen_t now = '{valid: 0, line: 0, must: 0, may: 0};
+      automatic bridge_seen_t due = bridge_seen[slot];
+      automatic longint unsigned line = v.hdr.line;
+      automatic bit window_open;
+      automatic bit owner;
+
+      // Ownership and windows from the bridge's own messages
       if (c.insert && v.valid && !v.hdr.valid && is_probe_kind(v.hdr.kind)) begin
         bridge_probes++;
         if (c.insert_hdr.escalated) bridge_escalated++;
+        bridge_msg[c.insert_hdr.line] = c.insert_hdr.msg;
       end
+      if (v.valid && v.hdr.valid && is_probe_kind(v.hdr.kind) && v.hdr.source == IoId &&
+          c.remove) begin
+        bridge_returned[v.hdr.line] = cycle;
+      end
+      foreach (bridge_returned[l]) begin
+        if (cycle == bridge_returned[l] + 3) begin
+          if (v.hdr.resp.ack && bridge_msg[l] inside {MsgWriteFull, MsgWritePartial}) begin
+            bridge_owner_from[l] = cycle + 1;
+          end
+          bridge_returned.delete(l);
+        end
+      end
+
+      // The probe passing now, judged by the state as it passes
+      if (v.valid && v.hdr.valid && is_probe_kind(v.hdr.kind) && v.hdr.source != IoId &&
+          v.hdr.msg != MsgEvictNotice) begin
+        owner = bridge_owner_from.exists(line) && cycle >= bridge_owner_from[line];
+        window_open = bridge_last_pass.exists(line) && cycle > bridge_last_pass[line] &&
+            cycle <= bridge_last_pass[line] + Loop + 1;
+        now = '{valid: 1, line: line, must: owner || window_open, may: 0};
+        now.may = now.must || bridge_owner_from.exists(line) || (bridge_returned.exists(line) &&
+            bridge_msg[line] inside {MsgWriteFull, MsgWritePartial});
+      end
+
       if (c.insert && v.valid && !v.hdr.valid && v.hdr.kind == SlotBlock &&
           c.insert_hdr.msg == MsgDmaWrite) begin
         dma_on_ring[c.insert_hdr.line] = c.insert_hdr.byte_mask;
+        bridge_owner_from.delete(c.insert_hdr.line);
+        bridge_last_pass[c.insert_hdr.line] = cycle;
+      end else if (v.valid && v.hdr.valid && v.hdr.kind == SlotBlock &&
+                   v.hdr.msg == MsgDmaWrite && v.hdr.source == IoId) begin
+        bridge_last_pass[line] = cycle;
       end
-      if (c.resp_write && c.resp.nack) begin
-        if (dma_on_ring.size() > 0) window_nacks++;
-        else owner_nacks++;
+
+      // The answer to the probe that passed three cycles ago
+      if (due.valid && is_probe_kind(v.hdr.kind)) begin
+        automatic bit nacked = c.resp_write && c.resp.nack;
+        if (nacked && !due.may) begin
+          $display("ERROR: bridge nacked a probe to line %0h that it neither owns nor covers",
+                   due.line);
+          errors++;
+        end else if (nacked && bridge_owner_from.exists(due.line)) begin
+          owner_nacks++;
+        end else if (nacked) begin
+          window_nacks++;
+        end
+        if (!nacked && due.must && v.hdr.resp == RespNone) begin
+          $display("ERROR: bridge left a probe to line %0h unanswered while owner or in its window",
+                   due.line);
+          errors++;
+        end
+      end else if (c.resp_write && c.resp.nack) begin
+        $display("ERROR: bridge nack with no probe three cycles earlier");
+        errors++;
       end
+      bridge_seen[slot] = now;
       if (bridge_events.unmatched_block) strays_counted++;
     end
   end
@@ -734,7 +830,11 @@ module tb_lnc_io_bridge #(
     end
   endtask
 
-  // Reset in mid-traffic: writes without B and DmaWrites on the ring are lost
+  // Reset in mid-traffic
+  // The reset empties the ring, so writes without B and the DmaWrites and
+  // WriteBacks on the ring are lost and their bytes become unknown. The
+  // behavioural nodes stay outside the reset and give back to memory both
+  // the lines they own and the WriteBacks still in their queues.
   task automatic traffic_reset();
     foreach (write_wait[id]) begin
       foreach (write_wait[id][n]) begin
@@ -754,9 +854,18 @@ module tb_lnc_io_bridge #(
         if (dma_on_ring[line][b]) ref_unknown[line*64+b] = 1;
       end
     end
-    // Behavioural nodes give their lines back to memory before the reset
+    foreach (wb_on_ring[line]) begin
+      for (int b = 0; b < 64; b++) ref_unknown[line*64+b] = 1;
+    end
     foreach (owner[line]) begin
       if (owner[line] >= 0) home_mem[line] = owner_data[line];
+    end
+    for (int k = 0; k < Stops; k++) begin
+      foreach (block_queue[k][n]) begin
+        if (block_queue[k][n].hdr.msg == MsgWriteBack) begin
+          home_mem[block_queue[k][n].hdr.line] = block_queue[k][n].data;
+        end
+      end
     end
     check_memory("before reset");
     aw_queue.delete();
@@ -773,6 +882,9 @@ module tb_lnc_io_bridge #(
       for (int s = 0; s < 3; s++) seen_valid[k][s] = 0;
     end
     node_window.delete();
+    home_window.delete();
+    wb_on_ring.delete();
+    bridge_reset();
     w_beat = 0;
     first_checked = 0;
     ready_seen = 0;
