@@ -22,7 +22,7 @@ port                direction  type                       description
 ``view_i``          in         ``stop_view_t``            slot in the stop's first stage
 ``view_data_i``     in         ``line_data_t``            data of that slot
 ``cmd_o``           out        ``stop_cmd_t``             remove, insert, response write and
-                                                          starvation bit for that slot
+                                                          block-starvation bit for that slot
 ``insert_data_o``   out        ``line_data_t``            data of the inserted ``DataReply``
 ``take_o``          out        ``logic``                  copy the passing dirty reply and set
                                                           ``home_taken``
@@ -36,8 +36,8 @@ port                direction  type                       description
 parameter                       default  meaning
 ==============================  =======  ==================================================
 ``Cfg``                                  configuration, uses ``num_frames``,
-                                         ``home_trackers``, ``retry_limit_reset`` and the
-                                         fields the state cache and memory port read
+                                         ``home_trackers`` and the fields the state
+                                         cache and memory port read
 ``axi_req_t``, ``axi_rsp_t``             AXI4 channel structs
 ``mem_cmd_t``, ``mem_done_t``            memory port structs
 ``HomeIndex``                   0        home number, stop id ``HomeStopBase + HomeIndex``
@@ -132,10 +132,11 @@ freed when the reply is inserted. While a tracker lives, its line is busy in
 the ordering table, so a second read of the line is nacked until the first
 reply has left.
 
-A reply that has waited for a block slot for more than
-``Cfg.retry_limit_reset`` loops (192 cycles in the product) sets our bit in
-the starvation mask until it is inserted. The master's grant then reserves a
-block slot for us.
+A reply that has waited one loop for a block slot (24 cycles in the
+product) sets our bit in the block-starvation mask until it is inserted.
+The master's block grant then reserves the block slot of frame 0 for us,
+independently of the probe grant, as the Ring document describes. The home
+never asks for the probe grant, because it sends no probes.
 
 Incoming blocks and notices
 ---------------------------
@@ -211,6 +212,45 @@ When a read error and a write error are reported in the same cycle,
 state cache's. A requester whose E or M grant arrives with ``error`` hands
 the line back with an ``EvictNotice``, which we take as usual.
 
+Events
+------
+
+``events_o`` is registered. Every field but ``error_addr`` is a pulse of
+one cycle, one cycle after the cycle in which the action happens at the
+stop or in the pipeline, and a counter can count each pulse as one event.
+
+=====================  ======================================================================
+field                  pulse
+=====================  ======================================================================
+``init_done``          ``init_done_o`` rose
+``read_line``          an ack with ``data_follows`` was written, so a tracker and a
+                       ``DataReply`` from memory follow
+``write_back``         a ``WriteBack`` was taken and removed
+``notice``             an ``EvictNotice`` was taken and removed
+``dma_write``          a ``DmaWrite`` was taken and removed
+``state_hit``          a probe for one of our lines found its entry in the state cache
+                       (stage ``t+2``, after initialization)
+``state_miss``         such a probe missed the state cache
+``nack_sent``          a nack was written
+``nack_state_miss``    the nack was for a state-cache miss
+``nack_busy``          the nack was for a busy line: a tracker or block buffer holds it,
+                       a block for it was taken after the lookup, its transfer window is
+                       open, or an escalation record of another requester covers it
+``nack_full``          the nack was for lack of a tracker
+``nack_init``          the nack came before the state region was initialized
+``read_error``         see `Errors`_
+``write_error``        see `Errors`_
+``unmatched_block``    a ``DataReply`` addressed to our stop was removed
+=====================  ======================================================================
+
+Every nack has exactly one cause, so ``nack_sent`` is the sum of the four
+cause pulses. The causes are checked in the order of the table when more
+than one applies: ``nack_init`` before ``nack_state_miss`` before
+``nack_busy`` before ``nack_full``. A probe that is answered by a node
+downstream (``dirty`` set) and a probe whose trailing slot already holds an
+answer give a hit or a miss but no nack. Lookups of the block buffers are
+not counted as hits or misses.
+
 Verification
 ------------
 
@@ -228,6 +268,15 @@ and the agents check fills, Upgrade grants and reissue counts. The verdict
 counts every failed check and prints ``TEST PASSED`` only when there is
 none.
 
+The events are checked against the stop port in every test. Each
+``read_line`` must match an ack with ``data_follows`` written by the home,
+each ``write_back``, ``dma_write`` and ``notice`` a message of that kind
+removed at the stop, and every probe for our lines that passed after
+initialization one ``state_hit`` or ``state_miss``, all in the cycle the
+pipeline gives. The nack causes must add up to the nacks written, and there
+can be no more state-miss nacks than state misses. An action cut off by a
+reset is dropped with its event.
+
 =====================  ==============================================================
 test                   what it covers
 =====================  ==============================================================
@@ -242,7 +291,7 @@ test                   what it covers
 ``full_hot_slow``      the default trackers, three lines, slow memory
 =====================  ==============================================================
 
-All eight tests pass in the simulator and in the Verilator build. The home
-never asked for the grant in these tests, so the starvation path of a
-waiting reply is not covered yet, and neither is a full set of escalation
-records.
+All eight tests pass in the simulator. The home never asked for the block
+grant in these tests, so the path of a waiting reply is covered only by the
+ring testbench's home model and the ring proofs, and a full set of
+escalation records is not covered.

@@ -309,7 +309,10 @@ bits  field              access  reset  meaning
 ====  ==========  ======  =====  ==========================================================
 bits  field       access  reset  meaning
 ====  ==========  ======  =====  ==========================================================
-15:0  ``CYCLES``  RW      4096   cycles an acked request waits for its fill before it fails
+15:0  ``CYCLES``  RW      4096   cycles an acked request waits for its fill before it fails,
+                                 reset well above the block grant's bound, which is
+                                 (6 + 5 x 10) x 24 or 1,344 cycles (Ring document,
+                                 section Block grant)
 ====  ==========  ======  =====  ==========================================================
 
 ``COUNTER_CONTROL``

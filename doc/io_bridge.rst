@@ -237,6 +237,89 @@ or write operation, ``decode_error`` when a decoded burst gets DECERR,
 error flag set, and leaves ``unmatched_block`` low for the ring side to
 drive. An AR and an AW refused in the same cycle give one pulse.
 
+Ring side
+---------
+
+The ring side, ``lnc_io_bridge``, is the agent of the I/O stop behind the
+front end. Every line operation takes the table entry of its slot. A read
+goes out as a ``ReadOnce`` probe, a write with a full mask as
+``WriteFull`` and any other write as ``WritePartial``, each in a probe slot
+of its line's parity, with the slot number as tag. A nacked probe is
+reissued. An acked read waits for its ``DataReply``, and the operation
+completes when the data is taken. An acked write makes the bridge owner of
+the line. The bridge then reads the write data from the buffer, stages a
+``DmaWrite`` with the mask and completes the operation when the
+``DmaWrite`` is inserted, because from then on nobody can read the line
+before the home has merged it.
+
+While the bridge owns a line it nacks every probe to it (rule 5 of the
+protocol). Its transfer window (rules 4 and 9) starts with the insertion of
+the ``DmaWrite`` and is restarted by each pass of that ``DmaWrite``, which
+comes round again when the home leaves it on the ring. The window is one
+loop and one cycle long, and a probe is nacked when the bridge owned the
+line or its window was open as the probe passed, or when the bridge owns
+the line by the time the trailing slot arrives. A write's probe comes back
+one loop after insertion, and the bridge reads the ack in the trailing slot
+three cycles later, so it learns of its ownership late. A probe that passes
+the bridge in between is covered by the home's own window, which the home
+opens when it acks the bridge's write.
+
+The bridge asks for the probe grant when an operation has been nacked the
+retry limit times (``CONFIG.RETRY_LIMIT``), or has waited more than that
+many loops for a probe slot, and sends the held operation escalated in its
+reserved probe slots. A staged ``DmaWrite`` that has waited one loop for a
+block slot asks for the block grant, as the Ring document describes.
+
+Ring-side verification
+~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench in ``dv/io_bridge`` places the bridge on a real ring master
+and real stops (``TbCfg``: three nodes, two homes, five frames), with
+scripted homes and nodes that follow the owner table of the protocol. The
+scripted homes answer from their ``dirty`` bits and keep their transfer
+window after acking a write, the scripted nodes own lines, answer reads,
+write back on a ``WritePartial`` and issue reads of their own, and a home may
+leave a ``DmaWrite`` on the ring. A random AXI master drives the DMA port,
+and a byte-level reference memory built from the AXI rules checks every R
+beat and the memory at the end.
+
+Every nack of the bridge is judged by the ownership and window rules. The
+testbench tracks when the bridge reads the ack of each write, when it
+inserts the ``DmaWrite`` and each pass of it, and from these decides for
+every probe that passes the bridge whether it must be nacked, may be nacked
+(the bridge becomes owner before the trailing slot arrives), or must not
+be. A missing or a surplus nack is an error, and the counts of owner and
+window nacks come from the same classification. Every node read must come
+back with exactly one of ack and nack.
+
+A reset empties the ring and the bridge. The reference then makes unknown
+the bytes of writes without a B response and of the ``DmaWrite`` and
+``WriteBack`` messages on the ring. The scripted nodes are outside the
+reset and give back to memory the lines they own and the write-backs still
+in their queues.
+
+=====================  ==============================================================
+test                   what it covers
+=====================  ==============================================================
+``read_clean``         reads of home-owned lines
+``read_modified``      reads of lines owned by nodes
+``write_full``         full-line writes, 40% of lines node-owned
+``write_partial``      partial writes, node owners that write back first
+``nack_reissue``       30% nacks from homes and nodes
+``escalation``         75% nacks and a retry limit of 2, escalated probes
+``transient_owner``    eight hot lines, node reads racing writes, homes leaving
+                       ``DmaWrite`` on the ring, owner and window nacks
+``per_id_order``       two IDs on twelve lines, same-ID write order
+``read_error``         poisoned lines, ``error`` in the reply
+``unmatched_block``    stray replies addressed to the bridge
+``reset_mid_burst``    three resets under traffic
+``mixed``              every kind of traffic and fault at once
+``small_table``        four slots, node reads and owners
+``small_reset``        four slots, two resets
+=====================  ==============================================================
+
+All fourteen tests pass in the simulator.
+
 Structure and timing
 --------------------
 

@@ -46,22 +46,25 @@ header bit is never shown as actionable.
 The agent answers with ``cmd_i`` (``stop_cmd_t``), ``insert_data_i`` and
 ``take_i``, all for the slot in the first stage:
 
-=================  ==========================================================
-command            effect on the slot as it enters the second stage
-=================  ==========================================================
-``remove``         clears ``hdr.valid``; the message fields are left as they
-                   were
-``insert``         writes the message fields of ``insert_hdr``, sets
-                   ``hdr.valid`` and, for a block slot, loads
-                   ``insert_data_i``
-``resp_write``     writes ``resp`` into ``hdr.resp`` of this probe slot
-``starving``       sets the stop's own bit of ``hdr.starving``
-``take_i``         sets the stop's delivery bit of a passing block:
-                   ``home_taken`` for a home, ``requester_taken`` otherwise
-=================  ==========================================================
+====================  ==========================================================
+command               effect on the slot as it enters the second stage
+====================  ==========================================================
+``remove``            clears ``hdr.valid``; the message fields are left as they
+                      were
+``insert``            writes the message fields of ``insert_hdr``, sets
+                      ``hdr.valid`` and, for a block slot, loads
+                      ``insert_data_i``
+``resp_write``        writes ``resp`` into ``hdr.resp`` of this probe slot
+``starving``          sets the stop's own bit of ``hdr.starving``
+``block_starving``    sets the stop's own bit of ``hdr.block_starving``,
+                      unless the stop is resting (see `Block grant`_)
+``take_i``            sets the stop's delivery bit of a passing block:
+                      ``home_taken`` for a home, ``requester_taken`` otherwise
+====================  ==========================================================
 
 An insert keeps the slot's own fields: kind, frame, ``ring_ready``,
-``resp``, ``reserved``, ``reserved_for`` and ``starving``. The agent's
+``resp``, ``reserved``, ``reserved_for``, ``starving`` and
+``block_starving``. The agent's
 values for them in ``insert_hdr`` are ignored, and so is its
 ``insert_hdr.parity``. The message fields are ``msg``, ``line``, ``source``,
 ``tag``, ``escalated``, ``dest``, ``update_home``, ``dirty``,
@@ -73,17 +76,17 @@ Slot rules
 
 These rules hold for every stop:
 
-- A stop acts only on a slot whose view is valid. The starvation bit is the
-  one exception: it is set in every slot that passes while the stop is out
-  of bypass.
+- A stop acts only on a slot whose view is valid. The two starvation bits
+  are the exception: they are set in every slot that passes while the stop
+  is out of bypass.
 - A stop inserts only into an empty slot of the kind its message rides. A
   probe or notice rides the probe slot of its line parity (``line[0]``), and
   ``DataReply``, ``WriteBack`` and ``DmaWrite`` ride block slots.
 - A stop never inserts into a slot that is reserved for another stop
   (``reserved`` set and ``reserved_for`` different from its id).
-- A stop that removes a message lets the slot leave empty on the same pass.
-  A home is the exception for block slots: it may remove a block and insert
-  its own in the same cycle. No stop refills a probe slot it empties.
+- A stop that removes a probe or a notice lets the slot leave empty on the
+  same pass. A block slot is different: any stop may remove a block and
+  insert its own in the same cycle.
 - A response write goes only into a probe slot, and a take only into a
   valid block slot that is not being removed.
 
@@ -217,15 +220,15 @@ with the probe gone nobody else would clear the field before the next probe
 in that slot used it. A sender can tell that its probe was lost because it
 does not see it come back at exactly one loop after insertion.
 
-Starvation grant
-~~~~~~~~~~~~~~~~
+Probe grant
+~~~~~~~~~~~
 
-A stop asks for the grant by setting its bit in ``hdr.starving`` of every
-slot it passes (``cmd_i.starving``). The master ORs the masks of the slots
-that pass with good parity over a window and clears the mask in every slot.
-A window is one loop of slots that ends just before the last slot of a loop
-(frame ``F-1``, block slot). When that last slot enters, the master decides
-from the completed window:
+A stop asks for the probe grant by setting its bit in ``hdr.starving`` of
+every slot it passes (``cmd_i.starving``). The master ORs the masks of the
+slots that pass with good parity over a window and clears the mask in every
+slot. A window is one loop of slots that ends just before the last slot of a
+loop (frame ``F-1``, block slot). When that last slot enters, the master
+decides from the completed window:
 
 - If the granted stop's bit is in the window, the grant stays.
 - Otherwise the grant goes to the next requester in the window in stop-id
@@ -235,16 +238,65 @@ from the completed window:
 
 The new grant holds from the next slot, frame 0, for a whole loop. While a
 grant lives, the master sets ``reserved`` and ``reserved_for`` on the even
-probe, odd probe and block slot of one frame per loop and clears them on
-every other slot. The reserved frame moves on by one every loop: the
-``k``-th loop after reset (``k`` from 2) reserves frame ``(k - 2) mod F``.
-A reservation applies only to inserts, so a reserved slot that already
-holds a message keeps it, and a stamp can outlive the grant by up to one
-loop until the slot passes the master again.
+and odd probe slots of one frame per loop. The reserved frame moves on by
+one every loop: the ``k``-th loop after reset (``k`` from 2) reserves frame
+``(k - 2) mod F``. A reservation applies only to inserts, so a reserved
+slot that already holds a message keeps it, and a stamp can outlive the
+grant by up to one loop until the slot passes the master again.
 
 A grant ends at most three loops after its stop stops asking: up to one loop
 for its last marked slot to reach the master, the rest of that window, and
 one whole window without its bit.
+
+Block grant
+~~~~~~~~~~~
+
+Block slots have a grant of their own, so that a block never waits behind
+the probe grant. A stop whose block has waited one loop for a block slot
+sets its bit in ``hdr.block_starving`` (``cmd_i.block_starving``), and the
+master collects and clears this mask over the same windows as the other.
+The decision is made at the same point and by the same rule: the holder
+keeps the grant while its bit is in the window, otherwise the grant passes
+round robin by stop id, with a pointer of its own. While a block grant
+lives, the block slot of frame 0 is reserved for the holder in every loop,
+and the probe grant never touches block slots. The two grants are
+independent and can be held by different stops at once. The master reports
+a change of the block grant with ``events_o.block_grant_change``.
+
+A stop that inserts a block into a block slot reserved for it, or inserts a
+block while it is asking, rests for two loops (``2 x 3F`` cycles): during
+that time the stop sets no ``block_starving`` bit, whatever its agent asks.
+We need the rest because a home or a bridge often has its next block
+waiting behind the one it just sent. Without it that stop would keep its
+bit in every window and hold the grant for ever. Two loops of silence
+always contain one whole window, so the master passes the grant on at the
+decision after it.
+
+A waiting block therefore leaves within a bound that follows from the ring
+alone. With ``L = 3F`` cycles per loop and ``R`` other stops that may ask:
+
+================================================  ==============
+step                                              loops, at most
+================================================  ==============
+the block waits before its stop may ask (one      2
+loop, or the end of a rest)
+its bit reaches the master and the window closes  2
+each holder ahead of it in the rotation: its      5 x R
+reserved slot reaches it within two loops, then
+three loops until a window without its bit
+closes
+the reserved slot reaches the stop, empty by the  2
+second loop
+================================================  ==============
+
+The bound is ``(6 + 5R) x L`` cycles. For the product (eleven stops,
+``R = 10``, ``L = 24``) it is 56 loops, or 1,344 cycles. For ``FormalCfg``
+(``R = 4``, ``L = 12``) it is 312 cycles. The reserved slot can reach its
+stop occupied only by a block that was inserted before the stamp, which
+has left by the second loop, or by a block that a home leaves on the ring
+because its buffers are full. The bound does not count the second kind. The
+fill timeout (``FILL_TIMEOUT``, reset value ``Cfg.fill_timeout_reset``, 4,096
+cycles in the product and 512 in ``FormalCfg``) is set well above the bound.
 
 Occupancy events
 ~~~~~~~~~~~~~~~~
@@ -252,20 +304,41 @@ Occupancy events
 ``events_o`` is registered and describes the slot that entered the master
 one cycle earlier. Nothing is reported during the stamping loop.
 
-=================  ==========================================================
-field              set when
-=================  ==========================================================
-``probe_slot``     a probe slot entered
-``probe_busy``     it held a probe (any message but ``EvictNotice``)
-``notice_busy``    it held an ``EvictNotice``
-``block_slot``     a block slot entered
-``block_busy``     it held a block
-``parity_error``   the header failed parity and the slot was freed
-``parity_frame``   the frame of that slot, zero without ``parity_error``
-``grant_change``   the grant started, moved to another stop or ended
-=================  ==========================================================
+========================  ==========================================================
+field                     set when
+========================  ==========================================================
+``probe_slot``            a probe slot entered
+``probe_busy``            it held a probe (any message but ``EvictNotice``)
+``notice_busy``           it held an ``EvictNotice``
+``block_slot``            a block slot entered
+``block_busy``            it held a block
+``parity_error``          the header failed parity and the slot was freed
+``parity_frame``          the frame of that slot, zero without ``parity_error``
+``grant_change``          the probe grant started, moved to another stop or ended
+``block_grant_change``    the block grant started, moved to another stop or ended
+========================  ==========================================================
 
 A failing slot counts as a slot but not as busy.
+
+Each stop also reports the slot that leaves it, after its agent's command,
+on ``events_o`` (``stop_events_t``). The output is registered, so it
+describes the slot on ``slot_o`` in the same cycle. Counting these over
+all stops gives the probe-slot utilization of the whole ring, and the
+events of a home's stop give the occupancy of the link leaving that home.
+
+=================  ==========================================================
+field              set when the leaving slot
+=================  ==========================================================
+``probe_slot``     is a probe slot with ``ring_ready``
+``probe_busy``     is a probe slot and holds a probe (any message but
+                   ``EvictNotice``)
+``notice_busy``    is a probe slot and holds an ``EvictNotice``
+``block_slot``     is a block slot with ``ring_ready``
+``block_busy``     is a block slot and holds a block
+=================  ==========================================================
+
+A slot whose header failed parity counts as a slot but not as busy, as at
+the master.
 
 Ports
 -----
@@ -289,6 +362,7 @@ port                 direction  type                        description
                                                             stage
 ``insert_data_i``    in         ``line_data_t``             data of an inserted block
 ``take_i``           in         ``logic``                   set this stop's delivery bit
+``events_o``         out        ``stop_events_t``           occupancy of the leaving slot
 ===================  =========  ==========================  ===============================
 
 ``lnc_ring_master`` takes ``Cfg``.
@@ -302,8 +376,8 @@ port                 direction  type                        description
 ``slot_o``           out        ``slot_t``                  last padding stage, link to the
                                                             first stop
 ``ring_ready_o``     out        ``logic``                   every slot carries ring_ready
-``grant_valid_o``    out        ``logic``                   a starvation grant lives
-``grant_stop_o``     out        ``stop_id_t``               the granted stop, or the last
+``grant_valid_o``    out        ``logic``                   a probe grant lives
+``grant_stop_o``     out        ``stop_id_t``               the probe grantee, or the last
                                                             one when no grant lives
 ``events_o``         out        ``ring_events_t``           occupancy and error events
 ===================  =========  ==========================  ===============================
@@ -341,7 +415,8 @@ test                what it covers
                     downstream must win), and notices to every home
 ``refill``          a node may not refill the probe slot it empties and the
                     next stop can use it, a home refills the block slot of a
-                    write-back in the same pass
+                    write-back and a node the block slot of its reply in
+                    the same pass
 ``delivery``        dirty replies with the requester before and after the
                     home, and a home that leaves the block on the ring for a
                     loop
@@ -350,8 +425,12 @@ test                what it covers
 ``parity``          flipped bits in an empty slot, a probe, a block, a probe
                     whose trailing slot holds an answer, and a starvation bit
 ``grant``           four starving stops served in stop-id order, reserved
-                    frames and block slots used only by the grantee, each
-                    grant ending after its stop stops asking
+                    probe slots used only by the grantee, each grant ending
+                    after its stop stops asking
+``block_grant``     a write-back held up by a home's reply stream leaves
+                    within the bound, probe and block grants held by two
+                    stops at once, every stop's block sent through the
+                    rotation within the bound and in stop-id order
 ``reset_mid``       resets during traffic and during the stamping loop, and a
                     probe in the first cycle after each reset
 ``illegal``         every kind of command that breaks a slot rule, refused by
@@ -361,6 +440,9 @@ test                what it covers
                     parity flips and bypass of idle nodes, on fixed seeds
 ==================  ==========================================================
 
+In every cycle the testbench also checks the reservation stamps of the
+loop: the two probe slots of the probe grant's frame and the block slot of
+frame 0 while the block grant lives, each for its holder, and nothing else.
 Every test in ``dv/ring/tests.list`` runs at both sizes and passes in the
 simulator and in the Verilator build. Starvation through a real request
 engine, the fill timeout and the reaction of real agents to a lost probe are
