@@ -21,6 +21,8 @@ module lnc_ring_formal #(
   localparam int unsigned PositionWidth = $clog2(Loop);
   localparam int unsigned EdgeLimit = 2 * Loop + 1;
   localparam int unsigned EdgeWidth = $clog2(EdgeLimit + 1);
+  localparam int unsigned RestCycles = 2 * Loop;
+  localparam int unsigned RestWidth = $clog2(RestCycles + 1);
 
   typedef logic [PositionWidth-1:0] position_t;
   typedef logic [EdgeWidth-1:0] edge_count_t;
@@ -87,7 +89,15 @@ module lnc_ring_formal #(
     stamps.reserved     = hdr.reserved;
     stamps.reserved_for = hdr.reserved_for;
     stamps.starving     = hdr.starving;
+    stamps.block_starving = hdr.block_starving;
     return stamps;
+  endfunction
+
+  function automatic stop_mask_t present_stops();
+    stop_mask_t mask;
+    mask = '0;
+    for (int unsigned p = 0; p < Stops; p++) mask[stop_at_position(Cfg, p)] = 1'b1;
+    return mask;
   endfunction
 
   function automatic slot_kind_e kind_of_slot(position_t slot);
@@ -106,7 +116,7 @@ module lnc_ring_formal #(
 
   // Agent command as the stop must apply it
   function automatic logic insert_allowed(slot_hdr_t hdr, stop_cmd_t cmd, stop_id_t id);
-    return cmd.insert && (!hdr.valid || (is_home(id) && hdr.kind == SlotBlock && cmd.remove)) &&
+    return cmd.insert && (!hdr.valid || (hdr.kind == SlotBlock && cmd.remove)) &&
         fits_slot(cmd.insert_hdr, hdr.kind) && !(hdr.reserved && hdr.reserved_for != id);
   endfunction
 
@@ -114,11 +124,20 @@ module lnc_ring_formal #(
     return take && hdr.kind == SlotBlock && hdr.valid && !cmd.remove;
   endfunction
 
+  // A stop rests its block-starvation bit for two loops after a block insert
+  // into its own reservation or while asking
+  function automatic logic rest_start(slot_hdr_t hdr, stop_cmd_t cmd, logic active, stop_id_t id);
+    return active && insert_allowed(hdr, cmd, id) && hdr.kind == SlotBlock &&
+        ((hdr.reserved && hdr.reserved_for == id) || cmd.block_starving);
+  endfunction
+
   function automatic slot_hdr_t stop_next(slot_hdr_t hdr, stop_cmd_t cmd, logic take,
-                                          logic bypassed, logic active, stop_id_t id);
+                                          logic bypassed, logic active, logic resting,
+                                          stop_id_t id);
     slot_hdr_t next;
     next = hdr;
     if (!bypassed && cmd.starving) next.starving[id] = 1'b1;
+    if (!bypassed && cmd.block_starving && !resting) next.block_starving[id] = 1'b1;
     if (active) begin
       if (take_allowed(hdr, cmd, take)) begin
         if (is_home(id)) next.home_taken = 1'b1;
@@ -158,11 +177,12 @@ module lnc_ring_formal #(
   stop_view_t   [Stops-1:0] view;
   logic                     ring_ready;
   logic                     grant_valid;
-  // The payload, the grantee and the events are outside these properties
+  stop_id_t                 grant_stop;
+  // The payload and the events are outside these properties
   // verilator lint_off UNUSEDSIGNAL
   line_data_t   [Stops-1:0] view_data;
-  stop_id_t                 grant_stop;
   ring_events_t             events;
+  stop_events_t [Stops-1:0] stop_events;
   // verilator lint_on UNUSEDSIGNAL
 
   assign master_in = stop_out[Stops-1];
@@ -200,7 +220,8 @@ module lnc_ring_formal #(
         .view_data_o  (view_data[p]),
         .cmd_i        (cmd_i[p]),
         .insert_data_i(insert_data_i[p]),
-        .take_i       (take_i[p])
+        .take_i       (take_i[p]),
+        .events_o     (stop_events[p])
     );
   end
 
@@ -242,6 +263,8 @@ module lnc_ring_formal #(
   logic      [Stops-1:0] remove_ok;
   logic      [Stops-1:0] take_ok;
   logic      [Stops-1:0] reserved_other;
+  logic      [Stops-1:0] resting;
+  logic      [Stops-1:0] resting_start;
   slot_hdr_t [Stops-1:0] expected_out;
 
   // The stop registers its bypass input and leaves reset in bypass
@@ -258,9 +281,106 @@ module lnc_ring_formal #(
     assign remove_ok[p] = active[p] && cmd_i[p].remove;
     assign take_ok[p] = active[p] && take_allowed(view[p].hdr, cmd_i[p], take_i[p]);
     assign reserved_other[p] = active[p] && view[p].hdr.reserved && view[p].hdr.reserved_for != Id;
+    assign resting_start[p] = rest_start(view[p].hdr, cmd_i[p], active[p], Id);
     assign expected_out[p] = stop_next(
-        view[p].hdr, cmd_i[p], take_i[p], in_bypass[p], active[p], Id
+        view[p].hdr, cmd_i[p], take_i[p], in_bypass[p], active[p], resting[p], Id
     );
+  end
+
+  // Rest of each stop after a block insert
+  logic [Stops-1:0][RestWidth-1:0] rest_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rest_count <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Stops; p++) begin
+        if (resting_start[p]) rest_count[p] <= RestWidth'(RestCycles);
+        else if (resting[p]) rest_count[p] <= rest_count[p] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Stops; p++) begin : g_resting
+    assign resting[p] = rest_count[p] != '0;
+  end
+
+  // Block grant as the Ring document gives it: a window of block-starvation
+  // masks per loop, kept while the holder's bit is in it, otherwise passed
+  // round robin by stop id
+  localparam stop_mask_t StopsPresent = present_stops();
+
+  position_t  entering;
+  logic       master_checking;
+  logic       master_decide;
+  stop_mask_t block_collected;
+  stop_mask_t block_seen;
+  logic       block_valid;
+  stop_id_t   block_holder;
+  stop_mask_t block_priority;
+  stop_mask_t block_candidates;
+  stop_id_t   block_pick;
+  logic       block_keep;
+
+  assign entering = (head == position_t'(Loop - 1)) ? '0 : head + 1'b1;
+  assign master_checking = edges >= edge_count_t'(Loop);
+  assign master_decide = master_checking && entering == position_t'(Loop - 1);
+  assign block_collected = master_checking ? (master_in.hdr.block_starving & StopsPresent) : '0;
+  assign block_keep = block_valid && block_seen[block_holder];
+  assign block_candidates = ((block_seen & block_priority) != '0) ?
+      (block_seen & block_priority) : block_seen;
+
+  always_comb begin
+    block_pick = '0;
+    for (int i = NumStopIds - 1; i >= 0; i--) begin
+      if (block_candidates[i]) block_pick = stop_id_t'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_seen     <= '0;
+      block_valid    <= 1'b0;
+      block_holder   <= '0;
+      block_priority <= '1;
+    end else begin
+      block_seen <= (entering == position_t'(Loop - 1)) ? block_collected :
+          (block_seen | block_collected);
+      if (master_decide && !block_keep) begin
+        block_valid <= block_seen != '0;
+        if (block_seen != '0) begin
+          block_holder   <= block_pick;
+          block_priority <= ~((stop_mask_t'(1) << block_pick << 1) - 1'b1);
+        end
+      end
+    end
+  end
+
+  // Reservation each slot should get as it enters the master, delayed to the
+  // master's output
+  logic     [Padding-1:0] expect_block_reserved;
+  stop_id_t [Padding-1:0] expect_block_holder;
+  logic     [Padding-1:0] expect_probe_grant;
+  stop_id_t [Padding-1:0] expect_probe_holder;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_block_reserved <= '0;
+      expect_block_holder   <= '0;
+      expect_probe_grant    <= '0;
+      expect_probe_holder   <= '0;
+    end else begin
+      expect_block_reserved[0] <= block_valid && entering == position_t'(2);
+      expect_block_holder[0]   <= block_holder;
+      expect_probe_grant[0]    <= grant_valid;
+      expect_probe_holder[0]   <= grant_stop;
+      for (int unsigned i = 1; i < Padding; i++) begin
+        expect_block_reserved[i] <= expect_block_reserved[i-1];
+        expect_block_holder[i]   <= expect_block_holder[i-1];
+        expect_probe_grant[i]    <= expect_probe_grant[i-1];
+        expect_probe_holder[i]   <= expect_probe_holder[i-1];
+      end
+    end
   end
 
   // Message scoreboard: one watched insert followed around the ring
@@ -358,8 +478,7 @@ module lnc_ring_formal #(
 
     contract_empty_slot :
     assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
-                     !view[p].hdr.valid ||
-                     (is_home(Id) && view[p].hdr.kind == SlotBlock && cmd_i[p].remove));
+                     !view[p].hdr.valid || (view[p].hdr.kind == SlotBlock && cmd_i[p].remove));
 
     contract_slot_kind :
     assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
@@ -399,7 +518,30 @@ module lnc_ring_formal #(
   end
 
   stamp_master_clears_starving :
-  assert property (@(posedge clk_i) !rst_ni || master_out.hdr.starving == '0);
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (master_out.hdr.starving == '0 && master_out.hdr.block_starving == '0));
+
+  // Reservations: the block grant takes the block slot of frame 0, the probe
+  // grant only probe slots
+  reserve_block_slot :
+  assert property (@(posedge clk_i) !rst_ni || master_out.hdr.kind != SlotBlock ||
+                   (master_out.hdr.reserved == expect_block_reserved[Padding-1] &&
+                    (!master_out.hdr.reserved ||
+                     master_out.hdr.reserved_for == expect_block_holder[Padding-1])));
+
+  reserve_probe_slot :
+  assert property (@(posedge clk_i) !rst_ni || master_out.hdr.kind == SlotBlock ||
+                   !master_out.hdr.reserved ||
+                   (expect_probe_grant[Padding-1] &&
+                    master_out.hdr.reserved_for == expect_probe_holder[Padding-1]));
+
+  // The master's block grant follows the window rule
+  block_grant_rule :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (u_master.block_grant_valid_q == block_valid &&
+                    u_master.block_grant_stop_q == block_holder &&
+                    u_master.block_seen_q == block_seen &&
+                    u_master.u_block_arbiter.priority_mask_q == block_priority));
 
   for (genvar p = 0; p < Stops; p++) begin : g_stop_checks
     // Stamps kept by the stop
@@ -484,6 +626,22 @@ module lnc_ring_formal #(
   helper_watch_range :
   assert property (@(posedge clk_i) !rst_ni || watch_position < position_t'(Loop));
 
+  helper_master_slot :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   (u_master.kind_q == kind_of_slot(entering) &&
+                    u_master.frame_q == frame_of_slot(entering)));
+
+  helper_master_phase :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   ((u_master.phase_q != 2'd0) == master_checking &&
+                    (u_master.phase_q == 2'd2) == (edges >= edge_count_t'(2 * Loop))));
+
+  for (genvar p = 0; p < Stops; p++) begin : g_rest_helper
+    helper_rest :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     g_stop[p].u_stop.rest_count_q == rest_count[p]);
+  end
+
   // Concurrent forms for simulation
 `ifndef SYNTHESIS
   `include "lnc_ring_formal_sva.svh"
@@ -495,6 +653,12 @@ module lnc_ring_formal #(
 
   cover_grant :
   cover property (@(posedge clk_i) grant_valid);
+
+  cover_block_grant :
+  cover property (@(posedge clk_i) block_valid);
+
+  cover_both_grants :
+  cover property (@(posedge clk_i) grant_valid && block_valid && grant_stop != block_holder);
 
   for (genvar p = 0; p < Stops; p++) begin : g_cover
     localparam stop_id_t Id = stop_at_position(Cfg, p);
@@ -509,10 +673,12 @@ module lnc_ring_formal #(
     cover_take :
     cover property (@(posedge clk_i) take_ok[p]);
 
-    if (is_home(Id)) begin : g_home
-      cover_block_refill :
-      cover property (@(posedge clk_i) insert_ok[p] && remove_ok[p]);
-    end
+    cover_block_refill :
+    cover property (@(posedge clk_i) insert_ok[p] && remove_ok[p]);
+
+    cover_block_reserved_insert :
+    cover property (@(posedge clk_i) insert_ok[p] && view[p].hdr.kind == SlotBlock &&
+                    view[p].hdr.reserved && view[p].hdr.reserved_for == Id);
   end
 
   // verilog_format: on

@@ -18,7 +18,50 @@
                    slot_number(master_out.hdr) == ($past(slot_number(master_out.hdr)) + 1) % Loop);
 
   sequence_stamp_master_clears_starving :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> master_out.hdr.starving == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |->
+                   master_out.hdr.starving == '0 && master_out.hdr.block_starving == '0);
+
+  // Reservations, stamped as the slot entered the master
+  sequence_reserve_block_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   master_out.hdr.kind == SlotBlock && master_out.hdr.frame != '0 |->
+                   !master_out.hdr.reserved);
+
+  sequence_reserve_block_holder :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   edges >= edge_count_t'(Padding) && master_out.hdr.kind == SlotBlock &&
+                   master_out.hdr.frame == '0 |->
+                   master_out.hdr.reserved == $past(block_valid, Padding) &&
+                   (!master_out.hdr.reserved ||
+                    master_out.hdr.reserved_for == $past(block_holder, Padding)));
+
+  sequence_reserve_probe_grantee :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   edges >= edge_count_t'(Padding) && master_out.hdr.kind != SlotBlock &&
+                   master_out.hdr.reserved |->
+                   $past(grant_valid, Padding) &&
+                   master_out.hdr.reserved_for == $past(grant_stop, Padding));
+
+  // Block grant: kept while the holder asked in the window, else passed on
+  sequence_block_grant_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   master_decide && block_keep |=>
+                   u_master.block_grant_valid_q && u_master.block_grant_stop_q == $past(block_holder));
+
+  sequence_block_grant_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   master_decide && !block_keep && block_seen != '0 |=>
+                   u_master.block_grant_valid_q && u_master.block_grant_stop_q == $past(block_pick) &&
+                   $past(block_seen[block_pick]));
+
+  sequence_block_grant_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   master_decide && !block_keep && block_seen == '0 |=> !u_master.block_grant_valid_q);
+
+  sequence_block_grant_steady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !master_decide |=>
+                   u_master.block_grant_valid_q == $past(u_master.block_grant_valid_q) &&
+                   u_master.block_grant_stop_q == $past(u_master.block_grant_stop_q));
 
   // Stamp properties of one ring position, taking the header by name. Each
   // reads only some header fields.
@@ -123,7 +166,8 @@
                      view[p].hdr.ring_ready == $past(stop_in[p].hdr.ring_ready) &&
                      view[p].hdr.reserved == $past(stop_in[p].hdr.reserved) &&
                      view[p].hdr.reserved_for == $past(stop_in[p].hdr.reserved_for) &&
-                     view[p].hdr.starving == $past(stop_in[p].hdr.starving));
+                     view[p].hdr.starving == $past(stop_in[p].hdr.starving) &&
+                     view[p].hdr.block_starving == $past(stop_in[p].hdr.block_starving));
 
     sequence_stamp_stop_keeps :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=>
@@ -142,6 +186,25 @@
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      in_bypass[p] || !cmd_i[p].starving |=>
                      stop_out[p].hdr.starving == $past(view[p].hdr.starving));
+
+    sequence_stamp_block_starving_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !in_bypass[p] && cmd_i[p].block_starving && !resting[p] |=>
+                     stop_out[p].hdr.block_starving ==
+                     ($past(view[p].hdr.block_starving) | (1 << Id)));
+
+    sequence_stamp_block_starving_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     in_bypass[p] || !cmd_i[p].block_starving || resting[p] |=>
+                     stop_out[p].hdr.block_starving == $past(view[p].hdr.block_starving));
+
+    // Two loops without the stop's own block-starvation bit after a block
+    // insert into its reservation or while asking
+    sequence_block_rest :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     resting_start[p] |=> ##1
+                     (stop_out[p].hdr.block_starving[Id] ==
+                      $past(view[p].hdr.block_starving[Id])) [* RestCycles]);
 
     // Messages
     sequence_message_link :

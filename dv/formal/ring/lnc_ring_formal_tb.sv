@@ -36,6 +36,7 @@ module lnc_ring_formal_tb;
   logic        [    Stops-1:0] draw_resp;
   logic        [    Stops-1:0] draw_take;
   logic        [    Stops-1:0] starving;
+  logic        [    Stops-1:0] block_starving;
   logic        [    Stops-1:0] bypass_wish;
   slot_hdr_t   [    Stops-1:0] draw_hdr;
   msg_e        [    Stops-1:0] draw_probe_msg;
@@ -85,9 +86,11 @@ module lnc_ring_formal_tb;
       // nodes go to bypass
       if (!rst_n) begin
         starving[p]    <= 1'b0;
+        block_starving[p] <= 1'b0;
         bypass_wish[p] <= 1'b0;
       end else begin
         if ($urandom_range(0, 199) == 0) starving[p] <= !starving[p];
+        if ($urandom_range(0, 149) == 0) block_starving[p] <= !block_starving[p];
         if (p >= 2 && $urandom_range(0, 499) == 0) bypass_wish[p] <= !bypass_wish[p];
       end
     end
@@ -115,7 +118,6 @@ module lnc_ring_formal_tb;
   // Agents: each looks at its view and answers in the same cycle
   for (genvar p = 0; p < Stops; p++) begin : g_agent
     localparam stop_id_t Id = stop_at_position(Cfg, p);
-    localparam logic IsHome = Id >= stop_id_t'(HomeStopBase) && Id < stop_id_t'(IoStopId);
 
     // The agent reads only some header fields
     // verilator lint_off UNUSEDSIGNAL
@@ -147,7 +149,7 @@ module lnc_ring_formal_tb;
       end
     end
 
-    assign refill = IsHome && view.hdr.kind == SlotBlock && draw_remove[p];
+    assign refill = view.hdr.kind == SlotBlock && draw_remove[p];
     assign reserved_other = view.hdr.reserved && view.hdr.reserved_for != Id;
 
     always_comb begin
@@ -159,6 +161,7 @@ module lnc_ring_formal_tb;
         agent_take = noise_take[p];
       end else begin
         agent_cmd.starving = starving[p];
+        agent_cmd.block_starving = block_starving[p];
         if (view.valid) begin
           agent_cmd.remove = view.hdr.valid && draw_remove[p];
           agent_cmd.insert = draw_insert[p] && (!view.hdr.valid || refill) && !reserved_other;
@@ -183,6 +186,9 @@ module lnc_ring_formal_tb;
   int unsigned reserved_passed;
   int unsigned watched_returns;
   int unsigned grants;
+  int unsigned block_grants;
+  int unsigned both_grants;
+  int unsigned reserved_block_inserts;
   int unsigned bypassed_cycles;
 
   function automatic int unsigned count_of(logic [Stops-1:0] hits);
@@ -196,6 +202,7 @@ module lnc_ring_formal_tb;
   logic [Stops-1:0] hit_refill;
   logic [Stops-1:0] hit_reserved;
   logic [Stops-1:0] hit_bypass;
+  logic [Stops-1:0] hit_reserved_block;
 
   for (genvar p = 0; p < Stops; p++) begin : g_hits
     assign hit_insert[p] = u_harness.insert_ok[p];
@@ -205,6 +212,8 @@ module lnc_ring_formal_tb;
     assign hit_refill[p] = u_harness.insert_ok[p] && u_harness.remove_ok[p];
     assign hit_reserved[p] = u_harness.reserved_other[p] && !u_harness.view[p].hdr.valid;
     assign hit_bypass[p] = u_harness.in_bypass[p];
+    assign hit_reserved_block[p] = u_harness.insert_ok[p] && u_harness.view[p].hdr.kind == SlotBlock &&
+        u_harness.view[p].hdr.reserved;
   end
 
   always_ff @(posedge clk) begin
@@ -219,6 +228,10 @@ module lnc_ring_formal_tb;
       watched_returns  <= watched_returns + 32'(u_harness.watch_live &&
                                                 u_harness.watch_position == u_harness.watch_origin);
       grants <= grants + 32'(u_harness.grant_valid);
+      block_grants <= block_grants + 32'(u_harness.block_valid);
+      both_grants <= both_grants + 32'(u_harness.grant_valid && u_harness.block_valid &&
+                                       u_harness.grant_stop != u_harness.block_holder);
+      reserved_block_inserts <= reserved_block_inserts + count_of(hit_reserved_block);
     end
   end
 
@@ -242,8 +255,11 @@ module lnc_ring_formal_tb;
     $display(
         "reserved for others %0d watched returns %0d grant cycles %0d bypassed stop cycles %0d",
         reserved_passed, watched_returns, grants, bypassed_cycles);
+    $display("block grant cycles %0d, both grants held by different stops %0d, reserved block inserts %0d",
+             block_grants, both_grants, reserved_block_inserts);
     if (inserts < cycles / 10 || removes < cycles / 20 || takes == 0 || resp_writes == 0 ||
         refills == 0 || reserved_passed == 0 || watched_returns == 0 || grants == 0 ||
+        block_grants == 0 || both_grants == 0 || reserved_block_inserts == 0 ||
         bypassed_cycles == 0)
       $error("the run did not reach every behaviour that the properties cover");
     else $display("TEST PASSED");
