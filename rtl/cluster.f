@@ -1,6 +1,9 @@
 -F common.f
 ring/lnc_ring_stop.sv
 ring/lnc_ring_master.sv
+power/lnc_power_pkg.sv
+power/lnc_power_node.sv
+power/lnc_power.sv
 regs/lnc_regs_pkg.sv
 regs/lnc_regs_counters.sv
 regs/lnc_regs.sv

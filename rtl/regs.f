@@ -1,4 +1,5 @@
 -F common.f
+power/lnc_power_pkg.sv
 regs/lnc_regs_pkg.sv
 regs/lnc_regs_counters.sv
 regs/lnc_regs.sv

@@ -15,7 +15,7 @@
 #define LNC_REGS_VERSION_MINOR_MASK          0x0000ffffu
 #define LNC_REGS_VERSION_MAJOR_SHIFT         16u
 #define LNC_REGS_VERSION_MAJOR_MASK          0xffff0000u
-#define LNC_REGS_VERSION_RESET               0x00010000u
+#define LNC_REGS_VERSION_RESET               0x00010001u
 
 #define LNC_REGS_BUILD                       0x008u
 #define LNC_REGS_BUILD_NODES_SHIFT           0u
@@ -91,6 +91,8 @@
 #define LNC_REGS_POWER_REQUEST               0x040u
 #define LNC_REGS_POWER_REQUEST_DOWN_SHIFT    0u
 #define LNC_REGS_POWER_REQUEST_DOWN_MASK     0x000000ffu
+#define LNC_REGS_POWER_REQUEST_NODE_RESET_SHIFT 8u
+#define LNC_REGS_POWER_REQUEST_NODE_RESET_MASK  0x0000ff00u
 #define LNC_REGS_POWER_REQUEST_RESET         0x00000000u
 
 #define LNC_REGS_POWER_STATUS                0x044u
@@ -102,6 +104,28 @@
 #define LNC_REGS_POWER_STATUS_WINDOWS_CLOSED_MASK  0x00ff0000u
 #define LNC_REGS_POWER_STATUS_COLD_DONE_SHIFT 24u
 #define LNC_REGS_POWER_STATUS_COLD_DONE_MASK 0xff000000u
+#define LNC_REGS_POWER_STATUS_RESET          0x00000000u
+
+#define LNC_REGS_POWER_STATE                 0x048u
+#define LNC_REGS_POWER_STATE_SHIFT(n)        (4u * (n))
+#define LNC_REGS_POWER_STATE_MASK(n)         (0xfu << (4u * (n)))
+#define LNC_REGS_POWER_STATE_ON              0u
+#define LNC_REGS_POWER_STATE_DRAINING        1u
+#define LNC_REGS_POWER_STATE_FLUSHING        2u
+#define LNC_REGS_POWER_STATE_OFF             3u
+#define LNC_REGS_POWER_STATE_WAKING          4u
+#define LNC_REGS_POWER_STATE_RESET           0x00000000u
+
+/* POWER_IRQ_ENABLE uses the POWER_EVENT layout */
+#define LNC_REGS_POWER_EVENT                 0x04cu
+#define LNC_REGS_POWER_EVENT_OFF_SHIFT       0u
+#define LNC_REGS_POWER_EVENT_OFF_MASK        0x000000ffu
+#define LNC_REGS_POWER_EVENT_ON_SHIFT        8u
+#define LNC_REGS_POWER_EVENT_ON_MASK         0x0000ff00u
+#define LNC_REGS_POWER_EVENT_RESET           0x00000000u
+
+#define LNC_REGS_POWER_IRQ_ENABLE            0x050u
+#define LNC_REGS_POWER_IRQ_ENABLE_RESET      0x00000000u
 
 /* Counters: 32 bits, saturating at LNC_REGS_COUNTER_MAX, reset 0, a write loads them */
 #define LNC_REGS_COUNTER_MAX                 0xffffffffu
@@ -117,6 +141,7 @@
 #define LNC_REGS_BLOCK_SLOTS                 0x0ccu
 #define LNC_REGS_BLOCK_BUSY                  0x0d0u
 #define LNC_REGS_GRANT_CHANGES               0x0d4u
+#define LNC_REGS_BLOCK_GRANT_CHANGES         0x0d8u
 
 #define LNC_REGS_DMA_READ_LINES              0x0e0u
 #define LNC_REGS_DMA_WRITE_LINES             0x0e4u
@@ -134,5 +159,32 @@
 #define LNC_REGS_NODE_COMPLETIONS(n)         (LNC_REGS_NODE_BASE(n) + 0x18u)
 #define LNC_REGS_NODE_C2C_FILLS(n)           (LNC_REGS_NODE_BASE(n) + 0x1cu)
 #define LNC_REGS_NODE_MAX_REISSUES_MASK      0x0000001fu
+
+/* h is the home number, 0 or 1 */
+#define LNC_REGS_HOME_BASE(h)                (0x200u + 0x40u * (h))
+#define LNC_REGS_HOME_READS(h)               (LNC_REGS_HOME_BASE(h) + 0x00u)
+#define LNC_REGS_HOME_WRITE_BACKS(h)         (LNC_REGS_HOME_BASE(h) + 0x04u)
+#define LNC_REGS_HOME_NOTICES(h)             (LNC_REGS_HOME_BASE(h) + 0x08u)
+#define LNC_REGS_HOME_DMA_WRITES(h)          (LNC_REGS_HOME_BASE(h) + 0x0cu)
+#define LNC_REGS_HOME_STATE_HITS(h)          (LNC_REGS_HOME_BASE(h) + 0x10u)
+#define LNC_REGS_HOME_STATE_MISSES(h)        (LNC_REGS_HOME_BASE(h) + 0x14u)
+#define LNC_REGS_HOME_NACKS_STATE_MISS(h)    (LNC_REGS_HOME_BASE(h) + 0x18u)
+#define LNC_REGS_HOME_NACKS_BUSY(h)          (LNC_REGS_HOME_BASE(h) + 0x1cu)
+#define LNC_REGS_HOME_NACKS_FULL(h)          (LNC_REGS_HOME_BASE(h) + 0x20u)
+#define LNC_REGS_HOME_NACKS_INIT(h)          (LNC_REGS_HOME_BASE(h) + 0x24u)
+
+/* Slot occupancy summed over every stop, and on the link leaving home h */
+#define LNC_REGS_STOP_PROBE_SLOTS            0x280u
+#define LNC_REGS_STOP_PROBE_BUSY             0x284u
+#define LNC_REGS_STOP_NOTICE_BUSY            0x288u
+#define LNC_REGS_HOME_LINK_BLOCK_SLOTS(h)    (0x290u + 0x8u * (h))
+#define LNC_REGS_HOME_LINK_BLOCK_BUSY(h)     (0x294u + 0x8u * (h))
+
+/* Atomics counters of node n */
+#define LNC_REGS_NODE_ATOMIC_BASE(n)         (0x300u + 0x10u * (n))
+#define LNC_REGS_NODE_AMOS(n)                (LNC_REGS_NODE_ATOMIC_BASE(n) + 0x00u)
+#define LNC_REGS_NODE_SC_SUCCESSES(n)        (LNC_REGS_NODE_ATOMIC_BASE(n) + 0x04u)
+#define LNC_REGS_NODE_SC_FAILURES(n)         (LNC_REGS_NODE_ATOMIC_BASE(n) + 0x08u)
+#define LNC_REGS_NODE_RESV_NACKS(n)          (LNC_REGS_NODE_ATOMIC_BASE(n) + 0x0cu)
 
 #endif

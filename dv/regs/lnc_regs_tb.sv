@@ -10,6 +10,7 @@ module lnc_regs_tb #(
 
   localparam int unsigned NumNodes = Cfg.num_nodes;
   localparam int unsigned NumHomes = Cfg.num_homes;
+  localparam int unsigned NumStops = num_stops(Cfg);
   localparam longint unsigned CounterMax = 64'hFFFF_FFFF;
   localparam int unsigned NoOffset = 32'hFFFF_FFFF;
 
@@ -67,10 +68,12 @@ module lnc_regs_tb #(
   apb_rsp_t                          apb_rsp;
   node_events_t                      node_events   [NumNodes];
   ring_events_t                      ring_events;
+  stop_events_t                      stop_events   [NumStops];
   home_events_t                      home_events   [NumHomes];
   bridge_events_t                    bridge_events;
-  node_power_status_t                power_status  [NumNodes];
+  lnc_power_pkg::power_report_t      power_report  [NumNodes];
   logic               [NumNodes-1:0] power_down;
+  logic               [NumNodes-1:0] node_reset;
   rt_cfg_t                           rt_cfg;
   logic                              irq;
 
@@ -85,10 +88,12 @@ module lnc_regs_tb #(
       .apb_rsp_o          (apb_rsp),
       .node_events_i      (node_events),
       .ring_events_i      (ring_events),
+      .stop_events_i      (stop_events),
       .home_events_i      (home_events),
       .bridge_events_i    (bridge_events),
-      .node_power_status_i(power_status),
+      .power_report_i     (power_report),
       .node_power_down_o  (power_down),
+      .node_reset_o       (node_reset),
       .rt_cfg_o           (rt_cfg),
       .irq_o              (irq)
   );
@@ -115,6 +120,7 @@ module lnc_regs_tb #(
   int unsigned set_clear_overlaps;
   int unsigned max_updates;
   int unsigned resets_done;
+  int unsigned node_reset_pulses;
   int unsigned reset_accesses;
   int unsigned first_accesses;
   int unsigned held_accesses;
@@ -142,6 +148,9 @@ module lnc_regs_tb #(
     RegErrorAddrHigh,
     RegPowerRequest,
     RegPowerStatus,
+    RegPowerState,
+    RegPowerEvent,
+    RegPowerIrqEnable,
     RegCounter,
     RegMax
   } reg_kind_e;
@@ -168,7 +177,27 @@ module lnc_regs_tb #(
     SrcReissues,
     SrcMaxReissues,
     SrcCompletions,
-    SrcC2cFills
+    SrcC2cFills,
+    SrcBlockGrantChanges,
+    SrcHomeReads,
+    SrcHomeWriteBacks,
+    SrcHomeNotices,
+    SrcHomeDmaWrites,
+    SrcStateHits,
+    SrcStateMisses,
+    SrcNacksStateMiss,
+    SrcNacksBusy,
+    SrcNacksFull,
+    SrcNacksInit,
+    SrcStopProbeSlots,
+    SrcStopProbeBusy,
+    SrcStopNoticeBusy,
+    SrcLinkBlockSlots,
+    SrcLinkBlockBusy,
+    SrcAmos,
+    SrcScSuccesses,
+    SrcScFailures,
+    SrcResvNacks
   } source_e;
 
   typedef struct packed {
@@ -195,6 +224,10 @@ module lnc_regs_tb #(
   int unsigned power_flushed_shift;
   int unsigned power_windows_shift;
   int unsigned power_cold_shift;
+  int unsigned power_off_shift;
+  int unsigned power_on_shift;
+  int unsigned power_event_all;
+  int unsigned link_position [NumHomes];
   int unsigned expected_build;
   int unsigned config_reset;
 
@@ -226,6 +259,9 @@ module lnc_regs_tb #(
     end
     add_reg(hdr("POWER_REQUEST"), RegPowerRequest);
     add_reg(hdr("POWER_STATUS"), RegPowerStatus);
+    add_reg(hdr("POWER_STATE"), RegPowerState);
+    add_reg(hdr("POWER_EVENT"), RegPowerEvent);
+    add_reg(hdr("POWER_IRQ_ENABLE"), RegPowerIrqEnable);
 
     add_reg(hdr("PARITY_ERRORS"), RegCounter, SrcParityErrors);
     add_reg(hdr("FILL_TIMEOUTS"), RegCounter, SrcFillTimeouts);
@@ -237,12 +273,28 @@ module lnc_regs_tb #(
     add_reg(hdr("BLOCK_SLOTS"), RegCounter, SrcBlockSlots);
     add_reg(hdr("BLOCK_BUSY"), RegCounter, SrcBlockBusy);
     add_reg(hdr("GRANT_CHANGES"), RegCounter, SrcGrantChanges);
+    add_reg(hdr("BLOCK_GRANT_CHANGES"), RegCounter, SrcBlockGrantChanges);
+    add_reg(hdr("STOP_PROBE_SLOTS"), RegCounter, SrcStopProbeSlots);
+    add_reg(hdr("STOP_PROBE_BUSY"), RegCounter, SrcStopProbeBusy);
+    add_reg(hdr("STOP_NOTICE_BUSY"), RegCounter, SrcStopNoticeBusy);
     if (Cfg.io_present) begin
       add_reg(hdr("DMA_READ_LINES"), RegCounter, SrcDmaReadLines);
       add_reg(hdr("DMA_WRITE_LINES"), RegCounter, SrcDmaWriteLines);
     end
     for (int home = 0; home < NumHomes; home++) begin
       add_reg(hdr("HOME_NACKS", home), RegCounter, SrcHomeNacks, home);
+      add_reg(hdr("HOME_READS", home), RegCounter, SrcHomeReads, home);
+      add_reg(hdr("HOME_WRITE_BACKS", home), RegCounter, SrcHomeWriteBacks, home);
+      add_reg(hdr("HOME_NOTICES", home), RegCounter, SrcHomeNotices, home);
+      add_reg(hdr("HOME_DMA_WRITES", home), RegCounter, SrcHomeDmaWrites, home);
+      add_reg(hdr("HOME_STATE_HITS", home), RegCounter, SrcStateHits, home);
+      add_reg(hdr("HOME_STATE_MISSES", home), RegCounter, SrcStateMisses, home);
+      add_reg(hdr("HOME_NACKS_STATE_MISS", home), RegCounter, SrcNacksStateMiss, home);
+      add_reg(hdr("HOME_NACKS_BUSY", home), RegCounter, SrcNacksBusy, home);
+      add_reg(hdr("HOME_NACKS_FULL", home), RegCounter, SrcNacksFull, home);
+      add_reg(hdr("HOME_NACKS_INIT", home), RegCounter, SrcNacksInit, home);
+      add_reg(hdr("HOME_LINK_BLOCK_SLOTS", home), RegCounter, SrcLinkBlockSlots, home);
+      add_reg(hdr("HOME_LINK_BLOCK_BUSY", home), RegCounter, SrcLinkBlockBusy, home);
     end
     for (int node = 0; node < NumNodes; node++) begin
       add_reg(hdr("NODE_PROBES_SEEN", node), RegCounter, SrcProbesSeen, node);
@@ -253,6 +305,22 @@ module lnc_regs_tb #(
       add_reg(hdr("NODE_MAX_REISSUES", node), RegMax, SrcMaxReissues, node);
       add_reg(hdr("NODE_COMPLETIONS", node), RegCounter, SrcCompletions, node);
       add_reg(hdr("NODE_C2C_FILLS", node), RegCounter, SrcC2cFills, node);
+      add_reg(hdr("NODE_AMOS", node), RegCounter, SrcAmos, node);
+      add_reg(hdr("NODE_SC_SUCCESSES", node), RegCounter, SrcScSuccesses, node);
+      add_reg(hdr("NODE_SC_FAILURES", node), RegCounter, SrcScFailures, node);
+      add_reg(hdr("NODE_RESV_NACKS", node), RegCounter, SrcResvNacks, node);
+    end
+
+    // The link a home's counters watch leaves the home's stop, whose place
+    // is given by the ring order of the specification
+    for (int home = 0; home < NumHomes; home++) begin
+      link_position[home] = NumStops;
+      for (int position = 0; position < NumStops; position++) begin
+        if (stop_at_position(Cfg, position) == stop_id_t'(HomeStopBase + home)) begin
+          link_position[home] = position;
+        end
+      end
+      if (link_position[home] == NumStops) $fatal(1, "home %0d has no stop", home);
     end
 
     error_parity = hdr("ERROR_PARITY_MASK");
@@ -268,6 +336,10 @@ module lnc_regs_tb #(
     power_flushed_shift = hdr("POWER_STATUS_FLUSHED_SHIFT");
     power_windows_shift = hdr("POWER_STATUS_WINDOWS_CLOSED_SHIFT");
     power_cold_shift = hdr("POWER_STATUS_COLD_DONE_SHIFT");
+    power_off_shift = hdr("POWER_EVENT_OFF_SHIFT");
+    power_on_shift = hdr("POWER_EVENT_ON_SHIFT");
+    power_event_all = (((1 << NumNodes) - 1) << power_off_shift) |
+        (((1 << NumNodes) - 1) << power_on_shift);
 
     expected_build = put(Cfg.num_nodes, "BUILD_NODES") | put(Cfg.num_homes, "BUILD_HOMES") |
         put(Cfg.num_frames, "BUILD_FRAMES") | put(Cfg.io_present ? 1 : 0, "BUILD_IO_PRESENT");
@@ -288,7 +360,7 @@ module lnc_regs_tb #(
 
   function automatic bit read_only(reg_kind_e kind);
     return kind inside {RegId, RegVersion, RegBuild, RegHomeInit, RegParityRecord, RegErrorAddrLow,
-                        RegErrorAddrHigh, RegPowerStatus};
+                        RegErrorAddrHigh, RegPowerStatus, RegPowerState};
   endfunction
 
   // Model state
@@ -305,12 +377,18 @@ module lnc_regs_tb #(
   bit                    m_error_write   [NumHomes];
   int unsigned           m_power_down;
   int unsigned           m_power_status;
+  int unsigned           m_power_state;
+  int unsigned           m_power_event;
+  int unsigned           m_power_irq_enable;
+  int unsigned           m_node_reset;
   longint unsigned       m_count         [int unsigned];
   bit                    m_irq;
 
   // Inputs of the previous cycle, which the block registers before use
   node_events_t          p_node          [NumNodes];
   ring_events_t          p_ring;
+  stop_events_t          p_stop          [NumStops];
+  lnc_power_pkg::power_report_t p_report [NumNodes];
   home_events_t          p_home          [NumHomes];
   bridge_events_t        p_bridge;
 
@@ -339,10 +417,16 @@ module lnc_regs_tb #(
     end
     m_power_down   = 0;
     m_power_status = 0;
+    m_power_state  = 0;
+    m_power_event  = 0;
+    m_power_irq_enable = 0;
+    m_node_reset   = 0;
     foreach (counter_offsets[index]) m_count[counter_offsets[index]] = 0;
     m_irq = 0;
     for (int node = 0; node < NumNodes; node++) p_node[node] = '0;
     for (int home = 0; home < NumHomes; home++) p_home[home] = '0;
+    for (int position = 0; position < NumStops; position++) p_stop[position] = '0;
+    for (int node = 0; node < NumNodes; node++) p_report[node] = '0;
     p_ring = '0;
     p_bridge = '0;
     m_apb_state = 0;
@@ -372,6 +456,9 @@ module lnc_regs_tb #(
       end
       RegPowerRequest: value = put(m_power_down, "POWER_REQUEST_DOWN");
       RegPowerStatus: value = m_power_status;
+      RegPowerState: value = m_power_state;
+      RegPowerEvent: value = m_power_event;
+      RegPowerIrqEnable: value = m_power_irq_enable;
       RegCounter, RegMax: value = m_count[addr][31:0];
       default: value = 0;
     endcase
@@ -412,6 +499,29 @@ module lnc_regs_tb #(
       SrcReissues: total = 32'(p_node[unit].reissue);
       SrcCompletions: total = 32'(p_node[unit].done);
       SrcC2cFills: total = 32'(p_node[unit].c2c_fill);
+      SrcBlockGrantChanges: total = 32'(p_ring.block_grant_change);
+      SrcHomeReads: total = 32'(p_home[unit].read_line);
+      SrcHomeWriteBacks: total = 32'(p_home[unit].write_back);
+      SrcHomeNotices: total = 32'(p_home[unit].notice);
+      SrcHomeDmaWrites: total = 32'(p_home[unit].dma_write);
+      SrcStateHits: total = 32'(p_home[unit].state_hit);
+      SrcStateMisses: total = 32'(p_home[unit].state_miss);
+      SrcNacksStateMiss: total = 32'(p_home[unit].nack_state_miss);
+      SrcNacksBusy: total = 32'(p_home[unit].nack_busy);
+      SrcNacksFull: total = 32'(p_home[unit].nack_full);
+      SrcNacksInit: total = 32'(p_home[unit].nack_init);
+      SrcStopProbeSlots:
+      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].probe_slot);
+      SrcStopProbeBusy:
+      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].probe_busy);
+      SrcStopNoticeBusy:
+      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].notice_busy);
+      SrcLinkBlockSlots: total = 32'(p_stop[link_position[unit]].block_slot);
+      SrcLinkBlockBusy: total = 32'(p_stop[link_position[unit]].block_busy);
+      SrcAmos: total = 32'(p_node[unit].amo_done);
+      SrcScSuccesses: total = 32'(p_node[unit].sc_success);
+      SrcScFailures: total = 32'(p_node[unit].sc_failure);
+      SrcResvNacks: total = 32'(p_node[unit].resv_nack);
       default: total = 0;
     endcase
     return total;
@@ -444,6 +554,9 @@ module lnc_regs_tb #(
   function automatic void model_step(bit commit);
     int unsigned status_before;
     int unsigned enable_before;
+    int unsigned power_event_before;
+    int unsigned power_enable_before;
+    int unsigned power_event_clear;
     bit          counting;
     int unsigned clear_bits;
     bit          clear_all;
@@ -455,6 +568,10 @@ module lnc_regs_tb #(
 
     status_before = m_status;
     enable_before = m_irq_enable;
+    power_event_before = m_power_event;
+    power_enable_before = m_power_irq_enable;
+    power_event_clear = 0;
+    m_node_reset = 0;
     counting = m_count_enable;
     clear_bits = 0;
     clear_all = 0;
@@ -480,7 +597,11 @@ module lnc_regs_tb #(
         RegErrorIrqEnable: m_irq_enable = current & error_all;
         RegPowerRequest: begin
           m_power_down = get(current, "POWER_REQUEST_DOWN") & ((1 << NumNodes) - 1);
+          m_node_reset = get(m_apb_wdata & lanes(m_apb_strb), "POWER_REQUEST_NODE_RESET") &
+              ((1 << NumNodes) - 1);
         end
+        RegPowerEvent: power_event_clear = m_apb_wdata & lanes(m_apb_strb) & power_event_all;
+        RegPowerIrqEnable: m_power_irq_enable = current & power_event_all;
         RegCounter: begin
           m_count[m_apb_addr] = 64'(current);
           if (m_apb_strb != 0) written = m_apb_addr;
@@ -494,7 +615,14 @@ module lnc_regs_tb #(
     end
 
     // Interrupt from the state before the edge
-    m_irq = (status_before & enable_before) != 0;
+    m_irq = (status_before & enable_before) != 0 || (power_event_before & power_enable_before) != 0;
+
+    // Power events, set by the registered completion pulses
+    m_power_event = power_event_before & ~power_event_clear;
+    for (int node = 0; node < NumNodes; node++) begin
+      if (p_report[node].off_done) m_power_event |= 1 << (power_off_shift + node);
+      if (p_report[node].on_done) m_power_event |= 1 << (power_on_shift + node);
+    end
 
     // Status bits and first-error records
     set   = error_set();
@@ -533,13 +661,16 @@ module lnc_regs_tb #(
       end
     end
 
-    // Power status follows its inputs one edge later
+    // Power status and states follow their inputs one edge later
     m_power_status = 0;
+    m_power_state = 0;
     for (int node = 0; node < NumNodes; node++) begin
-      m_power_status |= 32'(power_status[node].drained) << (power_drained_shift + node);
-      m_power_status |= 32'(power_status[node].flushed) << (power_flushed_shift + node);
-      m_power_status |= 32'(power_status[node].windows_closed) << (power_windows_shift + node);
-      m_power_status |= 32'(power_status[node].cold_done) << (power_cold_shift + node);
+      m_power_status |= 32'(power_report[node].drained) << (power_drained_shift + node);
+      m_power_status |= 32'(power_report[node].flushed) << (power_flushed_shift + node);
+      m_power_status |= 32'(power_report[node].windows_closed) << (power_windows_shift + node);
+      m_power_status |= 32'(power_report[node].cold_done) << (power_cold_shift + node);
+      m_power_state |= (32'(power_report[node].state) << hdr("POWER_STATE_SHIFT", node)) &
+          hdr("POWER_STATE_MASK", node);
     end
   endfunction
 
@@ -549,7 +680,7 @@ module lnc_regs_tb #(
     bit counter_read;
     string what;
     exp_ready = m_apb_state == 2;
-    if ($isunknown({apb_rsp, irq, power_down, rt_cfg})) begin
+    if ($isunknown({apb_rsp, irq, power_down, node_reset, rt_cfg})) begin
       fail("an output of the block is unknown");
       return;
     end
@@ -584,6 +715,10 @@ module lnc_regs_tb #(
     if (power_down != NumNodes'(m_power_down)) begin
       fail($sformatf("power-down request %0h, expected %0h", power_down, m_power_down));
     end
+    if (node_reset != NumNodes'(m_node_reset)) begin
+      fail($sformatf("node reset request %0h, expected %0h", node_reset, m_node_reset));
+    end
+    if (node_reset != '0) node_reset_pulses++;
     if (rt_cfg.retry_limit != m_retry_limit[RetryCountWidth-1:0] ||
         rt_cfg.fill_timeout != m_fill_timeout[15:0] || rt_cfg.resv_window != m_resv_window[7:0] ||
         rt_cfg.filter_enable != m_filter_enable[0]) begin
@@ -622,6 +757,8 @@ module lnc_regs_tb #(
         endcase
         p_node   = node_events;
         p_ring   = ring_events;
+        p_stop   = stop_events;
+        p_report = power_report;
         p_home   = home_events;
         p_bridge = bridge_events;
       end
@@ -636,7 +773,21 @@ module lnc_regs_tb #(
     end
     ring_events = '0;
     ring_events.parity_frame = frame_t'($urandom);
+    for (int position = 0; position < NumStops; position++) stop_events[position] = '0;
+    for (int node = 0; node < NumNodes; node++) begin
+      power_report[node].off_done = 1'b0;
+      power_report[node].on_done  = 1'b0;
+    end
     bridge_events = '0;
+  endfunction
+
+  // Power manager report: a state of the specification and its progress bits
+  function automatic void random_report(int node);
+    power_report[node].state = lnc_power_pkg::power_state_e'($urandom_range(0, 4));
+    power_report[node].drained = 1'($urandom);
+    power_report[node].flushed = 1'($urandom);
+    power_report[node].windows_closed = 1'($urandom);
+    power_report[node].cold_done = 1'($urandom);
   endfunction
 
   function automatic void random_event_cycle();
@@ -652,6 +803,19 @@ module lnc_regs_tb #(
       node_events[node].fill_timeout = chance(error_pct);
       node_events[node].bad_response = chance(error_pct);
       node_events[node].unmatched_block = chance(error_pct);
+      node_events[node].amo_done = chance(event_pct);
+      node_events[node].sc_success = chance(event_pct);
+      node_events[node].sc_failure = chance(event_pct);
+      node_events[node].resv_nack = chance(event_pct);
+      power_report[node].off_done = chance(error_pct);
+      power_report[node].on_done = chance(error_pct);
+    end
+    for (int position = 0; position < NumStops; position++) begin
+      stop_events[position].probe_slot = chance(event_pct);
+      stop_events[position].probe_busy = chance(event_pct);
+      stop_events[position].notice_busy = chance(event_pct);
+      stop_events[position].block_slot = chance(event_pct);
+      stop_events[position].block_busy = chance(event_pct);
     end
     ring_events.probe_slot   = chance(event_pct);
     ring_events.probe_busy   = chance(event_pct);
@@ -661,6 +825,7 @@ module lnc_regs_tb #(
     ring_events.parity_error = chance(error_pct);
     ring_events.parity_frame = frame_t'($urandom);
     ring_events.grant_change = chance(event_pct);
+    ring_events.block_grant_change = chance(event_pct);
     for (int home = 0; home < NumHomes; home++) begin
       home_events[home].init_done = chance(error_pct);
       home_events[home].nack_sent = chance(event_pct);
@@ -668,6 +833,16 @@ module lnc_regs_tb #(
       home_events[home].write_error = chance(error_pct);
       home_events[home].error_addr = {8'($urandom), 32'($urandom)};
       home_events[home].unmatched_block = chance(error_pct);
+      home_events[home].read_line = chance(event_pct);
+      home_events[home].write_back = chance(event_pct);
+      home_events[home].notice = chance(event_pct);
+      home_events[home].dma_write = chance(event_pct);
+      home_events[home].state_hit = chance(event_pct);
+      home_events[home].state_miss = chance(event_pct);
+      home_events[home].nack_state_miss = chance(event_pct);
+      home_events[home].nack_busy = chance(event_pct);
+      home_events[home].nack_full = chance(event_pct);
+      home_events[home].nack_init = chance(event_pct);
     end
     bridge_events.read_line = chance(event_pct);
     bridge_events.write_line = chance(event_pct);
@@ -686,7 +861,7 @@ module lnc_regs_tb #(
         quiet_events();
       end
       for (int node = 0; node < NumNodes; node++) begin
-        if (chance(power_pct)) power_status[node] = node_power_status_t'($urandom);
+        if (chance(power_pct)) random_report(node);
       end
     end
 
@@ -842,6 +1017,8 @@ module lnc_regs_tb #(
         node_events[unit].done_reissues = RetryCountWidth'(value);
       end
       10: node_events[unit].probe_seen = 1'b1;
+      11: power_report[unit].off_done = 1'b1;
+      12: power_report[unit].on_done = 1'b1;
       default: fail("unknown injection");
     endcase
     @(posedge clk);
@@ -877,6 +1054,8 @@ module lnc_regs_tb #(
                   "HOME_ERROR_ADDR_HI");
     end
     expect_read(hdr("POWER_REQUEST"), hdr("POWER_REQUEST_RESET"), "POWER_REQUEST");
+    expect_read(hdr("POWER_EVENT"), hdr("POWER_EVENT_RESET"), "POWER_EVENT");
+    expect_read(hdr("POWER_IRQ_ENABLE"), hdr("POWER_IRQ_ENABLE_RESET"), "POWER_IRQ_ENABLE");
     foreach (counter_offsets[index]) expect_read(counter_offsets[index], 0, "counter reset");
   endtask
 
@@ -928,6 +1107,7 @@ module lnc_regs_tb #(
     expect_write(hdr("HOME_INIT"), 32'hFFFF_FFFF, 4'hF, 1'b1, "HOME_INIT");
     expect_write(hdr("PARITY_RECORD"), 32'hFFFF_FFFF, 4'hF, 1'b1, "PARITY_RECORD");
     expect_write(hdr("POWER_STATUS"), 32'hFFFF_FFFF, 4'hF, 1'b1, "POWER_STATUS");
+    expect_write(hdr("POWER_STATE"), 32'hFFFF_FFFF, 4'hF, 1'b1, "POWER_STATE");
     for (int home = 0; home < NumHomes; home++) begin
       expect_write(hdr("HOME_ERROR_ADDR_LO", home), 32'hFFFF_FFFF, 4'hF, 1'b1,
                    "HOME_ERROR_ADDR_LO");
@@ -1085,6 +1265,60 @@ module lnc_regs_tb #(
     if (power_down != {NumNodes{1'b1}}) fail("power-down request not driven");
     expect_write(hdr("POWER_REQUEST"), 32'h0, 4'hF, 1'b0, "power up all");
     apb_read(hdr("POWER_STATUS"), data, error);
+
+    // Node reset requests are pulses, only through byte lane 1, and read as zero
+    for (int node = 0; node < NumNodes; node++) begin
+      int unsigned pulses;
+      pulses = node_reset_pulses;
+      data = put(1 << node, "POWER_REQUEST_NODE_RESET") | put(1 << node, "POWER_REQUEST_DOWN");
+      expect_write(hdr("POWER_REQUEST"), data, 4'hF, 1'b0, "node reset");
+      expect_read(hdr("POWER_REQUEST"), put(1 << node, "POWER_REQUEST_DOWN"), "node reset read");
+      if (node_reset_pulses != pulses + 1) fail("node reset request not pulsed once");
+      expect_write(hdr("POWER_REQUEST"), data, 4'b1101, 1'b0, "node reset without lane 1");
+      if (node_reset_pulses != pulses + 1) fail("node reset request pulsed without its lane");
+    end
+    expect_write(hdr("POWER_REQUEST"), 32'h0, 4'hF, 1'b0, "power up all");
+
+    // State and progress of every node, from the power manager's report
+    for (int round = 0; round < 4; round++) begin
+      int unsigned expected_state;
+      int unsigned expected_status;
+      expected_state = 0;
+      expected_status = 0;
+      for (int node = 0; node < NumNodes; node++) begin
+        random_report(node);
+        expected_state |= 32'(power_report[node].state) << hdr("POWER_STATE_SHIFT", node);
+        expected_status |= put(32'(power_report[node].drained) << node, "POWER_STATUS_DRAINED") |
+            put(32'(power_report[node].flushed) << node, "POWER_STATUS_FLUSHED") |
+            put(32'(power_report[node].windows_closed) << node, "POWER_STATUS_WINDOWS_CLOSED") |
+            put(32'(power_report[node].cold_done) << node, "POWER_STATUS_COLD_DONE");
+      end
+      idle(2);
+      expect_read(hdr("POWER_STATE"), expected_state, "POWER_STATE");
+      expect_read(hdr("POWER_STATUS"), expected_status, "POWER_STATUS");
+    end
+
+    // Completion events: sticky, cleared by a write of one, interrupt when enabled
+    expect_write(hdr("POWER_IRQ_ENABLE"), power_event_all, 4'hF, 1'b0, "power interrupt enable");
+    for (int node = 0; node < NumNodes; node++) begin
+      for (int on = 0; on < 2; on++) begin
+        int unsigned bit_mask;
+        bit_mask = 1 << ((on ? power_on_shift : power_off_shift) + node);
+        inject(on ? 12 : 11, node, 0);
+        idle(3);
+        if (!irq) fail("completion event raised no interrupt");
+        expect_read(hdr("POWER_EVENT"), bit_mask, "POWER_EVENT");
+        expect_write(hdr("POWER_EVENT"), ~bit_mask, 4'hF, 1'b0, "POWER_EVENT other bits");
+        expect_read(hdr("POWER_EVENT"), bit_mask, "POWER_EVENT kept");
+        expect_write(hdr("POWER_EVENT"), bit_mask, 4'hF, 1'b0, "POWER_EVENT clear");
+        expect_read(hdr("POWER_EVENT"), 0, "POWER_EVENT after clear");
+      end
+    end
+    inject(11, 0, 0);
+    expect_write(hdr("POWER_IRQ_ENABLE"), 0, 4'hF, 1'b0, "power interrupt disable");
+    idle(3);
+    if (irq) fail("interrupt from a disabled completion event");
+    expect_write(hdr("POWER_EVENT"), power_event_all, 4'hF, 1'b0, "POWER_EVENT clear all");
   endtask
 
   // Random traffic
@@ -1114,8 +1348,11 @@ module lnc_regs_tb #(
         apb_write(hdr("COUNTER_CONTROL"), data, chance(80) ? 4'hF : 4'($urandom), error);
       end else if (pick < 80) begin
         apb_write(chance(50) ? hdr("CONFIG") : hdr("FILL_TIMEOUT"), $urandom, 4'($urandom), error);
-      end else if (pick < 85) begin
+      end else if (pick < 83) begin
         apb_write(hdr("POWER_REQUEST"), $urandom, 4'($urandom), error);
+      end else if (pick < 85) begin
+        apb_write(chance(50) ? hdr("POWER_EVENT") : hdr("POWER_IRQ_ENABLE"), $urandom,
+                  4'($urandom), error);
       end else if (pick < 93) begin
         apb_write(random_offset(1'b0), random_value(), 4'($urandom), error);
       end else begin
@@ -1228,7 +1465,7 @@ module lnc_regs_tb #(
     model_reset();
     bus_idle();
     quiet_events();
-    for (int node = 0; node < NumNodes; node++) power_status[node] = '0;
+    for (int node = 0; node < NumNodes; node++) power_report[node] = '0;
     power_pct = 0;
     write_pct = 25;
 
@@ -1299,6 +1536,7 @@ module lnc_regs_tb #(
         if (set_clear_overlaps == 0) fail("no clear met a new error at one edge");
         if (max_updates == 0) fail("largest reissue count never updated");
         if (saturated_reads == 0) fail("no saturated counter read");
+        if (node_reset_pulses == 0) fail("no node reset request seen");
       end
       "counters": if (nonzero_counter_reads < operations / 4) fail("too few nonzero counter reads");
       "saturate": begin

@@ -1,5 +1,5 @@
 // APB4 register block: configuration, error status and interrupt, power
-// requests and the event counter bank. Every APB transfer takes one wait
+// requests, status and events, and the event counter bank. Every APB transfer takes one wait
 // state. The request is captured at the end of the setup cycle, decoded and
 // committed in the first access cycle, and answered from registers in the
 // second, so the read mux runs from flops to flops.
@@ -17,10 +17,12 @@ module lnc_regs #(
     output apb_rsp_t                                        apb_rsp_o,
     input  lnc_pkg::node_events_t                           node_events_i      [Cfg.num_nodes],
     input  lnc_pkg::ring_events_t                           ring_events_i,
+    input  lnc_pkg::stop_events_t                           stop_events_i      [lnc_pkg::num_stops(Cfg)],
     input  lnc_pkg::home_events_t                           home_events_i      [Cfg.num_homes],
     input  lnc_pkg::bridge_events_t                         bridge_events_i,
-    input  lnc_pkg::node_power_status_t                     node_power_status_i[Cfg.num_nodes],
+    input  lnc_power_pkg::power_report_t                    power_report_i     [Cfg.num_nodes],
     output logic                        [Cfg.num_nodes-1:0] node_power_down_o,
+    output logic                        [Cfg.num_nodes-1:0] node_reset_o,
     output lnc_pkg::rt_cfg_t                                rt_cfg_o,
     output logic                                            irq_o
 );
@@ -29,6 +31,7 @@ module lnc_regs #(
 
   localparam int unsigned NumNodes = Cfg.num_nodes;
   localparam int unsigned NumHomes = Cfg.num_homes;
+  localparam int unsigned NumStops = lnc_pkg::num_stops(Cfg);
   localparam int unsigned AddrWidth = lnc_pkg::ApbAddrWidth;
   localparam int unsigned RetryWidth = lnc_pkg::RetryCountWidth;
   localparam int unsigned WindowWidth = 8;
@@ -50,17 +53,21 @@ module lnc_regs #(
   end
 
   // Event and status input registers
-  lnc_pkg::node_events_t       node_events_q   [NumNodes];
-  lnc_pkg::ring_events_t       ring_events_q;
-  lnc_pkg::home_events_t       home_events_q   [NumHomes];
-  lnc_pkg::bridge_events_t     bridge_events_q;
-  lnc_pkg::node_power_status_t power_status_q  [NumNodes];
+  lnc_pkg::node_events_t        node_events_q   [NumNodes];
+  lnc_pkg::ring_events_t        ring_events_q;
+  lnc_pkg::stop_events_t        stop_events_q   [NumStops];
+  lnc_pkg::home_events_t        home_events_q   [NumHomes];
+  lnc_pkg::bridge_events_t      bridge_events_q;
+  lnc_power_pkg::power_report_t power_report_q  [NumNodes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned node = 0; node < NumNodes; node++) begin
         node_events_q[node]  <= '0;
-        power_status_q[node] <= '0;
+        power_report_q[node] <= '0;
+      end
+      for (int unsigned position = 0; position < NumStops; position++) begin
+        stop_events_q[position] <= '0;
       end
       for (int unsigned home = 0; home < NumHomes; home++) begin
         home_events_q[home] <= '0;
@@ -69,7 +76,8 @@ module lnc_regs #(
       bridge_events_q <= '0;
     end else begin
       node_events_q   <= node_events_i;
-      power_status_q  <= node_power_status_i;
+      power_report_q  <= power_report_i;
+      stop_events_q   <= stop_events_i;
       home_events_q   <= home_events_i;
       ring_events_q   <= ring_events_i;
       bridge_events_q <= Cfg.io_present ? bridge_events_i : '0;
@@ -110,6 +118,8 @@ module lnc_regs #(
   logic error_status_write;
   logic irq_enable_write;
   logic power_write;
+  logic power_event_write;
+  logic power_irq_enable_write;
   logic counter_write;
 
   assign config_write = commit && word == word_index_t'(ConfigWord);
@@ -118,6 +128,8 @@ module lnc_regs #(
   assign error_status_write = commit && word == word_index_t'(ErrorStatusWord);
   assign irq_enable_write = commit && word == word_index_t'(ErrorIrqEnableWord);
   assign power_write = commit && word == word_index_t'(PowerRequestWord);
+  assign power_event_write = commit && word == word_index_t'(PowerEventWord);
+  assign power_irq_enable_write = commit && word == word_index_t'(PowerIrqEnableWord);
   assign counter_write = commit && word >= word_index_t'(CounterBaseWord) && strb_q != '0;
 
   // Configuration
@@ -262,6 +274,87 @@ module lnc_regs #(
     end
   end
 
+  // Power requests. A reset request is a pulse, so its field reads as zero.
+  logic  [NumNodes-1:0] power_down_q;
+  logic  [NumNodes-1:0] node_reset_q;
+  word_t                power_request_word;
+  logic  [NumNodes-1:0] down_written;
+
+  always_comb begin
+    power_request_word = '0;
+    power_request_word[PowerDownLsb+:NumNodes] = power_down_q;
+  end
+
+  assign down_written = NumNodes'(merge_bytes(power_request_word, wdata_q, strb_q) >> PowerDownLsb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_down_q <= '0;
+      node_reset_q <= '0;
+    end else begin
+      if (power_write) begin
+        power_down_q <= down_written;
+      end
+      node_reset_q <= power_write ?
+          (wdata_q[PowerResetLsb+:NumNodes] & {NumNodes{strb_q[PowerResetLsb/8]}}) : '0;
+    end
+  end
+
+  assign node_power_down_o = power_down_q;
+  assign node_reset_o = node_reset_q;
+
+  // Power events and their interrupt enables
+  logic [NumNodes-1:0] off_event_set;
+  logic [NumNodes-1:0] on_event_set;
+  logic [NumNodes-1:0] off_event_clear;
+  logic [NumNodes-1:0] on_event_clear;
+  logic [NumNodes-1:0] off_event_q;
+  logic [NumNodes-1:0] on_event_q;
+  logic [NumNodes-1:0] off_irq_enable_q;
+  logic [NumNodes-1:0] on_irq_enable_q;
+  word_t               power_event_word;
+  word_t               power_irq_enable_word;
+  word_t               power_event_clear;
+  word_t               power_irq_enable_merged;
+  logic [NumNodes-1:0] off_irq_enable_written;
+  logic [NumNodes-1:0] on_irq_enable_written;
+
+  always_comb begin
+    for (int unsigned node = 0; node < NumNodes; node++) begin
+      off_event_set[node] = power_report_q[node].off_done;
+      on_event_set[node]  = power_report_q[node].on_done;
+    end
+    power_event_word = '0;
+    power_event_word[PowerOffLsb+:NumNodes] = off_event_q;
+    power_event_word[PowerOnLsb+:NumNodes] = on_event_q;
+    power_irq_enable_word = '0;
+    power_irq_enable_word[PowerOffLsb+:NumNodes] = off_irq_enable_q;
+    power_irq_enable_word[PowerOnLsb+:NumNodes] = on_irq_enable_q;
+  end
+
+  assign power_event_clear = power_event_write ? (wdata_q & strb_mask(strb_q)) : '0;
+  assign off_event_clear = power_event_clear[PowerOffLsb+:NumNodes];
+  assign on_event_clear = power_event_clear[PowerOnLsb+:NumNodes];
+  assign power_irq_enable_merged = merge_bytes(power_irq_enable_word, wdata_q, strb_q);
+  assign off_irq_enable_written = NumNodes'(power_irq_enable_merged >> PowerOffLsb);
+  assign on_irq_enable_written = NumNodes'(power_irq_enable_merged >> PowerOnLsb);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      off_event_q      <= '0;
+      on_event_q       <= '0;
+      off_irq_enable_q <= '0;
+      on_irq_enable_q  <= '0;
+    end else begin
+      off_event_q <= (off_event_q & ~off_event_clear) | off_event_set;
+      on_event_q  <= (on_event_q & ~on_event_clear) | on_event_set;
+      if (power_irq_enable_write) begin
+        off_irq_enable_q <= off_irq_enable_written;
+        on_irq_enable_q  <= on_irq_enable_written;
+      end
+    end
+  end
+
   // Interrupt
   logic irq_q;
 
@@ -269,24 +362,12 @@ module lnc_regs #(
     if (!rst_ni) begin
       irq_q <= 1'b0;
     end else begin
-      irq_q <= |(error_status_q & error_irq_enable_q);
+      irq_q <= |(error_status_q & error_irq_enable_q) || |(off_event_q & off_irq_enable_q) ||
+          |(on_event_q & on_irq_enable_q);
     end
   end
 
   assign irq_o = irq_q;
-
-  // Power requests
-  logic [NumNodes-1:0] power_down_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_down_q <= '0;
-    end else if (power_write) begin
-      power_down_q <= NumNodes'(merge_bytes(word_t'(power_down_q), wdata_q, strb_q));
-    end
-  end
-
-  assign node_power_down_o = power_down_q;
 
   // Counter bank
   word_t counter_value[NumSlots];
@@ -298,6 +379,7 @@ module lnc_regs #(
       .rst_ni         (rst_ni),
       .node_events_i  (node_events_q),
       .ring_events_i  (ring_events_q),
+      .stop_events_i  (stop_events_q),
       .home_events_i  (home_events_q),
       .bridge_events_i(bridge_events_q),
       .enable_i       (count_enable_q),
@@ -333,13 +415,17 @@ module lnc_regs #(
           error_addr_q[home][lnc_pkg::AddrWidth-1:DataWidth];
       read_word[home_error_addr_low_word(home)+1][ErrorAddrWriteBit] = error_write_q[home];
     end
-    read_word[PowerRequestWord] = word_t'(power_down_q);
+    read_word[PowerRequestWord] = power_request_word;
     for (int unsigned node = 0; node < NumNodes; node++) begin
-      read_word[PowerStatusWord][PowerDrainedLsb+node] = power_status_q[node].drained;
-      read_word[PowerStatusWord][PowerFlushedLsb+node] = power_status_q[node].flushed;
-      read_word[PowerStatusWord][PowerWindowsClosedLsb+node] = power_status_q[node].windows_closed;
-      read_word[PowerStatusWord][PowerColdDoneLsb+node] = power_status_q[node].cold_done;
+      read_word[PowerStatusWord][PowerDrainedLsb+node] = power_report_q[node].drained;
+      read_word[PowerStatusWord][PowerFlushedLsb+node] = power_report_q[node].flushed;
+      read_word[PowerStatusWord][PowerWindowsClosedLsb+node] = power_report_q[node].windows_closed;
+      read_word[PowerStatusWord][PowerColdDoneLsb+node] = power_report_q[node].cold_done;
+      read_word[PowerStateWord][PowerStateStride*node+:PowerStateStride] =
+          PowerStateStride'(power_report_q[node].state);
     end
+    read_word[PowerEventWord] = power_event_word;
+    read_word[PowerIrqEnableWord] = power_irq_enable_word;
 
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       read_word[CounterBaseWord+slot] = counter_value[slot];
@@ -409,10 +495,15 @@ module lnc_regs #(
     ($past(error_status_q) & ~$past(error_clear) & ~error_status_q) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ($past(home_init_q) & ~home_init_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($past(power_event_word) & ~$past(power_event_clear) & ~power_event_word) == '0);
+
+  // A reset request is a single-cycle pulse
+  assert property (@(posedge clk_i) disable iff (!rst_ni) node_reset_o != '0 |=> node_reset_o == '0);
 
   // Outputs known out of reset
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({apb_rsp_o, irq_o, node_power_down_o, rt_cfg_o}));
+    !$isunknown({apb_rsp_o, irq_o, node_power_down_o, node_reset_o, rt_cfg_o}));
   // verilog_format: on
 `endif
 

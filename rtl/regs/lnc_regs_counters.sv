@@ -12,10 +12,8 @@ module lnc_regs_counters #(
     input  logic                      rst_ni,
     // verilator lint_on SYNCASYNCNET
     input  lnc_pkg::node_events_t     node_events_i  [         Cfg.num_nodes],
-    // The block grant's change event has no counter yet
-    // verilator lint_off UNUSEDSIGNAL
     input  lnc_pkg::ring_events_t     ring_events_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  lnc_pkg::stop_events_t     stop_events_i  [lnc_pkg::num_stops(Cfg)],
     input  lnc_pkg::home_events_t     home_events_i  [         Cfg.num_homes],
     input  lnc_pkg::bridge_events_t   bridge_events_i,
     input  logic                      enable_i,
@@ -30,6 +28,7 @@ module lnc_regs_counters #(
   import lnc_regs_pkg::*;
 
   localparam int unsigned RetryWidth = lnc_pkg::RetryCountWidth;
+  localparam int unsigned NumStops = lnc_pkg::num_stops(Cfg);
 
   // Fields that only the error status and records use
   logic unused_fields;
@@ -61,6 +60,19 @@ module lnc_regs_counters #(
     step[BlockSlotsSlot] = step_t'(ring_events_i.block_slot);
     step[BlockBusySlot] = step_t'(ring_events_i.block_busy);
     step[GrantChangesSlot] = step_t'(ring_events_i.grant_change);
+    step[BlockGrantChangesSlot] = step_t'(ring_events_i.block_grant_change);
+
+    for (int unsigned position = 0; position < NumStops; position++) begin
+      step[StopProbeSlotsSlot] += step_t'(stop_events_i[position].probe_slot);
+      step[StopProbeBusySlot] += step_t'(stop_events_i[position].probe_busy);
+      step[StopNoticeBusySlot] += step_t'(stop_events_i[position].notice_busy);
+    end
+    for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
+      step[home_link_slots_slot(home)] =
+          step_t'(stop_events_i[home_position(Cfg, home)].block_slot);
+      step[home_link_busy_slot(home)] =
+          step_t'(stop_events_i[home_position(Cfg, home)].block_busy);
+    end
 
     if (Cfg.io_present) begin
       step[DmaReadLinesSlot]  = step_t'(bridge_events_i.read_line);
@@ -69,6 +81,16 @@ module lnc_regs_counters #(
 
     for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
       step[HomeNacksSlot+home] = step_t'(home_events_i[home].nack_sent);
+      step[home_slot(home, HomeReads)] = step_t'(home_events_i[home].read_line);
+      step[home_slot(home, HomeWriteBacks)] = step_t'(home_events_i[home].write_back);
+      step[home_slot(home, HomeNotices)] = step_t'(home_events_i[home].notice);
+      step[home_slot(home, HomeDmaWrites)] = step_t'(home_events_i[home].dma_write);
+      step[home_slot(home, HomeStateHits)] = step_t'(home_events_i[home].state_hit);
+      step[home_slot(home, HomeStateMisses)] = step_t'(home_events_i[home].state_miss);
+      step[home_slot(home, HomeNacksStateMiss)] = step_t'(home_events_i[home].nack_state_miss);
+      step[home_slot(home, HomeNacksBusy)] = step_t'(home_events_i[home].nack_busy);
+      step[home_slot(home, HomeNacksFull)] = step_t'(home_events_i[home].nack_full);
+      step[home_slot(home, HomeNacksInit)] = step_t'(home_events_i[home].nack_init);
     end
 
     for (int unsigned node = 0; node < Cfg.num_nodes; node++) begin
@@ -79,6 +101,10 @@ module lnc_regs_counters #(
       step[node_slot(node, NodeReissues)] = step_t'(node_events_i[node].reissue);
       step[node_slot(node, NodeCompletions)] = step_t'(node_events_i[node].done);
       step[node_slot(node, NodeC2cFills)] = step_t'(node_events_i[node].c2c_fill);
+      step[atomic_slot(node, NodeAmos)] = step_t'(node_events_i[node].amo_done);
+      step[atomic_slot(node, NodeScSuccesses)] = step_t'(node_events_i[node].sc_success);
+      step[atomic_slot(node, NodeScFailures)] = step_t'(node_events_i[node].sc_failure);
+      step[atomic_slot(node, NodeResvNacks)] = step_t'(node_events_i[node].resv_nack);
     end
   end
 

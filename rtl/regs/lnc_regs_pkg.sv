@@ -4,7 +4,7 @@ package lnc_regs_pkg;
   localparam int unsigned DataWidth = 32;
   localparam int unsigned StrbWidth = DataWidth / 8;
   localparam int unsigned WordOffsetWidth = 2;
-  localparam int unsigned NumWords = 128;
+  localparam int unsigned NumWords = 256;
   localparam int unsigned WordIndexWidth = $clog2(NumWords);
 
   typedef logic [DataWidth-1:0] word_t;
@@ -13,7 +13,7 @@ package lnc_regs_pkg;
 
   // Identification
   localparam word_t IdValue = 32'h4C4E_4352;
-  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t VersionValue = 32'h0001_0001;
 
   // Control and status words (byte offset / 4)
   localparam int unsigned IdWord = 0;
@@ -29,6 +29,9 @@ package lnc_regs_pkg;
   localparam int unsigned HomeErrorAddrWord = 12;
   localparam int unsigned PowerRequestWord = 16;
   localparam int unsigned PowerStatusWord = 17;
+  localparam int unsigned PowerStateWord = 18;
+  localparam int unsigned PowerEventWord = 19;
+  localparam int unsigned PowerIrqEnableWord = 20;
 
   // BUILD fields
   localparam int unsigned BuildNodesLsb = 0;
@@ -63,11 +66,22 @@ package lnc_regs_pkg;
   localparam int unsigned ErrorAddrHighWidth = lnc_pkg::AddrWidth - DataWidth;
   localparam int unsigned ErrorAddrWriteBit = 16;
 
+  // POWER_REQUEST fields
+  localparam int unsigned PowerDownLsb = 0;
+  localparam int unsigned PowerResetLsb = 8;
+
   // POWER_STATUS fields, one byte lane per status bit
   localparam int unsigned PowerDrainedLsb = 0;
   localparam int unsigned PowerFlushedLsb = 8;
   localparam int unsigned PowerWindowsClosedLsb = 16;
   localparam int unsigned PowerColdDoneLsb = 24;
+
+  // POWER_STATE holds one four-bit field per node
+  localparam int unsigned PowerStateStride = 4;
+
+  // POWER_EVENT and POWER_IRQ_ENABLE fields
+  localparam int unsigned PowerOffLsb = 0;
+  localparam int unsigned PowerOnLsb = 8;
 
   // Counter slots (word index minus CounterBaseWord)
   localparam int unsigned CounterBaseWord = 32;
@@ -89,6 +103,7 @@ package lnc_regs_pkg;
   localparam int unsigned BlockSlotsSlot = 19;
   localparam int unsigned BlockBusySlot = 20;
   localparam int unsigned GrantChangesSlot = 21;
+  localparam int unsigned BlockGrantChangesSlot = 22;
 
   localparam int unsigned DmaReadLinesSlot = 24;
   localparam int unsigned DmaWriteLinesSlot = 25;
@@ -109,6 +124,40 @@ package lnc_regs_pkg;
     NodeC2cFills      = 7
   } node_counter_e;
 
+  localparam int unsigned HomeSlotBase = 96;
+  localparam int unsigned HomeSlotStride = 16;
+
+  typedef enum int unsigned {
+    HomeReads          = 0,
+    HomeWriteBacks     = 1,
+    HomeNotices        = 2,
+    HomeDmaWrites      = 3,
+    HomeStateHits      = 4,
+    HomeStateMisses    = 5,
+    HomeNacksStateMiss = 6,
+    HomeNacksBusy      = 7,
+    HomeNacksFull      = 8,
+    HomeNacksInit      = 9
+  } home_counter_e;
+
+  localparam int unsigned NumHomeCounters = 10;
+
+  // Occupancy summed over every stop, and on the link leaving each home
+  localparam int unsigned StopProbeSlotsSlot = 128;
+  localparam int unsigned StopProbeBusySlot = 129;
+  localparam int unsigned StopNoticeBusySlot = 130;
+  localparam int unsigned HomeLinkSlotBase = 132;
+
+  localparam int unsigned AtomicSlotBase = 160;
+  localparam int unsigned AtomicSlotStride = 4;
+
+  typedef enum int unsigned {
+    NodeAmos        = 0,
+    NodeScSuccesses = 1,
+    NodeScFailures  = 2,
+    NodeResvNacks   = 3
+  } atomic_counter_e;
+
   typedef enum logic [1:0] {
     SlotAbsent,
     SlotCount,
@@ -117,6 +166,22 @@ package lnc_regs_pkg;
 
   function automatic int unsigned node_slot(int unsigned node, node_counter_e counter);
     return NodeSlotBase + NodeSlotStride * node + int'(counter);
+  endfunction
+
+  function automatic int unsigned home_slot(int unsigned home, home_counter_e counter);
+    return HomeSlotBase + HomeSlotStride * home + int'(counter);
+  endfunction
+
+  function automatic int unsigned home_link_slots_slot(int unsigned home);
+    return HomeLinkSlotBase + 2 * home;
+  endfunction
+
+  function automatic int unsigned home_link_busy_slot(int unsigned home);
+    return HomeLinkSlotBase + 2 * home + 1;
+  endfunction
+
+  function automatic int unsigned atomic_slot(int unsigned node, atomic_counter_e counter);
+    return AtomicSlotBase + AtomicSlotStride * node + int'(counter);
   endfunction
 
   function automatic int unsigned home_error_addr_low_word(int unsigned home);
@@ -129,13 +194,21 @@ package lnc_regs_pkg;
   // Which counter slots exist in a build
   function automatic slot_kind_e slot_kind(lnc_pkg::cfg_t cfg, int unsigned slot);
     if (slot <= UnmatchedBlocksSlot) return SlotCount;
-    if (slot >= ProbeSlotsSlot && slot <= GrantChangesSlot) return SlotCount;
+    if (slot >= ProbeSlotsSlot && slot <= BlockGrantChangesSlot) return SlotCount;
     if (slot == DmaReadLinesSlot || slot == DmaWriteLinesSlot) begin
       return cfg.io_present ? SlotCount : SlotAbsent;
     end
     if (slot >= HomeNacksSlot && slot < HomeNacksSlot + cfg.num_homes) return SlotCount;
     if (slot >= NodeSlotBase && slot < NodeSlotBase + NodeSlotStride * cfg.num_nodes) begin
       return ((slot - NodeSlotBase) % NodeSlotStride == int'(NodeMaxReissues)) ? SlotMax : SlotCount;
+    end
+    if (slot >= HomeSlotBase && slot < HomeSlotBase + HomeSlotStride * cfg.num_homes) begin
+      return ((slot - HomeSlotBase) % HomeSlotStride < NumHomeCounters) ? SlotCount : SlotAbsent;
+    end
+    if (slot >= StopProbeSlotsSlot && slot <= StopNoticeBusySlot) return SlotCount;
+    if (slot >= HomeLinkSlotBase && slot < HomeLinkSlotBase + 2 * cfg.num_homes) return SlotCount;
+    if (slot >= AtomicSlotBase && slot < AtomicSlotBase + AtomicSlotStride * cfg.num_nodes) begin
+      return SlotCount;
     end
     return SlotAbsent;
   endfunction
@@ -160,6 +233,9 @@ package lnc_regs_pkg;
     end
     mapped[PowerRequestWord] = 1'b1;
     mapped[PowerStatusWord]  = 1'b1;
+    mapped[PowerStateWord] = 1'b1;
+    mapped[PowerEventWord] = 1'b1;
+    mapped[PowerIrqEnableWord] = 1'b1;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       mapped[CounterBaseWord+slot] = slot_kind(cfg, slot) != SlotAbsent;
     end
@@ -179,7 +255,18 @@ package lnc_regs_pkg;
       read_only[home_error_addr_low_word(home)+1] = 1'b1;
     end
     read_only[PowerStatusWord] = 1'b1;
+    read_only[PowerStateWord] = 1'b1;
     return read_only;
+  endfunction
+
+  // Ring position of a home's stop, whose outgoing link the home counters watch
+  function automatic int unsigned home_position(lnc_pkg::cfg_t cfg, int unsigned home);
+    for (int unsigned position = 0; position < lnc_pkg::num_stops(cfg); position++) begin
+      if (lnc_pkg::stop_at_position(cfg, position) == lnc_pkg::home_stop_id(home)) begin
+        return position;
+      end
+    end
+    return 0;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

@@ -1,7 +1,8 @@
 // Cluster top. The ring master and one stop per agent form the ring in the
 // order lnc_pkg::stop_at_position gives, and each stop's agent is the node,
 // home or I/O bridge that its stop number names. The register block sits
-// beside the ring and collects every unit's events.
+// beside the ring and collects every unit's events, and the power manager
+// between the two gives each node its clock, reset and stop bypass.
 module lnc_cluster #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type core_req_t = lnc_pkg::core_req_t,
@@ -52,6 +53,50 @@ module lnc_cluster #(
   logic         ring_ready;
   ring_events_t ring_events;
 
+  // Occupancy of the slot leaving each stop, indexed by ring position. The
+  // stops drive it; until they do it stays zero.
+  stop_events_t stop_events[NumStops];
+
+  for (genvar position = 0; position < NumStops; position++) begin : g_stop_events
+    assign stop_events[position] = '0;
+  end
+
+  // Power control of the nodes
+  node_power_ctrl_t         power_ctrl   [Cfg.num_nodes];
+  node_power_status_t       node_power   [Cfg.num_nodes];
+  logic [Cfg.num_nodes-1:0] node_power_down;
+  logic [Cfg.num_nodes-1:0] node_reset_request;
+  logic [Cfg.num_nodes-1:0] node_local_rst_n;
+  logic                     stop_bypass  [NumStops];
+
+  lnc_power_pkg::power_report_t power_report[Cfg.num_nodes];
+
+  lnc_power #(
+      .Cfg     (Cfg),
+      .ctrl_t  (node_power_ctrl_t),
+      .status_t(node_power_status_t)
+  ) i_power (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .down_i     (node_power_down),
+      .reset_i    (node_reset_request),
+      .status_i   (node_power),
+      .ctrl_o     (power_ctrl),
+      .node_rst_no(node_local_rst_n),
+      .report_o   (power_report)
+  );
+
+  // Only node stops go into bypass
+  for (genvar position = 0; position < NumStops; position++) begin : g_bypass
+    localparam int unsigned Id = int'(stop_at_position(Cfg, position));
+
+    if (Id < Cfg.num_nodes) begin : g_node
+      assign stop_bypass[position] = power_ctrl[Id].bypass;
+    end else begin : g_other
+      assign stop_bypass[position] = 1'b0;
+    end
+  end
+
   lnc_ring_master #(
       .Cfg(Cfg)
   ) i_master (
@@ -79,7 +124,7 @@ module lnc_cluster #(
         .rst_ni       (rst_sync_n),
         .slot_i       (link[position]),
         .slot_o       (link[position+1]),
-        .bypass_i     (1'b0),
+        .bypass_i     (stop_bypass[position]),
         .view_o       (view[position]),
         .view_data_o  (view_data[position]),
         .cmd_i        (cmd[position]),
@@ -96,27 +141,34 @@ module lnc_cluster #(
   assign agents_ready = ring_ready && (&home_init_done);
 
   // Agents
-  node_events_t       node_events [Cfg.num_nodes];
-  node_power_status_t node_power  [Cfg.num_nodes];
-  home_events_t       home_events [Cfg.num_homes];
-  bridge_events_t     bridge_events;
-  // Power requests wait for the power manager, which is not built yet
-  // verilator lint_off UNUSEDSIGNAL
-  logic [Cfg.num_nodes-1:0] node_power_down;
-  // verilator lint_on UNUSEDSIGNAL
+  node_events_t   node_events  [Cfg.num_nodes];
+  home_events_t   home_events  [Cfg.num_homes];
+  bridge_events_t bridge_events;
+  logic           node_rst_n   [Cfg.num_nodes];
 
   for (genvar position = 0; position < NumStops; position++) begin : g_agent
     localparam int unsigned Id = int'(stop_at_position(Cfg, position));
 
     if (Id < Cfg.num_nodes) begin : g_node
+      logic node_clk;
+
+      lnc_clock_gate i_clock_gate (
+          .clk_i        (clk_i),
+          .enable_i     (power_ctrl[Id].clock_enable),
+          .test_enable_i(1'b0),
+          .clk_o        (node_clk)
+      );
+
+      assign node_rst_n[Id] = rst_sync_n && node_local_rst_n[Id];
+
       lnc_node #(
           .Cfg       (Cfg),
           .StopId    (stop_id_t'(Id)),
           .core_req_t(core_req_t),
           .core_rsp_t(core_rsp_t)
       ) i_node (
-          .clk_i        (clk_i),
-          .rst_ni       (rst_sync_n),
+          .clk_i        (node_clk),
+          .rst_ni       (node_rst_n[Id]),
           .core_req_i   (core_req_i[Id]),
           .core_rsp_o   (core_rsp_o[Id]),
           .view_i       (view[position]),
@@ -126,7 +178,7 @@ module lnc_cluster #(
           .take_o       (take[position]),
           .ready_i      (agents_ready),
           .rt_cfg_i     (rt_cfg),
-          .power_i      (node_power_ctrl_t'(0)),
+          .power_i      (power_ctrl[Id]),
           .power_o      (node_power[Id]),
           .events_o     (node_events[Id])
       );
@@ -185,12 +237,30 @@ module lnc_cluster #(
       .apb_rsp_o          (apb_rsp_o),
       .node_events_i      (node_events),
       .ring_events_i      (ring_events),
+      .stop_events_i      (stop_events),
       .home_events_i      (home_events),
       .bridge_events_i    (bridge_events),
-      .node_power_status_i(node_power),
+      .power_report_i     (power_report),
       .node_power_down_o  (node_power_down),
+      .node_reset_o       (node_reset_request),
       .rt_cfg_o           (rt_cfg),
       .irq_o              (irq_o)
   );
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // A node's core port accepts nothing while the node is in reset, and a
+  // node whose clock is stopped sits behind a stop in bypass
+  for (genvar node = 0; node < Cfg.num_nodes; node++) begin : g_power_check
+    cluster_node_port_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      !node_rst_n[node] |-> !core_rsp_o[node].req_ready && !core_rsp_o[node].rel_ready);
+
+    cluster_node_off_bypassed :
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      !power_ctrl[node].clock_enable |-> power_ctrl[node].bypass && !node_rst_n[node]);
+  end
+  // verilog_format: on
+`endif
 
 endmodule
