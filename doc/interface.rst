@@ -86,6 +86,24 @@ therefore issues 262,144 writes, and a small test memory of 16 MiB needs
 port hold their ready signals low. The APB port works from the first
 cycle after the internal reset ends.
 
+Each node also has a node-local reset, which the power manager asserts
+while the node is powered down and for a software reset of the node (see
+`Power control`_). The node is in reset while either reset is asserted.
+The node-local reset asserts at a clock edge and is released two edges
+after the power manager lets it go, so a node leaves a cluster reset two
+cycles after the rest of the block. While a node is in either reset its
+core port holds every ready and valid signal low, so no transfer takes
+place, and its stop passes every slot without acting on it. The ring, the
+homes, the bridge and the other nodes keep running.
+
+From the start of a power-down or node reset until the node has rejoined
+the ring, the node's request channel is closed (``req_ready`` low). The
+response, recall and release channels keep working until the node enters
+reset, because the flush recalls the L1 and the core must answer. A
+request that the core holds valid across the sequence is accepted once
+the node has rejoined. The L1 holds no line of the node when the node
+enters reset, and the node comes back with empty tags.
+
 Responses
 ~~~~~~~~~
 
@@ -213,15 +231,16 @@ Events
 ~~~~~~
 
 The counters and the error status are fed by the event structs of the
-nodes, the ring master, the homes and the I/O bridge. An event flag counts
-once for every cycle in which it is high, and ``init_done`` may be a pulse
-or a level. The block registers every event input before use, so an event
-that is high in cycle *t* updates counters, status bits and records at the
-end of cycle *t* + 1. A read whose setup cycle is *s* therefore
-includes the events of cycles up to *s* - 1. The power status inputs are
-registered once as well, so such a read returns in ``POWER_STATUS`` the
-inputs of cycle *s*. Without the I/O stop the bridge event inputs are
-ignored.
+nodes, the ring master, the stops, the homes and the I/O bridge, and the
+power events by the power manager's completion pulses. An event flag
+counts once for every cycle in which it is high, and ``init_done`` may be
+a pulse or a level. The block registers every event input before use, so
+an event that is high in cycle *t* updates counters, status bits and
+records at the end of cycle *t* + 1. A read whose setup cycle is *s*
+therefore includes the events of cycles up to *s* - 1. The power manager's
+state and progress are registered once as well, so such a read returns in
+``POWER_STATUS`` and ``POWER_STATE`` the values of cycle *s*. Without the
+I/O stop the bridge event inputs are ignored.
 
 Where a write and an event meet on one register at one clock edge, the
 outcome is fixed:
@@ -231,7 +250,8 @@ outcome is fixed:
   from the written value.
 - An error that sets a status bit wins over a write of one that clears the
   same bit at the same edge, so the bit stays set. The record of that bit
-  then captures the new error.
+  then captures the new error. A completion that sets a ``POWER_EVENT``
+  bit wins over its clear in the same way.
 - A write to ``COUNTER_CONTROL.ENABLE`` applies from the next edge. The
   edge of the write still counts with the old setting.
 
@@ -240,14 +260,15 @@ Address map
 
 Access types are RO (read-only), RW (read and write), W1C (write one to
 clear) and WO (write-only, reads as zero). *h* is a home number, *n* a
-node number and *k* the place of a node counter in the table of
-`Counters`_ (0 to 7).
+node number, *k* the place of a node counter in the table of
+`Counters`_ (0 to 7), *j* that of a home counter (0 to 9) and *a* that
+of an atomics counter (0 to 3).
 
 ==========================  ======================  ======  ==============  =========================================
 offset                      register                access  reset           description
 ==========================  ======================  ======  ==============  =========================================
 ``0x000``                   ``ID``                  RO      ``0x4C4E4352``  block identifier (ASCII ``LNCR``)
-``0x004``                   ``VERSION``             RO      ``0x00010000``  register map version 1.0
+``0x004``                   ``VERSION``             RO      ``0x00010001``  register map version 1.1
 ``0x008``                   ``BUILD``               RO      ``0x00001828``  build configuration
 ``0x010``                   ``CONFIG``              RW      ``0x00012006``  retry limit, reservation window, filter
 ``0x014``                   ``FILL_TIMEOUT``        RW      ``0x00001000``  fill timeout
@@ -258,19 +279,25 @@ offset                      register                access  reset           desc
 ``0x028``                   ``PARITY_RECORD``       RO      ``0x00000000``  frame of the first header parity error
 ``0x030`` + 8 *h*           ``HOME_ERROR_ADDR_LO``  RO      ``0x00000000``  first AXI error of home *h*, address low
 ``0x034`` + 8 *h*           ``HOME_ERROR_ADDR_HI``  RO      ``0x00000000``  first AXI error of home *h*, address high
-``0x040``                   ``POWER_REQUEST``       RW      ``0x00000000``  power-down request per node
-``0x044``                   ``POWER_STATUS``        RO      inputs          power-down progress per node
+``0x040``                   ``POWER_REQUEST``       RW      ``0x00000000``  power-down and reset requests per node
+``0x044``                   ``POWER_STATUS``        RO      ``0x00000000``  power-down progress per node
+``0x048``                   ``POWER_STATE``         RO      ``0x00000000``  power state per node
+``0x04C``                   ``POWER_EVENT``         W1C     ``0x00000000``  power-down and wake completion per node
+``0x050``                   ``POWER_IRQ_ENABLE``    RW      ``0x00000000``  interrupt enable per completion bit
 ``0x080`` to ``0x08C``      error counters          RW      ``0x00000000``  see `Counters`_
-``0x0C0`` to ``0x0D4``      ring counters           RW      ``0x00000000``  see `Counters`_
+``0x0C0`` to ``0x0D8``      ring counters           RW      ``0x00000000``  see `Counters`_
 ``0x0E0`` to ``0x0E4``      DMA counters            RW      ``0x00000000``  see `Counters`_
 ``0x0F0`` + 4 *h*           ``HOME_NACKS``          RW      ``0x00000000``  see `Counters`_
 ``0x100`` + 32 *n* + 4 *k*  node counters           RW      ``0x00000000``  see `Counters`_
+``0x200`` + 64 *h* + 4 *j*  home counters           RW      ``0x00000000``  see `Counters`_
+``0x280`` to ``0x29C``      occupancy counters      RW      ``0x00000000``  see `Counters`_
+``0x300`` + 16 *n* + 4 *a*  atomics counters        RW      ``0x00000000``  see `Counters`_
 ==========================  ======================  ======  ==============  =========================================
 
 Identification
 ~~~~~~~~~~~~~~
 
-``ID`` reads ``0x4C4E4352`` and ``VERSION`` reads ``0x00010000``
+``ID`` reads ``0x4C4E4352`` and ``VERSION`` reads ``0x00010001``
 (``MAJOR`` in bits 31:16, ``MINOR`` in bits 15:0). A driver should check
 both before it touches anything else.
 
@@ -387,31 +414,82 @@ write error's address with ``WRITE`` set.
 Power control
 ~~~~~~~~~~~~~
 
-``POWER_REQUEST`` holds one request bit per node, and the block drives it
-to the power manager as ``node_power_down_o`` from the cycle in which the
-write's ``PREADY`` is high. Setting bit *n* asks for node *n* to be
-drained, flushed and switched off, and clearing it asks for the node to
-wake. ``POWER_STATUS`` shows the power manager's status of each
-node, one byte lane per status bit and bit *n* of each lane for node *n*.
+The power manager runs one sequence per node, as the power manager
+document describes. Software starts a power-down by setting ``DOWN`` bit *n* and
+a wake by clearing it. The request is a level: a node whose bit is set
+goes off and stays off, and a node whose bit is clear comes back on. A
+request that changes while a sequence runs is served when the sequence
+has ended, so a power-down withdrawn before the node is off still ends
+with the node off, and it then wakes at once. A power-down requested
+while the node wakes starts once the node is back on.
+
+Writing one to ``NODE_RESET`` bit *n* asks for a node-local reset of node
+*n*. The node is drained and flushed as for a power-down, held in reset
+with its clock running and woken at once. A reset request is taken only
+while the node is on and its ``DOWN`` bit is clear, and is dropped
+otherwise. Both requests reach the power manager from the cycle in which
+the write's ``PREADY`` is high.
 
 ``POWER_REQUEST``
 
-====  ========  ======  =====  ============================
-bits  field     access  reset  meaning
-====  ========  ======  =====  ============================
-7:0   ``DOWN``  RW      0      bit *n*: power node *n* down
-====  ========  ======  =====  ============================
+=====  ===============  ======  =====  ==============================================
+bits   field            access  reset  meaning
+=====  ===============  ======  =====  ==============================================
+7:0    ``DOWN``         RW      0      bit *n*: power node *n* down, or wake it when 0
+15:8   ``NODE_RESET``   WO      0      bit *n*: reset node *n* through a power cycle
+=====  ===============  ======  =====  ==============================================
+
+``POWER_STATUS`` shows how far the current or last sequence of each node
+has come, one byte lane per step and bit *n* of each lane for node *n*.
+``DRAINED``, ``FLUSHED`` and ``WINDOWS_CLOSED`` are set as the node passes
+each step and stay set until the node is back on. ``COLD_DONE`` is set
+when the wake's cold init has finished and stays set until the next
+sequence of the node starts, so it is clear after a cluster reset. A
+node is off once the first three bits are set and its state reads
+``OFF``, and awake again once ``COLD_DONE`` is set.
 
 ``POWER_STATUS``
 
-=====  ==================  ======  ====================================================
-bits   field               access  meaning (``node_power_status_t`` field)
-=====  ==================  ======  ====================================================
-7:0    ``DRAINED``         RO      ``drained``: no MSHR busy, core requests stopped
-15:8   ``FLUSHED``         RO      ``flushed``: the L2 walk has written back its lines
-23:16  ``WINDOWS_CLOSED``  RO      ``windows_closed``: every transfer window has closed
-31:24  ``COLD_DONE``       RO      ``cold_done``: the wake has cleared tags and filter
-=====  ==================  ======  ====================================================
+=====  ==================  ======  =====  ==========================================================
+bits   field               access  reset  set while
+=====  ==================  ======  =====  ==========================================================
+7:0    ``DRAINED``         RO      0      the node drained (no MSHR busy, send queue empty)
+15:8   ``FLUSHED``         RO      0      the L2 walk wrote back every M line and sent its notices
+23:16  ``WINDOWS_CLOSED``  RO      0      every transfer window closed together with the two above
+31:24  ``COLD_DONE``       RO      0      the wake cleared the tags, dual tags and presence filter
+=====  ==================  ======  =====  ==========================================================
+
+``POWER_STATE`` holds a four-bit state for each node, in bits
+4 *n* + 3 to 4 *n*. A node reads ``OFF`` from the cycle its stop is put in
+bypass until the wake starts, also during a node reset.
+
+=====  ============  ===========================================================
+value  state         meaning
+=====  ============  ===========================================================
+0      ``ON``        the node is on the ring and its request channel is open
+1      ``DRAINING``  request channel closed, outstanding requests finishing
+2      ``FLUSHING``  L1 recall and L2 walk, waiting for every window to close
+3      ``OFF``       stop in bypass, node in reset, clock stopped for a power-down
+4      ``WAKING``    clock on, reset released, cold init behind the bypass
+=====  ============  ===========================================================
+
+``POWER_EVENT`` (W1C) records completions and ``POWER_IRQ_ENABLE`` (RW)
+lets each of them drive the interrupt. Both use the layout below. An event
+bit is set when its completion happens and stays set until software
+writes one to it. As with ``ERROR_STATUS``, a completion that meets a
+clear of its bit at one edge leaves the bit set.
+
+=====  =======  =====  =====================================================
+bits   field    reset  event
+=====  =======  =====  =====================================================
+7:0    ``OFF``  0      bit *n*: node *n* has stopped its clock at power-down
+15:8   ``ON``   0      bit *n*: node *n* is back on after a wake or a reset
+=====  =======  =====  =====================================================
+
+For example, a driver that powers node 2 down writes ``0x4`` to
+``POWER_IRQ_ENABLE`` and ``0x04`` to ``POWER_REQUEST``, and waits for the
+interrupt. It then finds ``POWER_EVENT`` bit 2 set and ``POWER_STATE``
+bits 11:8 reading 3, and writes ``0x4`` to ``POWER_EVENT``.
 
 Counters
 ~~~~~~~~
@@ -436,7 +514,8 @@ offset              register                 counts (event field)
 ``0x0C8``           ``NOTICE_BUSY``          ring ``notice_busy``: of those, holding a notice
 ``0x0CC``           ``BLOCK_SLOTS``          ring ``block_slot``: block slots passing the master
 ``0x0D0``           ``BLOCK_BUSY``           ring ``block_busy``: of those, holding a block
-``0x0D4``           ``GRANT_CHANGES``        ring ``grant_change``: escalation grants
+``0x0D4``           ``GRANT_CHANGES``        ring ``grant_change``: probe escalation grants
+``0x0D8``           ``BLOCK_GRANT_CHANGES``  ring ``block_grant_change``: block-slot grants
 ``0x0E0``           ``DMA_READ_LINES``       bridge ``read_line``
 ``0x0E4``           ``DMA_WRITE_LINES``      bridge ``write_line``
 ``0x0F0`` + 4 *h*   ``HOME_NACKS``           ``nack_sent`` of home *h*
@@ -450,25 +529,69 @@ offset              register                 counts (event field)
 ``0x11C`` + 32 *n*  ``NODE_C2C_FILLS``       ``c2c_fill``: fills supplied by another node
 ==================  =======================  ======================================================
 
+The homes, the stops and the atomics units have counters of their own.
+The occupancy counters take the ``stop_events_t`` of each stop, which
+describes the slot leaving the stop after its agent has acted. The
+``STOP_`` counters add the flags of every stop in each cycle, so they can
+advance by up to the number of stops per cycle. The ``HOME_LINK_``
+counters watch only the stop of home *h*, the link leaving it.
+
+=======================  ===========================  ======================================================
+offset                   register                     counts (event field)
+=======================  ===========================  ======================================================
+``0x200`` + 64 *h*       ``HOME_READS``               ``read_line`` of home *h*: lines read for a reply
+``0x204`` + 64 *h*       ``HOME_WRITE_BACKS``         ``write_back``: write-backs taken
+``0x208`` + 64 *h*       ``HOME_NOTICES``             ``notice``: eviction notices taken
+``0x20C`` + 64 *h*       ``HOME_DMA_WRITES``          ``dma_write``: DMA lines written
+``0x210`` + 64 *h*       ``HOME_STATE_HITS``          ``state_hit``: state-cache hits
+``0x214`` + 64 *h*       ``HOME_STATE_MISSES``        ``state_miss``: state-cache misses
+``0x218`` + 64 *h*       ``HOME_NACKS_STATE_MISS``    ``nack_state_miss``: nacks for a state-cache miss
+``0x21C`` + 64 *h*       ``HOME_NACKS_BUSY``          ``nack_busy``: nacks for a line busy in the home
+``0x220`` + 64 *h*       ``HOME_NACKS_FULL``          ``nack_full``: nacks for a full tracker
+``0x224`` + 64 *h*       ``HOME_NACKS_INIT``          ``nack_init``: nacks before initialization ended
+``0x280``                ``STOP_PROBE_SLOTS``         ``probe_slot`` of every stop: probe slots leaving it
+``0x284``                ``STOP_PROBE_BUSY``          ``probe_busy`` of every stop: of those, holding a probe
+``0x288``                ``STOP_NOTICE_BUSY``         ``notice_busy`` of every stop: of those, holding a notice
+``0x290`` + 8 *h*        ``HOME_LINK_BLOCK_SLOTS``    ``block_slot`` of home *h*'s stop
+``0x294`` + 8 *h*        ``HOME_LINK_BLOCK_BUSY``     ``block_busy`` of home *h*'s stop: holding a block
+``0x300`` + 16 *n*       ``NODE_AMOS``                ``amo_done`` of node *n*: AMOs performed
+``0x304`` + 16 *n*       ``NODE_SC_SUCCESSES``        ``sc_success``: store-conditionals that succeeded
+``0x308`` + 16 *n*       ``NODE_SC_FAILURES``         ``sc_failure``: store-conditionals that failed
+``0x30C`` + 16 *n*       ``NODE_RESV_NACKS``          ``resv_nack``: probes nacked for the reservation window
+=======================  ===========================  ======================================================
+
+``NODE_MAX_REISSUES`` holds the five-bit ``done_reissues`` of the
+completion with the most reissues. The node's reissue count stops at 31,
+so a value of 31 means 31 or more, and a write loads the whole field from
+byte lane 0.
+
 The targets of the specification come out of these counters. Probe-slot
-utilization is ``PROBE_BUSY`` plus ``NOTICE_BUSY`` over ``PROBE_SLOTS``,
-the nack rate of the nodes is the sum of ``NODE_NACKS_RECEIVED`` over
-``PROBE_BUSY`` (every probe passes the master once), snoop filtering is
-``NODE_BANK_READS`` over ``NODE_PROBES_SEEN`` of each node, and forward
-progress is the largest ``NODE_MAX_REISSUES``.
+utilization is the mean over all stops of the fraction of probe slots
+passing each stop that are occupied, which is ``STOP_PROBE_BUSY`` plus
+``STOP_NOTICE_BUSY`` over ``STOP_PROBE_SLOTS``. The same ratio taken at
+the master (``PROBE_BUSY`` plus ``NOTICE_BUSY`` over ``PROBE_SLOTS``)
+samples one point of the ring only. Block-slot occupancy at the busiest
+link is the larger of ``HOME_LINK_BLOCK_BUSY`` over
+``HOME_LINK_BLOCK_SLOTS`` of the two homes. The nack rate of the nodes is
+the sum of ``NODE_NACKS_RECEIVED`` over ``PROBE_BUSY`` (every probe
+passes the master once), snoop filtering is ``NODE_BANK_READS`` over
+``NODE_PROBES_SEEN`` of each node, and forward progress is the largest
+``NODE_MAX_REISSUES``.
 
 Interrupt
 ---------
 
 ``irq_o`` is a level interrupt. It is high while any ``ERROR_STATUS`` bit
-is set whose ``ERROR_IRQ_ENABLE`` bit is also set, and it is driven from a
-register, so it follows the status and enable bits one cycle later. Every
-enable bit resets to zero, so the interrupt stays low until software
-enables it. An event in cycle *t* raises ``irq_o`` in cycle *t* + 3 at the
+is set whose ``ERROR_IRQ_ENABLE`` bit is also set, or any ``POWER_EVENT``
+bit whose ``POWER_IRQ_ENABLE`` bit is set. It is driven from a register,
+so it follows the status and enable bits one cycle later. Every enable
+bit resets to zero, so the interrupt stays low until software enables
+it. An event in cycle *t* raises ``irq_o`` in cycle *t* + 3 at the
 earliest.
 
-The handler reads ``ERROR_STATUS``, reads the records of the bits it finds
-set, and writes the value it read back to ``ERROR_STATUS``. That clears
+The handler reads ``ERROR_STATUS`` and ``POWER_EVENT``, reads the records
+of the bits it finds set, and writes each value it read back to its
+register. That clears
 exactly the bits it has handled, and an error that arrived after the read
 keeps its bit and the interrupt. ``irq_o`` falls in the cycle after the
 ``PREADY`` of the write that clears the last enabled bit or disables it.
