@@ -6,17 +6,17 @@ module lnc_power #(
     parameter type ctrl_t = lnc_pkg::node_power_ctrl_t,
     parameter type status_t = lnc_pkg::node_power_status_t
 ) (
-    input  logic                                                clk_i,
+    input  logic                                             clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                                                rst_ni,
+    input  logic                                             rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  logic                         [Cfg.num_nodes-1:0]    down_i,
-    input  logic                         [Cfg.num_nodes-1:0]    reset_i,
-    input  status_t                                             status_i   [Cfg.num_nodes],
-    output ctrl_t                                               ctrl_o     [Cfg.num_nodes],
-    output logic                         [Cfg.num_nodes-1:0]    node_rst_no,
-    output lnc_power_pkg::power_report_t                        report_o   [Cfg.num_nodes]
+    input  logic                         [Cfg.num_nodes-1:0] down_i,
+    input  logic                         [Cfg.num_nodes-1:0] reset_i,
+    input  status_t                                          status_i   [Cfg.num_nodes],
+    output ctrl_t                                            ctrl_o     [Cfg.num_nodes],
+    output logic                         [Cfg.num_nodes-1:0] node_rst_no,
+    output lnc_power_pkg::power_report_t                     report_o   [Cfg.num_nodes]
 );
 
   for (genvar node = 0; node < Cfg.num_nodes; node++) begin : g_node

@@ -153,12 +153,12 @@ module lnc_power_node #(
       ctrl_q.clock_enable <= 1'b1;
       reset_request_q     <= 1'b0;
     end else begin
-      ctrl_q.drain        <= step_d != StOn;
-      ctrl_q.flush        <= step_d == StFlush;
-      ctrl_q.bypass       <= step_d inside {StIsolate, StReset, StOff, StClockOn, StRelease, StCold};
+      ctrl_q.drain <= step_d != StOn;
+      ctrl_q.flush <= step_d == StFlush;
+      ctrl_q.bypass <= step_d inside {StIsolate, StReset, StOff, StClockOn, StRelease, StCold};
       ctrl_q.clock_enable <= step_d != StOff;
-      ctrl_q.cold_init    <= step_d == StCold;
-      reset_request_q     <= step_d inside {StReset, StOff, StClockOn};
+      ctrl_q.cold_init <= step_d == StCold;
+      reset_request_q <= step_d inside {StReset, StOff, StClockOn};
     end
   end
 

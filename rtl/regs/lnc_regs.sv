@@ -8,23 +8,23 @@ module lnc_regs #(
     parameter type apb_req_t = lnc_pkg::apb_req_t,
     parameter type apb_rsp_t = lnc_pkg::apb_rsp_t
 ) (
-    input  logic                                            clk_i,
+    input logic clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                                            rst_ni,
+    input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  apb_req_t                                        apb_req_i,
-    output apb_rsp_t                                        apb_rsp_o,
-    input  lnc_pkg::node_events_t                           node_events_i      [Cfg.num_nodes],
-    input  lnc_pkg::ring_events_t                           ring_events_i,
-    input  lnc_pkg::stop_events_t                           stop_events_i      [lnc_pkg::num_stops(Cfg)],
-    input  lnc_pkg::home_events_t                           home_events_i      [Cfg.num_homes],
-    input  lnc_pkg::bridge_events_t                         bridge_events_i,
-    input  lnc_power_pkg::power_report_t                    power_report_i     [Cfg.num_nodes],
-    output logic                        [Cfg.num_nodes-1:0] node_power_down_o,
-    output logic                        [Cfg.num_nodes-1:0] node_reset_o,
-    output lnc_pkg::rt_cfg_t                                rt_cfg_o,
-    output logic                                            irq_o
+    input apb_req_t apb_req_i,
+    output apb_rsp_t apb_rsp_o,
+    input lnc_pkg::node_events_t node_events_i[Cfg.num_nodes],
+    input lnc_pkg::ring_events_t ring_events_i,
+    input lnc_pkg::stop_events_t stop_events_i[lnc_pkg::num_stops(Cfg)],
+    input lnc_pkg::home_events_t home_events_i[Cfg.num_homes],
+    input lnc_pkg::bridge_events_t bridge_events_i,
+    input lnc_power_pkg::power_report_t power_report_i[Cfg.num_nodes],
+    output logic [Cfg.num_nodes-1:0] node_power_down_o,
+    output logic [Cfg.num_nodes-1:0] node_reset_o,
+    output lnc_pkg::rt_cfg_t rt_cfg_o,
+    output logic irq_o
 );
 
   import lnc_regs_pkg::*;
@@ -304,20 +304,20 @@ module lnc_regs #(
   assign node_reset_o = node_reset_q;
 
   // Power events and their interrupt enables
-  logic [NumNodes-1:0] off_event_set;
-  logic [NumNodes-1:0] on_event_set;
-  logic [NumNodes-1:0] off_event_clear;
-  logic [NumNodes-1:0] on_event_clear;
-  logic [NumNodes-1:0] off_event_q;
-  logic [NumNodes-1:0] on_event_q;
-  logic [NumNodes-1:0] off_irq_enable_q;
-  logic [NumNodes-1:0] on_irq_enable_q;
-  word_t               power_event_word;
-  word_t               power_irq_enable_word;
-  word_t               power_event_clear;
-  word_t               power_irq_enable_merged;
-  logic [NumNodes-1:0] off_irq_enable_written;
-  logic [NumNodes-1:0] on_irq_enable_written;
+  logic  [NumNodes-1:0] off_event_set;
+  logic  [NumNodes-1:0] on_event_set;
+  logic  [NumNodes-1:0] off_event_clear;
+  logic  [NumNodes-1:0] on_event_clear;
+  logic  [NumNodes-1:0] off_event_q;
+  logic  [NumNodes-1:0] on_event_q;
+  logic  [NumNodes-1:0] off_irq_enable_q;
+  logic  [NumNodes-1:0] on_irq_enable_q;
+  word_t                power_event_word;
+  word_t                power_irq_enable_word;
+  word_t                power_event_clear;
+  word_t                power_irq_enable_merged;
+  logic  [NumNodes-1:0] off_irq_enable_written;
+  logic  [NumNodes-1:0] on_irq_enable_written;
 
   always_comb begin
     for (int unsigned node = 0; node < NumNodes; node++) begin

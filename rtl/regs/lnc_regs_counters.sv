@@ -11,10 +11,10 @@ module lnc_regs_counters #(
     // verilator lint_off SYNCASYNCNET
     input  logic                      rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  lnc_pkg::node_events_t     node_events_i  [         Cfg.num_nodes],
+    input  lnc_pkg::node_events_t     node_events_i  [          Cfg.num_nodes],
     input  lnc_pkg::ring_events_t     ring_events_i,
     input  lnc_pkg::stop_events_t     stop_events_i  [lnc_pkg::num_stops(Cfg)],
-    input  lnc_pkg::home_events_t     home_events_i  [         Cfg.num_homes],
+    input  lnc_pkg::home_events_t     home_events_i  [          Cfg.num_homes],
     input  lnc_pkg::bridge_events_t   bridge_events_i,
     input  logic                      enable_i,
     input  logic                      clear_i,
@@ -22,7 +22,7 @@ module lnc_regs_counters #(
     input  lnc_regs_pkg::slot_index_t write_slot_i,
     input  lnc_regs_pkg::word_t       write_data_i,
     input  lnc_regs_pkg::strb_t       write_strb_i,
-    output lnc_regs_pkg::word_t       value_o        [lnc_regs_pkg::NumSlots]
+    output lnc_regs_pkg::word_t       value_o        [ lnc_regs_pkg::NumSlots]
 );
 
   import lnc_regs_pkg::*;
@@ -70,8 +70,7 @@ module lnc_regs_counters #(
     for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
       step[home_link_slots_slot(home)] =
           step_t'(stop_events_i[home_position(Cfg, home)].block_slot);
-      step[home_link_busy_slot(home)] =
-          step_t'(stop_events_i[home_position(Cfg, home)].block_busy);
+      step[home_link_busy_slot(home)] = step_t'(stop_events_i[home_position(Cfg, home)].block_busy);
     end
 
     if (Cfg.io_present) begin

@@ -232,7 +232,7 @@ package lnc_regs_pkg;
       mapped[home_error_addr_low_word(home)+1] = 1'b1;
     end
     mapped[PowerRequestWord] = 1'b1;
-    mapped[PowerStatusWord]  = 1'b1;
+    mapped[PowerStatusWord] = 1'b1;
     mapped[PowerStateWord] = 1'b1;
     mapped[PowerEventWord] = 1'b1;
     mapped[PowerIrqEnableWord] = 1'b1;
@@ -255,7 +255,7 @@ package lnc_regs_pkg;
       read_only[home_error_addr_low_word(home)+1] = 1'b1;
     end
     read_only[PowerStatusWord] = 1'b1;
-    read_only[PowerStateWord] = 1'b1;
+    read_only[PowerStateWord]  = 1'b1;
     return read_only;
   endfunction
 

@@ -62,14 +62,14 @@ module lnc_cluster #(
   end
 
   // Power control of the nodes
-  node_power_ctrl_t         power_ctrl   [Cfg.num_nodes];
-  node_power_status_t       node_power   [Cfg.num_nodes];
-  logic [Cfg.num_nodes-1:0] node_power_down;
-  logic [Cfg.num_nodes-1:0] node_reset_request;
-  logic [Cfg.num_nodes-1:0] node_local_rst_n;
-  logic                     stop_bypass  [NumStops];
+  node_power_ctrl_t                                 power_ctrl         [Cfg.num_nodes];
+  node_power_status_t                               node_power         [Cfg.num_nodes];
+  logic                         [Cfg.num_nodes-1:0] node_power_down;
+  logic                         [Cfg.num_nodes-1:0] node_reset_request;
+  logic                         [Cfg.num_nodes-1:0] node_local_rst_n;
+  logic                                             stop_bypass        [     NumStops];
 
-  lnc_power_pkg::power_report_t power_report[Cfg.num_nodes];
+  lnc_power_pkg::power_report_t                     power_report       [Cfg.num_nodes];
 
   lnc_power #(
       .Cfg     (Cfg),
@@ -141,10 +141,10 @@ module lnc_cluster #(
   assign agents_ready = ring_ready && (&home_init_done);
 
   // Agents
-  node_events_t   node_events  [Cfg.num_nodes];
-  home_events_t   home_events  [Cfg.num_homes];
+  node_events_t   node_events   [Cfg.num_nodes];
+  home_events_t   home_events   [Cfg.num_homes];
   bridge_events_t bridge_events;
-  logic           node_rst_n   [Cfg.num_nodes];
+  logic           node_rst_n    [Cfg.num_nodes];
 
   for (genvar position = 0; position < NumStops; position++) begin : g_agent
     localparam int unsigned Id = int'(stop_at_position(Cfg, position));
@@ -231,20 +231,20 @@ module lnc_cluster #(
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) i_regs (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .apb_req_i          (apb_req_i),
-      .apb_rsp_o          (apb_rsp_o),
-      .node_events_i      (node_events),
-      .ring_events_i      (ring_events),
-      .stop_events_i      (stop_events),
-      .home_events_i      (home_events),
-      .bridge_events_i    (bridge_events),
-      .power_report_i     (power_report),
-      .node_power_down_o  (node_power_down),
-      .node_reset_o       (node_reset_request),
-      .rt_cfg_o           (rt_cfg),
-      .irq_o              (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .apb_req_i        (apb_req_i),
+      .apb_rsp_o        (apb_rsp_o),
+      .node_events_i    (node_events),
+      .ring_events_i    (ring_events),
+      .stop_events_i    (stop_events),
+      .home_events_i    (home_events),
+      .bridge_events_i  (bridge_events),
+      .power_report_i   (power_report),
+      .node_power_down_o(node_power_down),
+      .node_reset_o     (node_reset_request),
+      .rt_cfg_o         (rt_cfg),
+      .irq_o            (irq_o)
   );
 
 `ifndef SYNTHESIS
