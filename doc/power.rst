@@ -22,17 +22,18 @@ in the cycle the sequencer asks for it and is released two edges after the
 sequencer lets go. The synchronizer is also reset by the cluster reset, so
 a node leaves a cluster reset two cycles after the rest of the block.
 
-The sequencer's flops run on the free clock and reset with the cluster.
+The sequencers run on the free-running clock and reset with the cluster.
 After a cluster reset every node is on, with its clock enabled, its stop
 out of bypass and every request clear, whatever sequence was running.
 
 Power-down
 ----------
 
-A power-down follows the architecture's order. Each step waits for the
-status it names, and a status sample is trusted only two cycles after the
-request it answers, counted while the node is out of reset, because the
-node registers its answer and the sequencer registers it again.
+A power-down runs the steps below in order. Each step waits for the
+status it names. A status sample is trusted only two cycles after the
+request it answers, because the node registers its answer and the
+sequencer registers it again, and cycles in which the node is still in
+reset do not count.
 
 =========  =======================================  ====================================================
 step       controls                                 leaves when
