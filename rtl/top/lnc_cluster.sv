@@ -49,21 +49,12 @@ module lnc_cluster #(
   stop_cmd_t  cmd[NumStops];
   line_data_t insert_data[NumStops];
   logic       take[NumStops];
-  // Slot occupancy per position, for the counters
-  // verilator lint_off UNUSEDSIGNAL
-  lnc_pkg::stop_events_t stop_events[NumStops];
-  // verilator lint_on UNUSEDSIGNAL
 
   logic         ring_ready;
   ring_events_t ring_events;
 
-  // Occupancy of the slot leaving each stop, indexed by ring position. The
-  // stops drive it; until they do it stays zero.
+  // Occupancy of the slot leaving each stop, indexed by ring position
   stop_events_t stop_events[NumStops];
-
-  for (genvar position = 0; position < NumStops; position++) begin : g_stop_events
-    assign stop_events[position] = '0;
-  end
 
   // Power control of the nodes
   node_power_ctrl_t                                 power_ctrl         [Cfg.num_nodes];
