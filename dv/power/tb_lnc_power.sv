@@ -692,9 +692,11 @@ module tb_lnc_power;
     $display("power-downs %0d, wakes %0d, software resets %0d, orders %0d, late %0d, cluster resets %0d",
              downs_done.sum(), wakes_done.sum(), resets_done.sum(), orders_seen.num(), late_seen,
              cluster_resets);
+    $display("reset requests dropped while a sequence ran: %0d", ignored_resets);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
   end
 
 endmodule
+// verilator lint_on UNUSEDSIGNAL

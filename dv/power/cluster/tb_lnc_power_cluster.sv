@@ -331,3 +331,4 @@ module tb_lnc_power_cluster;
   end
 
 endmodule
+// verilator lint_on UNUSEDSIGNAL
