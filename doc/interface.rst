@@ -92,8 +92,8 @@ while the node is powered down and for a software reset of the node (see
 The node-local reset asserts at a clock edge and is released two edges
 after the power manager lets it go, so a node leaves a cluster reset two
 cycles after the rest of the block. While a node is in either reset its
-core port holds every ready and valid signal low, so no transfer takes
-place, and its stop passes every slot without acting on it. The ring, the
+core port holds ``req_ready`` and ``rel_ready`` low, so it accepts no
+transfer, and its stop passes every slot without acting on it. The ring, the
 homes, the bridge and the other nodes keep running.
 
 From the start of a power-down or node reset until the node has rejoined
