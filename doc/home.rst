@@ -287,11 +287,16 @@ test                   what it covers
 ``escalation``         retry limit of 4, escalated probes in reserved slots, at most
                        the limit plus 11 reissues
 ``reset_mid_traffic``  three resets under traffic, a probe right after each
+``block_grant``        a stream from the bridge fills every block slot that reaches the
+                       home for 10 of every 16 loops, so replies leave only through the
+                       block grant
 ``full_random``        the default 80 trackers, 32 lines
 ``full_hot_slow``      the default trackers, three lines, slow memory
 =====================  ==============================================================
 
-All eight tests pass in the simulator. The home never asked for the block
-grant in these tests, so the path of a waiting reply is covered only by the
-ring testbench's home model and the ring proofs, and a full set of
+The bench's master grants the block slot of frame 0 to the home whenever
+the home asked in the last window, because no other agent asks. No staged
+reply may wait longer than the Ring document's bound with no other stop in
+the rotation, six loops, and in ``block_grant`` the home must ask for the
+grant. A copy of the home that never asks failed both checks. A full set of
 escalation records is not covered.

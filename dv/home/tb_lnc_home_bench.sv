@@ -166,6 +166,16 @@ module tb_lnc_home_bench #(
   int max_retries;
   int count_grant_home, count_error_notice;
 
+  // Filler stream from the bridge to agent 3, which passes the home and fills
+  // every block slot reaching it, so a reply can only leave in the block slot
+  // the block grant reserves. It runs for filler_loops of every 16 loops.
+  localparam line_addr_t FillerLine = '1;
+  localparam int FillerDest = 3;
+  int filler_loops;
+  bit filler_on;
+  int fillers_sent, fillers_removed;
+  int reply_wait, reply_wait_max;
+
   // Home events against what the stop port shows
   int event_count[string];
   int port_count[string];
@@ -395,6 +405,26 @@ module tb_lnc_home_bench #(
     if (!slot.hdr.valid) begin
       // Insert a queued block, notice or probe
       if (slot.hdr.reserved && slot.hdr.reserved_for != id_of(agent)) return slot;
+      if (filler_on && agent == Bridge && slot.hdr.kind == SlotBlock &&
+          outgoing[agent].size() == 0) begin
+        slot.hdr.valid = 1'b1;
+        slot.hdr.msg = MsgDataReply;
+        slot.hdr.line = FillerLine;
+        slot.hdr.source = id_of(agent);
+        slot.hdr.tag = '0;
+        slot.hdr.escalated = 1'b0;
+        slot.hdr.dest = id_of(FillerDest);
+        slot.hdr.update_home = 1'b0;
+        slot.hdr.dirty = 1'b0;
+        slot.hdr.keep_shared = 1'b0;
+        slot.hdr.exclusive = 1'b0;
+        slot.hdr.requester_taken = 1'b0;
+        slot.hdr.home_taken = 1'b0;
+        slot.hdr.error = 1'b0;
+        slot.hdr.byte_mask = '0;
+        fillers_sent++;
+        return slot;
+      end
       if (outgoing[agent].size() > 0) begin
         outgoing_t item;
         item = outgoing[agent][0];
@@ -441,6 +471,14 @@ module tb_lnc_home_bench #(
         request[agent].stale = 1'b0;
         request[agent].filled = 1'b0;
         if (request[agent].escalate) count_escalated++;
+      end
+      return slot;
+    end
+
+    if (slot.hdr.kind == SlotBlock && slot.hdr.line == FillerLine) begin
+      if (slot.hdr.dest == id_of(agent)) begin
+        slot.hdr.valid = 1'b0;
+        fillers_removed++;
       end
       return slot;
     end
@@ -876,6 +914,15 @@ module tb_lnc_home_bench #(
       check_home();
       if (view.valid && cmd.starving) home_starving = 1'b1;
       if (view.valid && cmd.block_starving) home_block_starving = 1'b1;
+      filler_on = filler_loops > 0 && (cycle / Loop) % 16 < filler_loops && generate_ops;
+      // A staged reply waits for a block slot at most (6 + 5R) loops, with no
+      // other stop asking for the block grant here (R = 0)
+      if (u_home.staged && !u_home.insert) begin
+        reply_wait++;
+        if (reply_wait > reply_wait_max) reply_wait_max = reply_wait;
+      end else begin
+        reply_wait = 0;
+      end
       if (events.write_error) begin
         seen_write_errors++;
         if (!u_mem.write_poison.exists(line_addr_t'(events.error_addr >> 6))) begin
@@ -979,6 +1026,9 @@ module tb_lnc_home_bench #(
     rst_n = 1'b0;
     port_pending.delete();
     lookup_pending = '{0, 0, 0};
+    // Fillers on the ring are lost with it
+    fillers_sent = fillers_removed;
+    reply_wait = 0;
     for (int k = 0; k < Stages; k++) ring_q[k] = '0;
     for (int a = 0; a < Agents; a++) begin
       request[a] = '{
@@ -1058,6 +1108,7 @@ module tb_lnc_home_bench #(
   initial begin
     int first_access_agent;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("filler=%d", filler_loops)) filler_loops = 0;
     if (!$value$plusargs("trace=%d", trace_line)) trace_line = -1;
     if (!$value$plusargs("ops=%d", op_percent)) op_percent = 20;
     if (!$value$plusargs("lines=%d", num_lines)) num_lines = 8;
@@ -1158,6 +1209,17 @@ module tb_lnc_home_bench #(
     if (read_errors > 0 && seen_read_errors == 0) report($sformatf("no read error was reported"));
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
     check_home_events();
+    if (filler_loops > 0) begin
+      if (count_grant_home == 0) report("the filler stream never made the home ask for the block grant");
+      if (fillers_removed != fillers_sent) begin
+        report($sformatf("%0d fillers sent, %0d removed", fillers_sent, fillers_removed));
+      end
+    end
+    if (reply_wait_max > 6 * Loop) begin
+      report($sformatf("a reply waited %0d cycles for a block slot, bound %0d", reply_wait_max,
+                       6 * Loop));
+    end
+    $display("fillers %0d, longest reply wait %0d cycles", fillers_sent, reply_wait_max);
 
     $display("acks %0d nacks %0d silent %0d completed %0d", count_ack, count_nack, count_silent,
              count_completed);
