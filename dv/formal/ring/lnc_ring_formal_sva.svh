@@ -52,7 +52,7 @@
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    master_decide && !block_keep && block_seen != '0 |=>
                    u_master.block_grant_valid_q && u_master.block_grant_stop_q == $past(block_pick) &&
-                   $past(block_seen[block_pick]));
+                   ($past(block_seen) & (stop_mask_t'(1) << u_master.block_grant_stop_q)) != '0);
 
   sequence_block_grant_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
