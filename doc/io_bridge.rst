@@ -318,7 +318,7 @@ test                   what it covers
 ``small_reset``        four slots, two resets
 =====================  ==============================================================
 
-All fourteen tests pass in the simulator.
+All fourteen tests pass in the simulator and in the Verilator build.
 
 Structure and timing
 --------------------
