@@ -12,3 +12,16 @@ SIM_BUILD := poppy sim --lint-only
 
 # The proprietary tools the checks call
 TOOL_COMMANDS := poppy gatesyn
+
+# Synthesis of one top at the ASAP7 slow corner, with per-unit reports in the output folder:
+# $(call SYNTH_CMD,top,filelist,sdc,out_dir,unit_map)
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS ?= 4
+SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(SYNTH_PLATFORM) $(5)
+
+# Port constraint check of the synthesized netlist: $(call SYNTH_PORT_CHECK,top,netlist,sdc,out_dir)
+SYNTH_PORT_CHECK = PORT_CHECK_TOP=$(1) PORT_CHECK_NETLIST=$(2) PORT_CHECK_SDC=$(3) PORT_CHECK_OUT=$(4) \
+  PORT_CHECK_PLATFORM=$(SYNTH_PLATFORM) laypnr -exit tools/port_check.tcl
+
+# Per-unit table from the reports of one synthesis folder: $(call SYNTH_TABLE,out_dir)
+SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt
