@@ -15,7 +15,7 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal mutants mutants-prove mutants-draw clean
+.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal mutants mutants-prove mutants-draw synth clean
 
 all: lint test elab
 
@@ -73,6 +73,15 @@ mutants-prove:
 
 mutants-draw:
 	bash dv/mutants/draw.sh $(UNITS)
+
+# Full-size cluster at the slow corner, with the per-unit table in $(BUILD)/synth/table.rst
+SYNTH_DIR = $(BUILD)/synth
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(call SYNTH_CMD,lnc_cluster,syn/asap7.f,syn/lnc.sdc,$(SYNTH_DIR),syn/units.tsv) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(call SYNTH_PORT_CHECK,lnc_cluster,$(SYNTH_DIR)/lnc_cluster.v,syn/lnc.sdc,$(SYNTH_DIR)) > $(SYNTH_DIR)/ports.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/ports.log; exit 1; }
+	$(call SYNTH_TABLE,$(SYNTH_DIR)) > $(SYNTH_DIR)/table.rst
+	@cat $(SYNTH_DIR)/table.rst
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
++define+LNC_ASAP7_MACROS
+-F ../rtl/cluster.f
