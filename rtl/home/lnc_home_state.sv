@@ -181,19 +181,20 @@ module lnc_home_state #(
       .write_mask_i(Ways'(1) << install_way)
   );
 
+  // The install never meets a head write to its way, so the write address
+  // is chosen by the install alone. This keeps the lookup compare, which
+  // arrives late from the slot, off the macro address and data pins.
   for (genvar w = 0; w < Ways; w++) begin : g_ways
     always_comb begin
-      data_write[w] = 1'b0;
-      data_write_set[w] = head_set;
-      data_write_row[w] = {EntryLines{head.bits}};
-      data_write_mask[w] = EntryLines'(1) << offset_of(head.line);
-      if (head_write && head.way == w[0]) begin
-        data_write[w] = 1'b1;
-      end else if (install_fire && install_way == w[0]) begin
-        data_write[w] = 1'b1;
-        data_write_set[w] = install_set;
-        data_write_row[w] = install_row;
+      data_write[w] = (head_write && head.way == w[0]) || (install_fire && install_way == w[0]);
+      if (install_fire && install_way == w[0]) begin
+        data_write_set[w]  = install_set;
+        data_write_row[w]  = install_row;
         data_write_mask[w] = '1;
+      end else begin
+        data_write_set[w]  = head_set;
+        data_write_row[w]  = {EntryLines{head.bits}};
+        data_write_mask[w] = EntryLines'(1) << offset_of(head.line);
       end
     end
 
@@ -570,6 +571,10 @@ module lnc_home_state #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    head_write |-> valid_q[head.way][head_set])
   else $error("lnc_home_state: queued update written to an entry no longer present");
+
+  // Head write and install never share a way
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   head_write && install_fire |-> head.way != install_way);
 
   // Queue never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue && queue_full |-> head_write);
