@@ -123,6 +123,14 @@ module lnc_io_axi_read #(
   entry_t pick_entry_q;
   slot_index_t pick_slot_q;
   logic pick_revisit_q;
+  logic [1:0] pick_resp_q;
+  beat_count_t pick_beats_q;
+  logic [2:0] pick_size_q;
+  line_offset_t pick_offset_q;
+  line_offset_t pick_wrap_mask_q;
+  axi_id_t pick_id_q;
+  logic pick_single_run_q;
+  logic pick_keep_slot_q;
   entry_vector_t head_ready;
   entry_vector_t revisit_ready;
   entry_vector_t eligible;
@@ -165,11 +173,22 @@ module lnc_io_axi_read #(
     end
   end
 
+  // The picked entry's fields are copied here, so that the run computation
+  // starts from registers. No write reaches them before the run: the entry
+  // of the run in flight cannot be picked, and intake only fills free entries.
   always_ff @(posedge clk_i) begin
     if (pick_any) begin
-      pick_entry_q   <= pick_index;
+      pick_entry_q <= pick_index;
       pick_revisit_q <= revisit_ready[pick_index];
-      pick_slot_q    <= revisit_ready[pick_index] ? first_slot_q[pick_index] : head_q[pick_index];
+      pick_slot_q <= revisit_ready[pick_index] ? first_slot_q[pick_index] : head_q[pick_index];
+      pick_resp_q <= resp_q[pick_index];
+      pick_beats_q <= beats_q[pick_index];
+      pick_size_q <= size_q[pick_index];
+      pick_offset_q <= offset_q[pick_index];
+      pick_wrap_mask_q <= wrap_mask_q[pick_index];
+      pick_id_q <= id_q[pick_index];
+      pick_single_run_q <= single_run_q[pick_index];
+      pick_keep_slot_q <= revisit_q[pick_index] && offset_q[pick_index] != '0;
     end
   end
 
@@ -183,29 +202,28 @@ module lnc_io_axi_read #(
   logic retire;
   entry_vector_t retire_vector;
 
-  assign pick_error = resp_q[pick_entry_q] != AxiRespOkay;
-  assign pick_beats = beats_q[pick_entry_q];
-  assign pick_aligned = offset_q[pick_entry_q] &
-                        ~line_offset_t'((7'd1 << size_q[pick_entry_q]) - 7'd1);
-  assign beats_to_end = (7'd64 - {1'b0, pick_aligned}) >> size_q[pick_entry_q];
+  assign pick_error   = pick_resp_q != AxiRespOkay;
+  assign pick_beats   = pick_beats_q;
+  assign pick_aligned = pick_offset_q & ~line_offset_t'((7'd1 << pick_size_q) - 7'd1);
+  assign beats_to_end = (7'd64 - {1'b0, pick_aligned}) >> pick_size_q;
 
   // An error run reads slot 0 and drops the data
   always_comb begin
     run.slot = pick_error ? '0 : pick_slot_q;
-    run.id = id_q[pick_entry_q];
-    run.size = size_q[pick_entry_q];
-    run.offset = offset_q[pick_entry_q];
-    run.wrap_mask = wrap_mask_q[pick_entry_q];
-    if (pick_error || single_run_q[pick_entry_q] || pick_beats <= beat_count_t'(beats_to_end)) begin
+    run.id = pick_id_q;
+    run.size = pick_size_q;
+    run.offset = pick_offset_q;
+    run.wrap_mask = pick_wrap_mask_q;
+    if (pick_error || pick_single_run_q || pick_beats <= beat_count_t'(beats_to_end)) begin
       run.beats = pick_beats;
     end else begin
       run.beats = beat_count_t'(beats_to_end);
     end
     run.last = run.beats == pick_beats;
     // The first run of a burst that comes back to its first line keeps the slot
-    run.free = !pick_error && !(revisit_q[pick_entry_q] && offset_q[pick_entry_q] != '0);
+    run.free = !pick_error && !pick_keep_slot_q;
     if (pick_error) begin
-      run.resp = resp_q[pick_entry_q];
+      run.resp = pick_resp_q;
     end else begin
       run.resp = slot_error_i[slot_number_t'(pick_slot_q)] ? AxiRespSlverr : AxiRespOkay;
     end
