@@ -104,9 +104,10 @@ foreach unit $units {
   if {$module ne $top} {set_keep_hierarchy -in_place $module}
 }
 
-# Fan-out trees are built here, not left to placement, so that the paths
-# below are timed on the netlist as written
-set_layout_estimate -figures {hand_over 0}
+# Fan-out trees, those to register and macro data pins too, are built here
+# and not left to placement, so that the paths below are timed on the
+# netlist as written
+set_layout_estimate -figures {hand_over 0 pin_trees 4}
 
 set options [list -top $top]
 foreach define $defines {lappend options -define $define}
