@@ -78,23 +78,33 @@ def parse_unit(name, block, path):
 def parse_path(name, lines, path):
     text = "\n".join(lines)
     endpoint = re.search(r"^Endpoint (\S+), slack (-?[\d.]+)", text, re.M)
-    startpoint = re.search(r"^Startpoint (\S+?)(/\S+)?, ", text, re.M)
+    startpoint = re.search(r"^Startpoint (\S+), ", text, re.M)
     slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((met|violated)\)", text, re.M)
     if not (endpoint and startpoint and slack):
         raise ReportError(f"{path}: unit {name}: the path report cannot be read")
     if float(endpoint.group(2)) != float(slack.group(1)):
         raise ReportError(f"{path}: unit {name}: endpoint and path slack differ")
-    start = startpoint.group(1)
+    start = cell_of(startpoint.group(1))
     cells = [match.group(1) for match in re.finditer(r"(\S+) -> \S+ \(\S+\)", text)]
     # The first row is the launching register or macro, which is no logic level
-    if cells and cells[0].startswith(start + "/"):
+    if cells and cell_of(cells[0]) == start:
         cells = cells[1:]
     return {
         "slack": float(slack.group(1)),
-        "start": start,
-        "end": re.sub(r"/[A-Za-z_\[\]0-9]+$", "", endpoint.group(1)),
+        "start": short_name(start),
+        "end": short_name(cell_of(endpoint.group(1))),
         "depth": len(cells),
     }
+
+
+def cell_of(pin):
+    """The cell of a pin; a port of the top has no slash and stays as it is."""
+    return pin.rsplit("/", 1)[0] if "/" in pin else pin
+
+
+def short_name(name):
+    """Register names lose the cell kind that synthesis appends."""
+    return re.sub(r"\$_[A-Z0-9_]+_$", "", name)
 
 
 def read_cell_areas(path, top):
