@@ -106,8 +106,9 @@ foreach unit $units {
 
 # Fan-out trees, those to register and macro data pins too, are built here
 # and not left to placement, so that the paths below are timed on the
-# netlist as written
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# netlist as written. Paths between registers are built 10% faster than the
+# layout estimate asks, since the reports time the netlist before repair.
+set_layout_estimate -figures {hand_over 0 pin_trees 4 derate 0.1}
 
 set options [list -top $top]
 foreach define $defines {lappend options -define $define}
@@ -122,6 +123,7 @@ report_results > $out_dir/results.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
+report_checks -slack_max 0 -path_count 200 -format end > $out_dir/failing.txt
 write_netlist $out_dir/$top.v
 
 # Endpoints by unit: register data pins, macro input pins and output ports
