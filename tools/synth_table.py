@@ -3,8 +3,8 @@
 
 Reads units.txt (one block per unit, with the worst setup path as gatesyn's
 report_checks prints it) and cells.txt (report_cell_usage by module), and
-prints one row per unit as a reStructuredText table. Any unit block, field or
-module section that is missing or cannot be read is an error.
+prints one row per unit as a reStructuredText table. Any unit of the unit map,
+block field or module section that is missing or cannot be read is an error.
 """
 
 import argparse
@@ -152,15 +152,33 @@ def read_cell_areas(path, top):
     return areas, instances
 
 
+def read_unit_map(path):
+    names = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and not words[0].startswith("#"):
+                names.append(words[0])
+    if not names:
+        raise ReportError(f"{path}: no units")
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("units", help="units.txt of tools/synth.tcl")
     parser.add_argument("cells", help="cells.txt of tools/synth.tcl")
+    parser.add_argument("unit_map", help="the unit map that synth.tcl was given")
     parser.add_argument("--top-unit", default="top", help="the unit whose module is the top")
     args = parser.parse_args()
 
     try:
         units = read_units(args.units)
+        expected = read_unit_map(args.unit_map)
+        found = [unit["name"] for unit in units]
+        if found != expected:
+            missing = [name for name in expected if name not in found]
+            raise ReportError(f"{args.units}: units {', '.join(missing) or 'out of order'} missing against {args.unit_map}")
         top = next(unit["module"] for unit in units if unit["name"] == args.top_unit)
         areas, instances = read_cell_areas(args.cells, top)
         for unit in units:

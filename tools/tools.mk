@@ -23,5 +23,5 @@ SYNTH_CMD = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(SYNTH_THREADS) $(SYNTH
 SYNTH_PORT_CHECK = PORT_CHECK_TOP=$(1) PORT_CHECK_NETLIST=$(2) PORT_CHECK_SDC=$(3) PORT_CHECK_OUT=$(4) \
   PORT_CHECK_PLATFORM=$(SYNTH_PLATFORM) laypnr -exit tools/port_check.tcl
 
-# Per-unit table from the reports of one synthesis folder: $(call SYNTH_TABLE,out_dir)
-SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt
+# Per-unit table from the reports of one synthesis folder: $(call SYNTH_TABLE,out_dir,unit_map)
+SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt $(2)
