@@ -80,7 +80,7 @@ synth:
 	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_CMD,lnc_cluster,syn/asap7.f,syn/lnc.sdc,$(SYNTH_DIR),syn/units.tsv) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(call SYNTH_PORT_CHECK,lnc_cluster,$(SYNTH_DIR)/lnc_cluster.v,syn/lnc.sdc,$(SYNTH_DIR)) > $(SYNTH_DIR)/ports.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/ports.log; exit 1; }
-	$(call SYNTH_TABLE,$(SYNTH_DIR)) > $(SYNTH_DIR)/table.rst
+	$(call SYNTH_TABLE,$(SYNTH_DIR),syn/units.tsv) > $(SYNTH_DIR)/table.rst
 	@cat $(SYNTH_DIR)/table.rst
 
 clean:
