@@ -762,8 +762,8 @@ module lnc_home #(
   // Every nack has exactly one cause
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.valid && decide.answer |-> decide.resp.nack == (decide.cause != NackNone));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $countones({events_o.nack_state_miss, events_o.nack_busy, events_o.nack_full,
-                               events_o.nack_init}) == 32'(events_o.nack_sent));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      {events_o.nack_state_miss, events_o.nack_busy, events_o.nack_full, events_o.nack_init}
+  ) == 32'(events_o.nack_sent));
 
 endmodule

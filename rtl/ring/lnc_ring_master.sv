@@ -142,12 +142,12 @@ module lnc_ring_master #(
   end
 
   always_comb begin
-    kept              = hdr_in;
-    kept.ring_ready   = 1'b1;
-    kept.starving     = '0;
+    kept                = hdr_in;
+    kept.ring_ready     = 1'b1;
+    kept.starving       = '0;
     kept.block_starving = '0;
-    kept.reserved     = reserve_here;
-    kept.reserved_for = reserve_for;
+    kept.reserved       = reserve_here;
+    kept.reserved_for   = reserve_for;
     if (clear_resp) begin
       kept.resp = RespNone;
     end
@@ -467,8 +467,9 @@ module lnc_ring_master #(
   end
 
   mst_known :
-  assert property (!$isunknown({hdr_q[0], events_o, grant_valid_q, grant_stop_q,
-                                block_grant_valid_q, block_grant_stop_q}));
+  assert property (!$isunknown(
+      {hdr_q[0], events_o, grant_valid_q, grant_stop_q, block_grant_valid_q, block_grant_stop_q}
+  ));
 `endif
 
 endmodule

@@ -10,23 +10,23 @@ module lnc_ring_stop #(
     parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = lnc_pkg::stop_id_t'(0)
 ) (
-    input  logic                clk_i,
+    input  logic                  clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                rst_ni,
+    input  logic                  rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input  lnc_pkg::slot_t      slot_i,
-    output lnc_pkg::slot_t      slot_o,
-    input  logic                bypass_i,
-    output lnc_pkg::stop_view_t view_o,
-    output lnc_pkg::line_data_t view_data_o,
+    input  lnc_pkg::slot_t        slot_i,
+    output lnc_pkg::slot_t        slot_o,
+    input  logic                  bypass_i,
+    output lnc_pkg::stop_view_t   view_o,
+    output lnc_pkg::line_data_t   view_data_o,
     // The stop keeps the slot's own stamps, response field and mask, so those
     // fields of the insert header are not read.
     // verilator lint_off UNUSEDSIGNAL
-    input  lnc_pkg::stop_cmd_t  cmd_i,
+    input  lnc_pkg::stop_cmd_t    cmd_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  lnc_pkg::line_data_t insert_data_i,
-    input  logic                take_i,
+    input  lnc_pkg::line_data_t   insert_data_i,
+    input  logic                  take_i,
     output lnc_pkg::stop_events_t events_o
 );
 
@@ -138,8 +138,8 @@ module lnc_ring_stop #(
 
   assign remove_go = act && cmd_i.remove;
   assign insert_go = act && cmd_i.insert && insert_fits && !reserved_other && room;
-  assign take_go   = act && take_i && hdr1_q.valid && is_block && !cmd_i.remove;
-  assign resp_go   = act && cmd_i.resp_write && is_probe;
+  assign take_go = act && take_i && hdr1_q.valid && is_block && !cmd_i.remove;
+  assign resp_go = act && cmd_i.resp_write && is_probe;
   assign starve_go = active_q && cmd_i.starving;
   assign block_starve_go = active_q && cmd_i.block_starving && !block_rest;
   assign valid_out = (hdr1_q.valid && !remove_go) || insert_go;
@@ -172,14 +172,14 @@ module lnc_ring_stop #(
   always_comb begin
     hdr2_d = hdr1_q;
     if (insert_go) begin
-      hdr2_d              = cmd_i.insert_hdr;
-      hdr2_d.kind         = hdr1_q.kind;
-      hdr2_d.frame        = hdr1_q.frame;
-      hdr2_d.ring_ready   = hdr1_q.ring_ready;
-      hdr2_d.resp         = hdr1_q.resp;
-      hdr2_d.reserved     = hdr1_q.reserved;
-      hdr2_d.reserved_for = hdr1_q.reserved_for;
-      hdr2_d.starving     = hdr1_q.starving;
+      hdr2_d                = cmd_i.insert_hdr;
+      hdr2_d.kind           = hdr1_q.kind;
+      hdr2_d.frame          = hdr1_q.frame;
+      hdr2_d.ring_ready     = hdr1_q.ring_ready;
+      hdr2_d.resp           = hdr1_q.resp;
+      hdr2_d.reserved       = hdr1_q.reserved;
+      hdr2_d.reserved_for   = hdr1_q.reserved_for;
+      hdr2_d.starving       = hdr1_q.starving;
       hdr2_d.block_starving = hdr1_q.block_starving;
     end
     hdr2_d.valid = valid_out;
@@ -202,7 +202,7 @@ module lnc_ring_stop #(
     hdr2_d.parity = parity_out;
   end
 
-  // Rest after a reserved block insert
+  // Block-starvation rest
   logic [RestWidth-1:0] rest_count_q;
   logic                 rest_start;
 
@@ -405,10 +405,15 @@ module lnc_ring_stop #(
   assert property (rest_count_q <= RestWidth'(RestCycles));
 
   // Events follow the leaving slot
+  logic leaving_probe;
+  logic leaving_block;
+
+  assign leaving_probe = slot_o.hdr.ring_ready && is_probe_kind(slot_o.hdr.kind);
+  assign leaving_block = slot_o.hdr.ring_ready && slot_o.hdr.kind == SlotBlock;
+
   stop_events_slot :
-  assert property (##1 events_o.probe_slot == (slot_o.hdr.ring_ready &&
-                                               is_probe_kind(slot_o.hdr.kind)) &&
-                   events_o.block_slot == (slot_o.hdr.ring_ready && slot_o.hdr.kind == SlotBlock));
+  assert property (##1 events_o.probe_slot == leaving_probe &&
+                   events_o.block_slot == leaving_block);
 
   stop_events_busy :
   assert property (##1 (events_o.probe_busy || events_o.notice_busy || events_o.block_busy) |->
