@@ -7,6 +7,7 @@ node/lnc_dual_tags_bank.sv
 node/lnc_dual_tags.sv
 node/lnc_presence_filter.sv
 node/lnc_wb_buffer.sv
+node/lnc_node_amo.sv
 node/lnc_node_req.sv
 node/lnc_node_snoop_half.sv
 node/lnc_node_snoop.sv
