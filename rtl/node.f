@@ -9,6 +9,7 @@ node/lnc_presence_filter.sv
 node/lnc_wb_buffer.sv
 node/lnc_node_amo.sv
 node/lnc_node_req.sv
+node/lnc_node_snoop_windows.sv
 node/lnc_node_snoop_half.sv
 node/lnc_node_snoop.sv
 node/lnc_l2_table.sv

@@ -124,6 +124,7 @@ module lnc_node_req_tb;
     bit must_escalate;
     int inserts;
     int freed_at;
+    int bypassed;
   } request_t;
 
   line_world_t world[line_addr_t];
@@ -179,6 +180,10 @@ module lnc_node_req_tb;
   int reserve_frame;
   bit reserve_other;
   line_data_t last_value;
+  int open_frame;
+  int done_delay_min;
+  int done_delay_max;
+  int most_bypassed;
 
   function automatic line_data_t random_line_data();
     line_data_t value;
@@ -399,7 +404,7 @@ module lnc_node_req_tb;
         if (r.filling) fail($sformatf("line %h filled twice", line));
         requests[line].filling  = 1'b1;
         fill_line_of[fill.mshr] = line;
-        done_delay_queue.push_back($urandom_range(4, 1));
+        done_delay_queue.push_back($urandom_range(done_delay_max, done_delay_min));
         done_index_queue.push_back(fill.mshr);
       end
       fills_seen++;
@@ -543,6 +548,21 @@ module lnc_node_req_tb;
       requests[line].inserted = 1'b1;
       requests[line].inserts++;
       requests[line].insert_cycle = cycle;
+      requests[line].bypassed = 0;
+      // Issue order is round robin, so a waiting request of the same parity
+      // is passed over at most once by each other MSHR
+      if (!ins.escalated) begin
+        foreach (requests[other]) begin
+          if (other != line && other[0] == line[0] && !requests[other].on_ring &&
+              !requests[other].acked && !requests[other].must_escalate &&
+              requests[other].freed_at < 0 && !requests[other].filling) begin
+            requests[other].bypassed++;
+            if (requests[other].bypassed > most_bypassed) most_bypassed = requests[other].bypassed;
+            if (requests[other].bypassed > NumMshrs - 1)
+              fail($sformatf("line %h passed over %0d times", other, requests[other].bypassed));
+          end
+        end
+      end
     end
   endfunction
 
@@ -703,7 +723,7 @@ module lnc_node_req_tb;
     if (is_probe_kind(
             h.kind
         ) && !h.valid && block_parity[h.kind==SlotProbeOdd] &&
-            !ring_hdr[MasterStage].reserved) begin
+            !ring_hdr[MasterStage].reserved && int'(h.frame) != open_frame) begin
       ring_hdr[MasterStage].valid = 1'b1;
       ring_hdr[MasterStage].msg = MsgReadOnce;
       ring_hdr[MasterStage].source = Other;
@@ -1045,6 +1065,60 @@ module lnc_node_req_tb;
     wait_idle();
   endtask
 
+  // One even slot a loop for eight requests that are each nacked three times
+  task automatic test_fair_issue();
+    block_parity[0] = 1'b1;
+    open_frame = 2;
+    for (int n = 0; n < NumMshrs; n++) begin
+      set_world(line_of(200 + n, 0, n[0]), 0, 0, 3);
+      queue_miss(MsgReadShared, line_of(200 + n, 0, n[0]));
+    end
+    wait_idle(40000);
+    block_parity[0] = 1'b0;
+    open_frame = -1;
+    $display("most inserts ahead of a waiting request: %0d", most_bypassed);
+    if (most_bypassed == 0) fail("no request ever waited behind another");
+  endtask
+
+  // The core takes its fills late, and the MSHR keeps showing the line as
+  // owned and filling until fill done
+  task automatic test_fill_held();
+    line_addr_t a = line_of(210, 0, 0);
+    line_addr_t b = line_of(211, 1, 1);
+    int filled;
+    int held;
+    done_delay_min = 60;
+    done_delay_max = 80;
+    // A is written and B read from a home with cached clear, so both are owned
+    set_world(a);
+    set_world(b);
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    filled = 0;
+    held = 0;
+    while ((requests.size() > 0 || miss_queue.size() > 0 || miss_valid) && held < 20000) begin
+      @(negedge clk);
+      held++;
+      foreach (requests[line]) begin
+        if (requests[line].filling && requests[line].freed_at < 0) begin
+          bit shown;
+          shown = 1'b0;
+          for (int i = 0; i < NumMshrs; i++) begin
+            if (mshr_view[i].valid && mshr_view[i].line == line &&
+                mshr_view[i].phase == MshrFilling &&
+                (mshr_view[i].msg == MsgReadUnique || mshr_view[i].exclusive)) begin
+              shown = 1'b1;
+            end
+          end
+          if (!shown) fail($sformatf("line %h not shown as owned while its fill is held", line));
+          filled++;
+        end
+      end
+    end
+    wait_idle();
+    if (filled < 100) fail($sformatf("fills held for only %0d cycles", filled));
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1071,6 +1145,10 @@ module lnc_node_req_tb;
     block_parity = '{0, 0};
     reserve_frame = 0;
     reserve_other = 1'b0;
+    open_frame = -1;
+    done_delay_min = 1;
+    done_delay_max = 4;
+    most_bypassed = 0;
     expect_timeouts = 0;
     expect_notices = 0;
     clear_ring();
@@ -1097,6 +1175,8 @@ module lnc_node_req_tb;
       "unmatched": test_unmatched();
       "reset_mid": test_reset_mid();
       "random": test_random();
+      "fair_issue": test_fair_issue();
+      "fill_held": test_fill_held();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

@@ -1,2 +1,4 @@
--F ../../rtl/node.f
+-F ../../rtl/common.f
+../../rtl/pkg/lnc_node_pkg.sv
+../../rtl/node/lnc_node_req.sv
 lnc_node_req_tb.sv

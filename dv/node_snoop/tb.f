@@ -1,3 +1,9 @@
--F ../../rtl/node.f
+-F ../../rtl/common.f
+../../rtl/pkg/lnc_node_pkg.sv
+../../rtl/node/lnc_dual_tags_bank.sv
+../../rtl/node/lnc_presence_filter.sv
+../../rtl/node/lnc_node_snoop_windows.sv
+../../rtl/node/lnc_node_snoop_half.sv
+../../rtl/node/lnc_node_snoop.sv
 tb_lnc_node_snoop_ref.sv
 tb_lnc_node_snoop.sv

@@ -28,8 +28,9 @@ module tb_lnc_node_snoop;
   probe_seen_t probe_seen;
   logic invalidation_valid;
   line_addr_t invalidation_line;
-  logic reservation_valid;
-  line_addr_t reservation_line;
+  reservation_t reservation;
+  logic reply_room;
+  snoop_lock_t [1:0] snoop_lock;
   logic snoop_cmd_valid;
   logic snoop_cmd_ready;
   snoop_cmd_t snoop_cmd;
@@ -66,11 +67,12 @@ module tb_lnc_node_snoop;
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),
       .invalidation_line_o (invalidation_line),
-      .reservation_valid_i (reservation_valid),
-      .reservation_line_i  (reservation_line),
+      .reservation_i       (reservation),
       .snoop_cmd_valid_o   (snoop_cmd_valid),
       .snoop_cmd_ready_i   (snoop_cmd_ready),
       .snoop_cmd_o         (snoop_cmd),
+      .snoop_lock_o        (snoop_lock),
+      .reply_room_i        (reply_room),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_ready_o  (snoop_data_ready),
       .snoop_data_i        (snoop_data),
@@ -99,6 +101,10 @@ module tb_lnc_node_snoop;
   int covered_blocks = 0;
   int covered_handovers = 0;
   int covered_invalidations = 0;
+  int covered_locks = 0;
+  int covered_room_nacks = 0;
+  int covered_resv_nacks = 0;
+  int covered_protocol_errors = 0;
   int checks = 0;
   int n = 0;
   int since_reset = 0;
@@ -128,7 +134,13 @@ module tb_lnc_node_snoop;
   typedef struct {
     snoop_cmd_t cmd;
     logic dirty;
+    int due;
   } expected_cmd_t;
+
+  // Expected owner lock of each half by cycle, and the cycle of the last
+  // commit whose command needs data
+  line_addr_t expected_lock[2][int];
+  int data_cmd_commit = -10;
   expected_cmd_t expected_cmds[$];
 
   typedef struct {
@@ -220,6 +232,9 @@ module tb_lnc_node_snoop;
     data_returns.delete();
     sent_queue.delete();
     pass_queue.delete();
+    expected_lock[0].delete();
+    expected_lock[1].delete();
+    data_cmd_commit = -10;
   endtask
 
   task automatic count_update(line_addr_t line, int delta, int apply_at);
@@ -316,14 +331,25 @@ module tb_lnc_node_snoop;
           end
         end
       end
-      in.reserved = reservation_valid && reservation_line == probe.line && !probe.escalated;
+      in.reserved = reservation.window && reservation.line == probe.line && !probe.escalated;
       in.record_other = record_until.exists(probe.line) && record_until[probe.line] >= n &&
           record_source[probe.line] != probe.source;
+      // The L2's room counts a reply of the other half only from the cycle
+      // after the command is offered
       in.reply_free = reply_used < ReplyEntries;
+      in.reply_room = reply_room && !(decided.exists(n - 3) && decided[n-3].reply != ReplyNone) &&
+          data_cmd_commit != n - 1;
       in.held = 1'b0;
       decision = decide(probe, in);
       decided[n-2] = decision;
       if (decision.reply != ReplyNone) reply_used++;
+      if (decision.owner) begin
+        expected_lock[probe.line[0]][n]   = probe.line;
+        expected_lock[probe.line[0]][n+1] = probe.line;
+      end
+      if (decision.owner && !in.reply_room && in.reply_free && decision.resp == Nack) begin
+        covered_room_nacks++;
+      end
     end
 
     // Commit of the probe seen three cycles ago
@@ -361,6 +387,11 @@ module tb_lnc_node_snoop;
       if (exp_write && decision.resp.ack) covered_acks++;
       if (exp_write && decision.resp.nack) covered_nacks++;
       if (act) covered_actions++;
+      if (exp_write && decision.resp.nack && decision.reserved) covered_resv_nacks++;
+      if (decision.protocol_error) covered_protocol_errors++;
+      check(events.resv_nack == (exp_write && decision.resp.nack && decision.reserved),
+            "resv_nack event");
+      check(events.bad_response == decision.protocol_error, "protocol error event");
       if (!act && decision.sharer_invalidate && !left_nacked) covered_invalidations++;
       if (act) begin
         expected_cmds.push_back('{
@@ -370,7 +401,10 @@ module tb_lnc_node_snoop;
                                     way: way_t'(ref_way[probe.line]),
                                     need_data: decision.need_data
                                 },
-                                ref_dirty[probe.line]});
+                                ref_dirty[probe.line],
+                                n + 1});
+        expected_lock[probe.line[0]][n+1] = probe.line;
+        if (decision.need_data) data_cmd_commit = n;
         if (decision.reply != ReplyNone) begin
           expected_blocks.push_back('{decision.reply, probe.line, probe.source, probe.tag,
                                     decision.update_home});
@@ -397,7 +431,8 @@ module tb_lnc_node_snoop;
                                       way: way_t'(ref_way[probe.line]),
                                       need_data: 1'b0
                                   },
-                                  1'b0});
+                                  1'b0,
+                                  n + 1});
           ref_state.delete(probe.line);
           count_update(probe.line, -1, n + 2);
         end
@@ -412,6 +447,21 @@ module tb_lnc_node_snoop;
       decided.delete(n - 3);
     end else begin
       check(!resp_write, "response written without a probe");
+      check(!events.resv_nack && !events.bad_response, "commit events without a probe");
+    end
+
+    // Owner locks, one per half
+    for (int lock_half = 0; lock_half < 2; lock_half++) begin
+      bit want;
+      want = expected_lock[lock_half].exists(n);
+      check(snoop_lock[lock_half].valid == want && (!want ||
+            snoop_lock[lock_half].line == expected_lock[lock_half][n]), $sformatf(
+            "half %0d lock %0b line %h, expected %0b", lock_half, snoop_lock[lock_half].valid,
+            snoop_lock[lock_half].line, want));
+      if (want) begin
+        covered_locks++;
+        expected_lock[lock_half].delete(n);
+      end
     end
     check(events.nack_sent == (resp_write && resp.nack), "nack_sent event");
     check(probe_seen_valid == exp_seen, "probe_seen valid");
@@ -455,14 +505,21 @@ module tb_lnc_node_snoop;
       endcase
     end
 
-    // Core-side commands, in commit order
-    if (snoop_cmd_valid && snoop_cmd_ready) begin
+    // Core-side commands, in commit order, each in the cycle after its commit
+    if (expected_cmds.size() != 0 && expected_cmds[0].due < n) begin
+      fail($sformatf("snoop command for %h not offered at cycle %0d", expected_cmds[0].cmd.line,
+                     expected_cmds[0].due));
+      void'(expected_cmds.pop_front());
+    end
+    if (snoop_cmd_valid) begin
       observed_cmd.push_back(snoop_cmd);
       observed_cmd_cycle.push_back(n);
       if (expected_cmds.size() == 0) begin
         fail($sformatf("unexpected snoop command %s for %h", snoop_cmd.action.name(), snoop_cmd.line
              ));
       end else begin
+        check(n == expected_cmds[0].due, $sformatf("snoop command for %h at cycle %0d, due %0d",
+              snoop_cmd.line, n, expected_cmds[0].due));
         check(snoop_cmd == expected_cmds[0].cmd, $sformatf(
               "snoop command %s %h way %0d data %0b, expected %s %h way %0d data %0b",
               snoop_cmd.action.name(),
@@ -628,7 +685,8 @@ module tb_lnc_node_snoop;
     end
 
     // L2 side
-    snoop_cmd_ready  <= random_traffic ? $urandom_range(0, 99) < 70 : 1'b1;
+    snoop_cmd_ready  <= 1'b1;
+    if (random_traffic && $urandom_range(0, 15) == 0) reply_room <= $urandom_range(0, 2) != 0;
     block_send_ready <= random_traffic ? $urandom_range(0, 99) < 60 : 1'b1;
     snoop_data_valid <= 1'b0;
     if (data_returns.size() != 0 && data_returns[0].at <= next) begin
@@ -686,8 +744,9 @@ module tb_lnc_node_snoop;
       mshr_view[index] <= entry;
     end
     if (random_traffic && $urandom_range(0, 63) == 0) begin
-      reservation_valid <= $urandom_range(0, 2) == 0;
-      reservation_line  <= pool[$urandom_range(0, 1)][$urandom_range(0, 5)];
+      reservation.valid  <= $urandom_range(0, 2) == 0;
+      reservation.window <= $urandom_range(0, 1);
+      reservation.line   <= pool[$urandom_range(0, 1)][$urandom_range(0, 5)];
     end
   endtask
 
@@ -695,9 +754,16 @@ module tb_lnc_node_snoop;
   probe_resp_t seen_resp[int];
   bit seen_write[int];
   bit seen_lookup[int];
+  bit seen_lock[2][int];
+  line_addr_t seen_lock_line[2][int];
+  bit seen_protocol_error[int];
+  bit seen_resv_nack[int];
 
   // Request-engine hold and probe_seen as seen by the named checks
   int hold_cycle = -1;
+  int accept_delay = 0;
+  int free_at = -1;
+  line_addr_t free_line;
   line_addr_t hold_line;
   int seen_cycle = -1;
   bit seen_nacked;
@@ -708,6 +774,12 @@ module tb_lnc_node_snoop;
       seen_write[n]  = resp_write;
       seen_lookup[n] = events.probe_seen;
       seen_resp[n]   = resp;
+      for (int half = 0; half < 2; half++) begin
+        seen_lock[half][n] = snoop_lock[half].valid;
+        seen_lock_line[half][n] = snoop_lock[half].line;
+      end
+      seen_protocol_error[n] = events.bad_response;
+      seen_resv_nack[n] = events.resv_nack;
       if (invalidation_valid) begin
         hold_cycle = n;
         hold_line  = invalidation_line;
@@ -718,12 +790,18 @@ module tb_lnc_node_snoop;
       end
       reference_step();
       since_reset++;
-      // The request engine frees the MSHR of a filled line in the next cycle
+      // The request engine frees the MSHR of a filled line once the core
+      // has accepted the fill, accept_delay cycles after the install
       if (offer_valid && dir_update_valid && dir_update_ready) begin
         offer_valid = 1'b0;
+        free_line = offer.line;
+        free_at = n + accept_delay;
+      end
+      if (free_at >= 0 && n >= free_at) begin
         for (int index = 0; index < Mshrs; index++) begin
-          if (mshr_view[index].line == offer.line) mshr_view[index] <= '0;
+          if (mshr_view[index].line == free_line) mshr_view[index] <= '0;
         end
+        free_at = -1;
       end
     end
     drive_next();
@@ -764,6 +842,28 @@ module tb_lnc_node_snoop;
     checks++;
     if (!condition) fail({case_name, ": ", what});
   endtask
+
+  // Cycles in which half 0 held its lock on a line, from first to last
+  function automatic bit locked_exactly(line_addr_t line, int first, int last);
+    for (int cycle = first - 1; cycle <= last + 1; cycle++) begin
+      bit want;
+      want = cycle >= first && cycle <= last;
+      if ((seen_lock[0].exists(cycle) && seen_lock[0][cycle] &&
+           seen_lock_line[0][cycle] == line) != want) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int cmd_cycle(snoop_action_e action, line_addr_t line);
+    foreach (observed_cmd[index]) begin
+      if (observed_cmd[index].action == action && observed_cmd[index].line == line) begin
+        return observed_cmd_cycle[index];
+      end
+    end
+    return -1;
+  endfunction
 
   function automatic bit cmd_seen(snoop_action_e action, line_addr_t line, bit need_data);
     foreach (observed_cmd[index]) begin
@@ -923,6 +1023,128 @@ module tb_lnc_node_snoop;
         named(bank_read_seen[t+7], "bank read at t+7");
         named(cmd_seen(SnoopInvalidate, ninth, 1'b0), "SnoopInvalidate for the ninth line");
       end
+      "lock_owner_ack": begin
+        install(a, 2, LineM);
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadUnique, a);
+        wait_until(t + 12);
+        named(seen_write[t+3] && seen_resp[t+3] == AckData, "ack with data at t+3");
+        named(cmd_cycle(SnoopGiveUp, a) == t + 4, "give-up offered at t+4");
+        named(locked_exactly(a, t + 2, t + 4), "A locked from t+2 to t+4");
+      end
+      "lock_owner_nacked": begin
+        install(a, 2, LineM);
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadUnique, a);
+        script_field[t+3] = Nack;
+        wait_until(t + 12);
+        named(!seen_write[t+3], "nothing written over the nack");
+        named(observed_cmd.size() == 0, "no command");
+        named(locked_exactly(a, t + 2, t + 3), "A locked at t+2 and t+3 only");
+        named(ref_state[a] == LineM, "A kept in M");
+      end
+      "reply_room_nack": begin
+        install(a, 2, LineM);
+        reply_room <= 1'b0;
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadShared, a);
+        put_probe(t + 3, MsgReadOnce, a);
+        wait_until(t + 12);
+        named(seen_write[t+3] && seen_resp[t+3] == Nack, "ReadShared nacked for lack of room");
+        named(seen_write[t+6] && seen_resp[t+6] == Nack, "ReadOnce nacked for lack of room");
+        named(observed_cmd.size() == 0 && expected_blocks.size() == 0, "no command, no reply");
+        named(locked_exactly(a, t + 2, t + 3), "lock ends at the commit");
+        named(ref_state[a] == LineM, "A kept in M");
+        // An owner action without data needs no room
+        put_probe(t + 15, MsgWriteFull, a);
+        wait_until(t + 24);
+        named(seen_write[t+18] && seen_resp[t+18] == Ack, "WriteFull acked without room");
+        named(cmd_cycle(SnoopInvalidate, a) == t + 19, "invalidation offered at t+19");
+        named(!ref_state.exists(a), "A invalid");
+      end
+      "reservation_window": begin
+        install(a, 2, LineM);
+        reservation <= '{valid: 1'b1, window: 1'b1, line: a};
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadUnique, a, 4'd6);
+        put_probe(t + 3, MsgReadUnique, a, 4'd7, 1'b1);
+        wait_until(t + 12);
+        named(seen_write[t+3] && seen_resp[t+3] == Nack && seen_resv_nack[t+3],
+              "plain probe nacked for the reservation");
+        named(seen_write[t+6] && seen_resp[t+6] == AckData && !seen_resv_nack[t+6],
+              "escalated probe acked with data");
+        named(cmd_cycle(SnoopGiveUp, a) == t + 7, "give-up offered at t+7");
+      end
+      "reservation_closed": begin
+        install(a, 2, LineM);
+        reservation <= '{valid: 1'b1, window: 1'b0, line: a};
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadShared, a);
+        wait_until(t + 12);
+        named(seen_write[t+3] && seen_resp[t+3] == AckData && !seen_resv_nack[t+3],
+              "acked while the window is low");
+        named(cmd_cycle(SnoopShare, a) == t + 4, "share offered at t+4");
+      end
+      "upgrade_node_owner": begin
+        install(a, 2, LineE);
+        t = even_slot(n + 6);
+        put_probe(t, MsgUpgrade, a);
+        wait_until(t + 12);
+        named(seen_write[t+3] && seen_resp[t+3] == Nack, "Upgrade nacked");
+        named(seen_protocol_error[t+3], "protocol error counted at t+3");
+        named(observed_cmd.size() == 0 && expected_blocks.size() == 0, "no command, no reply");
+        named(ref_state[a] == LineE, "A kept in E");
+      end
+      "saturated_sharer_invalidation": begin
+        line_addr_t lines [6];
+        reply_room <= 1'b0;
+        for (int index = 0; index < 6; index++) begin
+          lines[index] = make_line(26'h00200 + index, 7'h11, 1'(index % 2));
+          install(lines[index], index / 2, LineS);
+        end
+        t = even_slot(n + 6);
+        // Two a frame, acked upstream except the last pair
+        for (int index = 0; index < 6; index++) begin
+          put_probe(t + 3 * (index / 2) + index % 2, MsgReadUnique, lines[index]);
+          if (index < 4) script_field[t+3*(index/2)+index%2+3] = Ack;
+        end
+        wait_until(t + 20);
+        for (int index = 0; index < 6; index++) begin
+          int commit;
+          commit = t + 3 * (index / 2) + index % 2 + 3;
+          named(cmd_cycle(SnoopInvalidate, lines[index]) == commit + 1,
+                $sformatf("line %0d invalidated in the cycle after its commit", index));
+          named(!ref_state.exists(lines[index]), $sformatf("line %0d gone", index));
+        end
+        named(observed_cmd.size() == 6, "six commands");
+      end
+      "fill_held_by_core": begin
+        // The line is installed at t+1, but the core takes the fill only
+        // twelve cycles later, and rule 5 holds until then
+        mshr_view[0] <= '{
+            valid: 1'b1,
+            line: a,
+            msg: MsgReadUnique,
+            phase: MshrFilling,
+            exclusive: 1'b1,
+            escalated: 1'b0
+        };
+        accept_delay = 12;
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadShared, a);
+        put_probe(t + 3, MsgReadUnique, a);
+        put_probe(t + 9, MsgReadShared, a);
+        put_probe(t + 15, MsgReadShared, a);
+        offer = '{op: DirFill, line: a, way: 3'd2, state: LineM};
+        offer_from = t + 1;
+        offer_valid = 1'b1;
+        wait_until(t + 24);
+        named(handover_cycle[$] == t + 1, "fill installed at t+1");
+        named(seen_resp[t+3] == Nack && seen_resp[t+6] == Nack && seen_resp[t+12] == Nack,
+              "nacked while the core has not taken the fill");
+        named(seen_write[t+18] && seen_resp[t+18] == AckData, "acked once the MSHR is free");
+        named(cmd_cycle(SnoopShare, a) == t + 19, "share offered at t+19");
+      end
       default: $fatal(1, "unknown case %s", case_name);
     endcase
   endtask
@@ -932,7 +1154,8 @@ module tb_lnc_node_snoop;
     repeat (hold) @(posedge clk);
     reset_model();
     mshr_view <= '0;
-    reservation_valid <= 1'b0;
+    reservation <= '0;
+    reply_room <= 1'b1;
     offer_valid = 1'b0;
     rst_n <= 1'b1;
     since_reset = 0;
@@ -948,8 +1171,8 @@ module tb_lnc_node_snoop;
     clear = 1'b0;
     view = '0;
     mshr_view = '0;
-    reservation_valid = 1'b0;
-    reservation_line = '0;
+    reservation = '0;
+    reply_room = 1'b1;
     snoop_cmd_ready = 1'b1;
     snoop_data_valid = 1'b0;
     snoop_data = '0;
@@ -1010,9 +1233,12 @@ module tb_lnc_node_snoop;
           "acks %0d, nacks %0d, owner actions %0d, sharer invalidations %0d, blocks %0d, hand-overs %0d",
           covered_acks, covered_nacks, covered_actions, covered_invalidations, covered_blocks,
           covered_handovers);
+      $display("locked cycles %0d, room nacks %0d, reservation nacks %0d, protocol errors %0d",
+               covered_locks, covered_room_nacks, covered_resv_nacks, covered_protocol_errors);
       check(
           covered_acks > 20 && covered_nacks > 20 && covered_actions > 20 &&
-            covered_invalidations > 5 && covered_blocks > 10 && covered_handovers > 50,
+            covered_invalidations > 5 && covered_blocks > 10 && covered_handovers > 50 &&
+            covered_locks > 40 && covered_room_nacks > 2 && covered_protocol_errors > 2,
           "random stream covered too few cases");
     end
 

@@ -38,6 +38,9 @@ package tb_lnc_node_snoop_ref;
     logic          window;
     logic          window_held;
     logic          sharer_invalidate;
+    logic          owner;
+    logic          reserved;
+    logic          protocol_error;
   } decision_t;
 
   typedef struct {
@@ -48,6 +51,7 @@ package tb_lnc_node_snoop_ref;
     logic        reserved;
     logic        record_other;
     logic        reply_free;
+    logic        reply_room;
     line_state_e state;
   } inputs_t;
 
@@ -93,9 +97,14 @@ package tb_lnc_node_snoop_ref;
         update_home: 1'b0,
         window: 1'b0,
         window_held: 1'b0,
-        sharer_invalidate: 1'b0
+        sharer_invalidate: 1'b0,
+        owner: 1'b0,
+        reserved: 1'b0,
+        protocol_error: 1'b0
     };
     owner = in.state == LineE || in.state == LineM;
+    d.owner = owner;
+    d.reserved = owner && in.reserved;
     d.sharer_invalidate = in.state == LineS && is_invalidating(probe.msg);
     if (owner) begin
       d.act = 1'b1;
@@ -111,7 +120,14 @@ package tb_lnc_node_snoop_ref;
           d.update_home = 1'b1;
           d.window_held = 1'b1;
         end
-        MsgReadUnique, MsgUpgrade: begin
+        // Only the home answers an Upgrade: a node owner nacks it and counts
+        // a protocol error, unless a window or its own fill explains it
+        MsgUpgrade: begin
+          d.resp = Nack;
+          d.act = 1'b0;
+          d.protocol_error = !in.window_open && !in.owner_mshr;
+        end
+        MsgReadUnique: begin
           d.resp = AckData;
           d.action = SnoopGiveUp;
           d.need_data = 1'b1;
@@ -161,7 +177,8 @@ package tb_lnc_node_snoop_ref;
         default: ;
       endcase
     end
-    busy = owner && (in.reserved || in.record_other || (d.reply != ReplyNone && !in.reply_free));
+    busy = owner && (in.reserved || in.record_other ||
+                     (d.need_data && !(in.reply_free && in.reply_room)));
     if (in.window_open || in.owner_mshr || busy) begin
       d.resp = Nack;
       d.act  = 1'b0;

@@ -124,6 +124,24 @@ module lnc_node_req #(
     return tag;
   endfunction
 
+  // Round-robin pick: the first candidate at or above the pointer, else the
+  // first of all
+  function automatic index_t rotate_pick(logic [NumMshrs-1:0] candidates, index_t pointer);
+    logic [NumMshrs-1:0] upper;
+    index_t pick;
+    pick = '0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      upper[i] = candidates[i] && index_t'(i) >= pointer;
+    end
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      if (candidates[i]) pick = index_t'(i);
+    end
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      if (upper[i]) pick = index_t'(i);
+    end
+    return pick;
+  endfunction
+
   // Probe candidates by parity, normal and held
   logic [NumMshrs-1:0] upgrade_hold;
   logic [1:0][NumMshrs-1:0] normal_ok;
@@ -132,6 +150,8 @@ module lnc_node_req #(
   logic [1:0] held_any;
   index_t [1:0] normal_index;
   index_t [1:0] held_index;
+  index_t [1:0] normal_pointer_q;
+  index_t [1:0] held_pointer_q;
 
   always_comb begin
     for (int i = 0; i < NumMshrs; i++) begin
@@ -147,12 +167,8 @@ module lnc_node_req #(
     for (int p = 0; p < 2; p++) begin
       normal_any[p] = |normal_ok[p];
       held_any[p] = |held_ok[p];
-      normal_index[p] = '0;
-      held_index[p] = '0;
-      for (int i = NumMshrs - 1; i >= 0; i--) begin
-        if (normal_ok[p][i]) normal_index[p] = index_t'(i);
-        if (held_ok[p][i]) held_index[p] = index_t'(i);
-      end
+      normal_index[p] = rotate_pick(normal_ok[p], normal_pointer_q[p]);
+      held_index[p] = rotate_pick(held_ok[p], held_pointer_q[p]);
     end
   end
 
@@ -164,6 +180,17 @@ module lnc_node_req #(
   assign use_held = slot_mine && held_any[view_parity];
   assign insert_fire = slot_open && (use_held || normal_any[view_parity]);
   assign insert_index = use_held ? held_index[view_parity] : normal_index[view_parity];
+
+  // A request that was just inserted goes behind every other of its parity
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      normal_pointer_q <= '0;
+      held_pointer_q   <= '0;
+    end else if (insert_fire) begin
+      if (use_held) held_pointer_q[view_parity] <= insert_index + 1'b1;
+      else normal_pointer_q[view_parity] <= insert_index + 1'b1;
+    end
+  end
 
   slot_hdr_t insert_hdr;
 
@@ -369,25 +396,26 @@ module lnc_node_req #(
   index_t fill_index_q;
   logic [NumMshrs-1:0] ready_set;
   index_t ready_index;
+  index_t fill_pointer_q;
   logic fill_fire;
 
-  always_comb begin
-    ready_index = '0;
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      ready_set[i] = state_q[i] == StReady;
-      if (ready_set[i]) ready_index = index_t'(i);
-    end
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_ready_set
+    assign ready_set[i] = state_q[i] == StReady;
   end
+
+  assign ready_index = rotate_pick(ready_set, fill_pointer_q);
 
   assign fill_fire = fill_active_q && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_active_q <= 1'b0;
-      fill_index_q  <= '0;
+      fill_active_q  <= 1'b0;
+      fill_index_q   <= '0;
+      fill_pointer_q <= '0;
     end else if (fill_fire || !fill_active_q) begin
       fill_active_q <= !fill_fire && |ready_set;
       fill_index_q  <= ready_index;
+      if (!fill_fire && |ready_set) fill_pointer_q <= ready_index + 1'b1;
     end
   end
 
@@ -424,25 +452,26 @@ module lnc_node_req #(
   index_t notice_index_q;
   logic [NumMshrs-1:0] notice_set;
   index_t notice_pick;
+  index_t notice_pointer_q;
   logic notice_fire;
 
-  always_comb begin
-    notice_pick = '0;
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      notice_set[i] = state_q[i] == StNotice;
-      if (notice_set[i]) notice_pick = index_t'(i);
-    end
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_notice_set
+    assign notice_set[i] = state_q[i] == StNotice;
   end
+
+  assign notice_pick = rotate_pick(notice_set, notice_pointer_q);
 
   assign notice_fire = notice_active_q && block_send_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      notice_active_q <= 1'b0;
-      notice_index_q  <= '0;
+      notice_active_q  <= 1'b0;
+      notice_index_q   <= '0;
+      notice_pointer_q <= '0;
     end else if (notice_fire || !notice_active_q) begin
       notice_active_q <= !notice_fire && |notice_set;
       notice_index_q  <= notice_pick;
+      if (!notice_fire && |notice_set) notice_pointer_q <= notice_pick + 1'b1;
     end
   end
 

@@ -1,19 +1,21 @@
 // Snoop unit of a node. The even and odd halves each run the four-cycle
 // probe pipeline on their own dual-tag bank and filter half, one cycle
-// apart, so their commits never share a cycle. Commits feed one queue of
-// core-side commands, and owner replies wait in a small in-order buffer
-// until the L2 returns their data, then leave through the block send channel.
+// apart, so their commits never share a cycle. Each half offers its
+// core-side command to the L2 the cycle after its commit, and the L2 takes
+// it at once. Owner replies wait in a small in-order buffer until the L2
+// returns their data, then leave through the block send channel.
 module lnc_node_snoop #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
     parameter int unsigned ReplyEntries = 2,
-    parameter int unsigned CommandEntries = 4,
     parameter type mshr_view_t = lnc_node_pkg::mshr_view_t,
     parameter type dir_update_t = lnc_node_pkg::dir_update_t,
     parameter type snoop_cmd_t = lnc_node_pkg::snoop_cmd_t,
     parameter type snoop_data_t = lnc_node_pkg::snoop_data_t,
     parameter type probe_seen_t = lnc_node_pkg::probe_seen_t,
     parameter type block_send_t = lnc_node_pkg::block_send_t,
+    parameter type snoop_lock_t = lnc_node_pkg::snoop_lock_t,
+    parameter type reservation_t = lnc_node_pkg::reservation_t,
     localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
     input  logic                              clk_i,
@@ -43,12 +45,16 @@ module lnc_node_snoop #(
     output logic                              invalidation_valid_o,
     output lnc_pkg::line_addr_t               invalidation_line_o,
     // LR reservation
-    input  logic                              reservation_valid_i,
-    input  lnc_pkg::line_addr_t               reservation_line_i,
+    input  reservation_t                      reservation_i,
     // L2
     output logic                              snoop_cmd_valid_o,
+    // The L2 takes every command when offered, which an assertion checks
+    // verilator lint_off UNUSEDSIGNAL
     input  logic                              snoop_cmd_ready_i,
+    // verilator lint_on UNUSEDSIGNAL
     output snoop_cmd_t                        snoop_cmd_o,
+    output snoop_lock_t               [1:0]   snoop_lock_o,
+    input  logic                              reply_room_i,
     input  logic                              snoop_data_valid_i,
     output logic                              snoop_data_ready_o,
     input  snoop_data_t                       snoop_data_i,
@@ -90,6 +96,8 @@ module lnc_node_snoop #(
   probe_resp_t [NumHalves-1:0] resp;
   logic [NumHalves-1:0] reply_reserve;
   logic [NumHalves-1:0] reply_release;
+  logic [NumHalves-1:0] reply_pending;
+  logic [NumHalves-1:0] reply_room;
   logic [NumHalves-1:0] dir_update_valid;
   logic [NumHalves-1:0] dir_update_ready;
   logic [NumHalves-1:0] cmd_valid;
@@ -104,9 +112,17 @@ module lnc_node_snoop #(
   logic [NumHalves-1:0] lookup;
   logic [NumHalves-1:0] bank_read;
   logic [NumHalves-1:0] nack_sent;
+  logic [NumHalves-1:0] resv_nack;
+  logic [NumHalves-1:0] protocol_error;
   logic reply_free;
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_halves
+    // The L2 shows a command in reply_room_i from the cycle after it takes
+    // it, so a decision also counts the other half's reply that is committing
+    // or being offered in this cycle.
+    assign reply_room[half] = reply_room_i && !reply_pending[1-half] &&
+        !(cmd_valid[1-half] && cmd[1-half].need_data);
+
     assign dir_update_valid[half] = dir_update_valid_i && line_parity(
         dir_update_i.line
     ) == 1'(half);
@@ -115,10 +131,12 @@ module lnc_node_snoop #(
         .Cfg         (Cfg),
         .StopId      (StopId),
         .Parity      (1'(half)),
-        .mshr_view_t (mshr_view_t),
-        .dir_update_t(dir_update_t),
-        .snoop_cmd_t (snoop_cmd_t),
-        .probe_seen_t(probe_seen_t)
+        .mshr_view_t  (mshr_view_t),
+        .dir_update_t (dir_update_t),
+        .snoop_cmd_t  (snoop_cmd_t),
+        .probe_seen_t (probe_seen_t),
+        .snoop_lock_t (snoop_lock_t),
+        .reservation_t(reservation_t)
     ) u_half (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
@@ -129,9 +147,10 @@ module lnc_node_snoop #(
         .resp_write_o        (resp_write[half]),
         .resp_o              (resp[half]),
         .mshr_view_i         (mshr_view_i),
-        .reservation_valid_i (reservation_valid_i),
-        .reservation_line_i  (reservation_line_i),
+        .reservation_i       (reservation_i),
         .reply_free_i        (reply_free),
+        .reply_room_i        (reply_room[half]),
+        .reply_pending_o     (reply_pending[half]),
         .reply_reserve_o     (reply_reserve[half]),
         .reply_release_o     (reply_release[half]),
         .dir_update_valid_i  (dir_update_valid[half]),
@@ -141,6 +160,7 @@ module lnc_node_snoop #(
         .sent_line_i         (sent_line_i),
         .cmd_valid_o         (cmd_valid[half]),
         .cmd_o               (cmd[half]),
+        .lock_o              (snoop_lock_o[half]),
         .reply_push_o        (reply_push[half]),
         .reply_msg_o         (reply[half].msg),
         .reply_line_o        (reply[half].line),
@@ -155,7 +175,9 @@ module lnc_node_snoop #(
         .windows_closed_o    (windows_closed[half]),
         .lookup_o            (lookup[half]),
         .bank_read_o         (bank_read[half]),
-        .nack_sent_o         (nack_sent[half])
+        .nack_sent_o         (nack_sent[half]),
+        .resv_nack_o         (resv_nack[half]),
+        .protocol_error_o    (protocol_error[half])
     );
   end
 
@@ -165,8 +187,10 @@ module lnc_node_snoop #(
 
   // Commits of the two halves never share a cycle, so outputs are merged by OR
   logic commit_odd;
+  logic commit_even;
 
-  assign commit_odd = resp_write[1] || cmd_valid[1] || probe_seen_valid[1] || reply_push[1];
+  assign commit_odd = resp_write[1] || probe_seen_valid[1] || reply_push[1];
+  assign commit_even = resp_write[0] || probe_seen_valid[0] || reply_push[0];
   assign resp_write_o = |resp_write;
   assign resp_o = resp_write[1] ? resp[1] : resp[0];
   assign probe_seen_valid_o = |probe_seen_valid;
@@ -174,33 +198,14 @@ module lnc_node_snoop #(
   assign invalidation_valid_o = |invalidation_valid;
   assign invalidation_line_o = invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
 
-  // Core-side commands
-  logic command_push;
+  // Core-side commands, at most one a cycle
+  assign snoop_cmd_valid_o = |cmd_valid;
+  assign snoop_cmd_o = cmd_valid[1] ? cmd[1] : cmd[0];
+
   // Room is checked by assertion only
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(CommandEntries+1)-1:0] command_count;
   logic [$clog2(ReplyEntries+1)-1:0] reply_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic command_ready;
-  snoop_cmd_t command;
-
-  assign command_push = |cmd_valid;
-  assign command = cmd_valid[1] ? cmd[1] : cmd[0];
-
-  lnc_fifo #(
-      .Depth (CommandEntries),
-      .data_t(snoop_cmd_t)
-  ) u_command_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (command_push),
-      .in_ready_o (command_ready),
-      .in_data_i  (command),
-      .out_valid_o(snoop_cmd_valid_o),
-      .out_ready_i(snoop_cmd_ready_i),
-      .out_data_o (snoop_cmd_o),
-      .count_o    (command_count)
-  );
 
   // Reply buffer: an entry is reserved at the decision and pushed at the commit
   reply_count_t reply_used_q;
@@ -272,6 +277,8 @@ module lnc_node_snoop #(
     events_o.probe_seen = |lookup;
     events_o.bank_read = |bank_read;
     events_o.nack_sent = |nack_sent;
+    events_o.resv_nack = |resv_nack;
+    events_o.bad_response = |protocol_error;
   end
 
 `ifndef SYNTHESIS
@@ -289,6 +296,8 @@ module lnc_node_snoop #(
   ) && $onehot0(
       cmd_valid
   ) && $onehot0(
+      resv_nack
+  ) && $onehot0(
       reply_push
   ) && $onehot0(
       probe_seen_valid
@@ -296,12 +305,16 @@ module lnc_node_snoop #(
       reply_reserve
   ) && $onehot0(
       reply_release
-  ) && !(commit_odd && cmd_valid[0]))
+  ) && !(commit_odd && commit_even))
   else $error("lnc_node_snoop: both halves commit in one cycle");
 
-  // Neither queue overflows
-  assert property (@(posedge clk_i) disable iff (!rst_ni) command_push |-> command_ready)
-  else $error("lnc_node_snoop: snoop command queue full at a commit");
+  // The L2 takes every command in the cycle it is offered, so no command
+  // ever waits behind the pipeline
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_cmd_valid_o |-> snoop_cmd_ready_i)
+  else $error("lnc_node_snoop: L2 not ready for snoop command %s of line %h",
+              snoop_cmd_o.action.name(), snoop_cmd_o.line);
+
+  // Neither the reply buffer nor the reservation count overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_in |-> reply_in_ready)
   else $error("lnc_node_snoop: reply buffer full at a commit");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -325,12 +338,14 @@ module lnc_node_snoop #(
       block_send_o
   ))
   else $error("lnc_node_snoop: block send withdrawn");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   snoop_cmd_valid_o && !snoop_cmd_ready_i |=> snoop_cmd_valid_o &&
-                   $stable(
-      snoop_cmd_o
-  ))
-  else $error("lnc_node_snoop: snoop command withdrawn");
+  // Each half locks lines of its own parity only
+  for (genvar half = 0; half < NumHalves; half++) begin : g_lock_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     snoop_lock_o[half].valid |-> line_parity(
+        snoop_lock_o[half].line
+    ) == 1'(half))
+    else $error("lnc_node_snoop: lock of line %h in half %0d", snoop_lock_o[half].line, half);
+  end
 `endif
 
 endmodule

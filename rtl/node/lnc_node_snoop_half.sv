@@ -2,8 +2,10 @@
 // counter at t, the dual-tag bank at t+1 when the counter is nonzero, is
 // decided at t+2 against the MSHR view and the half's windows and records,
 // and commits at t+3 into the trailing slot, where the first response wins.
-// Core-side hand-overs are taken only in the half's bank-read cycle so that
-// nothing a decision reads changes before its commit.
+// The commit's command reaches the L2 at t+4, and an owner's line stays
+// locked in the L2 from t+2 until then. Core-side hand-overs are taken only in
+// the half's bank-read cycle so that nothing a decision reads changes before
+// its commit.
 module lnc_node_snoop_half #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -14,6 +16,8 @@ module lnc_node_snoop_half #(
     parameter type dir_update_t = lnc_node_pkg::dir_update_t,
     parameter type snoop_cmd_t = lnc_node_pkg::snoop_cmd_t,
     parameter type probe_seen_t = lnc_node_pkg::probe_seen_t,
+    parameter type snoop_lock_t = lnc_node_pkg::snoop_lock_t,
+    parameter type reservation_t = lnc_node_pkg::reservation_t,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned Ways = Cfg.l2_ways,
     localparam int unsigned SetWidth = $clog2(Cfg.l2_sets),
@@ -36,9 +40,13 @@ module lnc_node_snoop_half #(
     output lnc_pkg::probe_resp_t             resp_o,
     // Decision sources
     input  mshr_view_t           [Mshrs-1:0] mshr_view_i,
-    input  logic                             reservation_valid_i,
-    input  lnc_pkg::line_addr_t              reservation_line_i,
+    // Only the window and the line of the reservation matter here
+    // verilator lint_off UNUSEDSIGNAL
+    input  reservation_t                     reservation_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                             reply_free_i,
+    input  logic                             reply_room_i,
+    output logic                             reply_pending_o,
     output logic                             reply_reserve_o,
     output logic                             reply_release_o,
     // Hand-over, already steered to this half
@@ -48,9 +56,10 @@ module lnc_node_snoop_half #(
     // Ownership message inserted by the node's ring port
     input  logic                             sent_valid_i,
     input  lnc_pkg::line_addr_t              sent_line_i,
-    // Commit outputs
+    // Commit outputs; the command is offered one cycle after the commit
     output logic                             cmd_valid_o,
     output snoop_cmd_t                       cmd_o,
+    output snoop_lock_t                      lock_o,
     output logic                             reply_push_o,
     output lnc_pkg::msg_e                    reply_msg_o,
     output lnc_pkg::line_addr_t              reply_line_o,
@@ -66,7 +75,9 @@ module lnc_node_snoop_half #(
     // Events
     output logic                             lookup_o,
     output logic                             bank_read_o,
-    output logic                             nack_sent_o
+    output logic                             nack_sent_o,
+    output logic                             resv_nack_o,
+    output logic                             protocol_error_o
 );
 
   import lnc_pkg::*;
@@ -74,22 +85,11 @@ module lnc_node_snoop_half #(
 
   localparam slot_kind_e ProbeKind = Parity ? SlotProbeOdd : SlotProbeEven;
   localparam int unsigned BankSetWidth = SetWidth - 1;
-  localparam int unsigned WindowLength = ring_stages(Cfg) + 1;
-  localparam int unsigned RecordLength = 3 * ring_stages(Cfg);
-  localparam int unsigned WindowCountWidth = $clog2(WindowLength + 1);
-  localparam int unsigned RecordCountWidth = $clog2(RecordLength + 1);
   localparam int unsigned WindowIndexWidth = $clog2(WindowEntries);
-  localparam int unsigned RecordIndexWidth = $clog2(RecordEntries);
 
   typedef logic [BankSetWidth-1:0] bank_set_t;
   typedef logic [LineTagWidth-1:0] line_tag_t;
-  typedef logic [WindowCountWidth-1:0] window_count_t;
-  typedef logic [RecordCountWidth-1:0] record_count_t;
   typedef logic [WindowIndexWidth-1:0] window_index_t;
-  typedef logic [RecordIndexWidth-1:0] record_index_t;
-
-  localparam window_count_t WindowFull = window_count_t'(WindowLength);
-  localparam record_count_t RecordFull = record_count_t'(RecordLength);
 
   // The filter half holds half the sets and half the counters
   function automatic cfg_t half_cfg(cfg_t cfg);
@@ -142,6 +142,9 @@ module lnc_node_snoop_half #(
     way_t          way;
     line_state_e   state;
     logic          sharer_invalidate;
+    logic          owner;
+    logic          reserved;
+    logic          protocol_error;
     window_index_t window_index;
   } decision_t;
 
@@ -237,54 +240,48 @@ module lnc_node_snoop_half #(
 
   assign clear_busy_o = filter_busy || bank_busy;
 
-  // Transfer windows
-  logic [WindowEntries-1:0] window_held_q;
-  window_count_t [WindowEntries-1:0] window_count_q;
-  line_addr_t [WindowEntries-1:0] window_line_q;
-  logic [WindowEntries-1:0] window_live;
-  logic [WindowEntries-1:0] window_free;
+  // Transfer windows and escalation records
+  logic window_open;
+  logic window_room;
+  window_index_t window_index;
+  logic record_other;
+  logic handover_room;
+  logic handover;
+  logic handover_window;
+  logic own_pass;
+  logic commit_window;
+  logic record_write;
 
-  for (genvar entry = 0; entry < WindowEntries; entry++) begin : g_window_live
-    assign window_live[entry] = window_held_q[entry] || window_count_q[entry] != '0;
-    assign window_free[entry] = !window_live[entry];
-  end
-
-  function automatic logic [WindowEntries-1:0] window_match(line_addr_t line);
-    logic [WindowEntries-1:0] match;
-    for (int entry = 0; entry < WindowEntries; entry++) begin
-      match[entry] = window_live[entry] && window_line_q[entry] == line;
-    end
-    return match;
-  endfunction
-
-  // A line reuses its own entry, otherwise the lowest free one
-  function automatic window_index_t window_slot(line_addr_t line);
-    logic [WindowEntries-1:0] match;
-    window_index_t index;
-    match = window_match(line);
-    index = '0;
-    for (int entry = WindowEntries - 1; entry >= 0; entry--) begin
-      if (window_free[entry]) index = window_index_t'(entry);
-    end
-    for (int entry = WindowEntries - 1; entry >= 0; entry--) begin
-      if (match[entry]) index = window_index_t'(entry);
-    end
-    return index;
-  endfunction
-
-  // Escalation records
-  logic [RecordEntries-1:0] record_valid;
-  record_count_t [RecordEntries-1:0] record_count_q;
-  line_addr_t [RecordEntries-1:0] record_line_q;
-  stop_id_t [RecordEntries-1:0] record_source_q;
-  record_index_t record_victim_q;
-
-  for (genvar entry = 0; entry < RecordEntries; entry++) begin : g_record_valid
-    assign record_valid[entry] = record_count_q[entry] != '0;
-  end
+  lnc_node_snoop_windows #(
+      .Cfg          (Cfg),
+      .WindowEntries(WindowEntries),
+      .RecordEntries(RecordEntries)
+  ) u_windows (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .probe_line_i    (s2_probe_q.line),
+      .probe_source_i  (s2_probe_q.source),
+      .window_open_o   (window_open),
+      .window_room_o   (window_room),
+      .window_index_o  (window_index),
+      .record_other_o  (record_other),
+      .commit_open_i   (commit_window),
+      .commit_index_i  (s3_decision_q.window_index),
+      .commit_held_i   (s3_decision_q.window_held),
+      .commit_line_i   (s3_probe_q.line),
+      .record_write_i  (record_write),
+      .record_source_i (s3_probe_q.source),
+      .handover_line_i (dir_update_i.line),
+      .handover_room_o (handover_room),
+      .handover_open_i (handover && handover_window),
+      .own_pass_i      (own_pass),
+      .own_pass_line_i (view_i.hdr.line),
+      .sent_valid_i    (sent_valid_i),
+      .sent_line_i     (sent_line_i),
+      .windows_closed_o(windows_closed_o)
+  );
 
   // Own ownership messages passing the stop
-  logic own_pass;
 
   assign own_pass = view_i.valid && view_i.hdr.valid && view_i.hdr.source == StopId && line_parity(
       view_i.hdr.line
@@ -292,8 +289,6 @@ module lnc_node_snoop_half #(
                   (view_i.hdr.msg == MsgDataReply && view_i.hdr.update_home));
 
   // Hand-over
-  logic handover;
-  logic handover_window;
   logic handover_valid_q;
   bank_set_t handover_set_q;
   way_t handover_way_q;
@@ -306,10 +301,7 @@ module lnc_node_snoop_half #(
 
   assign handover_window = dir_update_i.op == DirEvict && dir_update_i.state inside {LineE, LineM};
   assign dir_update_ready_o = read_slot_q && !clear_busy_o && bank_write_ready &&
-      filter_update_ready && (!handover_window || |window_free ||
-                              |window_match(
-      dir_update_i.line
-  ));
+      filter_update_ready && (!handover_window || handover_room);
   assign handover = dir_update_valid_i && dir_update_ready_o;
   assign handover_new_state = dir_update_i.op == DirEvict ? LineI : dir_update_i.state;
 
@@ -363,13 +355,9 @@ module lnc_node_snoop_half #(
   logic [Ways-1:0] way_hit;
   decision_t decision;
   logic hit;
-  logic owner;
-  logic window_open;
-  logic window_room;
   logic mshr_owner;
   logic mshr_upgrade;
   logic reserved_line;
-  logic record_other;
   logic busy_nack;
 
   always_comb begin
@@ -403,19 +391,7 @@ module lnc_node_snoop_half #(
     end
   end
 
-  always_comb begin
-    record_other = 1'b0;
-    for (int entry = 0; entry < RecordEntries; entry++) begin
-      if (record_valid[entry] && record_line_q[entry] == s2_probe_q.line &&
-          record_source_q[entry] != s2_probe_q.source) begin
-        record_other = 1'b1;
-      end
-    end
-  end
-
-  assign window_open = |window_match(s2_probe_q.line);
-  assign window_room = |window_free || window_open;
-  assign reserved_line = reservation_valid_i && reservation_line_i == s2_probe_q.line &&
+  assign reserved_line = reservation_i.window && reservation_i.line == s2_probe_q.line &&
       !s2_probe_q.escalated;
 
   always_comb begin
@@ -430,12 +406,12 @@ module lnc_node_snoop_half #(
         decision.state = way_state[way];
       end
     end
-    decision.window_index = window_slot(s2_probe_q.line);
-    owner = hit && decision.state inside {LineE, LineM};
+    decision.window_index = window_index;
+    decision.owner = hit && decision.state inside {LineE, LineM};
     decision.sharer_invalidate = hit && decision.state == LineS && is_invalidating(s2_probe_q.msg);
 
     // Owner action by message
-    if (owner) begin
+    if (decision.owner) begin
       decision.act = 1'b1;
       decision.window = 1'b1;
       decision.resp.ack = 1'b1;
@@ -449,7 +425,7 @@ module lnc_node_snoop_half #(
           decision.reply_update_home = 1'b1;
           decision.window_held = 1'b1;
         end
-        MsgReadUnique, MsgUpgrade: begin
+        MsgReadUnique: begin
           decision.resp.data_follows = 1'b1;
           decision.action = SnoopGiveUp;
           decision.need_data = 1'b1;
@@ -498,13 +474,21 @@ module lnc_node_snoop_half #(
       endcase
     end
 
+    // Only the home answers an Upgrade, so one that finds a node owner is an
+    // error. We nack it rather than hand over a line without data.
+    decision.protocol_error = decision.owner && s2_probe_q.msg == MsgUpgrade && !window_open &&
+        !mshr_owner;
+    decision.reserved = decision.owner && reserved_line;
+
     // Rows 1 to 3 turn any answer into a bare nack
-    busy_nack = owner && (reserved_line || record_other || (decision.reply && !reply_free_i) ||
-                          (decision.window && !window_room));
+    busy_nack = decision.owner && (reserved_line || record_other ||
+                                   (decision.need_data && !(reply_free_i && reply_room_i)) ||
+                                   (decision.window && !window_room) ||
+                                   s2_probe_q.msg == MsgUpgrade);
     if (window_open || mshr_owner || busy_nack) begin
       decision.resp = '{ack: 1'b0, nack: 1'b1, exclusive: 1'b0, data_follows: 1'b0};
       decision.act  = 1'b0;
-    end else if (!owner && decision.sharer_invalidate && mshr_upgrade) begin
+    end else if (!decision.owner && decision.sharer_invalidate && mshr_upgrade) begin
       decision.resp = '{ack: 1'b0, nack: 1'b1, exclusive: 1'b0, data_follows: 1'b0};
     end
     if (!decision.act) begin
@@ -543,9 +527,12 @@ module lnc_node_snoop_half #(
   assign resp_write_o = take && s3_decision_q.resp != RespNone;
   assign resp_o = s3_decision_q.resp;
   assign nack_sent_o = resp_write_o && s3_decision_q.resp.nack;
+  assign resv_nack_o = wrote_nack && s3_decision_q.reserved;
+  assign protocol_error_o = s3_valid_q && s3_decision_q.protocol_error;
 
   assign reply_push_o = act_taken && s3_decision_q.reply;
   assign reply_release_o = s3_valid_q && s3_decision_q.reply && !act_taken;
+  assign reply_pending_o = s3_valid_q && s3_decision_q.reply;
   assign reply_msg_o = s3_decision_q.reply_msg;
   assign reply_line_o = s3_probe_q.line;
   assign reply_dest_o = s3_probe_q.source;
@@ -553,16 +540,46 @@ module lnc_node_snoop_half #(
   assign reply_update_home_o = s3_decision_q.reply_update_home;
   assign reply_keep_shared_o = s3_decision_q.reply_keep_shared;
 
-  always_comb begin
-    cmd_valid_o = act_taken || invalidate_taken;
-    cmd_o = '0;
-    cmd_o.line = s3_probe_q.line;
-    cmd_o.way = s3_decision_q.way;
-    if (act_taken) begin
-      cmd_o.action = s3_decision_q.action;
-      cmd_o.need_data = s3_decision_q.need_data;
+  // Command to the L2, registered so that the trailing field does not reach
+  // the L2 arbiter in the commit cycle
+  logic cmd_valid_q;
+  logic cmd_owner_q;
+  snoop_cmd_t cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_owner_q <= 1'b0;
     end else begin
-      cmd_o.action = SnoopInvalidate;
+      cmd_valid_q <= act_taken || invalidate_taken;
+      cmd_owner_q <= act_taken;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (act_taken || invalidate_taken) begin
+      cmd_q.line <= s3_probe_q.line;
+      cmd_q.way <= s3_decision_q.way;
+      cmd_q.action <= act_taken ? s3_decision_q.action : SnoopInvalidate;
+      cmd_q.need_data <= act_taken && s3_decision_q.need_data;
+    end
+  end
+
+  assign cmd_valid_o = cmd_valid_q;
+  assign cmd_o = cmd_q;
+
+  // Owner lock: the decision, the commit, and the cycle the command is offered
+  always_comb begin
+    lock_o = '0;
+    if (s2_valid_q && decision.owner) begin
+      lock_o.valid = 1'b1;
+      lock_o.line  = s2_probe_q.line;
+    end else if (s3_valid_q && s3_decision_q.owner) begin
+      lock_o.valid = 1'b1;
+      lock_o.line  = s3_probe_q.line;
+    end else if (cmd_valid_q && cmd_owner_q) begin
+      lock_o.valid = 1'b1;
+      lock_o.line  = cmd_q.line;
     end
   end
 
@@ -616,96 +633,9 @@ module lnc_node_snoop_half #(
   assign filter_update_line = commit_filter_q ? commit_line_q : handover_line_q;
   assign filter_update_increment = !commit_filter_q && handover_increment_q;
 
-  // Window table
-  window_index_t handover_window_index;
-
-  assign handover_window_index = window_slot(dir_update_i.line);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_held_q  <= '0;
-      window_count_q <= '0;
-    end else begin
-      for (int entry = 0; entry < WindowEntries; entry++) begin
-        if (window_count_q[entry] != '0 && !window_held_q[entry]) begin
-          window_count_q[entry] <= window_count_q[entry] - 1'b1;
-        end
-        if (window_live[entry] && ((own_pass && window_line_q[entry] == view_i.hdr.line) ||
-                                   (sent_valid_i && window_line_q[entry] == sent_line_i))) begin
-          window_count_q[entry] <= WindowFull;
-        end
-        if (sent_valid_i && window_line_q[entry] == sent_line_i) begin
-          window_held_q[entry] <= 1'b0;
-        end
-      end
-      if (act_taken && s3_decision_q.window) begin
-        window_count_q[s3_decision_q.window_index] <= WindowFull;
-        window_held_q[s3_decision_q.window_index]  <= s3_decision_q.window_held;
-      end
-      if (handover && handover_window) begin
-        window_count_q[handover_window_index] <= WindowFull;
-        window_held_q[handover_window_index]  <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (act_taken && s3_decision_q.window) begin
-      window_line_q[s3_decision_q.window_index] <= s3_probe_q.line;
-    end
-    if (handover && handover_window) begin
-      window_line_q[handover_window_index] <= dir_update_i.line;
-    end
-  end
-
-  assign windows_closed_o = !(|window_live);
-
-  // Escalation records, written at the commit of every escalated probe
-  logic record_write;
-  logic record_replace;
-  record_index_t record_index;
-
+  // Window and record writes at the commit
+  assign commit_window = act_taken && s3_decision_q.window;
   assign record_write = s3_valid_q && s3_probe_q.escalated;
-
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    record_index = record_victim_q;
-    for (int entry = RecordEntries - 1; entry >= 0; entry--) begin
-      if (!record_valid[entry]) record_index = record_index_t'(entry);
-    end
-    for (int entry = RecordEntries - 1; entry >= 0; entry--) begin
-      if (record_valid[entry] && record_line_q[entry] == s3_probe_q.line) begin
-        record_index = record_index_t'(entry);
-        found = 1'b1;
-      end
-    end
-    record_replace = !found && &record_valid;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_count_q  <= '0;
-      record_victim_q <= '0;
-    end else begin
-      for (int entry = 0; entry < RecordEntries; entry++) begin
-        if (record_count_q[entry] != '0) begin
-          record_count_q[entry] <= record_count_q[entry] - 1'b1;
-        end
-      end
-      if (record_write) begin
-        record_count_q[record_index] <= RecordFull;
-        if (record_replace) record_victim_q <= record_victim_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (record_write) begin
-      record_line_q[record_index]   <= s3_probe_q.line;
-      record_source_q[record_index] <= s3_probe_q.source;
-    end
-  end
 
   // Events
   assign lookup_o = lookup;
@@ -713,13 +643,6 @@ module lnc_node_snoop_half #(
 
 `ifndef SYNTHESIS
   // Assertions
-  initial begin
-    assert (WindowEntries >= 2 && (1 << WindowIndexWidth) == WindowEntries)
-    else $fatal(1, "lnc_node_snoop_half: window entries must be a power of two");
-    assert (RecordEntries >= 2 && (1 << RecordIndexWidth) == RecordEntries)
-    else $fatal(1, "lnc_node_snoop_half: record entries must be a power of two");
-  end
-
   // One probe in flight per half
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {lookup, s1_valid_q, s2_valid_q}
@@ -760,6 +683,51 @@ module lnc_node_snoop_half #(
 
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_reserve_o |-> reply_free_i);
+
+  // The lock covers every owner action until its command is offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_o && cmd_owner_q |-> lock_o.valid && lock_o.line == cmd_o.line)
+  else $error("lnc_node_snoop_half: owner command offered without its lock");
+
+  // A shadow of the bank's valid ways checks that the L2 hands over only
+  // changes to ways as the dual tags hold them. An eviction of a line that a
+  // commit already invalidated would otherwise decrement its counter twice.
+  logic [(Cfg.l2_sets/2)-1:0][Ways-1:0] shadow_valid_q;
+  line_tag_t [(Cfg.l2_sets/2)-1:0][Ways-1:0] shadow_tag_q;
+  logic shadow_holds;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q <= '0;
+    end else if (clear_i) begin
+      shadow_valid_q <= '0;
+    end else if (bank_write_valid) begin
+      shadow_valid_q[bank_set_of(bank_write_line)][bank_write_way] <= bank_write_state != LineI;
+      shadow_tag_q[bank_set_of(bank_write_line)][bank_write_way] <= tag_of(bank_write_line);
+    end
+  end
+
+  assign shadow_holds = shadow_valid_q[bank_set_of(dir_update_i.line)][dir_update_i.way] &&
+      shadow_tag_q[bank_set_of(dir_update_i.line)][dir_update_i.way] == tag_of(dir_update_i.line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   handover && dir_update_i.op != DirFill |-> shadow_holds)
+  else
+    $error(
+        "lnc_node_snoop_half: %s of line %h way %0d, which the dual tags do not hold",
+        dir_update_i.op.name(),
+        dir_update_i.line,
+        dir_update_i.way
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   handover && dir_update_i.op == DirFill |->
+                   !shadow_valid_q[bank_set_of(dir_update_i.line)][dir_update_i.way])
+  else
+    $error(
+        "lnc_node_snoop_half: fill of line %h into way %0d, which still holds a line",
+        dir_update_i.line,
+        dir_update_i.way
+    );
 
   // Hand-overs come in the half's own parity
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_i |-> line_parity(
