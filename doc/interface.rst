@@ -104,7 +104,14 @@ request             response
                     waited
 ``CleanLine``       ``Done`` once the line is clean in the L2 and in memory
 ``FlushLine``       ``Done`` once no cache of the cluster holds the line
-AMO, LR, SC         ``Error``: the atomics unit is not built yet
+AMO                 ``Done`` with the old value in ``data[63:0]``, sign-extended
+                    to 64 bits for a word operation
+LR                  ``Done`` with the loaded value in ``data[63:0]``,
+                    sign-extended for ``LR.W``
+SC                  ``Done`` with ``data[63:0]`` 0 and ``sc_fail`` clear when
+                    the store was performed, 1 and ``sc_fail`` set when it failed
+AMO, LR or SC with  ``Error``, and nothing is read or written (see
+a bad address       `Atomics`_)
 ==================  ============================================================
 
 The L1 is never given E. A core that holds a line S and wants to write
@@ -112,6 +119,95 @@ sends ``Upgrade`` or ``ReadUnique``, and the node answers from its own L2
 without ring traffic when the L2 holds the line E or M. Before a
 ``CleanLine`` or ``FlushLine`` of a line that the L1 holds M, the core
 writes the line back on the release channel.
+
+Atomics
+~~~~~~~
+
+AMO, LR and SC are performed by the node, in its L2, on a line that the
+node owns. The node first takes ownership with ``ReadUnique`` (or
+``Upgrade`` for a line it holds S), as for a write miss, and then reads,
+computes and writes the word in one pass, so no other agent can see or
+change the line in between. The core gives back any L1 copy of the line
+before it sends the request, as for ``CleanLine``, and keeps no copy from
+the response (``state`` is I).
+
+==================  ====================================================================
+request field       use
+==================  ====================================================================
+``op``              ``CoreAmo``, ``CoreLoadReserved`` or ``CoreStoreConditional``
+``amo``             the RISC-V ``funct5`` of the AMO (``amo_op_e``), ignored for LR and SC
+``double_word``     1 for the ``.D`` forms, 0 for the ``.W`` forms
+``addr``            byte address, aligned to 8 bytes for ``.D`` and to 4 bytes for ``.W``
+``data``            the AMO operand or the SC store value. A ``.W`` request uses bits
+                    31:0 and ignores bits 63:32. Ignored for LR.
+``aq``, ``rl``      carried for the core, no effect in the node (see the ordering below)
+==================  ====================================================================
+
+Every AMO of the RISC-V A extension is supported in both sizes: ``AMOSWAP``,
+``AMOADD``, ``AMOXOR``, ``AMOAND``, ``AMOOR``, ``AMOMIN``, ``AMOMAX``,
+``AMOMINU`` and ``AMOMAXU``. A word operation computes on the 32-bit word
+and writes only its four bytes. ``AMOMIN.W`` and ``AMOMAX.W`` compare as
+signed 32-bit numbers and ``AMOMINU.W`` and ``AMOMAXU.W`` as unsigned
+ones, and the returned old value is sign-extended in every case, as for a
+load. For example, ``AMOMAXU.W`` with operand ``0x0000_0001`` on a word
+holding ``0x8000_0000`` leaves ``0x8000_0000`` in memory and returns
+``0xFFFF_FFFF_8000_0000``.
+
+An address that is not aligned to the operation's size, that lies outside
+memory (``addr >> Cfg.mem_bytes_log2`` is not zero) or that lies in a home's
+state region (the top 1/256 of memory) gets ``Error``. Nothing is read or
+written, no probe is sent and the reservation is left as it was.
+
+LR places a reservation on the whole 64-byte line, and the node keeps one
+reservation for its core. A later LR replaces it, every SC clears it
+whether it succeeds or not, and the node clears it when the line leaves
+its L2 or the node loses write permission to it (an eviction, or a probe
+of another agent that invalidates the line or takes a copy). An SC
+succeeds when the reservation is still there and covers the SC's line, at
+any offset within the line, and fails otherwise. An SC to a line that the
+node does not own fails at once, without a ring request, because a
+reservation never outlives ownership. An AMO or a store of the node's own
+core leaves the reservation in place.
+
+For ``CONFIG.RESV_WINDOW`` cycles after an LR the node nacks the probes of
+other agents to the line, so that a short LR/SC sequence can finish
+without losing the line. The window ends early at the SC, and an escalated
+probe is never nacked for it. After the window the reservation stays
+until the line is taken. A ``RESV_WINDOW`` of zero turns the window off.
+The protocol specification gives the bound that this puts on other
+requesters.
+
+``aq`` and ``rl`` are carried on the port for the core's own use. The node
+does not order two outstanding requests of one core, even to one line:
+requests with different ids are performed, and answered, in any order.
+Every response is sent only once its operation is performed and visible
+to every other agent. A core therefore keeps the order that ``aq``,
+``rl``, a fence or two accesses to one address need by holding the later
+request until the earlier one's response has arrived.
+
+Where an atomic meets another request on the same line, the outcome is as
+follows.
+
+==========================================  =================================================================
+case                                        outcome
+==========================================  =================================================================
+two AMOs of different cores                 performed one after the other, in the order in which the two
+                                            nodes gain the line, and the second returns the first's result
+                                            as its old value. Which comes first is free.
+two AMOs of one core, both outstanding      performed one after the other, in either order
+AMO and a load or store of another core     the AMO is wholly before or wholly after it, and a load never
+                                            sees a half-done AMO. The order is free.
+AMO and a DMA write, full or partial        the owner orders them. Either the AMO comes first and the DMA
+                                            bytes replace or merge with its result, or the DMA write comes
+                                            first and the AMO computes on its data. The order is free.
+AMO and a DMA read                          the read returns the line wholly before or wholly after the AMO
+LR, then a write of another agent or the    the write takes the line and the SC fails. Inside the window
+bridge before the SC                        the write's probe is nacked and waits, unless it is escalated.
+LR/SC of two cores on one line              at most one of two overlapping sequences succeeds; the other SC
+                                            fails
+SC and a probe that takes its line in the   the SC fails
+same cycle
+==========================================  =================================================================
 
 Recalls
 ~~~~~~~
