@@ -37,8 +37,11 @@ the response three cycles later.
 Notices ride probe slots of their line's parity but are addressed to the
 home, which removes them. Blocks ride block slots, are addressed, and are
 removed by the last agent that must take them. A stop that removes a
-message lets that slot pass empty on the same pass. Only a home may
-refill a block slot that it has just emptied.
+probe or a notice lets that slot pass empty on the same pass. A stop that
+removes a block may fill the same block slot with a block of its own in
+that pass, because the links leaving the homes are the ring's busiest and
+a home must refill every block slot it empties. The block-slot grant
+(see `Escalation`_) keeps this from starving a stop downstream.
 
 Header fields
 ~~~~~~~~~~~~~
@@ -55,8 +58,10 @@ field                  slots       meaning in the protocol
                                    ``exclusive`` (E grant), ``data_follows`` (set with every ack
                                    that a ``DataReply`` follows)
 ``escalated``          probe       the probe is sent under an escalation grant
-``reserved``,          all         stamped by the master on the three slots of the reserved
-``reserved_for``                   frame; only the named stop inserts into them
+``reserved``,          all         stamped by the master on the two probe slots of the frame
+``reserved_for``                   reserved for the escalation grant and on the block slot
+                                   reserved for the block-slot grant; only the named stop
+                                   inserts into them
 ``dest``               block       requester of a ``DataReply``
 ``update_home``        block       the home must also take this ``DataReply``
 ``dirty``              block       the data differs from memory
@@ -68,6 +73,7 @@ field                  slots       meaning in the protocol
                        probe
 ``byte_mask``          block       bytes written by a ``DmaWrite``
 ``starving``           all         one bit per stop asking for the escalation grant
+``block_starving``     all         one bit per stop asking for the block-slot grant
 =====================  ==========  ===========================================================
 
 A response field with both ``ack`` and ``nack`` set, or a probe that
@@ -160,8 +166,11 @@ checks.
 
 3. **The owner answers.** The home answers when ``dirty`` is clear, a node
    when it holds E or M. An answer is an ack with the action in the owner
-   table below, or a nack when the owner cannot act now (reply buffer full,
-   reservation window, an escalation record for another requester).
+   table below, or a nack when the owner cannot act now (no reply buffer,
+   no room to park a reply that waits for an L1 recall, an LR reservation
+   window, an escalation record for another requester). Only an owner's
+   work may be refused this way, never a sharer's invalidation (see
+   `Owner actions`_).
 
 4. **The old owner covers the transfer.** An agent that gave up ownership
    nacks every probe to that line for one transfer window after the
@@ -172,12 +181,15 @@ checks.
    restarts it. The home is an agent like any other here: it opens its
    window when it acks a probe that takes ownership away.
 
-5. **The new owner nacks until its fill lands.** A requester learns that
-   it won from the response field. From then until its data (for an
-   ``Upgrade``, its grant) is installed, it nacks every probe to the line.
-   This applies to E and M grants and to the bridge between the ack of a
-   DMA write and the insertion of its ``DmaWrite``. An S grant does not
-   make the requester an owner.
+5. **The new owner nacks until its core has the line.** A requester
+   learns that it won from the response field. From then until its core
+   has accepted the fill (for an ``Upgrade``, the grant), it nacks every
+   probe to the line. Installing the line in the L2 does not end the rule:
+   the response channel may hold a fill behind an older recall, and a
+   probe acked in that time would take the line while the core is about to
+   receive it as E or M. The rule applies to E and M grants and to the
+   bridge between the ack of a DMA write and the insertion of its
+   ``DmaWrite``. An S grant does not make the requester an owner.
 
 6. **A pending Upgrade protects its copy for one flight.** A node whose
    ``Upgrade`` is on the ring nacks any other invalidating probe to the
@@ -191,7 +203,8 @@ checks.
 
 7. **A read fill can be stale on arrival.** If an invalidating probe to
    the line passes a node between the insertion of its ``ReadShared`` and
-   the landing of the fill, and the node does not see that probe nacked,
+   the moment its core accepts the fill, and the node does not see that
+   probe nacked,
    an S fill is returned to the core for the waiting access only, with
    state I, and the line is not kept. The node cannot see a nack written
    downstream of it, so this is conservative. E fills are safe because the
@@ -273,7 +286,20 @@ probe                 home (``dirty`` clear)                          node in E 
 ====================  ==============================================  ==============================================
 
 A node owner that needs a block buffer or notice buffer that is busy nacks
-and takes no action. The ``WritePartial`` nack of an owner that holds
+and takes no action. So does an owner whose L1 holds the line when the L2
+has no room left to park a reply that waits for the recall answer (the
+L2's ``reply room`` is low). Rule 1 allows these nacks because an owner
+acts only on an empty response field, and the requester reissues.
+
+The work a probe gives a sharer is different. A sharer's invalidation
+under rule 2 is forced: the probe may already carry an ack from upstream,
+and then it cannot be refused. It is therefore a state change that always
+finishes in one pass. The snoop unit updates its dual tags at the commit,
+the L2 takes the command ahead of every other operation and never parks
+it, and an L1 copy that the invalidation removes is marked in the L2's
+tags as owing a recall instead of being queued. No queue behind the snoop
+pipeline can then overflow however many acked invalidations arrive, at
+most two a frame. The ``WritePartial`` nack of an owner that holds
 modified data is required: after an ack the bridge sends its bytes to the
 home at once, and they would be merged into stale memory and then
 overwritten by the ``WriteBack``.
@@ -391,19 +417,79 @@ the ``DmaWrite``. The bridge completes the AXI write when the ``DmaWrite``
 is inserted, because from then on no agent can read the line before the
 home has merged it. Writes of one AXI ID are issued in order.
 
+LR, SC and AMOs
+~~~~~~~~~~~~~~~
+
+A node performs AMO, LR and SC in its own L2, on a line that it owns, so
+atomics add no message to the protocol. A line that the node does not
+own is fetched first with ``ReadUnique``, or ``Upgrade`` for an S copy, as
+for a write. The atomics unit then computes the new word and the L2
+writes it in the same pass. The snoop lock keeps a probe's commit out of
+that pass, so the owner orders an atomic against every probe exactly as it
+orders a store.
+
+An LR places a reservation on its line and opens the reservation window.
+For ``CONFIG.RESV_WINDOW`` cycles after the LR is performed (reset value
+32, 8 in ``FormalCfg``), the node nacks every probe of another stop to the
+line whose owner decision falls inside the window, unless the probe is
+escalated. This is an owner's nack under rule 3, and rule 1 applies to it
+as to any other. The window lets an LR/SC sequence of a few instructions
+finish without the line being taken in between. It closes early at the
+SC, and once it has closed the reservation stays, without nacking, until
+the line is taken. The node clears the reservation when it evicts the line
+and when a probe takes the line or its write permission (the owner's ack
+of ``ReadShared``, ``ReadUnique``, ``WriteFull``, ``WritePartial``,
+``CleanLine`` or ``FlushLine``, and the ``WritePartial`` nack that writes
+the line back). A reservation therefore lives only on a line that its
+node holds E or M. An SC to the reserved line writes it in the L2, and an
+SC to any other line fails at once, without a probe.
+
+For example, node 1 holds ``A`` in M and its core performs an LR at cycle
+0. Node 4's ``ReadUnique`` reaches node 1 at cycle 10 and is nacked. The
+core's SC follows at cycle 12 and closes the window. Node 4 reads its nack
+one loop and a frame after inserting the probe, reissues, and about 30
+cycles after the first pass finds node 1 an ordinary M owner, which acks
+and sends the line with the SC's store in it.
+
+The window nacks one requester at most twice for each LR. A reissued
+probe passes the owner at least one loop and one frame (27 cycles) after
+the previous pass, so with the reset value of 32 cycles the second pass
+can still fall in the window but the third cannot. The owner's core can
+open the window again with a new LR, so the window alone does not bound
+the wait. Escalation does: after ``RETRY_LIMIT`` nacks the requester asks
+for the grant, and its escalated probe is never nacked for a reservation.
+The owner acks it and acts as the owner table says, which clears the
+reservation, so the core's SC fails. The core's next LR needs a
+``ReadUnique``, which the escalation record nacks until the escalated
+requester has been served. Window nacks happen only before escalation and
+do not add to the reissue bound.
+
+A reservation window and rule 6 never act on one line at the same time.
+The window needs an E or M owner, rule 6 needs an S copy at another node,
+and the two cannot exist together. When an LR finds its line S, the node's
+``Upgrade`` is protected by rule 6 during its flight, and the reservation
+starts only when the LR is performed after the grant. The two differ on
+escalated probes on purpose. Rule 6 nacks them, because a nacked
+``Upgrade`` returns as ``ReadUnique`` and can block only one flight. The
+window does not, because nothing else would bound it.
+
+An SC and a probe commit that takes its line in the same cycle count as
+the probe first, so the SC fails and writes nothing.
+
 Escalation
 ~~~~~~~~~~
 
 Every request counts its reissues. When the count reaches the retry limit
 (``CONFIG.RETRY_LIMIT``) the stop sets its ``starving`` bit and holds the
 request, without reissuing and with the count frozen. A stop that has
-waited more than the retry limit in loops for a free probe slot or block
-slot asks in the same way.
+waited more than the retry limit in loops for a free probe slot asks in
+the same way. A block that waits for a block slot uses the block-slot
+grant below instead.
 
 The master grants one stop at a time, round robin. For the granted stop it
-stamps ``reserved`` and ``reserved_for`` on the even probe slot, the odd
-probe slot and the block slot of one frame per loop. Only that stop
-inserts into reserved slots, and it sends its held requests there with
+stamps ``reserved`` and ``reserved_for`` on the even probe slot and the
+odd probe slot of one frame per loop. Only that stop inserts into these
+slots, and it sends its held requests there with
 ``escalated`` set. A nacked escalated request waits for the next reserved
 slot, and these reissues are counted. All other slots stay free for every
 stop, notices included. The grant ends when the stop has not requested for
@@ -420,8 +506,32 @@ response, then the next reserved frame), and a record of two loops would
 expire in the very cycle its next pass arrives. Rule 6 still applies to
 escalated probes.
 
-A reservation window (LR) never nacks an escalated probe. The owner drops
-the reservation, and the SC fails.
+An LR reservation window never nacks an escalated probe (see `LR, SC and
+AMOs`_).
+
+Block-slot grant
+~~~~~~~~~~~~~~~~
+
+Block slots have a grant of their own, independent of the escalation
+grant. Without it an owner's ``DataReply`` could wait for a block slot
+behind an escalation grant that its own requester keeps alive: the
+requester nacks the escalated probe under rule 5 until the data lands, and
+the grant does not end while the escalated request is nacked.
+
+A stop whose oldest block has waited one loop for a free block slot sets
+its ``block_starving`` bit. The master grants one requesting stop at a
+time, round robin, and stamps ``reserved`` and ``reserved_for`` on the
+block slot of one frame per loop for the holder. The grant moves on to the
+next requesting stop every loop and stays with the holder only while no
+other stop asks, so that a home with a steady stream of replies cannot
+keep it. A waiting block therefore leaves within one loop of waiting plus
+one loop for each other requesting stop, at most 12 loops (288 cycles) on
+the product ring, whatever the escalation grant is doing. The reset value
+of ``FILL_TIMEOUT`` (4,096 cycles) is well above that.
+
+The escalation grant reserves only the two probe slots of its frame and
+the block-slot grant only the block slot, so the two never compete for a
+slot.
 
 Reissue bound
 ~~~~~~~~~~~~~
@@ -476,6 +586,11 @@ DMA write and a flush or clean                ordered by the owner like any two 
                                               meeting an M owner is nacked until the ``WriteBack`` lands
 request and a node powering down              the draining node answers as owner until it has written the line
                                               back, then nacks under rule 4 until the window closes
+AMO, LR or SC and a request of another agent  ordered by the owner like a store and the request; the atomic is
+                                              wholly before or wholly after it
+LR reservation and a probe of another stop    nacked while the window is open, unless escalated; a probe acked
+                                              after that takes the line, clears the reservation and the SC fails
+owner without room for a reply                the owner nacks (rule 3); a sharer's invalidation is never refused
 requests on two lines                         independent, except for shared buffers (one reply buffer and one
                                               notice buffer per node in the model, the home's trackers) and
                                               the reserved frame
