@@ -24,7 +24,10 @@ node/lnc_node_req.sv
 node/lnc_node_snoop_windows.sv
 node/lnc_node_snoop_half.sv
 node/lnc_node_snoop.sv
+node/lnc_l2_pkg.sv
 node/lnc_l2_table.sv
+node/lnc_l2_recall.sv
+node/lnc_l2_evict.sv
 node/lnc_l2.sv
 node/lnc_node.sv
 io/lnc_io_pkg.sv

@@ -58,6 +58,14 @@ module tb_lnc_l2;
   block_send_t send;
   line_data_t send_data;
   logic idle;
+  logic [Mshrs-1:0] mshr_stale;
+  snoop_lock_t [1:0] snoop_lock;
+  logic reply_room;
+  logic resv_clear_valid;
+  line_addr_t resv_clear_line;
+  node_power_ctrl_t power;
+  logic flushed;
+  logic cold_done;
 
   lnc_l2 #(
     .Cfg   (Cfg),
@@ -73,6 +81,7 @@ module tb_lnc_l2;
     .fill_valid_i        (fill_valid),
     .fill_ready_o        (fill_ready),
     .fill_i              (fill),
+    .mshr_stale_i        (mshr_stale),
     .fill_done_valid_o   (fill_done_valid),
     .fill_done_o         (fill_done),
     .probe_seen_valid_i  (probe_seen_valid),
@@ -80,6 +89,8 @@ module tb_lnc_l2;
     .snoop_cmd_valid_i   (snoop_cmd_valid),
     .snoop_cmd_ready_o   (snoop_cmd_ready),
     .snoop_cmd_i         (snoop_cmd),
+    .snoop_lock_i        (snoop_lock),
+    .reply_room_o        (reply_room),
     .snoop_data_valid_o  (snoop_data_valid),
     .snoop_data_ready_i  (snoop_data_ready),
     .snoop_data_o        (snoop_data),
@@ -91,6 +102,11 @@ module tb_lnc_l2;
     .block_send_ready_i  (send_ready),
     .block_send_o        (send),
     .block_send_data_o   (send_data),
+    .resv_clear_valid_o  (resv_clear_valid),
+    .resv_clear_line_o   (resv_clear_line),
+    .power_i             (power),
+    .flushed_o           (flushed),
+    .cold_done_o         (cold_done),
     .idle_o              (idle)
   );
 
@@ -104,6 +120,9 @@ module tb_lnc_l2;
   int unsigned send_stall = 20;
   int unsigned stale_rate = 0;
   int unsigned resets = 0;
+  int unsigned rcl_stall = 0;
+  int unsigned snoop_peak = 0;
+  int unsigned lock_cycles = 0;
   bit trace;
   int trace_line = -1;
 
@@ -122,8 +141,27 @@ module tb_lnc_l2;
   logic id_busy[Ids];
   core_request_t id_req[Ids];
   int unsigned rcl_wait;
-  logic rcl_held;
-  core_recall_t rcl_seen;
+  core_release_t rcl_queue[$];
+  logic rcl_open[Lines];
+  longint unsigned dropped_at[Lines];
+  int unsigned rcl_hold_left;
+  int unsigned stall_responses;
+
+  // Recalls owed because a probe took the L1's copy, and each fill's view of
+  // them when it was first offered
+  logic owed[Lines];
+  int unsigned owed_mark[Lines];
+  int fill_owed[Mshrs][Lines];
+  logic fill_seen[Mshrs];
+  int id_mshr[Ids];
+
+  // Snoop lock stand-in
+  logic lock_active;
+  int lock_line;
+  int unsigned lock_left;
+  longint unsigned lock_start;
+  snoop_cmd_t lock_cmd;
+  longint unsigned snoop_times[$];
 
   // Request engine stand-in
   typedef struct {
@@ -142,6 +180,7 @@ module tb_lnc_l2;
   way_t dual_way[Lines];
   logic snoop_waiting;
   logic snoop_expect_data;
+  snoop_cmd_t snoop_data_cmd;
   line_state_e snoop_old_state;
 
   int unsigned errors;
@@ -189,11 +228,20 @@ module tb_lnc_l2;
       reads_out[line] = 0;
       write_out[line] = 1'b0;
       dual_state[line] = LineI;
+      rcl_open[line] = 1'b0;
+      owed[line] = 1'b0;
+      owed_mark[line] = 0;
+      dropped_at[line] = 0;
     end
     for (int id = 0; id < Ids; id++) id_busy[id] = 1'b0;
+    for (int id = 0; id < Ids; id++) id_mshr[id] = -1;
     for (int m = 0; m < Mshrs; m++) mshrs[m].valid = 1'b0;
-    rcl_held = 1'b0;
+    for (int m = 0; m < Mshrs; m++) fill_seen[m] = 1'b0;
+    rcl_queue.delete();
+    rcl_hold_left = 0;
     snoop_waiting = 1'b0;
+    lock_active = 1'b0;
+    snoop_times.delete();
   endtask
 
   task automatic drive_idle();
@@ -205,6 +253,8 @@ module tb_lnc_l2;
     snoop_data_ready <= 1'b0;
     send_ready <= 1'b0;
     dir_ready <= 1'b1;
+    snoop_lock <= '0;
+    power <= '0;
   endtask
 
   // New core request for a free id
@@ -221,6 +271,7 @@ module tb_lnc_l2;
     end
     if (id < 0) return;
     line = $urandom_range(Lines - 1);
+    if (lock_active && $urandom_range(1) == 0) line = lock_line;
     if (write_out[line]) return;
     request = '0;
     request.id = core_id_t'(id);
@@ -263,8 +314,14 @@ module tb_lnc_l2;
       fail($sformatf("response for idle id %0d", rsp.id));
       return;
     end
-    if (rcl_held) fail("response delivered while a recall waits for its answer");
+    if (rcl_open[line] && rsp.kind inside {RspFill, RspGrant})
+      fail($sformatf("response for line %0d delivered while its recall waits for an answer", line));
+    if (lock_active && lock_line == line && cycle > lock_start + 5 &&
+        request.op inside {CoreReadUnique, CoreUpgrade})
+      fail($sformatf("write of line %0d answered under the snoop lock", line));
+    if (rcl_hold_left != 0) stall_responses++;
     id_busy[rsp.id] = 1'b0;
+    id_mshr[rsp.id] = -1;
     responses++;
     last_progress = cycle;
     unique case (request.op)
@@ -303,27 +360,36 @@ module tb_lnc_l2;
     endcase
   endtask
 
+  // A recall changes the L1 when it is taken, and its answer is sent later
+  function automatic core_release_t take_recall(core_recall_t recall);
+    core_release_t rel;
+    int line;
+    line = index_of(recall.line);
+    rel = '0;
+    rel.line = recall.line;
+    rel.kind = ReleaseAck;
+    if (l1_state[line] == LineM && l1_dirty[line]) begin
+      rel.kind = ReleaseData;
+      rel.dirty = 1'b1;
+      rel.data = latest[line];
+      l1_dirty[line] = 1'b0;
+    end
+    unique case (recall.kind)
+      RecallInvalidate: l1_state[line] = LineI;
+      RecallShare: if (l1_state[line] != LineI) l1_state[line] = LineS;
+      default: ;
+    endcase
+    return rel;
+  endfunction
+
   // Recall answers and voluntary L1 evictions
   task automatic drive_release();
     core_release_t rel;
     int line;
     rel = '0;
-    if (rcl_held && rcl_wait == 0) begin
-      line = index_of(rcl_seen.line);
-      rel.line = rcl_seen.line;
-      rel.kind = ReleaseAck;
-      if (l1_state[line] == LineM && l1_dirty[line]) begin
-        rel.kind = ReleaseData;
-        rel.dirty = 1'b1;
-        rel.data = latest[line];
-        l1_dirty[line] = 1'b0;
-      end
-      unique case (rcl_seen.kind)
-        RecallInvalidate: l1_state[line] = LineI;
-        RecallShare: if (l1_state[line] != LineI) l1_state[line] = LineS;
-        default: ;
-      endcase
-      rcl_held = 1'b0;
+    if (rcl_queue.size() != 0 && rcl_wait == 0) begin
+      rel = rcl_queue.pop_front();
+      rcl_wait = $urandom_range(6);
       core_req.rel_valid <= 1'b1;
       core_req.rel <= rel;
     end else if ($urandom_range(99) < 3) begin
@@ -341,7 +407,7 @@ module tb_lnc_l2;
       drop_pending[line] = 1'b1;
       core_req.rel_valid <= 1'b1;
       core_req.rel <= rel;
-    end else if (rcl_held) begin
+    end else if (rcl_queue.size() != 0) begin
       rcl_wait--;
     end
   endtask
@@ -360,9 +426,16 @@ module tb_lnc_l2;
   int fill_mshr;
   bit probe_driven;
 
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) mshr_stale[m] = mshrs[m].valid && mshrs[m].stale;
+  end
+
   task automatic engine_step();
     int m;
     if (hs_miss) begin
+      m = find_mshr(hs_miss_data.line);
+      if (m < 0) m = free_mshr();
+      id_mshr[hs_miss_data.id] = m;
       m = find_mshr(hs_miss_data.line);
       if (m < 0) begin
         m = free_mshr();
@@ -375,6 +448,12 @@ module tb_lnc_l2;
       end
     end
     if (hs_fill) begin
+      for (int line = 0; line < Lines; line++) begin
+        if (owed[line] && fill_owed[fill_mshr][line] == int'(owed_mark[line]))
+          fail($sformatf("fill of line %0d taken while the recall of line %0d, owed before it, is unanswered",
+                         mshrs[fill_mshr].line, line));
+      end
+      fill_seen[fill_mshr] = 1'b0;
       mshrs[fill_mshr].sent = 1'b1;
       fill_valid <= 1'b0;
       fill_mshr = -1;
@@ -382,6 +461,14 @@ module tb_lnc_l2;
     if (hs_done) begin
       if (!mshrs[hs_done_data.mshr].valid || !mshrs[hs_done_data.mshr].sent)
         fail($sformatf("fill done for MSHR %0d that has no fill", hs_done_data.mshr));
+      // Every read that the fill answers has reached the core
+      for (int id = 0; id < Ids; id++) begin
+        if (id_busy[id] && id_mshr[id] == int'(hs_done_data.mshr) && id_req[id].op == CoreReadShared &&
+            id_req[id].addr[AddrWidth-1:LineOffsetWidth] == mshrs[hs_done_data.mshr].line &&
+            mshrs[hs_done_data.mshr].msg inside {MsgReadShared, MsgReadUnique})
+          fail($sformatf("fill done for MSHR %0d of line %0d while read id %0d still waits for its response",
+                         hs_done_data.mshr, mshrs[hs_done_data.mshr].line, id));
+      end
       mshrs[hs_done_data.mshr].valid = 1'b0;
     end
     for (int i = 0; i < Mshrs; i++) if (mshrs[i].valid && mshrs[i].timer != 0) mshrs[i].timer--;
@@ -410,11 +497,17 @@ module tb_lnc_l2;
           fill_mshr = i;
           fill_valid <= 1'b1;
           fill <= value;
+          if (!fill_seen[i]) begin
+            fill_seen[i] = 1'b1;
+            for (int line2 = 0; line2 < Lines; line2++)
+              fill_owed[i][line2] = owed[line2] ? int'(owed_mark[line2]) : -1;
+          end
         end
       end
     end
-    miss_ready <= $urandom_range(99) < 80 && (free_mshr() >= 0 || (miss_valid && !hs_miss &&
-        find_mshr(miss.line) >= 0));
+    // Like the request engine, no merge into an MSHR whose fill was taken
+    miss_ready <= $urandom_range(99) < 80 && (miss_valid && !hs_miss && find_mshr(miss.line) >= 0 ?
+        !mshrs[find_mshr(miss.line)].sent : free_mshr() >= 0);
   endtask
 
 
@@ -445,10 +538,25 @@ module tb_lnc_l2;
         end
       endcase
     end
-    if (snoop_waiting || (snoop_cmd_valid && !hs_snoop_cmd)) return;
+    // A locked owner decision commits after its lock
+    if (lock_active) begin
+      if (lock_left != 0) begin
+        lock_left--;
+        return;
+      end
+      lock_active = 1'b0;
+      snoop_lock <= '0;
+      issue_snoop(lock_cmd);
+      return;
+    end
+    if (snoop_cmd_valid && !hs_snoop_cmd) return;
+    // At most two commits a frame
+    while (snoop_times.size() != 0 && snoop_times[0] + 3 <= cycle) void'(snoop_times.pop_front());
+    if (snoop_times.size() >= 2) return;
     if ($urandom_range(99) >= snoop_rate) return;
     line = $urandom_range(Lines - 1);
     if (dual_state[line] == LineI) return;
+    if (dual_state[line] != LineS && snoop_waiting) return;
     begin
       int m;
       m = find_mshr(line_addr_t'(line));
@@ -460,29 +568,47 @@ module tb_lnc_l2;
     value = '0;
     value.line = line_addr_t'(line);
     value.way = dual_way[line];
-    snoop_old_state = dual_state[line];
     if (dual_state[line] == LineS) begin
       value.action = SnoopInvalidate;
-      dual_state[line] = LineI;
     end else begin
       // Owned lines are never dropped without their data here, because a WriteFull
       // would need the write's new value in the reference
       unique case ($urandom_range(2))
-        0: begin
-          value.action = SnoopShare;
-          value.need_data = 1'b1;
-          dual_state[line] = LineS;
-        end
-        1: begin
-          value.action = SnoopGiveUp;
-          value.need_data = 1'b1;
-          dual_state[line] = LineI;
-        end
-        default: begin
-          value.action = SnoopFetch;
-          value.need_data = 1'b1;
-        end
+        0: value.action = SnoopShare;
+        1: value.action = SnoopGiveUp;
+        default: value.action = SnoopFetch;
       endcase
+      value.need_data = 1'b1;
+      snoop_waiting = 1'b1;
+      if (lock_cycles != 0) begin
+        lock_active = 1'b1;
+        lock_line = line;
+        lock_left = $urandom_range(lock_cycles);
+        lock_start = cycle;
+        lock_cmd = value;
+        snoop_lock[line_parity(value.line)] <= '{valid: 1'b1, line: value.line};
+        snoop_times.push_back(cycle);
+        return;
+      end
+    end
+    snoop_times.push_back(cycle);
+    issue_snoop(value);
+  endtask
+
+  task automatic issue_snoop(snoop_cmd_t value);
+    int line;
+    line = index_of(value.line);
+    if (value.need_data) snoop_old_state = dual_state[line];
+    unique case (value.action)
+      SnoopShare: dual_state[line] = LineS;
+      SnoopFetch: ;
+      default: dual_state[line] = LineI;
+    endcase
+    // The L1's copy is owed a recall that every later fill must wait for
+    if ((value.action inside {SnoopInvalidate, SnoopGiveUp} && l1_state[line] != LineI) ||
+        (value.action inside {SnoopShare, SnoopFetch} && l1_state[line] == LineM)) begin
+      owed[line] = 1'b1;
+      owed_mark[line]++;
     end
     // Every invalidating probe is announced at its commit, before the command
     if (value.action inside {SnoopInvalidate, SnoopGiveUp}) begin
@@ -490,8 +616,10 @@ module tb_lnc_l2;
       probe_seen <= '{line: value.line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
       probe_driven = 1'b1;
     end
-    snoop_expect_data = value.need_data;
-    snoop_waiting = value.need_data;
+    if (value.need_data) begin
+      snoop_expect_data = 1'b1;
+      snoop_data_cmd = value;
+    end
     snoops++;
     snoop_cmd_valid <= 1'b1;
     snoop_cmd <= value;
@@ -503,12 +631,13 @@ module tb_lnc_l2;
     snoop_data = hs_snoop_payload;
     line = index_of(snoop_data.line);
     if (!snoop_waiting) fail("snoop data nobody asked for");
-    if (snoop_data.line != snoop_cmd.line) fail("snoop data for another line");
+    if (snoop_data.line != snoop_data_cmd.line) fail("snoop data for another line");
     if (snoop_data.data != latest[line]) fail($sformatf("snoop data of line %0d stale", line));
     if (snoop_old_state == LineE && snoop_data.dirty) fail("clean E line replied dirty");
     if (snoop_data.data != memory[line] && !snoop_data.dirty)
-      fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line, snoop_old_state, snoop_cmd.action, l1_state[line]));
-    if (snoop_cmd.action != SnoopFetch) memory[line] = latest[line];
+      fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line,
+                     snoop_old_state, snoop_data_cmd.action, l1_state[line]));
+    if (snoop_data_cmd.action != SnoopFetch) memory[line] = latest[line];
     snoop_waiting = 1'b0;
     last_progress = cycle;
   endtask
@@ -600,6 +729,8 @@ module tb_lnc_l2;
     void'($value$plusargs("send_stall=%d", send_stall));
     void'($value$plusargs("stale_rate=%d", stale_rate));
     void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("rcl_stall=%d", rcl_stall));
+    void'($value$plusargs("lock_cycles=%d", lock_cycles));
     trace = $test$plusargs("trace_cycles");
     void'($value$plusargs("trace_line=%d", trace_line));
     for (int line = 0; line < Lines; line++) begin
@@ -607,6 +738,7 @@ module tb_lnc_l2;
     end
     for (int r = 0; r < resets; r++) reset_points.push_back($urandom_range(requests_target - 100, 100));
     errors = 0;
+    stall_responses = 0;
     responses = 0;
     issued = 0;
     cycle = 0;
@@ -622,10 +754,14 @@ module tb_lnc_l2;
       @(negedge clk);
       sample();
       if (trace) begin
-        $display("%0d st %0d op %0d fill %b/%b held %b hand %0d/%0d slot %b conflict %b res %b fire %b dir %b",
-                 cycle, dut.state_q, dut.op_q, fill_valid, fill_ready, dut.fill_held_q, dut.hand_q,
-                 dut.hand_kind, handover, dut.hand_conflict, dut.hand_resources, dut.hand_fire,
-                 dir_valid);
+        $display("%0d a %b/%0d c %b/%0d line %h fill %b/%b dir %b/%b rsp %b rcl %b rel %b", cycle,
+                 dut.a_valid, dut.a_op, dut.c_valid_q, dut.c_op_q, dut.c_line_q, fill_valid, fill_ready,
+                 dir_valid, dir_ready, core_rsp.rsp_valid, core_rsp.rcl_valid, core_req.rel_valid);
+        $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b", dut.u_recall.count_q[0],
+                 dut.u_recall.count_q[1], dut.u_recall.epoch_q_cur, dut.u_recall.fill_wait_q,
+                 dut.u_recall.wait_epoch_q, dut.u_recall.quiet_q, dut.u_recall.fill_clear_o);
+        $display("      recalls %b sent %b lines %p slots %b", dut.u_recall.valid_q, dut.u_recall.sent_q,
+                 dut.u_recall.line_q, dut.u_recall.slot_valid_q);
       end
       @(posedge clk);
       cycle++;
@@ -661,18 +797,27 @@ module tb_lnc_l2;
         $display("%0d release kind %0d", cycle, hs_rel_data.kind);
       if (hs_rsp) take_response(hs_rsp_data);
       if (hs_rcl) begin
-        if (rcl_held) fail("second recall before the first was answered");
-        if (l1_state[index_of(hs_rcl_data.line)] == LineI && !drop_pending[index_of(hs_rcl_data.line)])
+        if (rcl_open[index_of(hs_rcl_data.line)])
+          fail($sformatf("second recall of line %0d before the first was answered", hs_rcl_data.line));
+        if (l1_state[index_of(hs_rcl_data.line)] == LineI && !drop_pending[index_of(hs_rcl_data.line)] &&
+            cycle > dropped_at[index_of(hs_rcl_data.line)] + 8)
           fail($sformatf("recall %0d of line %0d that the L1 does not hold", hs_rcl_data.kind,
                          hs_rcl_data.line));
-        rcl_held = 1'b1;
-        rcl_seen = hs_rcl_data;
-        rcl_wait = $urandom_range(6);
+        rcl_open[index_of(hs_rcl_data.line)] = 1'b1;
+        if (rcl_queue.size() == 0) rcl_wait = $urandom_range(6);
+        rcl_queue.push_back(take_recall(hs_rcl_data));
         recalls++;
         last_progress = cycle;
       end
-      if (hs_rel && hs_rel_data.kind inside {ReleaseEvict, ReleaseWriteBack})
+      if (hs_rel && hs_rel_data.kind inside {ReleaseEvict, ReleaseWriteBack}) begin
         drop_pending[index_of(hs_rel_data.line)] = 1'b0;
+        dropped_at[index_of(hs_rel_data.line)] = cycle;
+        owed[index_of(hs_rel_data.line)] = 1'b0;
+      end
+      if (hs_rel && hs_rel_data.kind inside {ReleaseAck, ReleaseData}) begin
+        rcl_open[index_of(hs_rel_data.line)] = 1'b0;
+        owed[index_of(hs_rel_data.line)] = 1'b0;
+      end
       if (hs_snoop_data) check_snoop_data();
       if (hs_send) check_send();
       probe_driven = 1'b0;
@@ -691,26 +836,36 @@ module tb_lnc_l2;
         drive_release();
       end
       core_req.rsp_ready <= $urandom_range(99) < 70;
-      core_req.rcl_ready <= $urandom_range(99) < 70;
+      // Recall channel held shut for a while now and then
+      if (rcl_hold_left != 0) begin
+        rcl_hold_left--;
+      end else if (rcl_stall != 0 && $urandom_range(999) == 0) begin
+        rcl_hold_left = rcl_stall;
+      end
+      core_req.rcl_ready <= rcl_hold_left == 0 && $urandom_range(99) < 70;
       snoop_data_ready <= $urandom_range(99) < 80;
       send_ready <= $urandom_range(99) >= send_stall;
       dir_ready <= 1'b1;
 
       if (issued >= requests_target && responses + 0 == issued_done() && hs_idle && !snoop_waiting &&
-          !(snoop_cmd_valid && !hs_snoop_cmd) && fill_mshr < 0) break;
+          !lock_active && !(snoop_cmd_valid && !hs_snoop_cmd) && fill_mshr < 0) break;
       if (cycle > cycles_limit || cycle - last_progress > 3000) begin
-        $display("state %0d op %0d fill_held %b table valid %b pick %b miss_valid %b rcl %b held %b", dut.state_q, dut.op_q, dut.fill_held_q, dut.table_valid, dut.table_pick_valid, miss_valid, dut.rcl_valid_q, rcl_held);
+        $display("fill %b answering %b sleep %b miss_valid %b recalls queued %0d", fill_valid,
+                 dut.fill_answering_q, dut.fill_sleep_q, miss_valid, rcl_queue.size());
         for (int m = 0; m < Mshrs; m++) $display("mshr %0d v %b line %0d msg %0d sent %b", m, mshrs[m].valid, mshrs[m].line, mshrs[m].msg, mshrs[m].sent);
         for (int id = 0; id < Ids; id++) if (id_busy[id]) $display("id %0d op %0d line %0d phase %0d", id, id_req[id].op, id_req[id].addr[AddrWidth-1:6], dut.u_table.phase_q[id]);
         $fatal(1, "watchdog: cycle %0d, %0d of %0d requests answered", cycle, responses, issued);
       end
     end
 
+    if (rcl_stall != 0 && stall_responses == 0)
+      fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)
       fail($sformatf("traffic too thin: %0d responses %0d write-backs %0d notices %0d snoops",
                      responses, writebacks, notices, snoops));
     $display("cycles %0d responses %0d snoops %0d recalls %0d write-backs %0d notices %0d stale fills %0d",
              cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
+    $display("responses while the recall channel was shut %0d", stall_responses);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

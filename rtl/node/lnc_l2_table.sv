@@ -1,207 +1,309 @@
-// Core request table of the L2, one entry per core request id. An entry waits
-// here to be picked by the L2 sequencer, then for its miss to be taken by the
-// request engine, then for the fill of its line. Misses leave in id order of
-// the lowest waiting entry, and the chosen miss is held until it is taken.
+// Core requests of the L2, one entry per core id, from acceptance until the
+// core takes the response. An entry is picked into the pipeline by a rotating
+// priority, comes back when it parks, misses or is answered, and waits here
+// for its miss to be taken and for the fill of its line. Entries answered by
+// a fill stay bound to its MSHR, and fill done pulses once none is left.
 module lnc_l2_table #(
-  // The table is sized by the core id width alone
-  // verilator lint_off UNUSEDPARAM
   parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  // verilator lint_on UNUSEDPARAM
-  localparam int unsigned Entries = 1 << lnc_pkg::CoreIdWidth
+  parameter int unsigned NumLost = 3,
+  localparam int unsigned Entries = 1 << lnc_pkg::CoreIdWidth,
+  localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
-  input  logic                          clk_i,
+  input  logic                                           clk_i,
   // Assertions sample the reset in disable iff
   // verilator lint_off SYNCASYNCNET
-  input  logic                          rst_ni,
+  input  logic                                           rst_ni,
   // verilator lint_on SYNCASYNCNET
   // New core requests
-  input  logic                          accept_valid_i,
-  output logic                          accept_ready_o,
-  input  lnc_pkg::core_request_t        accept_req_i,
-  // Sequencer side
-  output logic                          pick_valid_o,
-  output lnc_pkg::core_id_t             pick_id_o,
-  output lnc_pkg::core_request_t        pick_req_o,
-  input  logic                          pick_take_i,
-  input  logic                          done_valid_i,
-  input  lnc_pkg::core_id_t             done_id_i,
-  input  logic                          replay_valid_i,
-  input  lnc_pkg::core_id_t             replay_id_i,
-  input  logic                          recheck_valid_i,
-  input  lnc_pkg::line_addr_t           recheck_line_i,
-  input  logic                          miss_set_i,
-  input  lnc_pkg::core_id_t             miss_set_id_i,
-  input  lnc_pkg::msg_e                 miss_set_msg_i,
-  // Invalidating probe that left this node unnacked
-  input  logic                          lost_valid_i,
-  input  lnc_pkg::line_addr_t           lost_line_i,
-  // Entries waiting on a line
-  input  lnc_pkg::line_addr_t           match_line_i,
-  output logic                  [Entries-1:0] match_waiting_o,
-  output logic                  [Entries-1:0] pending_upgrade_o,
-  output logic                  [Entries-1:0] valid_o,
-  output lnc_pkg::core_request_t [Entries-1:0] req_o,
-  // Miss channel to the request engine
-  output logic                          miss_valid_o,
-  input  logic                          miss_ready_i,
-  output lnc_node_pkg::miss_req_t       miss_o
+  input  logic                                           accept_valid_i,
+  output logic                                           accept_ready_o,
+  input  lnc_pkg::core_request_t                         accept_req_i,
+  // Pick into the pipeline; align_i says which parity may change state next
+  input  logic                                     [1:0] align_i,
+  output logic                                           pick_valid_o,
+  output lnc_pkg::core_id_t                              pick_id_o,
+  output lnc_pkg::core_request_t                         pick_req_o,
+  output logic                                           pick_answer_o,
+  output logic                                           pick_lost_o,
+  input  logic                                           pick_take_i,
+  // Outcome of the pipeline pass
+  input  logic                                           outcome_valid_i,
+  input  lnc_pkg::core_id_t                              outcome_id_i,
+  input  lnc_l2_pkg::outcome_e                     outcome_i,
+  input  lnc_pkg::msg_e                                  outcome_msg_i,
+  input  logic                                           wake_i,
+  // A fill of a line: replay its waiting entries or answer them from the fill
+  input  logic                                           fill_mark_valid_i,
+  input  lnc_pkg::line_addr_t                            fill_mark_line_i,
+  input  lnc_node_pkg::mshr_index_t                      fill_mark_mshr_i,
+  input  logic                                           fill_mark_answer_i,
+  output logic                                           answer_left_o,
+  input  logic                                           fill_taken_valid_i,
+  input  lnc_node_pkg::mshr_index_t                      fill_taken_mshr_i,
+  output logic                                           fill_done_valid_o,
+  output lnc_node_pkg::fill_done_t                       fill_done_o,
+  // Response taken by the core
+  input  logic                                           pop_valid_i,
+  input  lnc_pkg::core_id_t                              pop_id_i,
+  // The L1 copy of a line is gone
+  input  logic                             [NumLost-1:0] lost_valid_i,
+  input  lnc_pkg::line_addr_t              [NumLost-1:0] lost_line_i,
+  // A victim whose line an Upgrade still needs
+  input  lnc_pkg::line_addr_t                            victim_line_i,
+  output logic                                           victim_upgrade_o,
+  // Misses to the request engine
+  output logic                                           miss_valid_o,
+  input  logic                                           miss_ready_i,
+  output lnc_node_pkg::miss_req_t                        miss_o,
+  output logic                                           empty_o
 );
 
   import lnc_pkg::*;
   import lnc_node_pkg::*;
+  import lnc_l2_pkg::*;
 
-  typedef enum logic [1:0] {
-    EntryReady    = 2'd0,
-    EntryBusy     = 2'd1,
-    EntryNeedMiss = 2'd2,
-    EntryWaitFill = 2'd3
-  } entry_phase_e;
+  typedef enum logic [2:0] {
+    PhaseReady    = 3'd0,
+    PhaseParked   = 3'd1,
+    PhaseBusy     = 3'd2,
+    PhaseNeedMiss = 3'd3,
+    PhaseWaitFill = 3'd4,
+    PhaseRespond  = 3'd5
+  } phase_e;
 
   logic          [Entries-1:0] valid_q;
-  entry_phase_e  [Entries-1:0] phase_q;
+  phase_e        [Entries-1:0] phase_q;
   core_request_t [Entries-1:0] req_q;
   msg_e          [Entries-1:0] msg_q;
   logic          [Entries-1:0] lost_q;
+  logic          [Entries-1:0] answer_q;
+  logic          [Entries-1:0] bound_q;
+  mshr_index_t   [Entries-1:0] bound_mshr_q;
+  line_addr_t    [Entries-1:0] line;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_line
+    assign line[entry] = req_q[entry].addr[AddrWidth-1:LineOffsetWidth];
+  end
 
   // Miss issue register
-  logic     miss_valid_q;
+  logic miss_valid_q;
   core_id_t miss_id_q;
-
   logic miss_fire;
+
   assign miss_fire = miss_valid_q && miss_ready_i;
 
   logic accept_fire;
   assign accept_ready_o = !valid_q[accept_req_i.id];
   assign accept_fire = accept_valid_i && accept_ready_o;
 
-  // Pick the lowest ready entry
-  logic [Entries-1:0] ready_mask;
-  logic [Entries-1:0] need_miss_mask;
-
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_masks
-    assign ready_mask[entry] = valid_q[entry] && phase_q[entry] == EntryReady;
-    assign need_miss_mask[entry] = valid_q[entry] && phase_q[entry] == EntryNeedMiss &&
-        !(miss_valid_q && miss_id_q == core_id_t'(entry));
-    // A miss taken in this cycle already counts as waiting
-    assign match_waiting_o[entry] = valid_q[entry] &&
-        (phase_q[entry] == EntryWaitFill || (miss_fire && miss_id_q == core_id_t'(entry))) &&
-        req_q[entry].addr[AddrWidth-1:LineOffsetWidth] == match_line_i;
-    assign pending_upgrade_o[entry] = valid_q[entry] &&
-        (phase_q[entry] == EntryWaitFill || phase_q[entry] == EntryNeedMiss) &&
-        msg_q[entry] == MsgUpgrade;
-  end
-
-  // An entry not yet taken by the request engine loses its Read-Only copy
-  // when an invalidating probe passes unnacked. The snoop command that drops
-  // the copy reaches the sequencer later, so an Upgrade decided or offered in
-  // between goes out as ReadUnique. Once taken, the request engine converts it.
+  // Lost copies
   logic [Entries-1:0] lost_hit;
 
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_lost
-    assign lost_hit[entry] = lost_valid_i && valid_q[entry] &&
-        (phase_q[entry] != EntryWaitFill) &&
-        !(miss_fire && miss_id_q == core_id_t'(entry)) &&
-        req_q[entry].addr[AddrWidth-1:LineOffsetWidth] == lost_line_i;
-  end
-
   always_comb begin
-    pick_id_o = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (ready_mask[entry]) begin
-        pick_id_o = core_id_t'(entry);
+    for (int entry = 0; entry < Entries; entry++) begin
+      lost_hit[entry] = 1'b0;
+      for (int source = 0; source < NumLost; source++) begin
+        if (lost_valid_i[source] && valid_q[entry] && line[entry] == lost_line_i[source]) begin
+          lost_hit[entry] = 1'b1;
+        end
       end
     end
   end
 
-  assign pick_valid_o = ready_mask != '0;
+  // Pick by rotating priority
+  logic [Entries-1:0] pick_request;
+  logic pick_any;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_pick
+    logic needs_align;
+    assign needs_align = !answer_q[entry] && req_q[entry].op != CoreReadShared;
+    assign pick_request[entry] = valid_q[entry] && phase_q[entry] == PhaseReady &&
+        (!needs_align || align_i[line_parity(line[entry])]);
+  end
+
+  // Only the grant index is used
+  // verilator lint_off PINCONNECTEMPTY
+  lnc_rr_arbiter #(
+    .NumRequesters(Entries)
+  ) u_pick (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .request_i    (pick_request),
+    .grant_o      (),
+    .grant_index_o(pick_id_o),
+    .valid_o      (pick_any),
+    .ready_i      (pick_take_i)
+  );
+
+  assign pick_valid_o = pick_any;
   assign pick_req_o = req_q[pick_id_o];
-  assign valid_o = valid_q;
-  assign req_o = req_q;
+  assign pick_answer_o = answer_q[pick_id_o];
+  assign pick_lost_o = lost_q[pick_id_o] || lost_hit[pick_id_o];
 
-  core_id_t next_miss_id;
-  always_comb begin
-    next_miss_id = '0;
-    for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (need_miss_mask[entry]) begin
-        next_miss_id = core_id_t'(entry);
-      end
-    end
+  // Miss choice by rotating priority
+  logic [Entries-1:0] miss_request;
+  core_id_t miss_next_id;
+  logic miss_any;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
+    assign miss_request[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss &&
+        !(miss_valid_q && miss_id_q == core_id_t'(entry));
   end
 
+  lnc_rr_arbiter #(
+    .NumRequesters(Entries)
+  ) u_miss_pick (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .request_i    (miss_request),
+    .grant_o      (),
+    .grant_index_o(miss_next_id),
+    .valid_o      (miss_any),
+    .ready_i      (!miss_valid_q || miss_fire)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // A fill mark in this cycle sends unoffered misses of its line back to a lookup
+  logic miss_load;
+  assign miss_load = (!miss_valid_q || miss_fire) && miss_any &&
+      !(fill_mark_valid_i && line[miss_next_id] == fill_mark_line_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_valid_q <= 1'b0;
       miss_id_q <= '0;
     end else if (!miss_valid_q || miss_fire) begin
-      miss_valid_q <= need_miss_mask != '0 && !recheck_valid_i;
-      miss_id_q <= next_miss_id;
+      miss_valid_q <= miss_load;
+      miss_id_q <= miss_next_id;
     end
   end
 
-  assign miss_valid_o = miss_valid_q;
   // The ordering bits of an atomic are not needed for a miss
   // verilator lint_off UNUSEDSIGNAL
-  core_request_t request;
+  core_request_t miss_req;
   // verilator lint_on UNUSEDSIGNAL
 
+  assign miss_valid_o = miss_valid_q;
   always_comb begin
-    request = req_q[miss_id_q];
+    miss_req = req_q[miss_id_q];
     miss_o = '{
-        msg: msg_q[miss_id_q],
-        line: request.addr[AddrWidth-1:LineOffsetWidth],
-        id: request.id,
-        op: request.op,
-        amo: request.amo,
-        double_word: request.double_word,
-        data: request.data,
-        offset: request.addr[LineOffsetWidth-1:0]
+        msg: (msg_q[miss_id_q] == MsgUpgrade && lost_hit[miss_id_q]) ? MsgReadUnique :
+            msg_q[miss_id_q],
+        line: line[miss_id_q],
+        id: miss_req.id,
+        op: miss_req.op,
+        amo: miss_req.amo,
+        double_word: miss_req.double_word,
+        data: miss_req.data,
+        offset: miss_req.addr[LineOffsetWidth-1:0]
     };
   end
 
-  // Entry phases
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      phase_q <= '{default: EntryReady};
-    end else begin
-      if (accept_fire) begin
-        valid_q[accept_req_i.id] <= 1'b1;
-        phase_q[accept_req_i.id] <= EntryReady;
-      end
-      if (pick_take_i) begin
-        phase_q[pick_id_o] <= EntryBusy;
-      end
-      if (miss_set_i) begin
-        phase_q[miss_set_id_i] <= EntryNeedMiss;
-      end
-      if (miss_fire) begin
-        phase_q[miss_id_q] <= EntryWaitFill;
-      end
-      // Misses not yet offered go back to a lookup once their line is filled
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (recheck_valid_i && need_miss_mask[entry] &&
-            req_q[entry].addr[AddrWidth-1:LineOffsetWidth] == recheck_line_i) begin
-          phase_q[entry] <= EntryReady;
-        end
-      end
-      if (replay_valid_i) begin
-        phase_q[replay_id_i] <= EntryReady;
-      end
-      if (done_valid_i) begin
-        valid_q[done_id_i] <= 1'b0;
+  // Entries bound to each MSHR, and fills taken whose done is still owed
+  logic [Mshrs-1:0] bound_any;
+  logic [Mshrs-1:0] taken_q;
+  logic [Mshrs-1:0] done_ready;
+  mshr_index_t done_index;
+
+  always_comb begin
+    bound_any = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_q[entry] && bound_q[entry]) begin
+        bound_any[bound_mshr_q[entry]] = 1'b1;
       end
     end
   end
 
+  assign done_ready = taken_q & ~bound_any;
+
+  always_comb begin
+    done_index = '0;
+    for (int mshr = Mshrs - 1; mshr >= 0; mshr--) begin
+      if (done_ready[mshr]) done_index = mshr_index_t'(mshr);
+    end
+  end
+
+  assign fill_done_valid_o = done_ready != '0;
+  assign fill_done_o = '{mshr: done_index};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      if (fill_done_valid_o) taken_q[done_index] <= 1'b0;
+      if (fill_taken_valid_i) taken_q[fill_taken_mshr_i] <= 1'b1;
+    end
+  end
+
+  // Entry phases
+  logic [Entries-1:0] mark_hit;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_mark
+    assign mark_hit[entry] = fill_mark_valid_i && valid_q[entry] &&
+        line[entry] == fill_mark_line_i &&
+        (phase_q[entry] == PhaseWaitFill || (miss_fire && miss_id_q == core_id_t'(entry)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      phase_q <= '{default: PhaseReady};
       lost_q <= '0;
+      answer_q <= '0;
+      bound_q <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (lost_hit[entry]) lost_q[entry] <= 1'b1;
+
+        if (wake_i && phase_q[entry] == PhaseParked) phase_q[entry] <= PhaseReady;
+
+        if (miss_fire && miss_id_q == core_id_t'(entry)) phase_q[entry] <= PhaseWaitFill;
+
+        // Misses not yet offered look again once their line is filled
+        if (fill_mark_valid_i && !fill_mark_answer_i && valid_q[entry] &&
+            phase_q[entry] == PhaseNeedMiss && line[entry] == fill_mark_line_i &&
+            !(miss_valid_q && miss_id_q == core_id_t'(entry))) begin
+          phase_q[entry] <= PhaseReady;
+        end
+
+        if (mark_hit[entry]) begin
+          phase_q[entry] <= PhaseReady;
+          answer_q[entry] <= fill_mark_answer_i;
+          bound_q[entry] <= 1'b1;
+          bound_mshr_q[entry] <= fill_mark_mshr_i;
+        end
       end
-      if (accept_fire) lost_q[accept_req_i.id] <= 1'b0;
+
+      if (pick_take_i) phase_q[pick_id_o] <= PhaseBusy;
+
+      if (outcome_valid_i) begin
+        if (outcome_i != OutcomePark) answer_q[outcome_id_i] <= 1'b0;
+        unique case (outcome_i)
+          OutcomeRespond: phase_q[outcome_id_i] <= PhaseRespond;
+          OutcomePark: phase_q[outcome_id_i] <= PhaseParked;
+          OutcomeRetry: phase_q[outcome_id_i] <= PhaseReady;
+          default: begin
+            phase_q[outcome_id_i] <= PhaseNeedMiss;
+            bound_q[outcome_id_i] <= 1'b0;
+          end
+        endcase
+        if (outcome_i == OutcomeRetry && answer_q[outcome_id_i]) begin
+          bound_q[outcome_id_i] <= 1'b0;
+        end
+      end
+
+      if (pop_valid_i) begin
+        valid_q[pop_id_i] <= 1'b0;
+        bound_q[pop_id_i] <= 1'b0;
+      end
+
+      if (accept_fire) begin
+        valid_q[accept_req_i.id] <= 1'b1;
+        phase_q[accept_req_i.id] <= PhaseReady;
+        lost_q[accept_req_i.id] <= 1'b0;
+        answer_q[accept_req_i.id] <= 1'b0;
+        bound_q[accept_req_i.id] <= 1'b0;
+      end
     end
   end
 
@@ -210,14 +312,34 @@ module lnc_l2_table #(
       req_q[accept_req_i.id] <= accept_req_i;
     end
     for (int entry = 0; entry < Entries; entry++) begin
-      if (lost_hit[entry] && msg_q[entry] == MsgUpgrade) msg_q[entry] <= MsgReadUnique;
+      if (lost_hit[entry] && msg_q[entry] == MsgUpgrade && phase_q[entry] == PhaseNeedMiss &&
+          !(miss_fire && miss_id_q == core_id_t'(entry))) begin
+        msg_q[entry] <= MsgReadUnique;
+      end
     end
-    if (miss_set_i) begin
-      msg_q[miss_set_id_i] <= (miss_set_msg_i == MsgUpgrade &&
-                               (lost_q[miss_set_id_i] || lost_hit[miss_set_id_i])) ?
-          MsgReadUnique : miss_set_msg_i;
+    if (outcome_valid_i && outcome_i == OutcomeMiss) begin
+      msg_q[outcome_id_i] <= (outcome_msg_i == MsgUpgrade &&
+                              (lost_q[outcome_id_i] || lost_hit[outcome_id_i])) ?
+          MsgReadUnique : outcome_msg_i;
     end
   end
+
+  // Answers from a held fill still to pass the pipeline
+  assign answer_left_o = |(valid_q & answer_q);
+
+  // Lines that an Upgrade still needs, or that a fill installed for waiting entries
+  always_comb begin
+    victim_upgrade_o = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_q[entry] && line[entry] == victim_line_i &&
+          ((msg_q[entry] == MsgUpgrade && phase_q[entry] inside {PhaseNeedMiss, PhaseWaitFill}) ||
+           bound_q[entry])) begin
+        victim_upgrade_o = 1'b1;
+      end
+    end
+  end
+
+  assign empty_o = valid_q == '0;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -231,30 +353,28 @@ module lnc_l2_table #(
                     ($past(miss_o.msg) == MsgUpgrade && miss_o.msg == MsgReadUnique)))
   else $error("lnc_l2_table: miss dropped or changed before it was taken");
 
-  // No Upgrade offered after its copy was lost
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_valid_o && lost_q[miss_id_q] |-> miss_o.msg != MsgUpgrade)
-  else $error("lnc_l2_table: Upgrade offered for entry %0d whose copy was lost", miss_id_q);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pick_take_i |-> pick_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)
   else $error("lnc_l2_table: pick without a ready entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_valid_i |-> valid_q[done_id_i] && phase_q[done_id_i] != EntryNeedMiss)
-  else $error("lnc_l2_table: entry %0d freed while its miss waits", done_id_i);
+                   outcome_valid_i |-> valid_q[outcome_id_i] && phase_q[outcome_id_i] == PhaseBusy)
+  else $error("lnc_l2_table: outcome for entry %0d that is not in the pipeline", outcome_id_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_set_i |-> valid_q[miss_set_id_i] && phase_q[miss_set_id_i] == EntryBusy)
-  else $error("lnc_l2_table: miss set for entry %0d that is not in the sequencer", miss_set_id_i);
+                   pop_valid_i |-> valid_q[pop_id_i] && phase_q[pop_id_i] == PhaseRespond)
+  else $error("lnc_l2_table: response for entry %0d that was not answered", pop_id_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_valid_q |-> valid_q[miss_id_q] && phase_q[miss_id_q] == EntryNeedMiss)
+                   miss_valid_q |-> valid_q[miss_id_q] && phase_q[miss_id_q] == PhaseNeedMiss)
   else $error("lnc_l2_table: issued miss has no waiting entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    accept_fire |-> !(pick_take_i && pick_id_o == accept_req_i.id))
   else $error("lnc_l2_table: entry accepted and picked together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fill_taken_valid_i |-> !taken_q[fill_taken_mshr_i])
+  else $error("lnc_l2_table: second fill of MSHR %0d before its done", fill_taken_mshr_i);
 `endif
 
 endmodule

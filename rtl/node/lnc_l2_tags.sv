@@ -1,9 +1,9 @@
-// Core-side L2 tag array with tree pseudo-LRU. Every way has its own
-// one-port RAM, so a lookup reads one set across all ways and a write touches
-// only the RAM of its way. A lookup reads the RAMs in the cycle it is
-// accepted, compares and picks the victim in the next cycle, and registers
-// the result for the cycle after that. Writes take priority over lookups,
-// and a walk that writes every way invalid runs after reset and on request.
+// Core-side L2 tag array. One set of all ways is read per cycle from a
+// one-read, one-write RAM, and one way is written per cycle. A read comes
+// back in the next cycle with every write accepted since it was issued laid
+// over it, and with the tag compare done, and is registered for the cycle
+// after that. A walk that writes every way invalid runs after reset and on
+// request.
 module lnc_l2_tags #(
   parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
   localparam int unsigned Sets = Cfg.l2_sets,
@@ -25,19 +25,18 @@ module lnc_l2_tags #(
   input  logic                                                  lookup_valid_i,
   output logic                                                  lookup_ready_o,
   input  lnc_pkg::line_addr_t                                   lookup_line_i,
-  input  logic                                                  lookup_touch_i,
-  input  logic                 [    Ways-1:0]                   lookup_exclude_i,
-  // Lookup result
+  // Lookup result, two cycles after the lookup
   output logic                                                  result_valid_o,
   output lnc_pkg::line_addr_t                                   result_line_o,
   output logic                                                  result_hit_o,
   output logic                 [WayWidth-1:0]                   result_hit_way_o,
   output lnc_pkg::line_state_e                                  result_hit_state_o,
-  output logic                                                  result_victim_valid_o,
-  output logic                 [WayWidth-1:0]                   result_victim_way_o,
+  output logic                 [    Ways-1:0]                   result_match_o,
   output logic                 [    Ways-1:0][LineTagWidth-1:0] result_tags_o,
   output lnc_pkg::line_state_e [    Ways-1:0]                   result_states_o,
   output logic                 [    Ways-1:0]                   result_l1_o,
+  output logic                 [    Ways-1:0]                   result_l1_dirty_o,
+  output logic                 [    Ways-1:0]                   result_epoch_o,
   // Write of one way
   input  logic                                                  write_valid_i,
   output logic                                                  write_ready_o,
@@ -45,7 +44,8 @@ module lnc_l2_tags #(
   input  logic                 [WayWidth-1:0]                   write_way_i,
   input  lnc_pkg::line_state_e                                  write_state_i,
   input  logic                                                  write_l1_i,
-  input  logic                                                  write_touch_i
+  input  logic                                                  write_l1_dirty_i,
+  input  logic                                                  write_epoch_i
 );
 
   import lnc_pkg::*;
@@ -54,7 +54,11 @@ module lnc_l2_tags #(
   typedef logic [LineTagWidth-1:0] line_tag_t;
   typedef logic [WayWidth-1:0] way_t;
 
+  // l1 marks a line the L1 holds; a line in state I with l1 set still owes
+  // the L1 a recall, and epoch counts that recall for the fill barrier
   typedef struct packed {
+    logic        epoch;
+    logic        l1_dirty;
     logic        l1;
     line_state_e state;
     line_tag_t   tag;
@@ -91,96 +95,97 @@ module lnc_l2_tags #(
   assign clear_busy_o = clear_busy_q;
   assign clear_done_o = clear_done_q;
 
-  // Request arbitration
   logic lookup_fire;
   logic write_fire;
 
+  assign lookup_ready_o = !clear_busy_q;
   assign write_ready_o = !clear_busy_q;
-  assign lookup_ready_o = !clear_busy_q && !write_valid_i;
-  assign write_fire = write_valid_i && write_ready_o;
   assign lookup_fire = lookup_valid_i && lookup_ready_o;
+  assign write_fire = write_valid_i && write_ready_o;
 
-  // Way RAMs
-  set_t lookup_set;
+  // One RAM per way, so that a write leaves the other ways of a read intact
   set_t write_set;
-  line_tag_t write_tag;
   entry_t write_entry;
-  entry_t [Ways-1:0] read_entries;
-  set_t ram_set;
+  entry_t [Ways-1:0] ram_rdata;
 
-  assign lookup_set  = lookup_line_i[SetWidth-1:0];
-  assign write_set   = write_line_i[SetWidth-1:0];
-  assign write_tag   = write_line_i[LineAddrWidth-1:SetWidth];
-  assign write_entry = '{l1: write_l1_i, state: write_state_i, tag: write_tag};
-
-  always_comb begin
-    if (clear_busy_q) begin
-      ram_set = clear_set_q;
-    end else if (write_fire) begin
-      ram_set = write_set;
-    end else begin
-      ram_set = lookup_set;
-    end
-  end
+  assign write_set = write_line_i[SetWidth-1:0];
+  assign write_entry = '{
+      epoch: write_epoch_i,
+      l1_dirty: write_l1_dirty_i,
+      l1: write_l1_i,
+      state: write_state_i,
+      tag: write_line_i[LineAddrWidth-1:SetWidth]
+  };
 
   for (genvar way = 0; way < Ways; way++) begin : g_ways
-    logic ram_request;
-    logic ram_write;
-
-    assign ram_write   = clear_busy_q || (write_fire && write_way_i == way_t'(way));
-    assign ram_request = ram_write || lookup_fire;
-
-    lnc_sram_1p #(
+    lnc_sram_1r1w #(
       .Depth(Sets),
       .Width(EntryWidth)
     ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_request),
-      .write_i(ram_write),
-      .addr_i (ram_set),
-      .wdata_i(clear_busy_q ? entry_t'('0) : write_entry),
-      .wmask_i(1'b1),
-      .rdata_o(read_entries[way])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (lookup_fire),
+      .read_addr_i (lookup_line_i[SetWidth-1:0]),
+      .read_data_o (ram_rdata[way]),
+      .write_i     (clear_busy_q || (write_fire && write_way_i == way_t'(way))),
+      .write_addr_i(clear_busy_q ? clear_set_q : write_set),
+      .write_data_i(clear_busy_q ? '0 : write_entry),
+      .write_mask_i(1'b1)
     );
   end
 
-  // Compare stage
+  // Compare stage with the writes that the RAM read missed
   logic compare_valid_q;
   line_addr_t compare_line_q;
-  logic compare_touch_q;
-  logic [Ways-1:0] compare_exclude_q;
+  logic last_write_q;
+  set_t last_write_set_q;
+  way_t last_write_way_q;
+  entry_t last_write_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compare_valid_q <= 1'b0;
-      compare_touch_q <= 1'b0;
+      last_write_q <= 1'b0;
     end else begin
       compare_valid_q <= lookup_fire;
-      compare_touch_q <= lookup_fire && lookup_touch_i;
+      last_write_q <= write_fire;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lookup_fire) begin
       compare_line_q <= lookup_line_i;
-      compare_exclude_q <= lookup_exclude_i;
+    end
+    if (write_fire) begin
+      last_write_set_q <= write_set;
+      last_write_way_q <= write_way_i;
+      last_write_entry_q <= write_entry;
     end
   end
 
   set_t compare_set;
   line_tag_t compare_tag;
+  entry_t [Ways-1:0] entries;
+  logic [Ways-1:0] match_ways;
   logic [Ways-1:0] hit_ways;
-  logic [Ways-1:0] free_ways;
   way_t hit_way;
-  logic hit;
 
   assign compare_set = compare_line_q[SetWidth-1:0];
   assign compare_tag = compare_line_q[LineAddrWidth-1:SetWidth];
 
   for (genvar way = 0; way < Ways; way++) begin : g_compare
-    assign free_ways[way] = read_entries[way].state == LineI;
-    assign hit_ways[way]  = !free_ways[way] && read_entries[way].tag == compare_tag;
+    always_comb begin
+      entries[way] = ram_rdata[way];
+      if (last_write_q && last_write_set_q == compare_set && last_write_way_q == way_t'(way)) begin
+        entries[way] = last_write_entry_q;
+      end
+      if (write_fire && write_set == compare_set && write_way_i == way_t'(way)) begin
+        entries[way] = write_entry;
+      end
+    end
+    assign match_ways[way] = entries[way].tag == compare_tag &&
+        (entries[way].state != LineI || entries[way].l1);
+    assign hit_ways[way] = match_ways[way] && entries[way].state != LineI;
   end
 
   always_comb begin
@@ -192,39 +197,12 @@ module lnc_l2_tags #(
     end
   end
 
-  assign hit = hit_ways != '0;
-
-  // Replacement state
-  logic victim_valid;
-  way_t victim_way;
-
-  lnc_l2_plru #(
-    .Cfg(Cfg)
-  ) u_plru (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (clear_busy_q),
-    .victim_set_i    (compare_set),
-    .victim_free_i   (free_ways),
-    .victim_exclude_i(compare_exclude_q),
-    .victim_valid_o  (victim_valid),
-    .victim_way_o    (victim_way),
-    .early_touch_i   (compare_valid_q && compare_touch_q && hit),
-    .early_set_i     (compare_set),
-    .early_way_i     (hit_way),
-    .late_touch_i    (write_fire && write_touch_i),
-    .late_set_i      (write_set),
-    .late_way_i      (write_way_i)
-  );
-
   // Result registers
   logic result_valid_q;
   line_addr_t result_line_q;
   logic result_hit_q;
   way_t result_hit_way_q;
-  line_state_e result_hit_state_q;
-  logic result_victim_valid_q;
-  way_t result_victim_way_q;
+  logic [Ways-1:0] result_match_q;
   entry_t [Ways-1:0] result_entries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,17 +210,13 @@ module lnc_l2_tags #(
       result_valid_q <= 1'b0;
       result_hit_q <= 1'b0;
       result_hit_way_q <= '0;
-      result_hit_state_q <= LineI;
-      result_victim_valid_q <= 1'b0;
-      result_victim_way_q <= '0;
+      result_match_q <= '0;
     end else begin
       result_valid_q <= compare_valid_q;
       if (compare_valid_q) begin
-        result_hit_q <= hit;
+        result_hit_q <= hit_ways != '0;
         result_hit_way_q <= hit_way;
-        result_hit_state_q <= hit ? read_entries[hit_way].state : LineI;
-        result_victim_valid_q <= victim_valid;
-        result_victim_way_q <= victim_way;
+        result_match_q <= match_ways;
       end
     end
   end
@@ -250,23 +224,24 @@ module lnc_l2_tags #(
   always_ff @(posedge clk_i) begin
     if (compare_valid_q) begin
       result_line_q <= compare_line_q;
-      result_entries_q <= read_entries;
+      result_entries_q <= entries;
     end
+  end
+
+  for (genvar way = 0; way < Ways; way++) begin : g_result
+    assign result_tags_o[way] = result_entries_q[way].tag;
+    assign result_states_o[way] = result_entries_q[way].state;
+    assign result_l1_o[way] = result_entries_q[way].l1;
+    assign result_l1_dirty_o[way] = result_entries_q[way].l1_dirty;
+    assign result_epoch_o[way] = result_entries_q[way].epoch;
   end
 
   assign result_valid_o = result_valid_q;
   assign result_line_o = result_line_q;
   assign result_hit_o = result_hit_q;
   assign result_hit_way_o = result_hit_way_q;
-  assign result_hit_state_o = result_hit_state_q;
-  assign result_victim_valid_o = result_victim_valid_q;
-  assign result_victim_way_o = result_victim_way_q;
-
-  for (genvar way = 0; way < Ways; way++) begin : g_result
-    assign result_tags_o[way] = result_entries_q[way].tag;
-    assign result_states_o[way] = result_entries_q[way].state;
-    assign result_l1_o[way] = result_entries_q[way].l1;
-  end
+  assign result_hit_state_o = result_hit_q ? result_entries_q[result_hit_way_q].state : LineI;
+  assign result_match_o = result_match_q;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -279,42 +254,22 @@ module lnc_l2_tags #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> $onehot0(hit_ways))
   else $error("lnc_l2_tags: line %h hits ways %b", compare_line_q, hit_ways);
 
-  // The victim is never excluded, and a free eligible way goes first
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   compare_valid_q && victim_valid |-> !compare_exclude_q[victim_way]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   compare_valid_q && victim_valid && (free_ways & ~compare_exclude_q) != '0 |->
-                   free_ways[victim_way]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   compare_valid_q |-> victim_valid == (compare_exclude_q != '1));
-
-  // Requests held until accepted
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lookup_valid_i && !lookup_ready_o |=> lookup_valid_i && $stable(
-      {lookup_line_i, lookup_touch_i, lookup_exclude_i}
-  ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   write_valid_i && !write_ready_o |=> write_valid_i && $stable(
-      {write_line_i, write_way_i, write_state_i, write_l1_i, write_touch_i}
-  ));
-
-  // Nothing accepted during the walk, and one RAM access per cycle
+  // Nothing accepted during the walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    clear_busy_q |-> !lookup_fire && !write_fire);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lookup_fire && write_fire));
 
   // Control known
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {clear_i, lookup_valid_i, write_valid_i}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> !$isunknown(
-      {lookup_line_i, lookup_touch_i, lookup_exclude_i}
+      lookup_line_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> !$isunknown(
-      {write_line_i, write_way_i, write_state_i, write_l1_i, write_touch_i}
+      {write_line_i, write_way_i, write_state_i, write_l1_i, write_l1_dirty_i, write_epoch_i}
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> !$isunknown(
-      read_entries
+      entries
   ))
   else $error("lnc_l2_tags: set %0d read unknown", compare_set);
 `endif

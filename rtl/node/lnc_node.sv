@@ -24,7 +24,7 @@ module lnc_node #(
     output logic                        take_o,
     input  logic                        ready_i,
     input  lnc_pkg::rt_cfg_t            rt_cfg_i,
-    // The power manager is not built, so its requests are not read yet
+    // Only drain, flush and cold_init are read here
     // verilator lint_off UNUSEDSIGNAL
     input  lnc_pkg::node_power_ctrl_t   power_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -116,15 +116,31 @@ module lnc_node #(
   stop_cmd_t request_cmd;
   logic request_take;
 
-  // Outputs with no user until the power manager and the atomics unit join
-  // verilator lint_off UNUSEDSIGNAL
+  // Power hooks
   logic l2_idle;
+  logic l2_flushed;
+  logic l2_cold_done;
   logic [Mshrs-1:0] mshr_stale;
   logic snoop_clear_busy;
+  logic windows_closed;
+
+  // Snoop lock, reply room and reservation
+  snoop_lock_t [1:0] snoop_lock;
+  logic reply_room;
+  logic resv_clear_valid;
+  line_addr_t resv_clear_line;
+  reservation_t reservation;
+
+  // The atomics unit is not joined yet, so the reservation clear has no user
+  // and the request engine alone reads the invalidation hold
+  // verilator lint_off UNUSEDSIGNAL
+  logic resv_clear_unused;
   logic invalidation_valid;
   line_addr_t invalidation_line;
-  logic windows_closed;
   // verilator lint_on UNUSEDSIGNAL
+
+  assign resv_clear_unused = resv_clear_valid ^ ^resv_clear_line;
+  assign reservation = '0;
 
   lnc_l2 #(
       .Cfg       (Cfg),
@@ -142,6 +158,7 @@ module lnc_node #(
       .fill_valid_i      (fill_valid),
       .fill_ready_o      (fill_ready),
       .fill_i            (fill),
+      .mshr_stale_i      (mshr_stale),
       .fill_done_valid_o (fill_done_valid),
       .fill_done_o       (fill_done),
       .probe_seen_valid_i(probe_seen_valid),
@@ -149,6 +166,8 @@ module lnc_node #(
       .snoop_cmd_valid_i (snoop_cmd_valid),
       .snoop_cmd_ready_o (snoop_cmd_ready),
       .snoop_cmd_i       (snoop_cmd),
+      .snoop_lock_i      (snoop_lock),
+      .reply_room_o      (reply_room),
       .snoop_data_valid_o(snoop_data_valid),
       .snoop_data_ready_i(snoop_data_ready),
       .snoop_data_o      (snoop_data),
@@ -160,6 +179,11 @@ module lnc_node #(
       .block_send_ready_i(source_ready[SourceL2]),
       .block_send_o      (source_item[SourceL2]),
       .block_send_data_o (source_data[SourceL2]),
+      .resv_clear_valid_o(resv_clear_valid),
+      .resv_clear_line_o (resv_clear_line),
+      .power_i           (power_i),
+      .flushed_o         (l2_flushed),
+      .cold_done_o       (l2_cold_done),
       .idle_o            (l2_idle)
   );
 
@@ -197,7 +221,6 @@ module lnc_node #(
       .events_o          (request_events)
   );
 
-  // No reservation and no cold start until the atomics unit and the power manager exist
   lnc_node_snoop #(
       .Cfg   (Cfg),
       .StopId(StopId)
@@ -205,7 +228,7 @@ module lnc_node #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .rt_cfg_i            (rt_cfg_i),
-      .clear_i             (1'b0),
+      .clear_i             (power_i.cold_init),
       .clear_busy_o        (snoop_clear_busy),
       .view_i              (view_i),
       .view_data_i         (view_data_i),
@@ -216,11 +239,12 @@ module lnc_node #(
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),
       .invalidation_line_o (invalidation_line),
-      .reservation_valid_i (1'b0),
-      .reservation_line_i  ('0),
+      .reservation_i       (reservation),
       .snoop_cmd_valid_o   (snoop_cmd_valid),
       .snoop_cmd_ready_i   (snoop_cmd_ready),
       .snoop_cmd_o         (snoop_cmd),
+      .snoop_lock_o        (snoop_lock),
+      .reply_room_i        (reply_room),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_ready_o  (snoop_data_ready),
       .snoop_data_i        (snoop_data),
@@ -248,7 +272,6 @@ module lnc_node #(
   logic [NumSources-1:0] source_notice;
   logic [NumSources-1:0] source_request;
   logic [NumSources-1:0] source_grant;
-  logic [$clog2(NumSources)-1:0] grant_index;
   logic grant_valid;
   logic block_stage_free;
   logic [1:0] notice_stage_free;
@@ -261,6 +284,8 @@ module lnc_node #(
         !notice_valid_q[line_parity(source_item[source].hdr.line)] : !block_valid_q);
   end
 
+  // The grant index is not needed beside the one-hot grant
+  // verilator lint_off PINCONNECTEMPTY
   lnc_rr_arbiter #(
       .NumRequesters(NumSources)
   ) u_source_arbiter (
@@ -268,14 +293,28 @@ module lnc_node #(
       .rst_ni       (rst_ni),
       .request_i    (source_request),
       .grant_o      (source_grant),
-      .grant_index_o(grant_index),
+      .grant_index_o(),
       .valid_o      (grant_valid),
       .ready_i      (1'b1)
   );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // The grant is one-hot, so the load is an AND-OR of the sources
+  line_data_t load_data;
+
+  always_comb begin
+    load_hdr  = '0;
+    load_data = '0;
+    for (int source = 0; source < NumSources; source++) begin
+      if (source_grant[source]) begin
+        load_hdr  = load_hdr | source_item[source].hdr;
+        load_data = load_data | source_data[source];
+      end
+    end
+  end
 
   assign source_ready = source_grant;
   assign stage_load = grant_valid;
-  assign load_hdr = source_item[grant_index].hdr;
 
   // Slot checks for the queue's inserts
   logic slot_free;
@@ -318,7 +357,7 @@ module lnc_node #(
         notice_hdr_q[line_parity(load_hdr.line)] <= load_hdr;
       end else begin
         block_hdr_q  <= load_hdr;
-        block_data_q <= source_data[grant_index];
+        block_data_q <= load_data;
       end
     end
   end
@@ -374,8 +413,22 @@ module lnc_node #(
   assign insert_data_o = block_data_q;
   assign take_o = request_take;
 
-  // The power manager is not built: the node never reports itself drained
-  assign power_o = '0;
+  // Power status
+  logic mshrs_idle;
+
+  always_comb begin
+    mshrs_idle = 1'b1;
+    for (int mshr = 0; mshr < Mshrs; mshr++) begin
+      if (mshr_view[mshr].valid) mshrs_idle = 1'b0;
+    end
+  end
+
+  assign power_o = '{
+      drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting && source_valid == '0,
+      flushed: l2_flushed && !send_waiting && source_valid == '0,
+      windows_closed: windows_closed,
+      cold_done: l2_cold_done && !snoop_clear_busy
+  };
 
   assign events_o = request_events | snoop_events;
 
@@ -414,7 +467,7 @@ module lnc_node #(
 
   // A source is taken only into a free staging register
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stage_load |-> (source_notice[grant_index] ?
+                   stage_load |-> (load_hdr.msg == MsgEvictNotice ?
                    notice_stage_free[line_parity(load_hdr.line)] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
 

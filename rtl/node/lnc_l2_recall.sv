@@ -1,0 +1,581 @@
+// L1 recalls of the L2 and the owner replies that wait for them. Recalls
+// live in a few entries until the L1 answers, and an invalidation that finds
+// no free entry leaves only its mark in the tags and a bit per set, from
+// which a scan pass fetches it later. Owner replies take a slot in command
+// order and leave in that order once their data is in. Marks made by probes
+// are counted per epoch, and a fill passes only once every mark older than it
+// is answered.
+module lnc_l2_recall #(
+  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+  parameter int unsigned RecallEntries = 4,
+  parameter int unsigned ReplyEntries = 2,
+  localparam int unsigned Sets = Cfg.l2_sets,
+  localparam int unsigned Ways = Cfg.l2_ways,
+  localparam int unsigned SetWidth = $clog2(Sets),
+  localparam int unsigned WayWidth = $clog2(Ways),
+  localparam int unsigned EntryWidth = $clog2(RecallEntries),
+  localparam int unsigned SlotWidth = (ReplyEntries > 1) ? $clog2(ReplyEntries) : 1
+) (
+  input  logic                                      clk_i,
+  // Assertions sample the reset in disable iff
+  // verilator lint_off SYNCASYNCNET
+  input  logic                                      rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  // Queries of the pipeline's compare stage
+  input  logic                     [  SetWidth-1:0] query_set_i,
+  output logic                     [      Ways-1:0] busy_ways_o,
+  input  lnc_pkg::line_addr_t                       query_line_i,
+  output logic                                      line_locked_o,
+  output logic                                      answer_hit_o,
+  output logic                                      answer_sent_o,
+  output logic                                      answer_reply_o,
+  output logic                     [ SlotWidth-1:0] answer_slot_o,
+  output lnc_pkg::recall_kind_e                     answer_kind_o,
+  output lnc_pkg::recall_kind_e                     answer_action_o,
+  output logic                                      answer_dirty_o,
+  output logic                                      epoch_o,
+  output logic                                      room_o,
+  // Compare-stage events
+  input  logic                                      mark_valid_i,
+  input  lnc_pkg::line_addr_t                       mark_line_i,
+  input  logic                     [  WayWidth-1:0] mark_way_i,
+  input  logic                                      unmark_valid_i,
+  input  logic                                      unmark_epoch_i,
+  input  logic                                      recall_valid_i,
+  input  lnc_pkg::line_addr_t                       recall_line_i,
+  input  logic                     [  WayWidth-1:0] recall_way_i,
+  input  lnc_pkg::recall_kind_e                     recall_kind_i,
+  input  logic                                      found_valid_i,
+  input  lnc_pkg::line_addr_t                       found_line_i,
+  input  logic                     [  WayWidth-1:0] found_way_i,
+  input  logic                                      found_epoch_i,
+  input  logic                                      scan_done_valid_i,
+  input  logic                     [  SetWidth-1:0] scan_done_set_i,
+  input  logic                                      answer_valid_i,
+  // Owner replies
+  input  logic                                      reply_alloc_i,
+  input  logic                                      reply_park_i,
+  input  lnc_pkg::line_addr_t                       reply_line_i,
+  input  logic                     [  WayWidth-1:0] reply_way_i,
+  input  logic                                      reply_dirty_i,
+  input  lnc_pkg::recall_kind_e                     reply_kind_i,
+  output logic                     [ SlotWidth-1:0] reply_tail_o,
+  output logic                                      reply_room_o,
+  input  logic                                      reply_fill_valid_i,
+  input  logic                     [ SlotWidth-1:0] reply_fill_slot_i,
+  input  lnc_pkg::line_data_t                       reply_fill_data_i,
+  input  logic                                      reply_fill_dirty_i,
+  output logic                                      snoop_data_valid_o,
+  input  logic                                      snoop_data_ready_i,
+  output lnc_node_pkg::snoop_data_t                 snoop_data_o,
+  // Scan source
+  output logic                                      scan_valid_o,
+  output logic                     [  SetWidth-1:0] scan_set_o,
+  input  logic                                      scan_take_i,
+  // Fill barrier
+  input  logic                                      probe_seen_i,
+  input  logic                                      fill_check_i,
+  output logic                                      fill_clear_o,
+  input  logic                                      fill_taken_i,
+  // Recall channel
+  output logic                                      rcl_valid_o,
+  input  logic                                      rcl_ready_i,
+  output lnc_pkg::core_recall_t                     rcl_o,
+  output lnc_pkg::line_addr_t                       send_line_o,
+  input  logic                                      send_block_i,
+  output logic                                      send_lost_o,
+  output logic                                      idle_o
+);
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam int unsigned CountWidth = $clog2(Sets * Ways + 1) + 1;
+  localparam int unsigned QuietCycles = 6;
+
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] l2_way_t;
+  typedef logic [EntryWidth-1:0] entry_index_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // Recall entries
+  logic         [RecallEntries-1:0] valid_q;
+  logic         [RecallEntries-1:0] sent_q;
+  logic         [RecallEntries-1:0] probe_q;
+  logic         [RecallEntries-1:0] epoch_q;
+  line_addr_t   [RecallEntries-1:0] line_q;
+  l2_way_t      [RecallEntries-1:0] way_q;
+  recall_kind_e [RecallEntries-1:0] kind_q;
+
+  // Reply slots
+  logic         [ ReplyEntries-1:0] slot_valid_q;
+  logic         [ ReplyEntries-1:0] slot_park_q;
+  logic         [ ReplyEntries-1:0] slot_sent_q;
+  logic         [ ReplyEntries-1:0] slot_epoch_q;
+  logic         [ ReplyEntries-1:0] slot_counted_q;
+  logic         [ ReplyEntries-1:0] slot_piggy_q;
+  logic         [ ReplyEntries-1:0] slot_dirty_park_q;
+  logic         [ ReplyEntries-1:0] slot_ready_q;
+  logic         [ ReplyEntries-1:0] slot_dirty_q;
+  line_addr_t   [ ReplyEntries-1:0] slot_line_q;
+  l2_way_t      [ ReplyEntries-1:0] slot_way_q;
+  recall_kind_e [ ReplyEntries-1:0] slot_kind_q;
+  line_data_t   [ ReplyEntries-1:0] slot_data_q;
+  slot_t slot_head_q;
+  slot_t slot_tail_q;
+
+  // Epoch counts of probe marks
+  count_t [1:0] count_q;
+  logic epoch_q_cur;
+
+  assign epoch_o = epoch_q_cur;
+
+  // Free entry
+  entry_index_t free_index;
+  logic free_any;
+
+  always_comb begin
+    free_index = '0;
+    free_any = 1'b0;
+    for (int entry = RecallEntries - 1; entry >= 0; entry--) begin
+      if (!valid_q[entry]) begin
+        free_index = entry_index_t'(entry);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  assign room_o = free_any;
+
+  // Compare-stage queries
+  always_comb begin
+    busy_ways_o = '0;
+    line_locked_o = 1'b0;
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      if (valid_q[entry] && line_q[entry][SetWidth-1:0] == query_set_i) begin
+        busy_ways_o[way_q[entry]] = 1'b1;
+      end
+      if (valid_q[entry] && line_q[entry] == query_line_i) line_locked_o = 1'b1;
+    end
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] &&
+          slot_line_q[slot][SetWidth-1:0] == query_set_i) begin
+        busy_ways_o[slot_way_q[slot]] = 1'b1;
+      end
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_line_q[slot] == query_line_i) begin
+        line_locked_o = 1'b1;
+      end
+    end
+  end
+
+  // An answer settles the one recall of its line that is out: a sent entry
+  // with the replies riding on it, or a reply's own recall
+  logic [RecallEntries-1:0] answer_entry;
+  logic [RecallEntries-1:0] answer_sent_entry;
+  logic [ReplyEntries-1:0] line_slot;
+  logic [ReplyEntries-1:0] answer_slot;
+
+  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_answer_entry
+    assign answer_entry[entry] = valid_q[entry] && line_q[entry] == query_line_i;
+    assign answer_sent_entry[entry] = answer_entry[entry] && sent_q[entry];
+  end
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_answer_slot
+    assign line_slot[slot] = slot_valid_q[slot] && slot_park_q[slot] &&
+        slot_line_q[slot] == query_line_i;
+    assign answer_slot[slot] = line_slot[slot] &&
+        ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
+  end
+
+  always_comb begin
+    answer_hit_o = answer_sent_entry != '0 || answer_slot != '0;
+    answer_sent_o = answer_hit_o;
+    answer_reply_o = answer_slot != '0;
+    answer_slot_o = '0;
+    answer_kind_o = RecallInvalidate;
+    answer_action_o = RecallInvalidate;
+    answer_dirty_o = 1'b0;
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      if (answer_slot[slot]) begin
+        answer_slot_o = slot_t'(slot);
+        answer_kind_o = slot_kind_q[slot];
+        answer_action_o = slot_kind_q[slot];
+        answer_dirty_o = slot_dirty_park_q[slot];
+      end
+    end
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      if (answer_sent_entry[entry]) answer_kind_o = kind_q[entry];
+    end
+    // An unanswered line still shows as hit, so an L1 eviction leaves its mark alone
+    if (!answer_hit_o && (answer_entry != '0 || line_slot != '0)) begin
+      answer_hit_o = 1'b1;
+      answer_sent_o = 1'b0;
+    end
+  end
+
+  // A mark or a waiting reply on a line that already has a recall entry
+  // shares that entry's recall rather than sending a second one
+  logic line_has_entry;
+  logic [RecallEntries-1:0] adoptable;
+  logic adopt;
+
+  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_adoptable
+    assign adoptable[entry] = answer_entry[entry] &&
+        (!sent_q[entry] || kind_q[entry] == RecallInvalidate);
+  end
+
+  // An entry already sent with another kind leaves the L1's copy in place,
+  // so a mark on its line waits for the scan instead
+  assign line_has_entry = |answer_entry;
+  assign adopt = adoptable != '0 && (mark_valid_i || (reply_alloc_i && reply_park_i));
+
+  // Owner-reply bookkeeping
+  logic [$clog2(ReplyEntries+1)-1:0] slot_count;
+  logic reply_out;
+
+  always_comb begin
+    slot_count = '0;
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      slot_count = slot_count + $bits(slot_count)'(slot_valid_q[slot]);
+    end
+  end
+
+  assign reply_tail_o = slot_tail_q;
+  assign reply_room_o = !slot_valid_q[slot_tail_q];
+  assign snoop_data_valid_o = slot_valid_q[slot_head_q] && slot_ready_q[slot_head_q];
+  assign snoop_data_o = '{
+      line: slot_line_q[slot_head_q],
+      dirty: slot_dirty_q[slot_head_q],
+      data: slot_data_q[slot_head_q]
+  };
+  assign reply_out = snoop_data_valid_o && snoop_data_ready_i;
+
+  // One recall of a line is out at a time, so an answer names its recall
+  function automatic logic outstanding(line_addr_t line);
+    logic result;
+    result = 1'b0;
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      if (valid_q[entry] && sent_q[entry] && line_q[entry] == line) result = 1'b1;
+    end
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_sent_q[slot] && slot_line_q[slot] == line) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // Recall choice: waiting replies first, then the lowest entry
+  logic send_any;
+  logic send_is_slot;
+  slot_t send_slot;
+  entry_index_t send_entry;
+  core_recall_t send_recall;
+
+  always_comb begin
+    send_any = 1'b0;
+    send_is_slot = 1'b0;
+    send_slot = '0;
+    send_entry = '0;
+    send_recall = '{kind: RecallInvalidate, line: '0};
+    for (int entry = RecallEntries - 1; entry >= 0; entry--) begin
+      if (valid_q[entry] && !sent_q[entry] && !outstanding(line_q[entry])) begin
+        send_any = 1'b1;
+        send_entry = entry_index_t'(entry);
+        send_recall = '{kind: kind_q[entry], line: line_q[entry]};
+      end
+    end
+    for (int slot = ReplyEntries - 1; slot >= 0; slot--) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] && !slot_piggy_q[slot] &&
+          !outstanding(slot_line_q[slot])) begin
+        send_any = 1'b1;
+        send_is_slot = 1'b1;
+        send_slot = slot_t'(slot);
+        send_recall = '{kind: slot_kind_q[slot], line: slot_line_q[slot]};
+      end
+    end
+  end
+
+  logic rcl_valid_q;
+  core_recall_t rcl_q;
+  logic send_load;
+
+  assign send_line_o = send_recall.line;
+  assign send_load = (!rcl_valid_q || rcl_ready_i) && send_any && !send_block_i;
+  assign send_lost_o = send_load && send_recall.kind == RecallInvalidate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcl_valid_q <= 1'b0;
+    end else if (!rcl_valid_q || rcl_ready_i) begin
+      rcl_valid_q <= send_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send_load) rcl_q <= send_recall;
+  end
+
+  assign rcl_valid_o = rcl_valid_q;
+  assign rcl_o = rcl_q;
+
+  // Entries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      sent_q <= '0;
+      probe_q <= '0;
+      epoch_q <= '0;
+    end else begin
+      if (send_load && !send_is_slot) sent_q[send_entry] <= 1'b1;
+      for (int entry = 0; entry < RecallEntries; entry++) begin
+        if ((answer_valid_i && answer_sent_entry[entry]) ||
+            (unmark_valid_i && !sent_q[entry] && answer_entry[entry])) begin
+          valid_q[entry] <= 1'b0;
+        end
+      end
+      if (adopt) begin
+        for (int entry = 0; entry < RecallEntries; entry++) begin
+          if (adoptable[entry] && !probe_q[entry]) begin
+            probe_q[entry] <= 1'b1;
+            epoch_q[entry] <= epoch_q_cur;
+          end
+        end
+      end
+      if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
+        valid_q[free_index] <= 1'b1;
+        sent_q[free_index] <= 1'b0;
+        probe_q[free_index] <= !recall_valid_i;
+        epoch_q[free_index] <= found_valid_i ? found_epoch_i : epoch_q_cur;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adopt) begin
+      for (int entry = 0; entry < RecallEntries; entry++) begin
+        if (adoptable[entry] && !sent_q[entry]) kind_q[entry] <= RecallInvalidate;
+      end
+    end
+    if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
+      if (recall_valid_i) begin
+        line_q[free_index] <= recall_line_i;
+        way_q[free_index]  <= recall_way_i;
+        kind_q[free_index] <= recall_kind_i;
+      end else if (found_valid_i) begin
+        line_q[free_index] <= found_line_i;
+        way_q[free_index]  <= found_way_i;
+        kind_q[free_index] <= RecallInvalidate;
+      end else begin
+        line_q[free_index] <= mark_line_i;
+        way_q[free_index]  <= mark_way_i;
+        kind_q[free_index] <= RecallInvalidate;
+      end
+    end
+  end
+
+  // Reply slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      slot_park_q <= '0;
+      slot_piggy_q <= '0;
+      slot_sent_q <= '0;
+      slot_ready_q <= '0;
+      slot_head_q <= '0;
+      slot_tail_q <= '0;
+    end else begin
+      if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
+      if (answer_valid_i) begin
+        for (int slot = 0; slot < ReplyEntries; slot++) begin
+          if (answer_slot[slot]) slot_park_q[slot] <= 1'b0;
+        end
+      end
+      if (reply_fill_valid_i) slot_ready_q[reply_fill_slot_i] <= 1'b1;
+      if (reply_out) begin
+        slot_valid_q[slot_head_q] <= 1'b0;
+        slot_ready_q[slot_head_q] <= 1'b0;
+        slot_head_q <= (slot_head_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_head_q + 1'b1;
+      end
+      if (reply_alloc_i) begin
+        slot_valid_q[slot_tail_q] <= 1'b1;
+        slot_park_q[slot_tail_q] <= reply_park_i;
+        slot_sent_q[slot_tail_q] <= 1'b0;
+        slot_piggy_q[slot_tail_q] <= adoptable != '0;
+        slot_ready_q[slot_tail_q] <= 1'b0;
+        slot_epoch_q[slot_tail_q] <= epoch_q_cur;
+        slot_counted_q[slot_tail_q] <= reply_park_i && adoptable == '0;
+        slot_tail_q <= (slot_tail_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reply_alloc_i) begin
+      slot_line_q[slot_tail_q] <= reply_line_i;
+      slot_way_q[slot_tail_q]  <= reply_way_i;
+      slot_dirty_park_q[slot_tail_q] <= reply_dirty_i;
+      slot_kind_q[slot_tail_q] <= reply_kind_i;
+    end
+    if (reply_fill_valid_i) begin
+      slot_data_q[reply_fill_slot_i]  <= reply_fill_data_i;
+      slot_dirty_q[reply_fill_slot_i] <= reply_fill_dirty_i;
+    end
+  end
+
+  // Epoch counts
+  logic count_up;
+  logic answer_entry_probe;
+
+  assign answer_entry_probe = |(adoptable & probe_q);
+  logic count_down;
+  logic down_epoch;
+
+  assign count_up = (mark_valid_i || (reply_alloc_i && reply_park_i)) &&
+      !answer_entry_probe;
+  always_comb begin
+    count_down = 1'b0;
+    down_epoch = unmark_epoch_i;
+    if (unmark_valid_i) begin
+      count_down = 1'b1;
+      for (int entry = 0; entry < RecallEntries; entry++) begin
+        if (answer_entry[entry] && !sent_q[entry] && probe_q[entry]) down_epoch = epoch_q[entry];
+      end
+    end else if (answer_valid_i) begin
+      for (int entry = 0; entry < RecallEntries; entry++) begin
+        if (answer_sent_entry[entry] && probe_q[entry]) begin
+          count_down = 1'b1;
+          down_epoch = epoch_q[entry];
+        end
+      end
+      for (int slot = 0; slot < ReplyEntries; slot++) begin
+        if (answer_slot[slot] && slot_counted_q[slot]) begin
+          count_down = 1'b1;
+          down_epoch = slot_epoch_q[slot];
+        end
+      end
+    end
+  end
+
+  // Fill barrier: a blocked fill closes the current epoch once every probe
+  // that passed before it has committed, and then waits for that epoch only
+  logic [$clog2(QuietCycles+1)-1:0] quiet_q;
+  logic fill_wait_q;
+  logic wait_epoch_q;
+  logic [$clog2(QuietCycles+1)-1:0] flip_timer_q;
+  logic all_clear;
+  logic flip;
+
+  assign all_clear = count_q[0] == '0 && count_q[1] == '0;
+  assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(quiet_q)-1:0]) ||
+      (fill_wait_q && epoch_q_cur != wait_epoch_q && count_q[wait_epoch_q] == '0);
+  assign flip = fill_wait_q && epoch_q_cur == wait_epoch_q && flip_timer_q == '0 &&
+      count_q[!epoch_q_cur] == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '{default: '0};
+      epoch_q_cur <= 1'b0;
+      quiet_q <= '0;
+      fill_wait_q <= 1'b0;
+      wait_epoch_q <= 1'b0;
+      flip_timer_q <= '0;
+    end else begin
+      for (int epoch = 0; epoch < 2; epoch++) begin
+        count_q[epoch] <= count_q[epoch] +
+            ((count_up && epoch_q_cur == 1'(epoch)) ? count_t'(1) : count_t'(0)) -
+            ((count_down && down_epoch == 1'(epoch)) ? count_t'(1) : count_t'(0));
+      end
+      if (probe_seen_i) begin
+        quiet_q <= '0;
+      end else if (quiet_q != QuietCycles[$bits(quiet_q)-1:0]) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+      if (flip) epoch_q_cur <= !epoch_q_cur;
+      if (flip_timer_q != '0) flip_timer_q <= flip_timer_q - 1'b1;
+      if (fill_taken_i) begin
+        fill_wait_q <= 1'b0;
+      end else if (fill_check_i && !fill_clear_o && !fill_wait_q) begin
+        fill_wait_q <= 1'b1;
+        wait_epoch_q <= epoch_q_cur;
+        flip_timer_q <= QuietCycles[$bits(flip_timer_q)-1:0];
+      end
+    end
+  end
+
+  // Sets that hold a mark with no entry
+  logic [Sets-1:0] owe_q;
+  logic scan_busy_q;
+  set_t owe_set;
+
+  always_comb begin
+    owe_set = '0;
+    for (int set = Sets - 1; set >= 0; set--) begin
+      if (owe_q[set]) owe_set = set_t'(set);
+    end
+  end
+
+  assign scan_valid_o = owe_q != '0 && free_any && !scan_busy_q;
+  assign scan_set_o = owe_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owe_q <= '0;
+      scan_busy_q <= 1'b0;
+    end else begin
+      if (scan_take_i) scan_busy_q <= 1'b1;
+      if (scan_done_valid_i) begin
+        scan_busy_q <= 1'b0;
+        owe_q[scan_done_set_i] <= 1'b0;
+      end
+      if (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)) begin
+        owe_q[mark_line_i[SetWidth-1:0]] <= 1'b1;
+      end
+      if (found_valid_i) owe_q[found_line_i[SetWidth-1:0]] <= 1'b1;
+    end
+  end
+
+  assign idle_o = valid_q == '0 && slot_valid_q == '0 && owe_q == '0 && !rcl_valid_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial begin
+    assert (RecallEntries >= 2 && (1 << EntryWidth) == RecallEntries)
+    else $fatal(1, "lnc_l2_recall: recall entries must be a power of two, at least two");
+  end
+
+  // Handshakes held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rcl_valid_o && !rcl_ready_i |=> rcl_valid_o && $stable(rcl_o))
+  else $error("lnc_l2_recall: recall dropped or changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snoop_data_valid_o && !snoop_data_ready_i |=> snoop_data_valid_o &&
+                   $stable(snoop_data_o))
+  else $error("lnc_l2_recall: snoop data dropped or changed before it was taken");
+
+  // One allocation per cycle, and only into room
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $onehot0({mark_valid_i, recall_valid_i, found_valid_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (recall_valid_i || found_valid_i) |-> free_any)
+  else $error("lnc_l2_recall: recall entry allocated with none free");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_alloc_i |-> reply_room_o)
+  else $error("lnc_l2_recall: owner reply with no slot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_fill_valid_i |-> slot_valid_q[reply_fill_slot_i] &&
+                   !slot_ready_q[reply_fill_slot_i])
+  else $error("lnc_l2_recall: data for reply slot %0d that does not wait", reply_fill_slot_i);
+
+  // Answers only for recalls sent, and counts never wrap
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   answer_valid_i |-> answer_hit_o && answer_sent_o)
+  else $error("lnc_l2_recall: recall answer for line %h that was not recalled", query_line_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count_down |-> count_q[down_epoch] != '0 ||
+                   (count_up && epoch_q_cur == down_epoch))
+  else $error("lnc_l2_recall: probe mark count underflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
+`endif
+
+endmodule
