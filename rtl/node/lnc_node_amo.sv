@@ -146,9 +146,9 @@ module lnc_node_amo #(
           line: reservation_line_q
       };
 
-  // Forwarding. The result leaving the unit now is not yet in the L2's data,
-  // so an operation on its line starts from it instead. The result being
-  // computed now is merged in the next cycle, bytewise for the old word.
+  // Results still in the unit are not in the L2's data yet, so the one leaving
+  // now replaces the line and the one being computed is merged next cycle.
+  // The L2 must write no other data to a line with an operation in the unit.
   assign forward_result = rsp_valid_q && rsp_line_q == op_i.line;
   assign forward_previous = calc_valid_q && calc_line_q == op_i.line;
   assign base_line = forward_result ? rsp_q.data : op_data_i;
