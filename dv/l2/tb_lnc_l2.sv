@@ -123,6 +123,7 @@ module tb_lnc_l2;
   int unsigned rcl_stall = 0;
   int unsigned snoop_peak = 0;
   int unsigned lock_cycles = 0;
+  int unsigned min_cycles = 0;
   bit trace;
   int trace_line = -1;
 
@@ -144,6 +145,8 @@ module tb_lnc_l2;
   core_release_t rcl_queue[$];
   logic rcl_open[Lines];
   longint unsigned dropped_at[Lines];
+  longint unsigned rcl_offered_at;
+  logic rcl_was_valid;
   int unsigned rcl_hold_left;
   int unsigned stall_responses;
 
@@ -181,6 +184,7 @@ module tb_lnc_l2;
   logic snoop_waiting;
   logic snoop_expect_data;
   snoop_cmd_t snoop_data_cmd;
+  line_data_t snoop_issue_data;
   line_state_e snoop_old_state;
 
   int unsigned errors;
@@ -255,6 +259,7 @@ module tb_lnc_l2;
     dir_ready <= 1'b1;
     snoop_lock <= '0;
     power <= '0;
+    mshr_stale <= '0;
   endtask
 
   // New core request for a free id
@@ -418,6 +423,12 @@ module tb_lnc_l2;
     return -1;
   endfunction
 
+  function automatic int find_open_mshr(line_addr_t line);
+    for (int m = 0; m < Mshrs; m++)
+      if (mshrs[m].valid && !mshrs[m].sent && mshrs[m].line == line) return m;
+    return -1;
+  endfunction
+
   function automatic int free_mshr();
     for (int m = 0; m < Mshrs; m++) if (!mshrs[m].valid) return m;
     return -1;
@@ -426,17 +437,17 @@ module tb_lnc_l2;
   int fill_mshr;
   bit probe_driven;
 
-  always_comb begin
-    for (int m = 0; m < Mshrs; m++) mshr_stale[m] = mshrs[m].valid && mshrs[m].stale;
-  end
 
   task automatic engine_step();
     int m;
     if (hs_miss) begin
-      m = find_mshr(hs_miss_data.line);
+      // miss_ready is registered here, so a miss taken in the cycle its line's
+      // fill was taken gets an MSHR of its own, as the request engine would give it
+      m = find_open_mshr(hs_miss_data.line);
       if (m < 0) m = free_mshr();
+      if (m < 0) fail("engine stand-in has no MSHR for a miss it took");
       id_mshr[hs_miss_data.id] = m;
-      m = find_mshr(hs_miss_data.line);
+      m = find_open_mshr(hs_miss_data.line);
       if (m < 0) begin
         m = free_mshr();
         mshrs[m] = '{valid: 1'b1, line: hs_miss_data.line, msg: hs_miss_data.msg, timer: $urandom_range(40, 4),
@@ -619,6 +630,7 @@ module tb_lnc_l2;
     if (value.need_data) begin
       snoop_expect_data = 1'b1;
       snoop_data_cmd = value;
+      snoop_issue_data = latest[line];
     end
     snoops++;
     snoop_cmd_valid <= 1'b1;
@@ -632,7 +644,9 @@ module tb_lnc_l2;
     line = index_of(snoop_data.line);
     if (!snoop_waiting) fail("snoop data nobody asked for");
     if (snoop_data.line != snoop_data_cmd.line) fail("snoop data for another line");
-    if (snoop_data.data != latest[line]) fail($sformatf("snoop data of line %0d stale", line));
+    // A store ordered after the command may reach the core before the data leaves
+    if (snoop_data.data != latest[line] && snoop_data.data != snoop_issue_data)
+      fail($sformatf("snoop data of line %0d stale", line));
     if (snoop_old_state == LineE && snoop_data.dirty) fail("clean E line replied dirty");
     if (snoop_data.data != memory[line] && !snoop_data.dirty)
       fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line,
@@ -731,6 +745,7 @@ module tb_lnc_l2;
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("rcl_stall=%d", rcl_stall));
     void'($value$plusargs("lock_cycles=%d", lock_cycles));
+    void'($value$plusargs("min_cycles=%d", min_cycles));
     trace = $test$plusargs("trace_cycles");
     void'($value$plusargs("trace_line=%d", trace_line));
     for (int line = 0; line < Lines; line++) begin
@@ -760,6 +775,22 @@ module tb_lnc_l2;
         $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b", dut.u_recall.count_q[0],
                  dut.u_recall.count_q[1], dut.u_recall.epoch_q_cur, dut.u_recall.fill_wait_q,
                  dut.u_recall.wait_epoch_q, dut.u_recall.quiet_q, dut.u_recall.fill_clear_o);
+        if (dut.u_recall.count_up || dut.u_recall.count_down)
+          $display("      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b adopt %b probe %b",
+                   dut.u_recall.count_up, dut.u_recall.count_down, dut.u_recall.down_epoch,
+                   dut.u_recall.epoch_q_cur, dut.c_line_q, dut.mark_valid, dut.unmark_valid,
+                   dut.answer_valid, dut.recall_cancel, dut.reply_park, dut.u_recall.adopt,
+                   dut.u_recall.answer_entry_probe);
+        if (dut.c_valid_q) begin
+          string ways;
+          ways = "";
+          for (int w = 0; w < 8; w++)
+            ways = {ways, $sformatf(" %0d:%0d%s", {dut.result_tags[w], dut.c_line_q[1:0]},
+                                    dut.result_states[w], dut.result_l1[w] ? "*" : "")};
+          $display("      ways%s victim %0d write %b %0d way %0d state %0d dir %b %0d/%0d", ways, dut.victim_way,
+                   dut.tag_write, dut.tag_write_line, dut.tag_write_way, dut.tag_write_state,
+                   dut.dir_update_valid_o, dut.dir_update_o.op, dut.dir_update_o.line);
+        end
         $display("      recalls %b sent %b lines %p slots %b", dut.u_recall.valid_q, dut.u_recall.sent_q,
                  dut.u_recall.line_q, dut.u_recall.slot_valid_q);
       end
@@ -787,6 +818,12 @@ module tb_lnc_l2;
       if (hs_rsp && trace_line >= 0 && id_req[hs_rsp_data.id].addr[AddrWidth-1:6] == trace_line)
         $display("%0d rsp id %0d op %0d kind %0d state %0d", cycle, hs_rsp_data.id,
                  id_req[hs_rsp_data.id].op, hs_rsp_data.kind, hs_rsp_data.state);
+      if (trace_line >= 0 && dut.c_valid_q && dut.c_line_q == trace_line)
+        $display("%0d c op %0d id %0d answer %b outcome %0d msg %0d fill %b/%0d mark %b/%b take %b", cycle,
+                 dut.c_op_q, dut.c_id_q, dut.c_answer_q, dut.outcome, dut.outcome_msg, fill_valid,
+                 fill.mshr, dut.fill_mark_valid, dut.fill_mark_answer, fill_ready);
+      if (trace_line >= 0 && hs_miss && hs_miss_data.line == trace_line)
+        $display("%0d miss id %0d msg %0d", cycle, hs_miss_data.id, hs_miss_data.msg);
       if (hs_dir && hs_dir_data.line == trace_line)
         $display("%0d dir op %0d state %0d", cycle, hs_dir_data.op, hs_dir_data.state);
       if (hs_snoop_cmd && snoop_cmd.line == trace_line)
@@ -796,11 +833,14 @@ module tb_lnc_l2;
       if (hs_rel && hs_rel_data.line == trace_line)
         $display("%0d release kind %0d", cycle, hs_rel_data.kind);
       if (hs_rsp) take_response(hs_rsp_data);
+      if (core_rsp.rcl_valid && !rcl_was_valid) rcl_offered_at = cycle;
+      rcl_was_valid = core_rsp.rcl_valid && !hs_rcl;
       if (hs_rcl) begin
         if (rcl_open[index_of(hs_rcl_data.line)])
           fail($sformatf("second recall of line %0d before the first was answered", hs_rcl_data.line));
+        // An L1 eviction may cross a recall that is already offered
         if (l1_state[index_of(hs_rcl_data.line)] == LineI && !drop_pending[index_of(hs_rcl_data.line)] &&
-            cycle > dropped_at[index_of(hs_rcl_data.line)] + 8)
+            dropped_at[index_of(hs_rcl_data.line)] + 8 < rcl_offered_at)
           fail($sformatf("recall %0d of line %0d that the L1 does not hold", hs_rcl_data.kind,
                          hs_rcl_data.line));
         rcl_open[index_of(hs_rcl_data.line)] = 1'b1;
@@ -825,6 +865,8 @@ module tb_lnc_l2;
       engine_step();
       snoop_step();
       probe_step();
+      // Stale marks change with the clock like every other input
+      for (int m = 0; m < Mshrs; m++) mshr_stale[m] <= mshrs[m].valid && mshrs[m].stale;
 
       if (!hs_req_stall && issued < requests_target &&
           $urandom_range(99) < 60) begin
@@ -858,6 +900,7 @@ module tb_lnc_l2;
       end
     end
 
+    if (cycle < min_cycles) fail($sformatf("ran %0d cycles, fewer than %0d", cycle, min_cycles));
     if (rcl_stall != 0 && stall_responses == 0)
       fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)

@@ -137,6 +137,9 @@ module lnc_l2 #(
   assign cold_done_o = power_i.cold_init && cold_q && !tags_clear_busy;
 
   // Pipeline registers
+  l2_way_t hit_way;
+  line_state_e hit_state;
+  logic fill_answering_q;
   logic a_valid;
   op_e a_op;
   line_addr_t a_line;
@@ -184,6 +187,7 @@ module lnc_l2 #(
   logic outcome_valid;
   outcome_e outcome;
   msg_e outcome_msg;
+  logic upgrade_lost;
   logic wake_q;
   logic fill_mark_valid;
   logic fill_mark_answer;
@@ -217,12 +221,15 @@ module lnc_l2 #(
     .outcome_id_i      (c_id_q),
     .outcome_i         (outcome),
     .outcome_msg_i     (outcome_msg),
+    .outcome_lost_i    (upgrade_lost),
     .wake_i            (wake_q),
     .fill_mark_valid_i (fill_mark_valid),
     .fill_mark_line_i  (fill_i.line),
     .fill_mark_mshr_i  (fill_i.mshr),
     .fill_mark_answer_i(fill_mark_answer),
     .answer_left_o     (answer_left),
+    .hold_valid_i      (fill_answering_q),
+    .hold_line_i       (fill_i.line),
     .fill_taken_valid_i(fill_taken_valid),
     .fill_taken_mshr_i (fill_i.mshr),
     .fill_done_valid_o (fill_done_valid_o),
@@ -241,6 +248,8 @@ module lnc_l2 #(
 
   // Recalls and owner replies
   logic [Ways-1:0] busy_ways;
+  logic [Ways-1:0] entry_ways;
+  logic scan_keep;
   logic line_locked;
   logic answer_hit;
   logic answer_sent;
@@ -265,6 +274,8 @@ module lnc_l2 #(
   logic found_epoch;
   logic scan_done;
   logic answer_valid;
+  logic recall_cancel;
+  logic cancel_hit;
   logic reply_alloc;
   logic reply_park;
   recall_kind_e reply_kind;
@@ -288,6 +299,7 @@ module lnc_l2 #(
     .rst_ni            (rst_ni),
     .query_set_i       (c_line_q[SetWidth-1:0]),
     .busy_ways_o       (busy_ways),
+    .entry_ways_o      (entry_ways),
     .query_line_i      (c_line_q),
     .line_locked_o     (line_locked),
     .answer_hit_o      (answer_hit),
@@ -314,7 +326,10 @@ module lnc_l2 #(
     .found_epoch_i     (found_epoch),
     .scan_done_valid_i (scan_done),
     .scan_done_set_i   (c_line_q[SetWidth-1:0]),
+    .scan_keep_i       (scan_keep),
     .answer_valid_i    (answer_valid),
+    .cancel_i          (recall_cancel),
+    .cancel_hit_o      (cancel_hit),
     .reply_alloc_i     (reply_alloc),
     .reply_park_i      (reply_park),
     .reply_line_i      (c_line_q),
@@ -391,7 +406,6 @@ module lnc_l2 #(
   logic [$clog2(NumSources)-1:0] source_index;
   logic source_any;
   logic fill_sleep_q;
-  logic fill_answering_q;
   logic release_inflight;
   logic fill_inflight;
   assign release_inflight = (b_valid_q && b_op_q == OpRelease) || (c_valid_q && c_op_q == OpRelease);
@@ -546,8 +560,6 @@ module lnc_l2 #(
   // Compare-stage view of the set
   set_t c_set;
   logic c_parity;
-  l2_way_t hit_way;
-  line_state_e hit_state;
   logic hit_l1;
   logic hit_l1_dirty;
   logic [Ways-1:0] zombies;
@@ -578,13 +590,22 @@ module lnc_l2 #(
   end
 
   // A snoop command decided before this operation but not yet applied
-  always_comb begin
-    snoop_hazard = (a_valid && a_op == OpSnoop && a_line == c_line_q) ||
-        (b_valid_q && b_op_q == OpSnoop && b_line_q == c_line_q);
+  function automatic logic snoop_pending(line_addr_t line);
+    logic result;
+    result = (a_valid && a_op == OpSnoop && a_line == line) ||
+        (b_valid_q && b_op_q == OpSnoop && b_line_q == line);
     for (int half = 0; half < 2; half++) begin
-      if (snoop_lock_i[half].valid && snoop_lock_i[half].line == c_line_q) snoop_hazard = 1'b1;
+      if (snoop_lock_i[half].valid && snoop_lock_i[half].line == line) result = 1'b1;
     end
-  end
+    return result;
+  endfunction
+
+  logic victim_hazard;
+  logic walk_hazard;
+
+  assign snoop_hazard = snoop_pending(c_line_q);
+  assign victim_hazard = snoop_pending(victim_line);
+  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set});
 
   // Victim choice: free ways first, then ways the L1 does not hold
   logic [Ways-1:0] victim_eligible;
@@ -653,6 +674,10 @@ module lnc_l2 #(
   logic walk_hold;
 
   assign c_core = c_valid_q && c_op_q == OpCore;
+
+  // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
+  // that crossed it, is answered with data
+  assign upgrade_lost = c_lost_q || !result_hit || !hit_l1;
   assign no_install = fill_i.error ||
       (!fill_i.grant && (fill_i.state == LineI ||
                          (fill_i.state == LineS && mshr_stale_i[fill_i.mshr]))) ||
@@ -694,7 +719,9 @@ module lnc_l2 #(
     found_way = '0;
     found_epoch = 1'b0;
     scan_done = 1'b0;
+    scan_keep = 1'b0;
     answer_valid = 1'b0;
+    recall_cancel = 1'b0;
     reply_alloc = 1'b0;
     reply_park = 1'b0;
     reply_kind = RecallInvalidate;
@@ -764,8 +791,12 @@ module lnc_l2 #(
           tag_write_l1 = result_l1[match_way];
           tag_write_l1_dirty = result_l1_dirty[match_way];
           tag_write_epoch = result_epoch[match_way];
-          if (core_rel.kind inside {ReleaseAck, ReleaseData}) begin
+          if (core_rel.kind inside {ReleaseAck, ReleaseData} ||
+              (cancel_hit && !(result_states[match_way] == LineI && result_l1[match_way]))) begin
+            // A recall answer, or an L1 eviction that makes a recall not yet
+            // sent unnecessary, settles the recall and any reply waiting on it
             answer_valid = 1'b1;
+            recall_cancel = !(core_rel.kind inside {ReleaseAck, ReleaseData});
             tag_write = result_match != '0;
             if (core_rel.dirty && result_states[match_way] != LineI) begin
               tag_write_state = LineM;
@@ -778,6 +809,10 @@ module lnc_l2 #(
                 tag_write_l1_dirty = 1'b0;
               end
             endcase
+            if (recall_cancel) begin
+              tag_write_l1 = 1'b0;
+              tag_write_l1_dirty = 1'b0;
+            end
             if (answer_reply) begin
               // The owner reply that waited for this answer leaves now. A
               // sharer invalidation that came in meanwhile keeps the line invalid.
@@ -875,7 +910,7 @@ module lnc_l2 #(
             recall_line = victim_line;
             recall_way = victim_way;
             fill_sleep = 1'b1;
-          end else if ((result_states[victim_way] != LineM || room_wb) &&
+          end else if (!victim_hazard && (result_states[victim_way] != LineM || room_wb) &&
                        (result_states[victim_way] == LineS || room_send)) begin
             c_dir_want = 1'b1;
             dir_update_o = '{op: DirEvict, line: victim_line, way: way_t'(victim_way),
@@ -941,7 +976,7 @@ module lnc_l2 #(
               end
               CoreReadUnique, CoreUpgrade: begin
                 c_late.rsp.state = LineM;
-                c_late.rsp.kind = (c_req_q.op == CoreUpgrade && !c_lost_q) ? RspGrant : RspFill;
+                c_late.rsp.kind = (c_req_q.op == CoreUpgrade && !upgrade_lost) ? RspGrant : RspFill;
                 outcome_msg = MsgReadUnique;
                 if (!result_hit) begin
                   outcome = OutcomeMiss;
@@ -1034,7 +1069,8 @@ module lnc_l2 #(
           end
         end
 
-        // A scan fetches one mark that found no recall entry
+        // A scan fetches one mark that found no recall entry. The set stays
+        // marked while a mark waits behind a reply or more marks remain.
         OpScan: begin
           scan_done = 1'b1;
           for (int way = Ways - 1; way >= 0; way--) begin
@@ -1043,6 +1079,11 @@ module lnc_l2 #(
               found_way = l2_way_t'(way);
               found_line = {result_tags[way], c_set};
               found_epoch = result_epoch[way];
+            end
+          end
+          for (int way = 0; way < Ways; way++) begin
+            if (zombies[way] && !entry_ways[way] && !(found_valid && found_way == l2_way_t'(way))) begin
+              scan_keep = 1'b1;
             end
           end
         end
@@ -1056,7 +1097,7 @@ module lnc_l2 #(
             recall_valid = recall_room && !busy_ways[walk_way_q];
             recall_line = {result_tags[walk_way_q], c_set};
             recall_way = walk_way_q;
-          end else if (handover_ok && !snoop_hazard &&
+          end else if (handover_ok && !walk_hazard &&
                        (result_states[walk_way_q] != LineM || room_wb) &&
                        (result_states[walk_way_q] == LineS || room_send)) begin
             c_dir_want = 1'b1;
@@ -1088,7 +1129,7 @@ module lnc_l2 #(
     end
 
     // A state change offered to the snoop unit goes ahead only when taken
-    c_dir_go = c_dir_want && handover_ok && !snoop_hazard && dir_update_ready_i;
+    c_dir_go = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line) && dir_update_ready_i;
     if (c_core && c_dir_want && !c_dir_go && outcome == OutcomeRespond) outcome = OutcomeRetry;
     if (c_core && c_dir_want && outcome == OutcomeRetry && c_req_q.op != CoreReadShared) begin
       tag_write = 1'b0;
@@ -1099,7 +1140,7 @@ module lnc_l2 #(
     end
   end
 
-  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_hazard;
+  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line);
 
   // Data array, one line access per cycle from the compare stage
   logic data_ready;
@@ -1281,7 +1322,7 @@ module lnc_l2 #(
   assign lost_valid[0] = probe_seen_valid_i;
   assign lost_line[0] = probe_seen_i.line;
   assign lost_valid[1] = send_lost;
-  assign lost_line[1] = send_line;
+  assign lost_line[1] = core_rsp_o.rcl.line;
   assign lost_valid[2] = c_valid_q && c_op_q == OpRelease &&
       core_rel.kind inside {ReleaseEvict, ReleaseWriteBack};
   assign lost_line[2] = c_line_q;

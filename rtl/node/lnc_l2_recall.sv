@@ -24,6 +24,7 @@ module lnc_l2_recall #(
   // Queries of the pipeline's compare stage
   input  logic                     [  SetWidth-1:0] query_set_i,
   output logic                     [      Ways-1:0] busy_ways_o,
+  output logic                     [      Ways-1:0] entry_ways_o,
   input  lnc_pkg::line_addr_t                       query_line_i,
   output logic                                      line_locked_o,
   output logic                                      answer_hit_o,
@@ -51,7 +52,10 @@ module lnc_l2_recall #(
   input  logic                                      found_epoch_i,
   input  logic                                      scan_done_valid_i,
   input  logic                     [  SetWidth-1:0] scan_done_set_i,
+  input  logic                                      scan_keep_i,
   input  logic                                      answer_valid_i,
+  input  logic                                      cancel_i,
+  output logic                                      cancel_hit_o,
   // Owner replies
   input  logic                                      reply_alloc_i,
   input  logic                                      reply_park_i,
@@ -150,6 +154,15 @@ module lnc_l2_recall #(
 
   // Compare-stage queries
   always_comb begin
+    entry_ways_o = '0;
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      if (valid_q[entry] && line_q[entry][SetWidth-1:0] == query_set_i) begin
+        entry_ways_o[way_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     busy_ways_o = '0;
     line_locked_o = 1'b0;
     for (int entry = 0; entry < RecallEntries; entry++) begin
@@ -176,17 +189,27 @@ module lnc_l2_recall #(
   logic [ReplyEntries-1:0] line_slot;
   logic [ReplyEntries-1:0] answer_slot;
 
+  // A cancel settles the recalls of the line that are not sent yet instead
+  logic [RecallEntries-1:0] unsent_entry;
+  logic [ReplyEntries-1:0] unsent_slot;
+
   for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_answer_entry
     assign answer_entry[entry] = valid_q[entry] && line_q[entry] == query_line_i;
-    assign answer_sent_entry[entry] = answer_entry[entry] && sent_q[entry];
+    assign unsent_entry[entry] = answer_entry[entry] && !sent_q[entry];
+    assign answer_sent_entry[entry] = cancel_i ? unsent_entry[entry] :
+        answer_entry[entry] && sent_q[entry];
   end
 
   for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_answer_slot
     assign line_slot[slot] = slot_valid_q[slot] && slot_park_q[slot] &&
         slot_line_q[slot] == query_line_i;
-    assign answer_slot[slot] = line_slot[slot] &&
+    assign unsent_slot[slot] = line_slot[slot] &&
+        (slot_piggy_q[slot] ? unsent_entry != '0 : !slot_sent_q[slot]);
+    assign answer_slot[slot] = cancel_i ? unsent_slot[slot] : line_slot[slot] &&
         ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
   end
+
+  assign cancel_hit_o = unsent_entry != '0 || unsent_slot != '0;
 
   always_comb begin
     answer_hit_o = answer_sent_entry != '0 || answer_slot != '0;
@@ -302,8 +325,10 @@ module lnc_l2_recall #(
   logic send_load;
 
   assign send_line_o = send_recall.line;
-  assign send_load = (!rcl_valid_q || rcl_ready_i) && send_any && !send_block_i;
-  assign send_lost_o = send_load && send_recall.kind == RecallInvalidate;
+  // A recall settled in this cycle is not sent
+  assign send_load = (!rcl_valid_q || rcl_ready_i) && send_any && !send_block_i &&
+      !((answer_valid_i || unmark_valid_i) && send_recall.line == query_line_i);
+  assign send_lost_o = rcl_valid_q && rcl_ready_i && rcl_q.kind == RecallInvalidate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,12 +552,11 @@ module lnc_l2_recall #(
       if (scan_take_i) scan_busy_q <= 1'b1;
       if (scan_done_valid_i) begin
         scan_busy_q <= 1'b0;
-        owe_q[scan_done_set_i] <= 1'b0;
+        owe_q[scan_done_set_i] <= scan_keep_i;
       end
       if (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)) begin
         owe_q[mark_line_i[SetWidth-1:0]] <= 1'b1;
       end
-      if (found_valid_i) owe_q[found_line_i[SetWidth-1:0]] <= 1'b1;
     end
   end
 

@@ -31,6 +31,7 @@ module lnc_l2_table #(
   input  lnc_pkg::core_id_t                              outcome_id_i,
   input  lnc_l2_pkg::outcome_e                     outcome_i,
   input  lnc_pkg::msg_e                                  outcome_msg_i,
+  input  logic                                           outcome_lost_i,
   input  logic                                           wake_i,
   // A fill of a line: replay its waiting entries or answer them from the fill
   input  logic                                           fill_mark_valid_i,
@@ -38,6 +39,8 @@ module lnc_l2_table #(
   input  lnc_node_pkg::mshr_index_t                      fill_mark_mshr_i,
   input  logic                                           fill_mark_answer_i,
   output logic                                           answer_left_o,
+  input  logic                                           hold_valid_i,
+  input  lnc_pkg::line_addr_t                            hold_line_i,
   input  logic                                           fill_taken_valid_i,
   input  lnc_node_pkg::mshr_index_t                      fill_taken_mshr_i,
   output logic                                           fill_done_valid_o,
@@ -146,8 +149,10 @@ module lnc_l2_table #(
   logic miss_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
+    // No miss of a line whose fill is still answering, or it would merge too late
     assign miss_request[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss &&
-        !(miss_valid_q && miss_id_q == core_id_t'(entry));
+        !(miss_valid_q && miss_id_q == core_id_t'(entry)) &&
+        !(hold_valid_i && line[entry] == hold_line_i);
   end
 
   lnc_rr_arbiter #(
@@ -166,7 +171,8 @@ module lnc_l2_table #(
   // A fill mark in this cycle sends unoffered misses of its line back to a lookup
   logic miss_load;
   assign miss_load = (!miss_valid_q || miss_fire) && miss_any &&
-      !(fill_mark_valid_i && line[miss_next_id] == fill_mark_line_i);
+      !(fill_mark_valid_i && line[miss_next_id] == fill_mark_line_i) &&
+      !(hold_valid_i && line[miss_next_id] == hold_line_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,6 +291,8 @@ module lnc_l2_table #(
           default: begin
             phase_q[outcome_id_i] <= PhaseNeedMiss;
             bound_q[outcome_id_i] <= 1'b0;
+            // An Upgrade that finds no copy is answered with data
+            if (outcome_msg_i == MsgReadUnique || outcome_lost_i) lost_q[outcome_id_i] <= 1'b1;
           end
         endcase
         if (outcome_i == OutcomeRetry && answer_q[outcome_id_i]) begin
@@ -319,7 +327,7 @@ module lnc_l2_table #(
     end
     if (outcome_valid_i && outcome_i == OutcomeMiss) begin
       msg_q[outcome_id_i] <= (outcome_msg_i == MsgUpgrade &&
-                              (lost_q[outcome_id_i] || lost_hit[outcome_id_i])) ?
+                              (lost_q[outcome_id_i] || lost_hit[outcome_id_i] || outcome_lost_i)) ?
           MsgReadUnique : outcome_msg_i;
     end
   end
