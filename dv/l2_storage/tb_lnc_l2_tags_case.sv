@@ -1,5 +1,4 @@
-// Random test of lnc_l2_tags at one configuration against a set model with
-// its own tree pseudo-LRU
+// Random test of lnc_l2_tags at one configuration against a set model
 module tb_lnc_l2_tags_case #(
   parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
@@ -24,11 +23,12 @@ module tb_lnc_l2_tags_case #(
     bit          hit;
     int unsigned hit_way;
     line_state_e hit_state;
-    bit          victim_valid;
-    int unsigned victim_way;
+    bit          match[Ways];
     line_tag_t   tags[Ways];
     line_state_e states[Ways];
     bit          l1[Ways];
+    bit          l1_dirty[Ways];
+    bit          epoch[Ways];
   } expect_t;
 
   logic rst_n;
@@ -38,25 +38,25 @@ module tb_lnc_l2_tags_case #(
   logic lookup_valid;
   logic lookup_ready;
   line_addr_t lookup_line;
-  logic lookup_touch;
-  logic [Ways-1:0] lookup_exclude;
   logic result_valid;
   line_addr_t result_line;
   logic result_hit;
   logic [WayWidth-1:0] result_hit_way;
   line_state_e result_hit_state;
-  logic result_victim_valid;
-  logic [WayWidth-1:0] result_victim_way;
+  logic [Ways-1:0] result_match;
   logic [Ways-1:0][LineTagWidth-1:0] result_tags;
   line_state_e [Ways-1:0] result_states;
   logic [Ways-1:0] result_l1;
+  logic [Ways-1:0] result_l1_dirty;
+  logic [Ways-1:0] result_epoch;
   logic write_valid;
   logic write_ready;
   line_addr_t write_line;
   logic [WayWidth-1:0] write_way;
   line_state_e write_state;
   logic write_l1;
-  logic write_touch;
+  logic write_l1_dirty;
+  logic write_epoch;
 
   lnc_l2_tags #(
     .Cfg(Cfg)
@@ -69,44 +69,46 @@ module tb_lnc_l2_tags_case #(
     .lookup_valid_i       (lookup_valid),
     .lookup_ready_o       (lookup_ready),
     .lookup_line_i        (lookup_line),
-    .lookup_touch_i       (lookup_touch),
-    .lookup_exclude_i     (lookup_exclude),
     .result_valid_o       (result_valid),
     .result_line_o        (result_line),
     .result_hit_o         (result_hit),
     .result_hit_way_o     (result_hit_way),
     .result_hit_state_o   (result_hit_state),
-    .result_victim_valid_o(result_victim_valid),
-    .result_victim_way_o  (result_victim_way),
+    .result_match_o       (result_match),
     .result_tags_o        (result_tags),
     .result_states_o      (result_states),
     .result_l1_o          (result_l1),
+    .result_l1_dirty_o    (result_l1_dirty),
+    .result_epoch_o       (result_epoch),
     .write_valid_i        (write_valid),
     .write_ready_o        (write_ready),
     .write_line_i         (write_line),
     .write_way_i          (write_way),
     .write_state_i        (write_state),
     .write_l1_i           (write_l1),
-    .write_touch_i        (write_touch)
+    .write_l1_dirty_i     (write_l1_dirty),
+    .write_epoch_i        (write_epoch)
   );
 
-  // Reference set contents and one tree per set; tree[n] set means the
-  // victim lies in the upper half of node n's ways
+  // Reference set contents
   line_tag_t model_tag[Sets][Ways];
   line_state_e model_state[Sets][Ways];
   bit model_l1[Sets][Ways];
-  bit tree[Sets][Ways];
+  bit model_l1_dirty[Sets][Ways];
+  bit model_epoch[Sets][Ways];
   int unsigned busy_left;
   bit done_due;
   bit lookup_held;
   bit write_held;
 
   expect_t results[$];
+  line_addr_t pending_line;
+  bit pending;
   int unsigned cycle;
   int unsigned errors;
   int unsigned hits_checked;
   int unsigned misses_checked;
-  int unsigned tree_victims;
+  int unsigned forwarded;
   int unsigned resets;
   int unsigned clears;
 
@@ -133,64 +135,18 @@ module tb_lnc_l2_tags_case #(
         model_tag[set][way] = '0;
         model_state[set][way] = LineI;
         model_l1[set][way] = 0;
-        tree[set][way] = 0;
+        model_l1_dirty[set][way] = 0;
+        model_epoch[set][way] = 0;
       end
     end
     busy_left = Sets;
     done_due  = 0;
   endtask
 
-  task automatic touch(int unsigned set, int unsigned way);
-    int unsigned node = 1;
-    int unsigned low = 0;
-    int unsigned high = Ways;
-    while (high - low > 1) begin
-      int unsigned middle = (low + high) / 2;
-      if (way < middle) begin
-        tree[set][node] = 1;
-        high = middle;
-        node = 2 * node;
-      end else begin
-        tree[set][node] = 0;
-        low = middle;
-        node = 2 * node + 1;
-      end
-    end
-  endtask
-
-  function automatic bit any_eligible(bit eligible[Ways], int unsigned low, int unsigned high);
-    for (int unsigned way = low; way < high; way++) begin
-      if (eligible[way]) return 1;
-    end
-    return 0;
-  endfunction
-
-  function automatic int unsigned tree_victim(int unsigned set, bit eligible[Ways]);
-    int unsigned node = 1;
-    int unsigned low = 0;
-    int unsigned high = Ways;
-    while (high - low > 1) begin
-      int unsigned middle = (low + high) / 2;
-      bit go_high;
-      if (tree[set][node]) go_high = any_eligible(eligible, middle, high);
-      else go_high = !any_eligible(eligible, low, middle);
-      if (go_high) begin
-        low  = middle;
-        node = 2 * node + 1;
-      end else begin
-        high = middle;
-        node = 2 * node;
-      end
-    end
-    return low;
-  endfunction
-
-  function automatic expect_t predict(line_addr_t line, logic [Ways-1:0] exclude);
+  // A result holds every write accepted up to the cycle after its lookup
+  function automatic expect_t predict(line_addr_t line);
     expect_t item;
     int unsigned set = set_of(line);
-    bit eligible[Ways];
-    bit have_eligible = 0;
-    int free_way = -1;
     item.line = line;
     item.hit = 0;
     item.hit_way = 0;
@@ -199,19 +155,15 @@ module tb_lnc_l2_tags_case #(
       item.tags[way] = model_tag[set][way];
       item.states[way] = model_state[set][way];
       item.l1[way] = model_l1[set][way];
+      item.l1_dirty[way] = model_l1_dirty[set][way];
+      item.epoch[way] = model_epoch[set][way];
+      item.match[way] = model_tag[set][way] == tag_of(line) &&
+          (model_state[set][way] != LineI || model_l1[set][way]);
       if (model_state[set][way] != LineI && model_tag[set][way] == tag_of(line)) begin
         item.hit = 1;
         item.hit_way = way;
         item.hit_state = model_state[set][way];
       end
-      eligible[way] = !exclude[way];
-      have_eligible |= eligible[way];
-      if (eligible[way] && model_state[set][way] == LineI && free_way < 0) free_way = way;
-    end
-    item.victim_valid = have_eligible;
-    item.victim_way   = 0;
-    if (have_eligible) begin
-      item.victim_way = (free_way >= 0) ? free_way : tree_victim(set, eligible);
     end
     return item;
   endfunction
@@ -220,14 +172,13 @@ module tb_lnc_l2_tags_case #(
     clear = 1'b0;
     lookup_valid = 1'b0;
     lookup_line = '0;
-    lookup_touch = 1'b0;
-    lookup_exclude = '0;
     write_valid = 1'b0;
     write_line = '0;
     write_way = '0;
     write_state = LineI;
     write_l1 = 1'b0;
-    write_touch = 1'b0;
+    write_l1_dirty = 1'b0;
+    write_epoch = 1'b0;
   endtask
 
   task automatic check_outputs();
@@ -252,20 +203,10 @@ module tb_lnc_l2_tags_case #(
              ));
       end
       if (!item.hit && result_hit_state !== LineI) fail("miss with a state other than I");
-      if (result_victim_valid !== item.victim_valid ||
-          (item.victim_valid && result_victim_way !== WayWidth'(item.victim_way))) begin
-        fail($sformatf(
-             "line %h: victim %b way %0d, expected %b way %0d",
-             item.line,
-             result_victim_valid,
-             result_victim_way,
-             item.victim_valid,
-             item.victim_way
-             ));
-      end
       for (int way = 0; way < Ways; way++) begin
         if (result_tags[way] !== item.tags[way] || result_states[way] !== item.states[way] ||
-            result_l1[way] !== item.l1[way]) begin
+            result_l1[way] !== item.l1[way] || result_l1_dirty[way] !== item.l1_dirty[way] ||
+            result_epoch[way] !== item.epoch[way] || result_match[way] !== item.match[way]) begin
           fail($sformatf(
                "line %h way %0d: tag %h state %s l1 %b, expected %h %s %b",
                item.line,
@@ -296,15 +237,6 @@ module tb_lnc_l2_tags_case #(
     return make_line($urandom % Sets, line_tag_t'({$urandom, $urandom}));
   endfunction
 
-  function automatic logic [Ways-1:0] pick_exclude();
-    case ($urandom % 8)
-      0: return '1;
-      1, 2: return Ways'($urandom);
-      3: return ~(Ways'(1) << ($urandom % Ways));
-      default: return '0;
-    endcase
-  endfunction
-
   // A write keeps every line at most once per set
   task automatic pick_write(bit narrow);
     int unsigned set;
@@ -329,15 +261,14 @@ module tb_lnc_l2_tags_case #(
     write_way = way;
     write_state = (clash || $urandom % 8 == 0) ? LineI : line_state_e'(1 + $urandom % 3);
     write_l1 = $urandom;
-    write_touch = $urandom;
+    write_l1_dirty = $urandom;
+    write_epoch = $urandom;
   endtask
 
   task automatic drive(bit narrow, int unsigned lookup_percent, int unsigned write_percent);
     if (!lookup_held) begin
       lookup_valid = ($urandom % 100) < lookup_percent;
       lookup_line = pick_line(narrow);
-      lookup_touch = ($urandom % 4) != 0;
-      lookup_exclude = pick_exclude();
     end
     if (!write_held) begin
       write_valid = ($urandom % 100) < write_percent;
@@ -348,30 +279,35 @@ module tb_lnc_l2_tags_case #(
 
   task automatic sample ();
     bit expected_lookup_ready;
-    expected_lookup_ready = busy_left == 0 && !write_valid;
+    expected_lookup_ready = busy_left == 0;
     if (lookup_ready !== expected_lookup_ready)
       fail($sformatf("lookup_ready_o %b, expected %b", lookup_ready, expected_lookup_ready));
     if (write_ready !== (busy_left == 0)) fail($sformatf("write_ready_o %b", write_ready));
     lookup_held = lookup_valid && !lookup_ready;
     write_held  = write_valid && !write_ready;
 
-    if (lookup_valid && lookup_ready) begin
-      expect_t item = predict(lookup_line, lookup_exclude);
-      bit free_eligible = 0;
-      item.due = cycle + 2;
-      for (int way = 0; way < Ways; way++) begin
-        free_eligible |= item.states[way] == LineI && !lookup_exclude[way];
-      end
-      if (item.victim_valid && !free_eligible) tree_victims++;
-      results.push_back(item);
-      if (item.hit && lookup_touch) touch(set_of(lookup_line), item.hit_way);
-    end
     if (write_valid && write_ready) begin
       int unsigned set = set_of(write_line);
       model_tag[set][write_way] = tag_of(write_line);
       model_state[set][write_way] = write_state;
       model_l1[set][write_way] = write_l1;
-      if (write_touch) touch(set, write_way);
+      model_l1_dirty[set][write_way] = write_l1_dirty;
+      model_epoch[set][write_way] = write_epoch;
+    end
+    if (pending) begin
+      expect_t item = predict(pending_line);
+      item.due = cycle + 1;
+      results.push_back(item);
+      if (write_valid && write_ready && set_of(write_line) == set_of(pending_line)) forwarded++;
+    end
+    pending = lookup_valid && lookup_ready;
+    pending_line = lookup_line;
+    // A walk starting now leaves the lookup it meets with the old contents
+    if (clear && pending) begin
+      expect_t item = predict(pending_line);
+      item.due = cycle + 2;
+      results.push_back(item);
+      pending = 0;
     end
 
     // Walk bookkeeping for the next cycle
@@ -388,6 +324,7 @@ module tb_lnc_l2_tags_case #(
     rst_n = 1'b0;
     idle_inputs();
     results.delete();
+    pending = 0;
     lookup_held = 0;
     write_held  = 0;
     repeat (length) begin
@@ -455,18 +392,18 @@ module tb_lnc_l2_tags_case #(
       @(negedge clk_i);
     end
     if (results.size() != 0) fail("lookups never answered");
-    if (hits_checked < 200 || misses_checked < 200 || tree_victims < 50 || clears < 2) begin
+    if (hits_checked < 200 || misses_checked < 200 || forwarded < 50 || clears < 2) begin
       fail($sformatf(
-           "too little checked: %0d hits, %0d misses, %0d tree victims, %0d clears",
+           "too little checked: %0d hits, %0d misses, %0d forwarded writes, %0d clears",
            hits_checked,
            misses_checked,
-           tree_victims,
+           forwarded,
            clears
            ));
     end
     $display(
-        "l2_tags[%0d sets x %0d ways]: %0d hits, %0d misses, %0d tree victims, %0d clears, %0d resets, %0d errors",
-        Sets, Ways, hits_checked, misses_checked, tree_victims, clears, resets, errors);
+        "l2_tags[%0d sets x %0d ways]: %0d hits, %0d misses, %0d forwarded writes, %0d clears, %0d resets, %0d errors",
+        Sets, Ways, hits_checked, misses_checked, forwarded, clears, resets, errors);
     errors_o = errors;
     done_o   = 1'b1;
   end

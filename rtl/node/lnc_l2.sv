@@ -842,7 +842,11 @@ module lnc_l2 #(
               data_write = 1'b1;
             end
           end else if (result_states[match_way] == LineI && result_l1[match_way]) begin
-            // An L1 eviction crossing the recall of an invalidated copy
+            // An L1 eviction crossing the recall of an invalidated copy. Its
+            // data still goes to the array, where an owner reply that waits
+            // for a recall of the line will read it.
+            data_valid = core_rel.dirty;
+            data_write = 1'b1;
             if (!(answer_hit && answer_sent)) begin
               tag_write = 1'b1;
               tag_write_l1 = 1'b0;
@@ -1416,8 +1420,15 @@ module lnc_l2 #(
   else $error("lnc_l2: L1 release of line %h that the L2 does not hold", c_line_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c_valid_q && c_op_q == OpRelease && core_rel.dirty |->
-                   result_states[match_way] == LineM || answer_reply)
-  else $error("lnc_l2: dirty L1 data for line %h held %0d", c_line_q, result_states[match_way]);
+                   result_states[match_way] == LineM || answer_reply || line_locked)
+  else
+    $error(
+        "lnc_l2: dirty L1 data (release %0d) for line %h held %0d with L1 bit %b",
+        $sampled(core_rel.kind),
+        $sampled(c_line_q),
+        $sampled(result_states[match_way]),
+        $sampled(result_l1[match_way])
+    );
 
   // A fill in the pipeline is still offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)
