@@ -147,3 +147,157 @@ snoop unit (the response write into the trailing slot) and the send
 queue (insertion of a block or a notice). Insertion follows the stop's
 rules: an empty slot of the right kind that is not reserved for another
 stop, and never a slot that the node emptied in the same pass.
+
+The L2 pipeline
+---------------
+
+``lnc_l2`` is a pipeline that takes one operation a cycle and never
+stalls. An operation that cannot finish in its pass goes back to where it
+came from and is admitted again later. Core requests wait in the request
+table (``lnc_l2_table``, one entry per core id), and fills wait in the
+request engine, which keeps offering them. Snoop commands and releases
+always finish in their pass.
+
+Every operation takes the same five stages:
+
+=====  ===========  ===============================================================
+stage  name         work
+=====  ===========  ===============================================================
+A      admit        pick one operation, read the tag RAMs of its set
+B      compare      lay over the tag writes that the read missed, compare the tags
+C      decide       check hazards, choose a victim, write the tags, offer the
+                    directory update, start the data access, decide the outcome
+D      data         data array access
+R      respond      push the response, fill the owner-reply slot, or hand an
+                    evicted line to the write-back buffer
+=====  ===========  ===============================================================
+
+Stage C sees every tag write made before it, so two operations on one set
+or one line in consecutive cycles need no stall. The data array is read or
+written at stage C and its data comes out at stage R, one 512-bit line per
+cycle.
+
+Admission
+~~~~~~~~~
+
+A snoop command is admitted in the cycle it is offered (``snoop_cmd``
+ready is always high). Otherwise one of five sources is admitted by a
+rotating priority: releases, fills, core requests, recall scans and the
+flush walk. Within the core requests a second rotating priority picks among
+the ids, so no id waits behind lower ids. Operations that may change a state
+that probes can see (fills, everything but ReadShared, the flush walk) are
+admitted only two cycles before a hand-over cycle of their line's parity,
+because stage C must offer the directory update in that cycle. The L2
+predicts the hand-over cycle from the one three cycles earlier.
+
+Hazards
+~~~~~~~
+
+The snoop unit commits a probe's directory change before its command
+reaches the L2. A core request, or a fill or eviction that would change
+the directory, therefore treats a line as taken while the snoop lock names
+it or while a snoop command for it is in stages A or B. Core requests park
+and fills wait. This also keeps a store from hitting a line whose owner
+reply is being decided.
+
+A line is also locked while it has a recall entry or a parked owner reply,
+and core requests to it park. Releases take no lock.
+
+What parks and why
+~~~~~~~~~~~~~~~~~~
+
+==========================================  =====================================
+case                                        what happens
+==========================================  =====================================
+core request to a locked line               parks until the next wake-up
+response queue full                         parks
+E to M, CleanLine or FlushLine outside      goes back to the table and is picked
+its hand-over cycle                         again in an aligned cycle
+CleanLine or FlushLine whose line the L1    a recall is started, the request parks
+holds
+fill behind the fill barrier                stays in the request engine
+fill whose victim the L1 holds              a recall of the victim is started, the
+                                            fill waits
+fill whose victim needs room in the         the fill waits
+write-back buffer or send queue
+fill whose victim must first be evicted     the eviction takes this pass, the fill
+                                            installs in a later one
+owner reply whose line the L1 may hold      parks in its reply slot until the L1
+modified                                    answers
+==========================================  =====================================
+
+Parked core requests and waiting fills are woken by any event that may
+clear their condition (a snoop command or release passing, a response
+taken, a send, a fill, a lock), so the conditions are not tracked one by
+one.
+
+Recalls
+~~~~~~~
+
+Each tag entry holds, besides the tag and the state, an L1-presence bit
+``l1`` and a bit ``l1_dirty`` that says the L1 may hold the line modified.
+A sharer invalidation (or a give-up whose L1 copy is clean) sets the state
+to I and keeps ``l1`` set. Such a way owes the L1 a recall, stays
+allocated and is never chosen as a victim. The recall is sent from one of
+four recall entries (``lnc_l2_recall``). When no entry is free, only the
+mark in the tags and one bit per set remain, and a scan pass later reads
+the set and moves the mark into an entry. The backlog of recalls is
+therefore bounded by the lines of the L1 and never by a queue, and the
+recall channel may stay shut for any length of time.
+
+An owner reply that needs the L1's data takes one of two reply slots in
+command order and waits there for the answer. Replies leave in command
+order. ``reply room`` is high while a slot is free for a command that the
+snoop unit may still send. At most one recall of a line is out at a time,
+so an answer always names its recall. A recall is never sent while a
+response for its line is in the pipeline or the response queue.
+
+A release finishes in its own pass: a recall answer writes the line, frees
+its entry, applies the waiting reply's state change and hands the reply its
+data. An L1 eviction that crosses a recall not yet sent cancels it, and one
+that crosses a recall already sent leaves the answer to settle it.
+
+Fill barrier
+~~~~~~~~~~~~
+
+A fill or grant may not reach the core before the recalls that probes owed
+before it arrived are answered. Marks made by probes are counted in one of
+two epochs. A fill passes when no mark is counted and no invalidating probe
+has been seen for six cycles, so that any probe ahead of it has reached the
+tags. Otherwise the fill closes the current epoch six cycles after it first
+tries, and passes once every mark of the closed epoch is answered. Hits go
+on meanwhile, and marks made after the fill do not hold it.
+
+A fill installs its line and sends the waiting requests back to the
+pipeline, where they hit. Those requests stay bound to the fill's MSHR, so
+``fill done`` pulses only once the core has taken each of their responses,
+and the installed line is not chosen as a victim until then. A fill that is
+not kept (state I, a stale Read-Only fill, an error, or a grant for a line
+that is not held) stays in the request engine while its waiting requests
+pass the pipeline and are answered from the fill's data, and no miss of its
+line leaves the table meanwhile.
+
+Power hooks
+~~~~~~~~~~~
+
+``drain`` closes the core request channel. ``flush`` starts a walk that
+visits every way once, recalls the L1 where it holds the line, and evicts
+the line with a write-back (M), a notice (E) or nothing (S), one way per
+aligned pass while the write-back buffer and the send queue have room.
+Probes are handled throughout. ``cold_init`` clears the tags and, through
+its ``clear_i``, the snoop unit's dual tags and filter.
+
+==================  ==========================================================
+``power_o`` field   high when
+==================  ==========================================================
+``drained``         ``drain`` is high, no core request is in the L2, every MSHR
+                    is idle and the send queue and its staging registers are
+                    empty
+``flushed``         ``flush`` is high, the walk has passed every way and the
+                    send queue is empty
+``windows_closed``  the snoop unit has no transfer window open
+``cold_done``       ``cold_init`` is high and both tag walks have finished
+==================  ==========================================================
+
+AMO, LR and SC requests are answered with an error response, because the
+pipeline does not yet hand them to the atomics unit.
