@@ -28,6 +28,7 @@ node/lnc_l2_pkg.sv
 node/lnc_l2_table.sv
 node/lnc_l2_recall.sv
 node/lnc_l2_evict.sv
+node/lnc_l2_decide.sv
 node/lnc_l2.sv
 node/lnc_node.sv
 io/lnc_io_pkg.sv

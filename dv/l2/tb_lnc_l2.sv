@@ -787,7 +787,7 @@ module tb_lnc_l2;
           for (int w = 0; w < 8; w++)
             ways = {ways, $sformatf(" %0d:%0d%s", {dut.result_tags[w], dut.c_line_q[1:0]},
                                     dut.result_states[w], dut.result_l1[w] ? "*" : "")};
-          $display("      ways%s victim %0d write %b %0d way %0d state %0d dir %b %0d/%0d", ways, dut.victim_way,
+          $display("      ways%s victim %0d write %b %0d way %0d state %0d dir %b %0d/%0d", ways, dut.u_decide.victim_way,
                    dut.tag_write, dut.tag_write_line, dut.tag_write_way, dut.tag_write_state,
                    dut.dir_update_valid_o, dut.dir_update_o.op, dut.dir_update_o.line);
         end

@@ -80,7 +80,7 @@ module lnc_l2 #(
   localparam int unsigned L2WayWidth = $clog2(Ways);
   localparam int unsigned LineTagWidth = LineAddrWidth - SetWidth;
   localparam int unsigned ReplyEntries = 2;
-  localparam int unsigned SlotWidth = 1;
+  localparam int unsigned SlotWidth = ReplySlotWidth;
   localparam int unsigned RspDepth = 4;
   localparam int unsigned NumSources = 5;
   localparam int unsigned SourceRelease = 0;
@@ -92,28 +92,6 @@ module lnc_l2 #(
   typedef logic [L2WayWidth-1:0] l2_way_t;
   typedef logic [SetWidth-1:0] set_t;
 
-  typedef enum logic [1:0] {
-    DataNone    = 2'd0,
-    DataArray   = 2'd1,
-    DataRelease = 2'd2,
-    DataFill    = 2'd3
-  } data_sel_e;
-
-  // Work that the data stage finishes
-  typedef struct packed {
-    logic           resp;
-    core_response_t rsp;
-    line_addr_t     rsp_line;
-    logic           answer;
-    logic           reply;
-    logic [SlotWidth-1:0] reply_slot;
-    logic           reply_dirty;
-    logic           evict;
-    line_addr_t     evict_line;
-    logic           evict_notice;
-    logic           evict_keep_shared;
-    data_sel_e      data_sel;
-  } late_t;
 
   // Core port
   core_request_t core_req;
@@ -557,91 +535,6 @@ module lnc_l2 #(
     c_snoop_q <= b_snoop_q;
   end
 
-  // Compare-stage view of the set
-  set_t c_set;
-  logic c_parity;
-  logic hit_l1;
-  logic hit_l1_dirty;
-  logic [Ways-1:0] zombies;
-  logic zombie_match;
-  l2_way_t match_way;
-  logic snoop_hazard;
-  logic handover_ok;
-
-  assign c_set = c_line_q[SetWidth-1:0];
-  assign c_parity = line_parity(c_line_q);
-  assign hit_way = result_hit_way;
-  assign hit_state = result_hit ? result_states[hit_way] : LineI;
-  assign hit_l1 = result_l1[hit_way];
-  assign hit_l1_dirty = result_l1_dirty[hit_way];
-  assign handover_ok = handover_i[c_parity];
-
-  for (genvar way = 0; way < Ways; way++) begin : g_zombies
-    assign zombies[way] = result_states[way] == LineI && result_l1[way];
-  end
-
-  assign zombie_match = (result_match & zombies) != '0;
-
-  always_comb begin
-    match_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (result_match[way]) match_way = l2_way_t'(way);
-    end
-  end
-
-  // A snoop command decided before this operation but not yet applied
-  function automatic logic snoop_pending(line_addr_t line);
-    logic result;
-    result = (a_valid && a_op == OpSnoop && a_line == line) ||
-        (b_valid_q && b_op_q == OpSnoop && b_line_q == line);
-    for (int half = 0; half < 2; half++) begin
-      if (snoop_lock_i[half].valid && snoop_lock_i[half].line == line) result = 1'b1;
-    end
-    return result;
-  endfunction
-
-  logic victim_hazard;
-  logic walk_hazard;
-
-  assign snoop_hazard = snoop_pending(c_line_q);
-  assign victim_hazard = snoop_pending(victim_line);
-  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set});
-
-  // Victim choice: free ways first, then ways the L1 does not hold
-  logic [Ways-1:0] victim_eligible;
-  logic [Ways-1:0] victim_preferred;
-  logic [Ways-1:0] victim_free;
-  logic victim_valid;
-  l2_way_t victim_way;
-  logic plru_touch;
-  l2_way_t plru_touch_way;
-
-  assign victim_eligible = ~(zombies | busy_ways);
-  assign victim_preferred = victim_eligible & ~result_l1;
-  for (genvar way = 0; way < Ways; way++) begin : g_free
-    assign victim_free[way] = result_states[way] == LineI && !result_l1[way];
-  end
-
-  lnc_l2_plru #(
-    .Cfg(Cfg)
-  ) u_plru (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (tags_clear_busy),
-    .victim_set_i    (c_set),
-    .victim_free_i   (victim_free),
-    .victim_exclude_i((victim_preferred != '0) ? ~victim_preferred : ~victim_eligible),
-    .victim_valid_o  (victim_valid),
-    .victim_way_o    (victim_way),
-    .early_touch_i   (1'b0),
-    .early_set_i     ('0),
-    .early_way_i     ('0),
-    .late_touch_i    (plru_touch),
-    .late_set_i      (c_set),
-    .late_way_i      (plru_touch_way)
-  );
-
-  assign victim_line = {result_tags[victim_way], c_set};
 
   // Room for responses and evictions
   logic d_resp;
@@ -655,10 +548,8 @@ module lnc_l2 #(
 
   assign rsp_room = 32'(rsp_count) + 32'(d_resp) + 32'(r_resp) < RspDepth;
 
-  // Compare stage decisions
+  // Compare stage
   logic c_core;
-  logic c_dir_want;
-  logic c_dir_go;
   logic fill_take;
   logic fill_sleep;
   logic data_valid;
@@ -666,485 +557,120 @@ module lnc_l2 #(
   l2_way_t data_way;
   data_sel_e data_wsel;
   late_t c_late;
-  logic no_install;
-  line_state_e fill_state;
   logic resv_clear;
   line_addr_t resv_line;
   logic release_take;
-  logic walk_hold;
 
   assign c_core = c_valid_q && c_op_q == OpCore;
 
-  // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
-  // that crossed it, is answered with data
-  assign upgrade_lost = c_lost_q || !result_hit || !hit_l1;
-  assign no_install = fill_i.error ||
-      (!fill_i.grant && (fill_i.state == LineI ||
-                         (fill_i.state == LineS && mshr_stale_i[fill_i.mshr]))) ||
-      (fill_i.grant && !result_hit);
-  assign fill_state = fill_i.grant ? LineM : fill_i.state;
+  lnc_l2_decide #(
+    .Cfg(Cfg)
+  ) u_decide (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .clear_i           (tags_clear_busy),
+    .c_valid_q         (c_valid_q),
+    .c_op_q            (c_op_q),
+    .c_line_q          (c_line_q),
+    .c_id_q            (c_id_q),
+    .c_req_q           (c_req_q),
+    .c_snoop_q         (c_snoop_q),
+    .c_answer_q        (c_answer_q),
+    .c_lost_q          (c_lost_q),
+    .result_hit        (result_hit),
+    .result_hit_way    (result_hit_way),
+    .result_match      (result_match),
+    .result_tags       (result_tags),
+    .result_states     (result_states),
+    .result_l1         (result_l1),
+    .result_l1_dirty   (result_l1_dirty),
+    .result_epoch      (result_epoch),
+    .a_valid           (a_valid),
+    .a_op              (a_op),
+    .a_line            (a_line),
+    .b_valid_q         (b_valid_q),
+    .b_op_q            (b_op_q),
+    .b_line_q          (b_line_q),
+    .snoop_lock_i      (snoop_lock_i),
+    .handover_i        (handover_i),
+    .walk_way_q        (walk_way_q),
+    .busy_ways         (busy_ways),
+    .entry_ways        (entry_ways),
+    .line_locked       (line_locked),
+    .answer_hit        (answer_hit),
+    .answer_sent       (answer_sent),
+    .answer_reply      (answer_reply),
+    .answer_slot       (answer_slot),
+    .answer_kind       (answer_kind),
+    .answer_action     (answer_action),
+    .answer_dirty      (answer_dirty),
+    .cancel_hit        (cancel_hit),
+    .epoch             (epoch),
+    .recall_room       (recall_room),
+    .reply_tail        (reply_tail),
+    .victim_upgrade    (victim_upgrade),
+    .rsp_room          (rsp_room),
+    .room_wb           (room_wb),
+    .room_send         (room_send),
+    .fill_clear        (fill_clear),
+    .miss_valid_o      (miss_valid_o),
+    .miss_line         (miss_o.line),
+    .fill_i            (fill_i),
+    .mshr_stale_i      (mshr_stale_i),
+    .release_kind      (core_rel.kind),
+    .release_dirty     (core_rel.dirty),
+    .dir_update_ready_i(dir_update_ready_i),
+    .hit_way           (hit_way),
+    .hit_state         (hit_state),
+    .victim_line       (victim_line),
+    .tag_write         (tag_write),
+    .tag_write_line    (tag_write_line),
+    .tag_write_way     (tag_write_way),
+    .tag_write_state   (tag_write_state),
+    .tag_write_l1      (tag_write_l1),
+    .tag_write_l1_dirty(tag_write_l1_dirty),
+    .tag_write_epoch   (tag_write_epoch),
+    .data_valid        (data_valid),
+    .data_write        (data_write),
+    .data_way          (data_way),
+    .data_wsel         (data_wsel),
+    .dir_update_valid_o(dir_update_valid_o),
+    .dir_update_o      (dir_update_o),
+    .c_late            (c_late),
+    .outcome_valid     (outcome_valid),
+    .outcome           (outcome),
+    .outcome_msg       (outcome_msg),
+    .upgrade_lost      (upgrade_lost),
+    .mark_valid        (mark_valid),
+    .mark_way          (mark_way),
+    .unmark_valid      (unmark_valid),
+    .unmark_epoch      (unmark_epoch),
+    .recall_valid      (recall_valid),
+    .recall_line       (recall_line),
+    .recall_way        (recall_way),
+    .recall_kind       (recall_kind),
+    .found_valid       (found_valid),
+    .found_line        (found_line),
+    .found_way         (found_way),
+    .found_epoch       (found_epoch),
+    .scan_done         (scan_done),
+    .scan_keep         (scan_keep),
+    .answer_valid      (answer_valid),
+    .recall_cancel     (recall_cancel),
+    .reply_alloc       (reply_alloc),
+    .reply_park        (reply_park),
+    .reply_kind        (reply_kind),
+    .fill_check        (fill_check),
+    .fill_take         (fill_take),
+    .fill_sleep        (fill_sleep),
+    .fill_mark_valid   (fill_mark_valid),
+    .fill_mark_answer  (fill_mark_answer),
+    .resv_clear        (resv_clear),
+    .resv_line         (resv_line),
+    .release_take      (release_take),
+    .walk_next         (walk_next)
+  );
 
-  always_comb begin
-    tag_write = 1'b0;
-    tag_write_line = c_line_q;
-    tag_write_way = hit_way;
-    tag_write_state = hit_state;
-    tag_write_l1 = hit_l1;
-    tag_write_l1_dirty = hit_l1_dirty;
-    tag_write_epoch = result_epoch[hit_way];
-    data_valid = 1'b0;
-    data_write = 1'b0;
-    data_way = hit_way;
-    data_wsel = DataRelease;
-    c_dir_want = 1'b0;
-    dir_update_o = '{op: DirState, line: c_line_q, way: way_t'(hit_way), state: LineM};
-    c_late = '0;
-    c_late.rsp = '{id: c_id_q, kind: RspFill, state: LineS, sc_fail: 1'b0, data: '0};
-    c_late.rsp_line = c_line_q;
-    c_late.reply_slot = reply_tail;
-    c_late.evict_line = c_line_q;
-    outcome_valid = c_core;
-    outcome = OutcomeRetry;
-    outcome_msg = MsgReadShared;
-    mark_valid = 1'b0;
-    mark_way = hit_way;
-    unmark_valid = 1'b0;
-    unmark_epoch = 1'b0;
-    recall_valid = 1'b0;
-    recall_line = c_line_q;
-    recall_way = hit_way;
-    recall_kind = RecallInvalidate;
-    found_valid = 1'b0;
-    found_line = c_line_q;
-    found_way = '0;
-    found_epoch = 1'b0;
-    scan_done = 1'b0;
-    scan_keep = 1'b0;
-    answer_valid = 1'b0;
-    recall_cancel = 1'b0;
-    reply_alloc = 1'b0;
-    reply_park = 1'b0;
-    reply_kind = RecallInvalidate;
-    fill_check = 1'b0;
-    fill_take = 1'b0;
-    fill_sleep = 1'b0;
-    fill_mark_valid = 1'b0;
-    fill_mark_answer = 1'b0;
-    plru_touch = 1'b0;
-    plru_touch_way = hit_way;
-    resv_clear = 1'b0;
-    resv_line = c_line_q;
-    release_take = 1'b0;
-    walk_next = 1'b0;
-    walk_hold = 1'b0;
-
-    if (c_valid_q) begin
-      unique case (c_op_q)
-        // Snoop commands finish here; only a reply that needs the L1's data waits
-        OpSnoop: begin
-          if (!c_snoop_q.need_data) begin
-            tag_write = result_hit;
-            tag_write_state = LineI;
-            tag_write_l1_dirty = 1'b0;
-            tag_write_epoch = epoch;
-            mark_valid = result_hit && hit_l1;
-            resv_clear = 1'b1;
-          end else begin
-            reply_alloc = 1'b1;
-            unique case (c_snoop_q.action)
-              SnoopShare: reply_kind = RecallShare;
-              SnoopFetch: reply_kind = RecallFetch;
-              default: reply_kind = RecallInvalidate;
-            endcase
-            if (result_hit && hit_l1 && hit_l1_dirty) begin
-              reply_park = 1'b1;
-            end else begin
-              data_valid = result_hit;
-              c_late.reply = 1'b1;
-              c_late.reply_dirty = hit_state == LineM;
-              c_late.data_sel = result_hit ? DataArray : DataNone;
-              unique case (c_snoop_q.action)
-                SnoopShare: begin
-                  tag_write = result_hit;
-                  tag_write_state = LineS;
-                end
-                SnoopFetch: ;
-                default: begin
-                  tag_write = result_hit;
-                  tag_write_state = LineI;
-                  tag_write_l1_dirty = 1'b0;
-                  tag_write_epoch = epoch;
-                  mark_valid = result_hit && hit_l1;
-                  resv_clear = 1'b1;
-                end
-              endcase
-            end
-          end
-        end
-
-        // Releases write their line in their own pass
-        OpRelease: begin
-          release_take = 1'b1;
-          tag_write_way = match_way;
-          data_way = match_way;
-          tag_write_state = result_states[match_way];
-          tag_write_l1 = result_l1[match_way];
-          tag_write_l1_dirty = result_l1_dirty[match_way];
-          tag_write_epoch = result_epoch[match_way];
-          if (core_rel.kind inside {ReleaseAck, ReleaseData} ||
-              (cancel_hit && !(result_states[match_way] == LineI && result_l1[match_way]))) begin
-            // A recall answer, or an L1 eviction that makes a recall not yet
-            // sent unnecessary, settles the recall and any reply waiting on it
-            answer_valid = 1'b1;
-            recall_cancel = !(core_rel.kind inside {ReleaseAck, ReleaseData});
-            tag_write = result_match != '0;
-            if (core_rel.dirty && result_states[match_way] != LineI) begin
-              tag_write_state = LineM;
-            end
-            unique case (answer_kind)
-              RecallShare: tag_write_l1_dirty = 1'b0;
-              RecallFetch: ;
-              default: begin
-                tag_write_l1 = 1'b0;
-                tag_write_l1_dirty = 1'b0;
-              end
-            endcase
-            if (recall_cancel) begin
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-            end
-            if (answer_reply) begin
-              // The owner reply that waited for this answer leaves now. A
-              // sharer invalidation that came in meanwhile keeps the line invalid.
-              c_late.reply = 1'b1;
-              c_late.reply_slot = answer_slot;
-              c_late.reply_dirty = answer_dirty || result_states[match_way] == LineM ||
-                  core_rel.dirty;
-              if (answer_action == RecallShare && result_states[match_way] != LineI) begin
-                tag_write_state = LineS;
-              end
-              if (answer_action == RecallInvalidate) begin
-                tag_write_state = LineI;
-                tag_write_l1 = 1'b0;
-                resv_clear = 1'b1;
-              end
-              if (core_rel.dirty) begin
-                data_valid = tag_write_state != LineI;
-                data_write = 1'b1;
-                c_late.data_sel = DataRelease;
-                c_late.answer = 1'b1;
-              end else begin
-                data_valid = 1'b1;
-                c_late.data_sel = DataArray;
-              end
-            end else if (core_rel.dirty) begin
-              data_valid = 1'b1;
-              data_write = 1'b1;
-            end
-          end else if (result_states[match_way] == LineI && result_l1[match_way]) begin
-            // An L1 eviction crossing the recall of an invalidated copy. Its
-            // data still goes to the array, where an owner reply that waits
-            // for a recall of the line will read it.
-            data_valid = core_rel.dirty;
-            data_write = 1'b1;
-            if (!(answer_hit && answer_sent)) begin
-              tag_write = 1'b1;
-              tag_write_l1 = 1'b0;
-              unmark_valid = 1'b1;
-              unmark_epoch = result_epoch[match_way];
-            end
-          end else begin
-            tag_write = result_match != '0;
-            tag_write_l1 = 1'b0;
-            tag_write_l1_dirty = 1'b0;
-            data_valid = core_rel.kind == ReleaseWriteBack && core_rel.dirty;
-            data_write = 1'b1;
-          end
-        end
-
-        // Fills install in a hand-over cycle, after any eviction of their way
-        OpFill: begin
-          fill_check = 1'b1;
-          if (!fill_clear || (miss_valid_o && miss_o.line == fill_i.line)) begin
-            fill_sleep = 1'b1;
-          end else if (no_install) begin
-            fill_mark_valid = 1'b1;
-            fill_mark_answer = 1'b1;
-          end else if (!handover_ok || snoop_hazard || zombie_match) begin
-            fill_sleep = 1'b1;
-          end else if (result_hit) begin
-            c_dir_want = fill_state != hit_state;
-            dir_update_o.state = fill_state;
-            if (!c_dir_want || dir_update_ready_i) begin
-              fill_take = 1'b1;
-              tag_write = 1'b1;
-              tag_write_state = fill_state;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = !fill_i.grant;
-              data_write = 1'b1;
-              data_wsel = DataFill;
-              plru_touch = 1'b1;
-            end
-          end else if (!victim_valid) begin
-            fill_sleep = 1'b1;
-          end else if (victim_free[victim_way]) begin
-            c_dir_want = 1'b1;
-            dir_update_o = '{op: DirFill, line: c_line_q, way: way_t'(victim_way),
-                             state: fill_state};
-            if (dir_update_ready_i) begin
-              fill_take = 1'b1;
-              tag_write = 1'b1;
-              tag_write_way = victim_way;
-              tag_write_state = fill_state;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = 1'b1;
-              data_write = 1'b1;
-              data_way = victim_way;
-              data_wsel = DataFill;
-              plru_touch = 1'b1;
-              plru_touch_way = victim_way;
-            end
-          end else if (victim_upgrade) begin
-            plru_touch = 1'b1;
-            plru_touch_way = victim_way;
-            fill_sleep = 1'b1;
-          end else if (result_l1[victim_way]) begin
-            recall_valid = recall_room;
-            recall_line = victim_line;
-            recall_way = victim_way;
-            fill_sleep = 1'b1;
-          end else if (!victim_hazard && (result_states[victim_way] != LineM || room_wb) &&
-                       (result_states[victim_way] == LineS || room_send)) begin
-            c_dir_want = 1'b1;
-            dir_update_o = '{op: DirEvict, line: victim_line, way: way_t'(victim_way),
-                             state: result_states[victim_way]};
-            if (dir_update_ready_i) begin
-              tag_write = 1'b1;
-              tag_write_line = victim_line;
-              tag_write_way = victim_way;
-              tag_write_state = LineI;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = result_states[victim_way] == LineM;
-              data_way = victim_way;
-              c_late.evict = result_states[victim_way] != LineS;
-              c_late.evict_line = victim_line;
-              c_late.evict_notice = result_states[victim_way] == LineE;
-              c_late.data_sel = DataArray;
-              resv_clear = 1'b1;
-              resv_line = victim_line;
-            end
-          end else begin
-            fill_sleep = 1'b1;
-          end
-          if (fill_take) begin
-            fill_mark_valid = 1'b1;
-          end
-        end
-
-        // Core requests: hits answer here, everything else goes back to the table
-        OpCore: begin
-          c_late.rsp.kind = RspError;
-          c_late.rsp.state = LineI;
-          if (c_answer_q) begin
-            c_late.data_sel = DataFill;
-            outcome = OutcomeRespond;
-            if (fill_i.error || c_req_q.op inside {CoreAmo, CoreLoadReserved,
-                                                  CoreStoreConditional}) begin
-              c_late.rsp.kind = RspError;
-            end else if (c_req_q.op inside {CoreCleanLine, CoreFlushLine}) begin
-              c_late.rsp.kind = RspDone;
-            end else if (c_req_q.op == CoreReadShared && !fill_i.grant) begin
-              c_late.rsp.kind = RspFill;
-            end else begin
-              outcome = OutcomeRetry;
-            end
-            if (outcome == OutcomeRespond && !rsp_room) outcome = OutcomePark;
-            c_late.resp = outcome == OutcomeRespond;
-            c_late.answer = 1'b1;
-          end else if (snoop_hazard || line_locked) begin
-            outcome = OutcomePark;
-          end else begin
-            unique case (c_req_q.op)
-              CoreReadShared: begin
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (rsp_room) begin
-                  outcome = OutcomeRespond;
-                  c_late.rsp.kind = RspFill;
-                  c_late.rsp.state = LineS;
-                end else begin
-                  outcome = OutcomePark;
-                end
-              end
-              CoreReadUnique, CoreUpgrade: begin
-                c_late.rsp.state = LineM;
-                c_late.rsp.kind = (c_req_q.op == CoreUpgrade && !upgrade_lost) ? RspGrant : RspFill;
-                outcome_msg = MsgReadUnique;
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (hit_state == LineS) begin
-                  outcome = OutcomeMiss;
-                  outcome_msg = MsgUpgrade;
-                end else if (!rsp_room) begin
-                  outcome = OutcomePark;
-                end else if (hit_state == LineM) begin
-                  outcome = OutcomeRespond;
-                end else if (handover_ok) begin
-                  // E to M is a state change that probes must see
-                  c_dir_want = 1'b1;
-                  if (dir_update_ready_i) outcome = OutcomeRespond;
-                end
-              end
-              CoreCleanLine: begin
-                outcome_msg = MsgCleanLine;
-                c_late.rsp.kind = RspDone;
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (!rsp_room) begin
-                  outcome = OutcomePark;
-                end else if (hit_state != LineM) begin
-                  outcome = OutcomeRespond;
-                end else if (hit_l1_dirty) begin
-                  recall_valid = recall_room;
-                  recall_kind = RecallShare;
-                  outcome = OutcomePark;
-                end else if (!room_wb || !room_send) begin
-                  outcome = OutcomePark;
-                end else if (handover_ok) begin
-                  c_dir_want = 1'b1;
-                  dir_update_o.state = LineS;
-                  if (dir_update_ready_i) outcome = OutcomeRespond;
-                end
-                if (outcome == OutcomeRespond && hit_state == LineM) begin
-                  tag_write = 1'b1;
-                  tag_write_state = LineS;
-                  data_valid = 1'b1;
-                  c_late.evict = 1'b1;
-                  c_late.evict_keep_shared = 1'b1;
-                  c_late.data_sel = DataArray;
-                end
-              end
-              CoreFlushLine: begin
-                outcome_msg = MsgFlushLine;
-                c_late.rsp.kind = RspDone;
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (hit_l1) begin
-                  recall_valid = recall_room;
-                  outcome = OutcomePark;
-                end else if (!rsp_room || (hit_state == LineM && !room_wb) ||
-                             (hit_state != LineS && !room_send)) begin
-                  outcome = OutcomePark;
-                end else if (handover_ok) begin
-                  c_dir_want = 1'b1;
-                  dir_update_o = '{op: DirEvict, line: c_line_q, way: way_t'(hit_way),
-                                   state: hit_state};
-                  if (dir_update_ready_i) begin
-                    outcome = (hit_state == LineS) ? OutcomeMiss : OutcomeRespond;
-                    tag_write = 1'b1;
-                    tag_write_state = LineI;
-                    tag_write_l1 = 1'b0;
-                    tag_write_l1_dirty = 1'b0;
-                    data_valid = hit_state == LineM;
-                    c_late.evict = hit_state != LineS;
-                    c_late.evict_notice = hit_state == LineE;
-                    c_late.data_sel = (hit_state == LineM) ? DataArray : DataNone;
-                    resv_clear = 1'b1;
-                  end
-                end
-              end
-              default: begin
-                outcome = rsp_room ? OutcomeRespond : OutcomePark;
-              end
-            endcase
-            if (outcome == OutcomeRespond &&
-                c_req_q.op inside {CoreReadShared, CoreReadUnique, CoreUpgrade}) begin
-              tag_write = 1'b1;
-              tag_write_l1 = 1'b1;
-              tag_write_l1_dirty = hit_l1_dirty || c_req_q.op != CoreReadShared;
-              if (c_req_q.op != CoreReadShared) tag_write_state = LineM;
-              data_valid = 1'b1;
-              c_late.data_sel = DataArray;
-              plru_touch = 1'b1;
-            end
-            c_late.resp = outcome == OutcomeRespond;
-          end
-        end
-
-        // A scan fetches one mark that found no recall entry. The set stays
-        // marked while a mark waits behind a reply or more marks remain.
-        OpScan: begin
-          scan_done = 1'b1;
-          for (int way = Ways - 1; way >= 0; way--) begin
-            if (zombies[way] && !busy_ways[way]) begin
-              found_valid = recall_room;
-              found_way = l2_way_t'(way);
-              found_line = {result_tags[way], c_set};
-              found_epoch = result_epoch[way];
-            end
-          end
-          for (int way = 0; way < Ways; way++) begin
-            if (zombies[way] && !entry_ways[way] && !(found_valid && found_way == l2_way_t'(way))) begin
-              scan_keep = 1'b1;
-            end
-          end
-        end
-
-        // Flush walk: recall, then write back, notice or drop one way
-        OpWalk: begin
-          walk_hold = 1'b1;
-          if (result_states[walk_way_q] == LineI) begin
-            walk_hold = zombies[walk_way_q];
-          end else if (result_l1[walk_way_q]) begin
-            recall_valid = recall_room && !busy_ways[walk_way_q];
-            recall_line = {result_tags[walk_way_q], c_set};
-            recall_way = walk_way_q;
-          end else if (handover_ok && !walk_hazard &&
-                       (result_states[walk_way_q] != LineM || room_wb) &&
-                       (result_states[walk_way_q] == LineS || room_send)) begin
-            c_dir_want = 1'b1;
-            dir_update_o = '{op: DirEvict, line: {result_tags[walk_way_q], c_set},
-                             way: way_t'(walk_way_q), state: result_states[walk_way_q]};
-            if (dir_update_ready_i) begin
-              walk_hold = 1'b0;
-              tag_write = 1'b1;
-              tag_write_line = {result_tags[walk_way_q], c_set};
-              tag_write_way = walk_way_q;
-              tag_write_state = LineI;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = result_states[walk_way_q] == LineM;
-              data_way = walk_way_q;
-              c_late.evict = result_states[walk_way_q] != LineS;
-              c_late.evict_line = {result_tags[walk_way_q], c_set};
-              c_late.evict_notice = result_states[walk_way_q] == LineE;
-              c_late.data_sel = DataArray;
-              resv_clear = 1'b1;
-              resv_line = {result_tags[walk_way_q], c_set};
-            end
-          end
-          walk_next = !walk_hold;
-        end
-
-        default: ;
-      endcase
-    end
-
-    // A state change offered to the snoop unit goes ahead only when taken
-    c_dir_go = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line) && dir_update_ready_i;
-    if (c_core && c_dir_want && !c_dir_go && outcome == OutcomeRespond) outcome = OutcomeRetry;
-    if (c_core && c_dir_want && outcome == OutcomeRetry && c_req_q.op != CoreReadShared) begin
-      tag_write = 1'b0;
-      data_valid = 1'b0;
-      c_late.evict = 1'b0;
-      c_late.resp = 1'b0;
-      resv_clear = 1'b0;
-    end
-  end
-
-  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line);
 
   // Data array, one line access per cycle from the compare stage
   logic data_ready;
@@ -1165,7 +691,7 @@ module lnc_l2 #(
     .core_ready_o      (data_ready),
     .core_write_i      (data_write),
     .core_word_i       (1'b0),
-    .core_set_i        (c_set),
+    .core_set_i        (c_line_q[SetWidth-1:0]),
     .core_way_i        (data_way),
     .core_wdata_i      (data_wdata),
     .core_word_index_i ('0),
@@ -1406,29 +932,6 @@ module lnc_l2 #(
                    rsp_push |-> rsp_count < 3'(RspDepth) || rsp_pop)
   else $error("lnc_l2: response queue overflow");
 
-  // Directory updates only in the hand-over cycle of their line's parity
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dir_update_valid_o |-> handover_i[line_parity(dir_update_o.line)]);
-
-  // Snoop commands name lines the L2 holds, releases lines the L1 holds
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpSnoop |-> result_hit &&
-                   way_t'(hit_way) == c_snoop_q.way)
-  else $error("lnc_l2: snoop command for line %h that the L2 does not hold", c_line_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpRelease |-> $onehot(result_match))
-  else $error("lnc_l2: L1 release of line %h that the L2 does not hold", c_line_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpRelease && core_rel.dirty |->
-                   result_states[match_way] == LineM || answer_reply || line_locked)
-  else
-    $error(
-        "lnc_l2: dirty L1 data (release %0d) for line %h held %0d with L1 bit %b",
-        $sampled(core_rel.kind),
-        $sampled(c_line_q),
-        $sampled(result_states[match_way]),
-        $sampled(result_l1[match_way])
-    );
 
   // A fill in the pipeline is still offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,4 +20,30 @@ package lnc_l2_pkg;
     OpWalk    = 3'd6
   } op_e;
 
+  // Source of the line that the data stage hands on
+  typedef enum logic [1:0] {
+    DataNone    = 2'd0,
+    DataArray   = 2'd1,
+    DataRelease = 2'd2,
+    DataFill    = 2'd3
+  } data_sel_e;
+
+  localparam int unsigned ReplySlotWidth = 1;
+
+  // Work that the data stage finishes
+  typedef struct packed {
+    logic                       resp;
+    lnc_pkg::core_response_t    rsp;
+    lnc_pkg::line_addr_t        rsp_line;
+    logic                       answer;
+    logic                       reply;
+    logic [ReplySlotWidth-1:0]  reply_slot;
+    logic                       reply_dirty;
+    logic                       evict;
+    lnc_pkg::line_addr_t        evict_line;
+    logic                       evict_notice;
+    logic                       evict_keep_shared;
+    data_sel_e                  data_sel;
+  } late_t;
+
 endpackage
