@@ -124,6 +124,8 @@ module tb_lnc_l2;
   int unsigned snoop_peak = 0;
   int unsigned lock_cycles = 0;
   int unsigned min_cycles = 0;
+  bit flush_end;
+  bit flushing;
   bit trace;
   int trace_line = -1;
 
@@ -746,6 +748,8 @@ module tb_lnc_l2;
     void'($value$plusargs("rcl_stall=%d", rcl_stall));
     void'($value$plusargs("lock_cycles=%d", lock_cycles));
     void'($value$plusargs("min_cycles=%d", min_cycles));
+    flush_end = $test$plusargs("flush_end");
+    flushing = 1'b0;
     trace = $test$plusargs("trace_cycles");
     void'($value$plusargs("trace_line=%d", trace_line));
     for (int line = 0; line < Lines; line++) begin
@@ -889,8 +893,18 @@ module tb_lnc_l2;
       send_ready <= $urandom_range(99) >= send_stall;
       dir_ready <= 1'b1;
 
-      if (issued >= requests_target && responses + 0 == issued_done() && hs_idle && !snoop_waiting &&
-          !lock_active && !(snoop_cmd_valid && !hs_snoop_cmd) && fill_mshr < 0) break;
+      if (issued >= requests_target && responses + 0 == issued_done() && !snoop_waiting &&
+          !lock_active && !(snoop_cmd_valid && !hs_snoop_cmd) && fill_mshr < 0) begin
+        // With +flush_end the node is drained and flushed, with probes still coming
+        if (!flush_end && hs_idle) break;
+        if (flush_end && !flushing) begin
+          flushing = 1'b1;
+          power.drain <= 1'b1;
+          power.flush <= 1'b1;
+          last_progress = cycle;
+        end
+        if (flushing && flushed && hs_idle && rcl_queue.size() == 0 && !core_req.rel_valid) break;
+      end
       if (cycle > cycles_limit || cycle - last_progress > 3000) begin
         $display("fill %b answering %b sleep %b miss_valid %b recalls queued %0d", fill_valid,
                  dut.fill_answering_q, dut.fill_sleep_q, miss_valid, rcl_queue.size());
@@ -901,6 +915,15 @@ module tb_lnc_l2;
     end
 
     if (cycle < min_cycles) fail($sformatf("ran %0d cycles, fewer than %0d", cycle, min_cycles));
+    // After the flush no line is left in the L2 or the L1, and memory holds every value
+    if (flush_end) begin
+      for (int line = 0; line < Lines; line++) begin
+        if (dual_state[line] != LineI) fail($sformatf("line %0d left in state %0d by the flush", line,
+                                                      dual_state[line]));
+        if (l1_state[line] != LineI) fail($sformatf("line %0d left in the L1 by the flush", line));
+        if (memory[line] != latest[line]) fail($sformatf("line %0d not written back by the flush", line));
+      end
+    end
     if (rcl_stall != 0 && stall_responses == 0)
       fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)
