@@ -54,7 +54,10 @@ row ``s x (ways / B) + w / B``, where *B* is the bank count.
 The core side and the snoop side each offer one access per cycle. They go
 ahead together when they name different banks. When they name the same
 bank, the snoop read wins, ``core_ready_o`` is low and ``bank_conflict_o``
-is high. The snoop side has no ready signal and is never refused.
+is high. The snoop side has no ready signal and is never refused. The L2
+pipeline uses only the core side, one line read or write per cycle from its
+compare stage, and reads owner replies through it too, so it never meets a
+bank conflict.
 
 Requests are registered before they reach the RAMs, so read data comes out
 two cycles after the request is accepted, combinationally from the RAM
@@ -108,75 +111,80 @@ sees every write accepted in an earlier cycle, word writes included.
 Core-side tags
 --------------
 
-Each way has its own one-port RAM of ``l2_sets`` entries holding the line
-tag, the state (``line_state_e``) and the L1-presence bit. A lookup reads
-all ways of one set, and a write touches only its way's RAM. At full size
-that is eight ``fakeram7_256x32`` macros. At the layout size each way RAM
-is 32 x 32 bits and stays in flops.
+Each way has its own RAM of ``l2_sets`` entries (``lnc_sram_1r1w``) holding
+the line tag, the state (``line_state_e``), the L1-presence bit ``l1``, the
+bit ``l1_dirty`` (the L1 may hold the line modified) and the epoch of an
+owed recall. A lookup reads all ways of one set, and a write touches only
+its way's RAM, so a read and a write may go ahead in the same cycle. At the
+layout size each way RAM is 32 x 37 bits and stays in flops.
 
-A lookup accepted in cycle *c* reads the RAMs in *c*, compares and picks a
-victim in *c+1*, and shows its registered result in *c+2*. The result
-reflects every write and every pseudo-LRU touch accepted before *c*. A way
-hits when its state is not I and its tag matches, and no set may hold a
-line in two ways (this is asserted). A write takes priority over a lookup,
-so ``lookup_ready_o`` is low while ``write_valid_i`` is high, and both
-ports are refused during the walk. The walk writes tag 0, state I and L1
-bit 0 into every way, one set per cycle, and zeroes the pseudo-LRU state.
+A lookup accepted in cycle *c* reads the RAMs in *c*, compares in *c+1* and
+shows its registered result in *c+2*. The result reflects every write
+accepted up to and including cycle *c+1*: the writes of *c* and *c+1*,
+which the RAM read cannot see, are laid over the read data before the
+compare. A way hits when its state is not I and its tag matches. A way
+matches when its tag matches and it is either valid or still marked as
+held by the L1, which is how an owed recall finds its way. No set may hold
+a line in two valid ways (this is asserted). Both ports are refused during
+the walk, which writes zero (tag 0, state I, no L1 bits) into every way,
+one set per cycle.
 
 ===========================  ====  ========================================
 port                         dir   meaning
 ===========================  ====  ========================================
 ``lookup_valid_i``           in    lookup request
-``lookup_ready_o``           out   lookup accepted this cycle
+``lookup_ready_o``           out   lookup accepted (low during the walk)
 ``lookup_line_i``            in    line address
-``lookup_touch_i``           in    make the hit way most recently used
-``lookup_exclude_i``         in    ways the victim must not be
 ``result_valid_o``           out   result of the lookup accepted two
                                    cycles earlier
 ``result_line_o``            out   its line address
-``result_hit_o``             out   the line is present
+``result_hit_o``             out   the line is present and valid
 ``result_hit_way_o``         out   way that holds it
 ``result_hit_state_o``       out   its state, I on a miss
-``result_victim_valid_o``    out   some way was not excluded
-``result_victim_way_o``      out   way to replace
+``result_match_o``           out   ways whose tag matches and that are
+                                   valid or held by the L1
 ``result_tags_o``            out   tag of every way of the set
 ``result_states_o``          out   state of every way
 ``result_l1_o``              out   L1-presence bit of every way
+``result_l1_dirty_o``        out   L1-dirty bit of every way
+``result_epoch_o``           out   recall epoch of every way
 ``write_valid_i``            in    write of one way
 ``write_ready_o``            out   write accepted (low during the walk)
 ``write_line_i``             in    line address (set and tag)
 ``write_way_i``              in    way
 ``write_state_i``            in    new state
 ``write_l1_i``               in    new L1-presence bit
-``write_touch_i``            in    make the way most recently used
+``write_l1_dirty_i``         in    new L1-dirty bit
+``write_epoch_i``            in    new recall epoch
 ===========================  ====  ========================================
 
-The whole set comes back with every result, so the power manager's flush
-walk and the eviction path can read any way without a second access.
+The whole set comes back with every result, so the flush walk and the
+eviction path can read any way without a second access.
 
 Replacement
 ~~~~~~~~~~~
 
-Each set has a tree of ``ways - 1`` bits in flops (1,792 bits at full
-size). Node 1 is the root and node *n* has children *2n* (lower half of its
-ways) and *2n+1* (upper half). A set bit means the victim lies in the upper
-half. A touch walks from the root to the touched way and points every node
-on the way away from it. A lookup hit with ``lookup_touch_i`` touches in
-the cycle after acceptance, and a write with ``write_touch_i`` touches in
-its own cycle. Both can land in one cycle, and the write, which was
-accepted later, is applied on top.
+The L2 pipeline keeps the pseudo-LRU state (``lnc_l2_plru``) and chooses
+victims at its compare stage. Each set has a tree of ``ways - 1`` bits in
+flops (1,792 bits at full size). Node 1 is the root and node *n* has
+children *2n* (lower half of its ways) and *2n+1* (upper half). A set bit
+means the victim lies in the upper half. A touch walks from the root to
+the touched way and points every node on the way away from it.
 
 The victim is chosen in this order:
 
-1. A way in ``lookup_exclude_i`` is never chosen. If every way is excluded,
-   ``result_victim_valid_o`` is low.
-2. Otherwise the lowest-numbered way in state I that is not excluded.
+1. A way in ``victim_exclude_i`` is never chosen. If every way is
+   excluded, ``victim_valid_o`` is low.
+2. Otherwise the lowest-numbered free way (``victim_free_i``) that is not
+   excluded.
 3. Otherwise the way the tree points at. At each node the walk follows the
    bit unless that half holds no eligible way, in which case it takes the
    other half.
 
 For example, with all eight ways valid and a zeroed tree, the victim is way
 0. A touch of way 0 sets nodes 1, 2 and 4, and the next victim is way 4.
+The pipeline excludes ways that owe a recall or have one in flight, and
+ways the L1 holds unless no other way is left.
 
 Dual tags
 ---------
