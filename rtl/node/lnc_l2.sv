@@ -7,67 +7,67 @@
 // admitted again: core requests to the request table, fills to the request
 // engine, which holds them. Snoop commands and releases always finish.
 module lnc_l2 #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter lnc_pkg::stop_id_t StopId = '0,
-  parameter type core_req_t = lnc_pkg::core_req_t,
-  parameter type core_rsp_t = lnc_pkg::core_rsp_t,
-  localparam int unsigned Mshrs = Cfg.num_mshrs
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = '0,
+    parameter type core_req_t = lnc_pkg::core_req_t,
+    parameter type core_rsp_t = lnc_pkg::core_rsp_t,
+    localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
-  input  logic                                 clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                 rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Core port
-  input  core_req_t                            core_req_i,
-  output core_rsp_t                            core_rsp_o,
-  // Misses to the request engine
-  output logic                                 miss_valid_o,
-  input  logic                                 miss_ready_i,
-  output lnc_node_pkg::miss_req_t              miss_o,
-  // Fills from the request engine
-  input  logic                                 fill_valid_i,
-  output logic                                 fill_ready_o,
-  input  lnc_node_pkg::fill_t                  fill_i,
-  input  logic                     [Mshrs-1:0] mshr_stale_i,
-  output logic                                 fill_done_valid_o,
-  output lnc_node_pkg::fill_done_t             fill_done_o,
-  // Invalidating probes seen, for lost copies and the fill barrier
-  input  logic                                 probe_seen_valid_i,
-  // Only the line and the nack are needed here
-  // verilator lint_off UNUSEDSIGNAL
-  input  lnc_node_pkg::probe_seen_t            probe_seen_i,
-  // verilator lint_on UNUSEDSIGNAL
-  // Snoop side
-  input  logic                                 snoop_cmd_valid_i,
-  output logic                                 snoop_cmd_ready_o,
-  input  lnc_node_pkg::snoop_cmd_t             snoop_cmd_i,
-  input  lnc_node_pkg::snoop_lock_t      [1:0] snoop_lock_i,
-  output logic                                 reply_room_o,
-  output logic                                 snoop_data_valid_o,
-  input  logic                                 snoop_data_ready_i,
-  output lnc_node_pkg::snoop_data_t            snoop_data_o,
-  output logic                                 dir_update_valid_o,
-  input  logic                                 dir_update_ready_i,
-  output lnc_node_pkg::dir_update_t            dir_update_o,
-  // Hand-over cycles: bit 0 even half, bit 1 odd half
-  input  logic                           [1:0] handover_i,
-  // Write-backs and notices
-  output logic                                 block_send_valid_o,
-  input  logic                                 block_send_ready_i,
-  output lnc_node_pkg::block_send_t            block_send_o,
-  output lnc_pkg::line_data_t                  block_send_data_o,
-  // Reservation clear for the atomics unit
-  output logic                                 resv_clear_valid_o,
-  output lnc_pkg::line_addr_t                  resv_clear_line_o,
-  // Power hooks, of which drain, flush and cold_init are read here
-  // verilator lint_off UNUSEDSIGNAL
-  input  lnc_pkg::node_power_ctrl_t            power_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic                                 flushed_o,
-  output logic                                 cold_done_o,
-  // Nothing in progress
-  output logic                                 idle_o
+    input  logic                                  clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Core port
+    input  core_req_t                             core_req_i,
+    output core_rsp_t                             core_rsp_o,
+    // Misses to the request engine
+    output logic                                  miss_valid_o,
+    input  logic                                  miss_ready_i,
+    output lnc_node_pkg::miss_req_t               miss_o,
+    // Fills from the request engine
+    input  logic                                  fill_valid_i,
+    output logic                                  fill_ready_o,
+    input  lnc_node_pkg::fill_t                   fill_i,
+    input  logic                      [Mshrs-1:0] mshr_stale_i,
+    output logic                                  fill_done_valid_o,
+    output lnc_node_pkg::fill_done_t              fill_done_o,
+    // Invalidating probes seen, for lost copies and the fill barrier
+    input  logic                                  probe_seen_valid_i,
+    // Only the line and the nack are needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_node_pkg::probe_seen_t             probe_seen_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // Snoop side
+    input  logic                                  snoop_cmd_valid_i,
+    output logic                                  snoop_cmd_ready_o,
+    input  lnc_node_pkg::snoop_cmd_t              snoop_cmd_i,
+    input  lnc_node_pkg::snoop_lock_t [      1:0] snoop_lock_i,
+    output logic                                  reply_room_o,
+    output logic                                  snoop_data_valid_o,
+    input  logic                                  snoop_data_ready_i,
+    output lnc_node_pkg::snoop_data_t             snoop_data_o,
+    output logic                                  dir_update_valid_o,
+    input  logic                                  dir_update_ready_i,
+    output lnc_node_pkg::dir_update_t             dir_update_o,
+    // Hand-over cycles: bit 0 even half, bit 1 odd half
+    input  logic                      [      1:0] handover_i,
+    // Write-backs and notices
+    output logic                                  block_send_valid_o,
+    input  logic                                  block_send_ready_i,
+    output lnc_node_pkg::block_send_t             block_send_o,
+    output lnc_pkg::line_data_t                   block_send_data_o,
+    // Reservation clear for the atomics unit
+    output logic                                  resv_clear_valid_o,
+    output lnc_pkg::line_addr_t                   resv_clear_line_o,
+    // Power hooks, of which drain, flush and cold_init are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::node_power_ctrl_t             power_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                  flushed_o,
+    output logic                                  cold_done_o,
+    // Nothing in progress
+    output logic                                  idle_o
 );
 
   import lnc_pkg::*;
@@ -180,48 +180,48 @@ module lnc_l2 #(
   logic table_empty;
 
   lnc_l2_table #(
-    .Cfg    (Cfg),
-    .NumLost(3)
+      .Cfg    (Cfg),
+      .NumLost(3)
   ) u_table (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .accept_valid_i    (core_req_i.req_valid && !power_i.drain && !tags_clear_busy),
-    .accept_ready_o    (table_ready),
-    .accept_req_i      (core_req),
-    .align_i           (handover_last_q),
-    .pick_valid_o      (pick_valid),
-    .pick_id_o         (pick_id),
-    .pick_req_o        (pick_req),
-    .pick_answer_o     (pick_answer),
-    .pick_lost_o       (pick_lost),
-    .pick_take_i       (pick_take),
-    .outcome_valid_i   (outcome_valid),
-    .outcome_id_i      (c_id_q),
-    .outcome_i         (outcome),
-    .outcome_msg_i     (outcome_msg),
-    .outcome_lost_i    (upgrade_lost),
-    .wake_i            (wake_q),
-    .fill_mark_valid_i (fill_mark_valid),
-    .fill_mark_line_i  (fill_i.line),
-    .fill_mark_mshr_i  (fill_i.mshr),
-    .fill_mark_answer_i(fill_mark_answer),
-    .answer_left_o     (answer_left),
-    .hold_valid_i      (fill_answering_q),
-    .hold_line_i       (fill_i.line),
-    .fill_taken_valid_i(fill_taken_valid),
-    .fill_taken_mshr_i (fill_i.mshr),
-    .fill_done_valid_o (fill_done_valid_o),
-    .fill_done_o       (fill_done_o),
-    .pop_valid_i       (rsp_pop),
-    .pop_id_i          (rsp_pop_id),
-    .lost_valid_i      (lost_valid),
-    .lost_line_i       (lost_line),
-    .victim_line_i     (victim_line),
-    .victim_upgrade_o  (victim_upgrade),
-    .miss_valid_o      (miss_valid_o),
-    .miss_ready_i      (miss_ready_i),
-    .miss_o            (miss_o),
-    .empty_o           (table_empty)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .accept_valid_i    (core_req_i.req_valid && !power_i.drain && !tags_clear_busy),
+      .accept_ready_o    (table_ready),
+      .accept_req_i      (core_req),
+      .align_i           (handover_last_q),
+      .pick_valid_o      (pick_valid),
+      .pick_id_o         (pick_id),
+      .pick_req_o        (pick_req),
+      .pick_answer_o     (pick_answer),
+      .pick_lost_o       (pick_lost),
+      .pick_take_i       (pick_take),
+      .outcome_valid_i   (outcome_valid),
+      .outcome_id_i      (c_id_q),
+      .outcome_i         (outcome),
+      .outcome_msg_i     (outcome_msg),
+      .outcome_lost_i    (upgrade_lost),
+      .wake_i            (wake_q),
+      .fill_mark_valid_i (fill_mark_valid),
+      .fill_mark_line_i  (fill_i.line),
+      .fill_mark_mshr_i  (fill_i.mshr),
+      .fill_mark_answer_i(fill_mark_answer),
+      .answer_left_o     (answer_left),
+      .hold_valid_i      (fill_answering_q),
+      .hold_line_i       (fill_i.line),
+      .fill_taken_valid_i(fill_taken_valid),
+      .fill_taken_mshr_i (fill_i.mshr),
+      .fill_done_valid_o (fill_done_valid_o),
+      .fill_done_o       (fill_done_o),
+      .pop_valid_i       (rsp_pop),
+      .pop_id_i          (rsp_pop_id),
+      .lost_valid_i      (lost_valid),
+      .lost_line_i       (lost_line),
+      .victim_line_i     (victim_line),
+      .victim_upgrade_o  (victim_upgrade),
+      .miss_valid_o      (miss_valid_o),
+      .miss_ready_i      (miss_ready_i),
+      .miss_o            (miss_o),
+      .empty_o           (table_empty)
   );
 
   // Recalls and owner replies
@@ -270,73 +270,73 @@ module lnc_l2 #(
   logic recall_idle;
 
   lnc_l2_recall #(
-    .Cfg         (Cfg),
-    .ReplyEntries(ReplyEntries)
+      .Cfg         (Cfg),
+      .ReplyEntries(ReplyEntries)
   ) u_recall (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .query_set_i       (c_line_q[SetWidth-1:0]),
-    .busy_ways_o       (busy_ways),
-    .entry_ways_o      (entry_ways),
-    .query_line_i      (c_line_q),
-    .line_locked_o     (line_locked),
-    .answer_hit_o      (answer_hit),
-    .answer_sent_o     (answer_sent),
-    .answer_reply_o    (answer_reply),
-    .answer_slot_o     (answer_slot),
-    .answer_kind_o     (answer_kind),
-    .answer_action_o   (answer_action),
-    .answer_dirty_o    (answer_dirty),
-    .epoch_o           (epoch),
-    .room_o            (recall_room),
-    .mark_valid_i      (mark_valid),
-    .mark_line_i       (c_line_q),
-    .mark_way_i        (mark_way),
-    .unmark_valid_i    (unmark_valid),
-    .unmark_epoch_i    (unmark_epoch),
-    .recall_valid_i    (recall_valid),
-    .recall_line_i     (recall_line),
-    .recall_way_i      (recall_way),
-    .recall_kind_i     (recall_kind),
-    .found_valid_i     (found_valid),
-    .found_line_i      (found_line),
-    .found_way_i       (found_way),
-    .found_epoch_i     (found_epoch),
-    .scan_done_valid_i (scan_done),
-    .scan_done_set_i   (c_line_q[SetWidth-1:0]),
-    .scan_keep_i       (scan_keep),
-    .answer_valid_i    (answer_valid),
-    .cancel_i          (recall_cancel),
-    .cancel_hit_o      (cancel_hit),
-    .reply_alloc_i     (reply_alloc),
-    .reply_park_i      (reply_park),
-    .reply_line_i      (c_line_q),
-    .reply_way_i       (hit_way),
-    .reply_dirty_i     (hit_state == LineM),
-    .reply_kind_i      (reply_kind),
-    .reply_tail_o      (reply_tail),
-    .reply_room_o      (reply_room_o),
-    .reply_fill_valid_i(reply_fill),
-    .reply_fill_slot_i (r_late_q.reply_slot),
-    .reply_fill_data_i (late_data),
-    .reply_fill_dirty_i(r_late_q.reply_dirty),
-    .snoop_data_valid_o(snoop_data_valid_o),
-    .snoop_data_ready_i(snoop_data_ready_i),
-    .snoop_data_o      (snoop_data_o),
-    .scan_valid_o      (scan_valid),
-    .scan_set_o        (scan_set),
-    .scan_take_i       (a_valid && a_op == OpScan),
-    .probe_seen_i      (probe_seen_valid_i),
-    .fill_check_i      (fill_check),
-    .fill_clear_o      (fill_clear),
-    .fill_taken_i      (fill_ready_o),
-    .rcl_valid_o       (core_rsp_o.rcl_valid),
-    .rcl_ready_i       (core_req_i.rcl_ready),
-    .rcl_o             (core_rsp_o.rcl),
-    .send_line_o       (send_line),
-    .send_block_i      (send_block),
-    .send_lost_o       (send_lost),
-    .idle_o            (recall_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .query_set_i       (c_line_q[SetWidth-1:0]),
+      .busy_ways_o       (busy_ways),
+      .entry_ways_o      (entry_ways),
+      .query_line_i      (c_line_q),
+      .line_locked_o     (line_locked),
+      .answer_hit_o      (answer_hit),
+      .answer_sent_o     (answer_sent),
+      .answer_reply_o    (answer_reply),
+      .answer_slot_o     (answer_slot),
+      .answer_kind_o     (answer_kind),
+      .answer_action_o   (answer_action),
+      .answer_dirty_o    (answer_dirty),
+      .epoch_o           (epoch),
+      .room_o            (recall_room),
+      .mark_valid_i      (mark_valid),
+      .mark_line_i       (c_line_q),
+      .mark_way_i        (mark_way),
+      .unmark_valid_i    (unmark_valid),
+      .unmark_epoch_i    (unmark_epoch),
+      .recall_valid_i    (recall_valid),
+      .recall_line_i     (recall_line),
+      .recall_way_i      (recall_way),
+      .recall_kind_i     (recall_kind),
+      .found_valid_i     (found_valid),
+      .found_line_i      (found_line),
+      .found_way_i       (found_way),
+      .found_epoch_i     (found_epoch),
+      .scan_done_valid_i (scan_done),
+      .scan_done_set_i   (c_line_q[SetWidth-1:0]),
+      .scan_keep_i       (scan_keep),
+      .answer_valid_i    (answer_valid),
+      .cancel_i          (recall_cancel),
+      .cancel_hit_o      (cancel_hit),
+      .reply_alloc_i     (reply_alloc),
+      .reply_park_i      (reply_park),
+      .reply_line_i      (c_line_q),
+      .reply_way_i       (hit_way),
+      .reply_dirty_i     (hit_state == LineM),
+      .reply_kind_i      (reply_kind),
+      .reply_tail_o      (reply_tail),
+      .reply_room_o      (reply_room_o),
+      .reply_fill_valid_i(reply_fill),
+      .reply_fill_slot_i (r_late_q.reply_slot),
+      .reply_fill_data_i (late_data),
+      .reply_fill_dirty_i(r_late_q.reply_dirty),
+      .snoop_data_valid_o(snoop_data_valid_o),
+      .snoop_data_ready_i(snoop_data_ready_i),
+      .snoop_data_o      (snoop_data_o),
+      .scan_valid_o      (scan_valid),
+      .scan_set_o        (scan_set),
+      .scan_take_i       (a_valid && a_op == OpScan),
+      .probe_seen_i      (probe_seen_valid_i),
+      .fill_check_i      (fill_check),
+      .fill_clear_o      (fill_clear),
+      .fill_taken_i      (fill_ready_o),
+      .rcl_valid_o       (core_rsp_o.rcl_valid),
+      .rcl_ready_i       (core_req_i.rcl_ready),
+      .rcl_o             (core_rsp_o.rcl),
+      .send_line_o       (send_line),
+      .send_block_i      (send_block),
+      .send_lost_o       (send_lost),
+      .idle_o            (recall_idle)
   );
 
   // Flush walk, one way of one set per pass
@@ -347,8 +347,9 @@ module lnc_l2 #(
   logic walk_valid;
   logic walk_next;
 
-  assign walk_valid = walk_active_q && handover_last_q[line_parity(line_addr_t'(walk_set_q))] &&
-      !(b_valid_q && b_op_q == OpWalk) && !(c_valid_q && c_op_q == OpWalk);
+  assign walk_valid = walk_active_q && handover_last_q[line_parity(
+      line_addr_t'(walk_set_q)
+  )] && !(b_valid_q && b_op_q == OpWalk) && !(c_valid_q && c_op_q == OpWalk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -369,7 +370,7 @@ module lnc_l2 #(
           walk_set_q <= walk_set_q + 1'b1;
           if (walk_set_q == set_t'(Sets - 1)) begin
             walk_active_q <= 1'b0;
-            walk_done_q <= 1'b1;
+            walk_done_q   <= 1'b1;
           end
         end
       end
@@ -391,22 +392,24 @@ module lnc_l2 #(
 
   assign source_request[SourceRelease] = core_req_i.rel_valid && !release_inflight;
   assign source_request[SourceFill] = fill_valid_i && !fill_inflight && !fill_sleep_q &&
-      !fill_answering_q && handover_last_q[line_parity(fill_i.line)];
+      !fill_answering_q && handover_last_q[line_parity(
+      fill_i.line
+  )];
   assign source_request[SourceCore] = pick_valid;
   assign source_request[SourceScan] = scan_valid && !(b_valid_q && b_op_q == OpScan) &&
       !(c_valid_q && c_op_q == OpScan);
   assign source_request[SourceWalk] = walk_valid;
 
   lnc_rr_arbiter #(
-    .NumRequesters(NumSources)
+      .NumRequesters(NumSources)
   ) u_sources (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .request_i    (tags_clear_busy ? '0 : source_request),
-    .grant_o      (source_grant),
-    .grant_index_o(source_index),
-    .valid_o      (source_any),
-    .ready_i      (!snoop_cmd_valid_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (tags_clear_busy ? '0 : source_request),
+      .grant_o      (source_grant),
+      .grant_index_o(source_index),
+      .valid_o      (source_any),
+      .ready_i      (!snoop_cmd_valid_i)
   );
 
   assign snoop_cmd_ready_o = 1'b1;
@@ -414,31 +417,31 @@ module lnc_l2 #(
   assign pick_take = !snoop_cmd_valid_i && source_grant[SourceCore];
 
   always_comb begin
-    a_op = OpNone;
+    a_op   = OpNone;
     a_line = '0;
     if (snoop_cmd_valid_i) begin
-      a_op = OpSnoop;
+      a_op   = OpSnoop;
       a_line = snoop_cmd_i.line;
     end else if (source_any) begin
       unique case (source_index)
         3'(SourceRelease): begin
-          a_op = OpRelease;
+          a_op   = OpRelease;
           a_line = core_rel.line;
         end
         3'(SourceFill): begin
-          a_op = OpFill;
+          a_op   = OpFill;
           a_line = fill_i.line;
         end
         3'(SourceCore): begin
-          a_op = OpCore;
+          a_op   = OpCore;
           a_line = pick_req.addr[AddrWidth-1:LineOffsetWidth];
         end
         3'(SourceScan): begin
-          a_op = OpScan;
+          a_op   = OpScan;
           a_line = line_addr_t'(scan_set);
         end
         default: begin
-          a_op = OpWalk;
+          a_op   = OpWalk;
           a_line = line_addr_t'(walk_set_q);
         end
       endcase
@@ -471,35 +474,35 @@ module lnc_l2 #(
   // The walk is ready whenever lookups are, and writes during it are refused
   // verilator lint_off PINCONNECTEMPTY
   lnc_l2_tags #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_tags (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .clear_i           (power_i.cold_init && !cold_q),
-    .clear_busy_o      (tags_clear_busy),
-    .clear_done_o      (),
-    .lookup_valid_i    (a_valid),
-    .lookup_ready_o    (),
-    .lookup_line_i     (a_line),
-    .result_valid_o    (result_valid),
-    .result_line_o     (result_line),
-    .result_hit_o      (result_hit),
-    .result_hit_way_o  (result_hit_way),
-    .result_hit_state_o(result_hit_state),
-    .result_match_o    (result_match),
-    .result_tags_o     (result_tags),
-    .result_states_o   (result_states),
-    .result_l1_o       (result_l1),
-    .result_l1_dirty_o (result_l1_dirty),
-    .result_epoch_o    (result_epoch),
-    .write_valid_i     (tag_write),
-    .write_ready_o     (),
-    .write_line_i      (tag_write_line),
-    .write_way_i       (tag_write_way),
-    .write_state_i     (tag_write_state),
-    .write_l1_i        (tag_write_l1),
-    .write_l1_dirty_i  (tag_write_l1_dirty),
-    .write_epoch_i     (tag_write_epoch)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (power_i.cold_init && !cold_q),
+      .clear_busy_o      (tags_clear_busy),
+      .clear_done_o      (),
+      .lookup_valid_i    (a_valid),
+      .lookup_ready_o    (),
+      .lookup_line_i     (a_line),
+      .result_valid_o    (result_valid),
+      .result_line_o     (result_line),
+      .result_hit_o      (result_hit),
+      .result_hit_way_o  (result_hit_way),
+      .result_hit_state_o(result_hit_state),
+      .result_match_o    (result_match),
+      .result_tags_o     (result_tags),
+      .result_states_o   (result_states),
+      .result_l1_o       (result_l1),
+      .result_l1_dirty_o (result_l1_dirty),
+      .result_epoch_o    (result_epoch),
+      .write_valid_i     (tag_write),
+      .write_ready_o     (),
+      .write_line_i      (tag_write_line),
+      .write_way_i       (tag_write_way),
+      .write_state_i     (tag_write_state),
+      .write_l1_i        (tag_write_l1),
+      .write_l1_dirty_i  (tag_write_l1_dirty),
+      .write_epoch_i     (tag_write_epoch)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -564,111 +567,111 @@ module lnc_l2 #(
   assign c_core = c_valid_q && c_op_q == OpCore;
 
   lnc_l2_decide #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_decide (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .clear_i           (tags_clear_busy),
-    .c_valid_q         (c_valid_q),
-    .c_op_q            (c_op_q),
-    .c_line_q          (c_line_q),
-    .c_id_q            (c_id_q),
-    .c_req_q           (c_req_q),
-    .c_snoop_q         (c_snoop_q),
-    .c_answer_q        (c_answer_q),
-    .c_lost_q          (c_lost_q),
-    .result_hit        (result_hit),
-    .result_hit_way    (result_hit_way),
-    .result_match      (result_match),
-    .result_tags       (result_tags),
-    .result_states     (result_states),
-    .result_l1         (result_l1),
-    .result_l1_dirty   (result_l1_dirty),
-    .result_epoch      (result_epoch),
-    .a_valid           (a_valid),
-    .a_op              (a_op),
-    .a_line            (a_line),
-    .b_valid_q         (b_valid_q),
-    .b_op_q            (b_op_q),
-    .b_line_q          (b_line_q),
-    .snoop_lock_i      (snoop_lock_i),
-    .handover_i        (handover_i),
-    .walk_way_q        (walk_way_q),
-    .busy_ways         (busy_ways),
-    .entry_ways        (entry_ways),
-    .line_locked       (line_locked),
-    .answer_hit        (answer_hit),
-    .answer_sent       (answer_sent),
-    .answer_reply      (answer_reply),
-    .answer_slot       (answer_slot),
-    .answer_kind       (answer_kind),
-    .answer_action     (answer_action),
-    .answer_dirty      (answer_dirty),
-    .cancel_hit        (cancel_hit),
-    .epoch             (epoch),
-    .recall_room       (recall_room),
-    .reply_tail        (reply_tail),
-    .victim_upgrade    (victim_upgrade),
-    .rsp_room          (rsp_room),
-    .room_wb           (room_wb),
-    .room_send         (room_send),
-    .fill_clear        (fill_clear),
-    .miss_valid_o      (miss_valid_o),
-    .miss_line         (miss_o.line),
-    .fill_i            (fill_i),
-    .mshr_stale_i      (mshr_stale_i),
-    .release_kind      (core_rel.kind),
-    .release_dirty     (core_rel.dirty),
-    .dir_update_ready_i(dir_update_ready_i),
-    .hit_way           (hit_way),
-    .hit_state         (hit_state),
-    .victim_line       (victim_line),
-    .tag_write         (tag_write),
-    .tag_write_line    (tag_write_line),
-    .tag_write_way     (tag_write_way),
-    .tag_write_state   (tag_write_state),
-    .tag_write_l1      (tag_write_l1),
-    .tag_write_l1_dirty(tag_write_l1_dirty),
-    .tag_write_epoch   (tag_write_epoch),
-    .data_valid        (data_valid),
-    .data_write        (data_write),
-    .data_way          (data_way),
-    .data_wsel         (data_wsel),
-    .dir_update_valid_o(dir_update_valid_o),
-    .dir_update_o      (dir_update_o),
-    .c_late            (c_late),
-    .outcome_valid     (outcome_valid),
-    .outcome           (outcome),
-    .outcome_msg       (outcome_msg),
-    .upgrade_lost      (upgrade_lost),
-    .mark_valid        (mark_valid),
-    .mark_way          (mark_way),
-    .unmark_valid      (unmark_valid),
-    .unmark_epoch      (unmark_epoch),
-    .recall_valid      (recall_valid),
-    .recall_line       (recall_line),
-    .recall_way        (recall_way),
-    .recall_kind       (recall_kind),
-    .found_valid       (found_valid),
-    .found_line        (found_line),
-    .found_way         (found_way),
-    .found_epoch       (found_epoch),
-    .scan_done         (scan_done),
-    .scan_keep         (scan_keep),
-    .answer_valid      (answer_valid),
-    .recall_cancel     (recall_cancel),
-    .reply_alloc       (reply_alloc),
-    .reply_park        (reply_park),
-    .reply_kind        (reply_kind),
-    .fill_check        (fill_check),
-    .fill_take         (fill_take),
-    .fill_sleep        (fill_sleep),
-    .fill_mark_valid   (fill_mark_valid),
-    .fill_mark_answer  (fill_mark_answer),
-    .resv_clear        (resv_clear),
-    .resv_line         (resv_line),
-    .release_take      (release_take),
-    .walk_next         (walk_next)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (tags_clear_busy),
+      .c_valid_q         (c_valid_q),
+      .c_op_q            (c_op_q),
+      .c_line_q          (c_line_q),
+      .c_id_q            (c_id_q),
+      .c_req_q           (c_req_q),
+      .c_snoop_q         (c_snoop_q),
+      .c_answer_q        (c_answer_q),
+      .c_lost_q          (c_lost_q),
+      .result_hit        (result_hit),
+      .result_hit_way    (result_hit_way),
+      .result_match      (result_match),
+      .result_tags       (result_tags),
+      .result_states     (result_states),
+      .result_l1         (result_l1),
+      .result_l1_dirty   (result_l1_dirty),
+      .result_epoch      (result_epoch),
+      .a_valid           (a_valid),
+      .a_op              (a_op),
+      .a_line            (a_line),
+      .b_valid_q         (b_valid_q),
+      .b_op_q            (b_op_q),
+      .b_line_q          (b_line_q),
+      .snoop_lock_i      (snoop_lock_i),
+      .handover_i        (handover_i),
+      .walk_way_q        (walk_way_q),
+      .busy_ways         (busy_ways),
+      .entry_ways        (entry_ways),
+      .line_locked       (line_locked),
+      .answer_hit        (answer_hit),
+      .answer_sent       (answer_sent),
+      .answer_reply      (answer_reply),
+      .answer_slot       (answer_slot),
+      .answer_kind       (answer_kind),
+      .answer_action     (answer_action),
+      .answer_dirty      (answer_dirty),
+      .cancel_hit        (cancel_hit),
+      .epoch             (epoch),
+      .recall_room       (recall_room),
+      .reply_tail        (reply_tail),
+      .victim_upgrade    (victim_upgrade),
+      .rsp_room          (rsp_room),
+      .room_wb           (room_wb),
+      .room_send         (room_send),
+      .fill_clear        (fill_clear),
+      .miss_valid_o      (miss_valid_o),
+      .miss_line         (miss_o.line),
+      .fill_i            (fill_i),
+      .mshr_stale_i      (mshr_stale_i),
+      .release_kind      (core_rel.kind),
+      .release_dirty     (core_rel.dirty),
+      .dir_update_ready_i(dir_update_ready_i),
+      .hit_way           (hit_way),
+      .hit_state         (hit_state),
+      .victim_line       (victim_line),
+      .tag_write         (tag_write),
+      .tag_write_line    (tag_write_line),
+      .tag_write_way     (tag_write_way),
+      .tag_write_state   (tag_write_state),
+      .tag_write_l1      (tag_write_l1),
+      .tag_write_l1_dirty(tag_write_l1_dirty),
+      .tag_write_epoch   (tag_write_epoch),
+      .data_valid        (data_valid),
+      .data_write        (data_write),
+      .data_way          (data_way),
+      .data_wsel         (data_wsel),
+      .dir_update_valid_o(dir_update_valid_o),
+      .dir_update_o      (dir_update_o),
+      .c_late            (c_late),
+      .outcome_valid     (outcome_valid),
+      .outcome           (outcome),
+      .outcome_msg       (outcome_msg),
+      .upgrade_lost      (upgrade_lost),
+      .mark_valid        (mark_valid),
+      .mark_way          (mark_way),
+      .unmark_valid      (unmark_valid),
+      .unmark_epoch      (unmark_epoch),
+      .recall_valid      (recall_valid),
+      .recall_line       (recall_line),
+      .recall_way        (recall_way),
+      .recall_kind       (recall_kind),
+      .found_valid       (found_valid),
+      .found_line        (found_line),
+      .found_way         (found_way),
+      .found_epoch       (found_epoch),
+      .scan_done         (scan_done),
+      .scan_keep         (scan_keep),
+      .answer_valid      (answer_valid),
+      .recall_cancel     (recall_cancel),
+      .reply_alloc       (reply_alloc),
+      .reply_park        (reply_park),
+      .reply_kind        (reply_kind),
+      .fill_check        (fill_check),
+      .fill_take         (fill_take),
+      .fill_sleep        (fill_sleep),
+      .fill_mark_valid   (fill_mark_valid),
+      .fill_mark_answer  (fill_mark_answer),
+      .resv_clear        (resv_clear),
+      .resv_line         (resv_line),
+      .release_take      (release_take),
+      .walk_next         (walk_next)
   );
 
 
@@ -683,28 +686,28 @@ module lnc_l2 #(
   // The snoop port and word writes are not used by the pipeline
   // verilator lint_off PINCONNECTEMPTY
   lnc_l2_data #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_data (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .core_valid_i      (data_valid),
-    .core_ready_o      (data_ready),
-    .core_write_i      (data_write),
-    .core_word_i       (1'b0),
-    .core_set_i        (c_line_q[SetWidth-1:0]),
-    .core_way_i        (data_way),
-    .core_wdata_i      (data_wdata),
-    .core_word_index_i ('0),
-    .core_word_data_i  ('0),
-    .core_byte_enable_i('0),
-    .core_rvalid_o     (data_rvalid),
-    .core_rdata_o      (data_rdata),
-    .snoop_valid_i     (1'b0),
-    .snoop_set_i       ('0),
-    .snoop_way_i       ('0),
-    .snoop_rvalid_o    (),
-    .snoop_rdata_o     (),
-    .bank_conflict_o   ()
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .core_valid_i      (data_valid),
+      .core_ready_o      (data_ready),
+      .core_write_i      (data_write),
+      .core_word_i       (1'b0),
+      .core_set_i        (c_line_q[SetWidth-1:0]),
+      .core_way_i        (data_way),
+      .core_wdata_i      (data_wdata),
+      .core_word_index_i ('0),
+      .core_word_data_i  ('0),
+      .core_byte_enable_i('0),
+      .core_rvalid_o     (data_rvalid),
+      .core_rdata_o      (data_rdata),
+      .snoop_valid_i     (1'b0),
+      .snoop_set_i       ('0),
+      .snoop_way_i       ('0),
+      .snoop_rvalid_o    (),
+      .snoop_rdata_o     (),
+      .bank_conflict_o   ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -718,13 +721,13 @@ module lnc_l2 #(
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
       r_valid_q <= 1'b0;
-      d_late_q <= '0;
-      r_late_q <= '0;
+      d_late_q  <= '0;
+      r_late_q  <= '0;
     end else begin
       d_valid_q <= c_valid_q && (c_late.resp || c_late.reply || c_late.evict);
       r_valid_q <= d_valid_q;
-      d_late_q <= c_late;
-      r_late_q <= d_late_q;
+      d_late_q  <= c_late;
+      r_late_q  <= d_late_q;
     end
   end
 
@@ -751,7 +754,7 @@ module lnc_l2 #(
   logic evict_idle;
 
   always_comb begin
-    inflight_wb = '0;
+    inflight_wb   = '0;
     inflight_send = '0;
     if (d_valid_q && d_late_q.evict) begin
       inflight_send = inflight_send + 1'b1;
@@ -764,25 +767,25 @@ module lnc_l2 #(
   end
 
   lnc_l2_evict #(
-    .Cfg   (Cfg),
-    .StopId(StopId)
+      .Cfg   (Cfg),
+      .StopId(StopId)
   ) u_evict (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .inflight_wb_i      (inflight_wb),
-    .inflight_send_i    (inflight_send),
-    .room_wb_o          (room_wb),
-    .room_send_o        (room_send),
-    .evict_valid_i      (r_valid_q && r_late_q.evict),
-    .evict_line_i       (r_late_q.evict_line),
-    .evict_notice_i     (r_late_q.evict_notice),
-    .evict_keep_shared_i(r_late_q.evict_keep_shared),
-    .evict_data_i       (late_data),
-    .block_send_valid_o (block_send_valid_o),
-    .block_send_ready_i (block_send_ready_i),
-    .block_send_o       (block_send_o),
-    .block_send_data_o  (block_send_data_o),
-    .idle_o             (evict_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .inflight_wb_i      (inflight_wb),
+      .inflight_send_i    (inflight_send),
+      .room_wb_o          (room_wb),
+      .room_send_o        (room_send),
+      .evict_valid_i      (r_valid_q && r_late_q.evict),
+      .evict_line_i       (r_late_q.evict_line),
+      .evict_notice_i     (r_late_q.evict_notice),
+      .evict_keep_shared_i(r_late_q.evict_keep_shared),
+      .evict_data_i       (late_data),
+      .block_send_valid_o (block_send_valid_o),
+      .block_send_ready_i (block_send_ready_i),
+      .block_send_o       (block_send_o),
+      .block_send_data_o  (block_send_data_o),
+      .idle_o             (evict_idle)
   );
 
   // Responses to the core, with their lines for the recall order check
@@ -808,7 +811,7 @@ module lnc_l2 #(
     if (!rst_ni) begin
       rsp_head_q <= '0;
       rsp_tail_q <= '0;
-      rsp_count <= '0;
+      rsp_count  <= '0;
     end else begin
       if (rsp_push) rsp_tail_q <= rsp_tail_q + 1'b1;
       if (rsp_pop) rsp_head_q <= rsp_head_q + 1'b1;
@@ -886,7 +889,7 @@ module lnc_l2 #(
 
   // Reservation clear
   assign resv_clear_valid_o = c_valid_q && resv_clear && (tag_write || reply_park);
-  assign resv_clear_line_o = resv_line;
+  assign resv_clear_line_o  = resv_line;
 
   // Ports
   always_comb begin
@@ -915,7 +918,9 @@ module lnc_l2 #(
   // Handshakes held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    core_rsp_o.rsp_valid && !core_req_i.rsp_ready |=> core_rsp_o.rsp_valid &&
-                   $stable(core_rsp_o.rsp))
+                   $stable(
+      core_rsp_o.rsp
+  ))
   else $error("lnc_l2: response dropped or changed before it was taken");
 
   // The compare stage always has its tags, and the data array never refuses
@@ -940,9 +945,20 @@ module lnc_l2 #(
 
   // Control known
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {core_req_i.req_valid, core_req_i.rel_valid, core_req_i.rsp_ready, core_req_i.rcl_ready,
-       fill_valid_i, snoop_cmd_valid_i, miss_ready_i, snoop_data_ready_i, dir_update_ready_i,
-       block_send_ready_i, handover_i, probe_seen_valid_i}
+      {
+        core_req_i.req_valid,
+        core_req_i.rel_valid,
+        core_req_i.rsp_ready,
+        core_req_i.rcl_ready,
+        fill_valid_i,
+        snoop_cmd_valid_i,
+        miss_ready_i,
+        snoop_data_ready_i,
+        dir_update_ready_i,
+        block_send_ready_i,
+        handover_i,
+        probe_seen_valid_i
+      }
   ));
 `endif
 

@@ -4,128 +4,128 @@
 // outcome of a core request, recall and reply bookkeeping, and whether a
 // fill installs, evicts or waits. The pseudo-LRU state lives here too.
 module lnc_l2_decide #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Cfg.l2_sets),
-  localparam int unsigned L2WayWidth = $clog2(Ways),
-  localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth,
-  localparam int unsigned Mshrs = Cfg.num_mshrs
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Cfg.l2_sets),
+    localparam int unsigned L2WayWidth = $clog2(Ways),
+    localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth,
+    localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
-  input  logic                                                     clk_i,
-  input  logic                                                     rst_ni,
-  input  logic                                                     clear_i,
-  // Operation in the stage
-  input  logic                                                     c_valid_q,
-  input  lnc_l2_pkg::op_e                                          c_op_q,
-  input  lnc_pkg::line_addr_t                                      c_line_q,
-  input  lnc_pkg::core_id_t                                        c_id_q,
-  // Only the operation is read
-  // verilator lint_off UNUSEDSIGNAL
-  input  lnc_pkg::core_request_t                                   c_req_q,
-  input  lnc_node_pkg::snoop_cmd_t                                 c_snoop_q,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic                                                     c_answer_q,
-  input  logic                                                     c_lost_q,
-  // Tags of its set
-  input  logic                                                     result_hit,
-  input  logic                     [L2WayWidth-1:0]                result_hit_way,
-  input  logic                     [      Ways-1:0]                result_match,
-  input  logic                     [      Ways-1:0][LineTagWidth-1:0] result_tags,
-  input  lnc_pkg::line_state_e     [      Ways-1:0]                result_states,
-  input  logic                     [      Ways-1:0]                result_l1,
-  input  logic                     [      Ways-1:0]                result_l1_dirty,
-  input  logic                     [      Ways-1:0]                result_epoch,
-  // Snoop commands ahead of it and the snoop lock
-  input  logic                                                     a_valid,
-  input  lnc_l2_pkg::op_e                                          a_op,
-  input  lnc_pkg::line_addr_t                                      a_line,
-  input  logic                                                     b_valid_q,
-  input  lnc_l2_pkg::op_e                                          b_op_q,
-  input  lnc_pkg::line_addr_t                                      b_line_q,
-  input  lnc_node_pkg::snoop_lock_t [1:0]                          snoop_lock_i,
-  input  logic                     [           1:0]                handover_i,
-  input  logic                     [L2WayWidth-1:0]                walk_way_q,
-  // Recall entries and reply slots of the line and set
-  input  logic                     [      Ways-1:0]                busy_ways,
-  input  logic                     [      Ways-1:0]                entry_ways,
-  input  logic                                                     line_locked,
-  input  logic                                                     answer_hit,
-  input  logic                                                     answer_sent,
-  input  logic                                                     answer_reply,
-  input  logic                     [lnc_l2_pkg::ReplySlotWidth-1:0] answer_slot,
-  input  lnc_pkg::recall_kind_e                                    answer_kind,
-  input  lnc_pkg::recall_kind_e                                    answer_action,
-  input  logic                                                     answer_dirty,
-  input  logic                                                     cancel_hit,
-  input  logic                                                     epoch,
-  input  logic                                                     recall_room,
-  input  logic                     [lnc_l2_pkg::ReplySlotWidth-1:0] reply_tail,
-  // Room and waiting work elsewhere
-  input  logic                                                     victim_upgrade,
-  input  logic                                                     rsp_room,
-  input  logic                                                     room_wb,
-  input  logic                                                     room_send,
-  input  logic                                                     fill_clear,
-  input  logic                                                     miss_valid_o,
-  input  lnc_pkg::line_addr_t                                      miss_line,
-  // Only the state, grant, error, index and line are read
-  // verilator lint_off UNUSEDSIGNAL
-  input  lnc_node_pkg::fill_t                                      fill_i,
-  // verilator lint_on UNUSEDSIGNAL
-  input  logic                     [     Mshrs-1:0]                mshr_stale_i,
-  input  lnc_pkg::release_kind_e                                   release_kind,
-  input  logic                                                     release_dirty,
-  input  logic                                                     dir_update_ready_i,
-  // Decisions
-  output logic                     [L2WayWidth-1:0]                hit_way,
-  output lnc_pkg::line_state_e                                     hit_state,
-  output lnc_pkg::line_addr_t                                      victim_line,
-  output logic                                                     tag_write,
-  output lnc_pkg::line_addr_t                                      tag_write_line,
-  output logic                     [L2WayWidth-1:0]                tag_write_way,
-  output lnc_pkg::line_state_e                                     tag_write_state,
-  output logic                                                     tag_write_l1,
-  output logic                                                     tag_write_l1_dirty,
-  output logic                                                     tag_write_epoch,
-  output logic                                                     data_valid,
-  output logic                                                     data_write,
-  output logic                     [L2WayWidth-1:0]                data_way,
-  output lnc_l2_pkg::data_sel_e                                    data_wsel,
-  output logic                                                     dir_update_valid_o,
-  output lnc_node_pkg::dir_update_t                                dir_update_o,
-  output lnc_l2_pkg::late_t                                        c_late,
-  output logic                                                     outcome_valid,
-  output lnc_l2_pkg::outcome_e                                     outcome,
-  output lnc_pkg::msg_e                                            outcome_msg,
-  output logic                                                     upgrade_lost,
-  output logic                                                     mark_valid,
-  output logic                     [L2WayWidth-1:0]                mark_way,
-  output logic                                                     unmark_valid,
-  output logic                                                     unmark_epoch,
-  output logic                                                     recall_valid,
-  output lnc_pkg::line_addr_t                                      recall_line,
-  output logic                     [L2WayWidth-1:0]                recall_way,
-  output lnc_pkg::recall_kind_e                                    recall_kind,
-  output logic                                                     found_valid,
-  output lnc_pkg::line_addr_t                                      found_line,
-  output logic                     [L2WayWidth-1:0]                found_way,
-  output logic                                                     found_epoch,
-  output logic                                                     scan_done,
-  output logic                                                     scan_keep,
-  output logic                                                     answer_valid,
-  output logic                                                     recall_cancel,
-  output logic                                                     reply_alloc,
-  output logic                                                     reply_park,
-  output lnc_pkg::recall_kind_e                                    reply_kind,
-  output logic                                                     fill_check,
-  output logic                                                     fill_take,
-  output logic                                                     fill_sleep,
-  output logic                                                     fill_mark_valid,
-  output logic                                                     fill_mark_answer,
-  output logic                                                     resv_clear,
-  output lnc_pkg::line_addr_t                                      resv_line,
-  output logic                                                     release_take,
-  output logic                                                     walk_next
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    // Operation in the stage
+    input logic c_valid_q,
+    input lnc_l2_pkg::op_e c_op_q,
+    input lnc_pkg::line_addr_t c_line_q,
+    input lnc_pkg::core_id_t c_id_q,
+    // Only the operation is read
+    // verilator lint_off UNUSEDSIGNAL
+    input lnc_pkg::core_request_t c_req_q,
+    input lnc_node_pkg::snoop_cmd_t c_snoop_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic c_answer_q,
+    input logic c_lost_q,
+    // Tags of its set
+    input logic result_hit,
+    input logic [L2WayWidth-1:0] result_hit_way,
+    input logic [Ways-1:0] result_match,
+    input logic [Ways-1:0][LineTagWidth-1:0] result_tags,
+    input lnc_pkg::line_state_e [Ways-1:0] result_states,
+    input logic [Ways-1:0] result_l1,
+    input logic [Ways-1:0] result_l1_dirty,
+    input logic [Ways-1:0] result_epoch,
+    // Snoop commands ahead of it and the snoop lock
+    input logic a_valid,
+    input lnc_l2_pkg::op_e a_op,
+    input lnc_pkg::line_addr_t a_line,
+    input logic b_valid_q,
+    input lnc_l2_pkg::op_e b_op_q,
+    input lnc_pkg::line_addr_t b_line_q,
+    input lnc_node_pkg::snoop_lock_t [1:0] snoop_lock_i,
+    input logic [1:0] handover_i,
+    input logic [L2WayWidth-1:0] walk_way_q,
+    // Recall entries and reply slots of the line and set
+    input logic [Ways-1:0] busy_ways,
+    input logic [Ways-1:0] entry_ways,
+    input logic line_locked,
+    input logic answer_hit,
+    input logic answer_sent,
+    input logic answer_reply,
+    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] answer_slot,
+    input lnc_pkg::recall_kind_e answer_kind,
+    input lnc_pkg::recall_kind_e answer_action,
+    input logic answer_dirty,
+    input logic cancel_hit,
+    input logic epoch,
+    input logic recall_room,
+    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] reply_tail,
+    // Room and waiting work elsewhere
+    input logic victim_upgrade,
+    input logic rsp_room,
+    input logic room_wb,
+    input logic room_send,
+    input logic fill_clear,
+    input logic miss_valid_o,
+    input lnc_pkg::line_addr_t miss_line,
+    // Only the state, grant, error, index and line are read
+    // verilator lint_off UNUSEDSIGNAL
+    input lnc_node_pkg::fill_t fill_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [Mshrs-1:0] mshr_stale_i,
+    input lnc_pkg::release_kind_e release_kind,
+    input logic release_dirty,
+    input logic dir_update_ready_i,
+    // Decisions
+    output logic [L2WayWidth-1:0] hit_way,
+    output lnc_pkg::line_state_e hit_state,
+    output lnc_pkg::line_addr_t victim_line,
+    output logic tag_write,
+    output lnc_pkg::line_addr_t tag_write_line,
+    output logic [L2WayWidth-1:0] tag_write_way,
+    output lnc_pkg::line_state_e tag_write_state,
+    output logic tag_write_l1,
+    output logic tag_write_l1_dirty,
+    output logic tag_write_epoch,
+    output logic data_valid,
+    output logic data_write,
+    output logic [L2WayWidth-1:0] data_way,
+    output lnc_l2_pkg::data_sel_e data_wsel,
+    output logic dir_update_valid_o,
+    output lnc_node_pkg::dir_update_t dir_update_o,
+    output lnc_l2_pkg::late_t c_late,
+    output logic outcome_valid,
+    output lnc_l2_pkg::outcome_e outcome,
+    output lnc_pkg::msg_e outcome_msg,
+    output logic upgrade_lost,
+    output logic mark_valid,
+    output logic [L2WayWidth-1:0] mark_way,
+    output logic unmark_valid,
+    output logic unmark_epoch,
+    output logic recall_valid,
+    output lnc_pkg::line_addr_t recall_line,
+    output logic [L2WayWidth-1:0] recall_way,
+    output lnc_pkg::recall_kind_e recall_kind,
+    output logic found_valid,
+    output lnc_pkg::line_addr_t found_line,
+    output logic [L2WayWidth-1:0] found_way,
+    output logic found_epoch,
+    output logic scan_done,
+    output logic scan_keep,
+    output logic answer_valid,
+    output logic recall_cancel,
+    output logic reply_alloc,
+    output logic reply_park,
+    output lnc_pkg::recall_kind_e reply_kind,
+    output logic fill_check,
+    output logic fill_take,
+    output logic fill_sleep,
+    output logic fill_mark_valid,
+    output logic fill_mark_answer,
+    output logic resv_clear,
+    output lnc_pkg::line_addr_t resv_line,
+    output logic release_take,
+    output logic walk_next
 );
 
   import lnc_pkg::*;
@@ -181,9 +181,9 @@ module lnc_l2_decide #(
   logic victim_hazard;
   logic walk_hazard;
 
-  assign snoop_hazard = snoop_pending(c_line_q);
+  assign snoop_hazard  = snoop_pending(c_line_q);
   assign victim_hazard = snoop_pending(victim_line);
-  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set});
+  assign walk_hazard   = snoop_pending({result_tags[walk_way_q], c_set});
 
   // Victim choice: free ways first, then ways the L1 does not hold
   logic [Ways-1:0] victim_eligible;
@@ -194,29 +194,29 @@ module lnc_l2_decide #(
   logic plru_touch;
   l2_way_t plru_touch_way;
 
-  assign victim_eligible = ~(zombies | busy_ways);
+  assign victim_eligible  = ~(zombies | busy_ways);
   assign victim_preferred = victim_eligible & ~result_l1;
   for (genvar way = 0; way < Ways; way++) begin : g_free
     assign victim_free[way] = result_states[way] == LineI && !result_l1[way];
   end
 
   lnc_l2_plru #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_plru (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .clear_i         (clear_i),
-    .victim_set_i    (c_set),
-    .victim_free_i   (victim_free),
-    .victim_exclude_i((victim_preferred != '0) ? ~victim_preferred : ~victim_eligible),
-    .victim_valid_o  (victim_valid),
-    .victim_way_o    (victim_way),
-    .early_touch_i   (1'b0),
-    .early_set_i     ('0),
-    .early_way_i     ('0),
-    .late_touch_i    (plru_touch),
-    .late_set_i      (c_set),
-    .late_way_i      (plru_touch_way)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .victim_set_i    (c_set),
+      .victim_free_i   (victim_free),
+      .victim_exclude_i((victim_preferred != '0) ? ~victim_preferred : ~victim_eligible),
+      .victim_valid_o  (victim_valid),
+      .victim_way_o    (victim_way),
+      .early_touch_i   (1'b0),
+      .early_set_i     ('0),
+      .early_way_i     ('0),
+      .late_touch_i    (plru_touch),
+      .late_set_i      (c_set),
+      .late_way_i      (plru_touch_way)
   );
 
   assign victim_line = {result_tags[victim_way], c_set};
@@ -424,7 +424,7 @@ module lnc_l2_decide #(
           if (!fill_clear || (miss_valid_o && miss_line == fill_i.line)) begin
             fill_sleep = 1'b1;
           end else if (no_install) begin
-            fill_mark_valid = 1'b1;
+            fill_mark_valid  = 1'b1;
             fill_mark_answer = 1'b1;
           end else if (!handover_ok || snoop_hazard || zombie_match) begin
             fill_sleep = 1'b1;
@@ -445,8 +445,12 @@ module lnc_l2_decide #(
             fill_sleep = 1'b1;
           end else if (victim_free[victim_way]) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{op: DirFill, line: c_line_q, way: way_t'(victim_way),
-                             state: fill_state};
+            dir_update_o = '{
+                op: DirFill,
+                line: c_line_q,
+                way: way_t'(victim_way),
+                state: fill_state
+            };
             if (dir_update_ready_i) begin
               fill_take = 1'b1;
               tag_write = 1'b1;
@@ -467,14 +471,18 @@ module lnc_l2_decide #(
             fill_sleep = 1'b1;
           end else if (result_l1[victim_way]) begin
             recall_valid = recall_room;
-            recall_line = victim_line;
-            recall_way = victim_way;
-            fill_sleep = 1'b1;
+            recall_line  = victim_line;
+            recall_way   = victim_way;
+            fill_sleep   = 1'b1;
           end else if (!victim_hazard && (result_states[victim_way] != LineM || room_wb) &&
                        (result_states[victim_way] == LineS || room_send)) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{op: DirEvict, line: victim_line, way: way_t'(victim_way),
-                             state: result_states[victim_way]};
+            dir_update_o = '{
+                op: DirEvict,
+                line: victim_line,
+                way: way_t'(victim_way),
+                state: result_states[victim_way]
+            };
             if (dir_update_ready_i) begin
               tag_write = 1'b1;
               tag_write_line = victim_line;
@@ -501,7 +509,7 @@ module lnc_l2_decide #(
 
         // Core requests: hits answer here, everything else goes back to the table
         OpCore: begin
-          c_late.rsp.kind = RspError;
+          c_late.rsp.kind  = RspError;
           c_late.rsp.state = LineI;
           if (c_answer_q) begin
             c_late.data_sel = DataFill;
@@ -517,7 +525,7 @@ module lnc_l2_decide #(
               outcome = OutcomeRetry;
             end
             if (outcome == OutcomeRespond && !rsp_room) outcome = OutcomePark;
-            c_late.resp = outcome == OutcomeRespond;
+            c_late.resp   = outcome == OutcomeRespond;
             c_late.answer = 1'b1;
           end else if (snoop_hazard || line_locked) begin
             outcome = OutcomePark;
@@ -595,8 +603,12 @@ module lnc_l2_decide #(
                   outcome = OutcomePark;
                 end else if (handover_ok) begin
                   c_dir_want = 1'b1;
-                  dir_update_o = '{op: DirEvict, line: c_line_q, way: way_t'(hit_way),
-                                   state: hit_state};
+                  dir_update_o = '{
+                      op: DirEvict,
+                      line: c_line_q,
+                      way: way_t'(hit_way),
+                      state: hit_state
+                  };
                   if (dir_update_ready_i) begin
                     outcome = (hit_state == LineS) ? OutcomeMiss : OutcomeRespond;
                     tag_write = 1'b1;
@@ -636,8 +648,8 @@ module lnc_l2_decide #(
           for (int way = Ways - 1; way >= 0; way--) begin
             if (zombies[way] && !busy_ways[way]) begin
               found_valid = recall_room;
-              found_way = l2_way_t'(way);
-              found_line = {result_tags[way], c_set};
+              found_way   = l2_way_t'(way);
+              found_line  = {result_tags[way], c_set};
               found_epoch = result_epoch[way];
             end
           end
@@ -655,14 +667,18 @@ module lnc_l2_decide #(
             walk_hold = zombies[walk_way_q];
           end else if (result_l1[walk_way_q]) begin
             recall_valid = recall_room && !busy_ways[walk_way_q];
-            recall_line = {result_tags[walk_way_q], c_set};
-            recall_way = walk_way_q;
+            recall_line  = {result_tags[walk_way_q], c_set};
+            recall_way   = walk_way_q;
           end else if (handover_ok && !walk_hazard &&
                        (result_states[walk_way_q] != LineM || room_wb) &&
                        (result_states[walk_way_q] == LineS || room_send)) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{op: DirEvict, line: {result_tags[walk_way_q], c_set},
-                             way: way_t'(walk_way_q), state: result_states[walk_way_q]};
+            dir_update_o = '{
+                op: DirEvict,
+                line: {result_tags[walk_way_q], c_set},
+                way: way_t'(walk_way_q),
+                state: result_states[walk_way_q]
+            };
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
               tag_write = 1'b1;
@@ -706,15 +722,22 @@ module lnc_l2_decide #(
   // Assertions
   // Directory updates only in the hand-over cycle of their line's parity
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   dir_update_valid_o |-> handover_i[line_parity(dir_update_o.line)]);
+                   dir_update_valid_o |-> handover_i[line_parity(
+      dir_update_o.line
+  )]);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c_valid_q && c_op_q == OpSnoop |-> result_hit &&
                    way_t'(hit_way) == c_snoop_q.way)
-  else $error("lnc_l2_decide: snoop command for line %h that the L2 does not hold", $sampled(c_line_q));
+  else
+    $error(
+        "lnc_l2_decide: snoop command for line %h that the L2 does not hold", $sampled(c_line_q)
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpRelease |-> $onehot(result_match))
+                   c_valid_q && c_op_q == OpRelease |-> $onehot(
+      result_match
+  ))
   else $error("lnc_l2_decide: L1 release of line %h that the L2 does not hold", $sampled(c_line_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c_valid_q && c_op_q == OpRelease && release_dirty |->
@@ -722,10 +745,18 @@ module lnc_l2_decide #(
   else
     $error(
         "lnc_l2_decide: dirty L1 data (release %0d) for line %h held %0d with L1 bit %b",
-        $sampled(release_kind),
-        $sampled(c_line_q),
-        $sampled(result_states[match_way]),
-        $sampled(result_l1[match_way])
+        $sampled(
+            release_kind
+        ),
+        $sampled(
+            c_line_q
+        ),
+        $sampled(
+            result_states[match_way]
+        ),
+        $sampled(
+            result_l1[match_way]
+        )
     );
 `endif
 

@@ -3,29 +3,29 @@
 // node's block send channel. The pipeline reserves room at its compare stage
 // by counting the evictions still on their way to the data stage.
 module lnc_l2_evict #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter lnc_pkg::stop_id_t StopId = '0,
-  localparam int unsigned WbEntryWidth = (Cfg.wb_entries > 1) ? $clog2(Cfg.wb_entries) : 1
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = '0,
+    localparam int unsigned WbEntryWidth = (Cfg.wb_entries > 1) ? $clog2(Cfg.wb_entries) : 1
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  // Room for evictions decided now, beside the ones in flight
-  input  logic                  [1:0] inflight_wb_i,
-  input  logic                  [1:0] inflight_send_i,
-  output logic                        room_wb_o,
-  output logic                        room_send_o,
-  // Eviction from the pipeline's data stage
-  input  logic                        evict_valid_i,
-  input  lnc_pkg::line_addr_t         evict_line_i,
-  input  logic                        evict_notice_i,
-  input  logic                        evict_keep_shared_i,
-  input  lnc_pkg::line_data_t         evict_data_i,
-  // Write-backs and notices
-  output logic                        block_send_valid_o,
-  input  logic                        block_send_ready_i,
-  output lnc_node_pkg::block_send_t   block_send_o,
-  output lnc_pkg::line_data_t         block_send_data_o,
-  output logic                        idle_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Room for evictions decided now, beside the ones in flight
+    input  logic                      [1:0] inflight_wb_i,
+    input  logic                      [1:0] inflight_send_i,
+    output logic                            room_wb_o,
+    output logic                            room_send_o,
+    // Eviction from the pipeline's data stage
+    input  logic                            evict_valid_i,
+    input  lnc_pkg::line_addr_t             evict_line_i,
+    input  logic                            evict_notice_i,
+    input  logic                            evict_keep_shared_i,
+    input  lnc_pkg::line_data_t             evict_data_i,
+    // Write-backs and notices
+    output logic                            block_send_valid_o,
+    input  logic                            block_send_ready_i,
+    output lnc_node_pkg::block_send_t       block_send_o,
+    output lnc_pkg::line_data_t             block_send_data_o,
+    output logic                            idle_o
 );
 
   import lnc_pkg::*;
@@ -58,42 +58,48 @@ module lnc_l2_evict #(
   // Outputs we have no use for are left open
   // verilator lint_off PINCONNECTEMPTY
   lnc_wb_buffer #(
-    .Cfg       (Cfg),
-    .NumLookups(1)
+      .Cfg       (Cfg),
+      .NumLookups(1)
   ) u_wb_buffer (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .alloc_valid_i (evict_valid_i && !evict_notice_i),
-    .alloc_ready_o (wb_alloc_ready),
-    .alloc_line_i  (evict_line_i),
-    .alloc_data_i  (evict_data_i),
-    .alloc_entry_o (wb_alloc_entry),
-    .lookup_line_i ('0),
-    .lookup_hit_o  (),
-    .lookup_entry_o(),
-    .read_entry_i  (send_head.entry),
-    .read_line_o   (wb_read_line),
-    .read_data_o   (wb_read_data),
-    .free_valid_i  (send_pop && !send_head.notice),
-    .free_entry_i  (send_head.entry),
-    .valid_o       (wb_valid)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (evict_valid_i && !evict_notice_i),
+      .alloc_ready_o (wb_alloc_ready),
+      .alloc_line_i  (evict_line_i),
+      .alloc_data_i  (evict_data_i),
+      .alloc_entry_o (wb_alloc_entry),
+      .lookup_line_i ('0),
+      .lookup_hit_o  (),
+      .lookup_entry_o(),
+      .read_entry_i  (send_head.entry),
+      .read_line_o   (wb_read_line),
+      .read_data_o   (wb_read_data),
+      .free_valid_i  (send_pop && !send_head.notice),
+      .free_entry_i  (send_head.entry),
+      .valid_o       (wb_valid)
   );
   // verilator lint_on PINCONNECTEMPTY
 
   lnc_fifo #(
-    .Depth (SendDepth),
-    .data_t(send_item_t)
+      .Depth (SendDepth),
+      .data_t(send_item_t)
   ) u_send_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (evict_valid_i),
-    .in_ready_o (send_push_ready),
-    .in_data_i  ('{notice: evict_notice_i, keep_shared: evict_keep_shared_i, line: evict_line_i,
-                   entry: wb_alloc_entry}),
-    .out_valid_o(send_head_valid),
-    .out_ready_i(send_pop),
-    .out_data_o (send_head),
-    .count_o    (send_count)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(evict_valid_i),
+      .in_ready_o(send_push_ready),
+      .in_data_i(
+      '{
+          notice: evict_notice_i,
+          keep_shared: evict_keep_shared_i,
+          line: evict_line_i,
+          entry: wb_alloc_entry
+      }
+      ),
+      .out_valid_o(send_head_valid),
+      .out_ready_i(send_pop),
+      .out_data_o(send_head),
+      .count_o(send_count)
   );
 
   // Room
@@ -140,7 +146,9 @@ module lnc_l2_evict #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    block_send_valid_o && !block_send_ready_i |=> block_send_valid_o &&
-                   $stable({block_send_o, block_send_data_o}))
+                   $stable(
+      {block_send_o, block_send_data_o}
+  ))
   else $error("lnc_l2_evict: block send dropped or changed before it was taken");
 `endif
 

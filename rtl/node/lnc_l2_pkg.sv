@@ -32,18 +32,18 @@ package lnc_l2_pkg;
 
   // Work that the data stage finishes
   typedef struct packed {
-    logic                       resp;
-    lnc_pkg::core_response_t    rsp;
-    lnc_pkg::line_addr_t        rsp_line;
-    logic                       answer;
-    logic                       reply;
-    logic [ReplySlotWidth-1:0]  reply_slot;
-    logic                       reply_dirty;
-    logic                       evict;
-    lnc_pkg::line_addr_t        evict_line;
-    logic                       evict_notice;
-    logic                       evict_keep_shared;
-    data_sel_e                  data_sel;
+    logic                      resp;
+    lnc_pkg::core_response_t   rsp;
+    lnc_pkg::line_addr_t       rsp_line;
+    logic                      answer;
+    logic                      reply;
+    logic [ReplySlotWidth-1:0] reply_slot;
+    logic                      reply_dirty;
+    logic                      evict;
+    lnc_pkg::line_addr_t       evict_line;
+    logic                      evict_notice;
+    logic                      evict_keep_shared;
+    data_sel_e                 data_sel;
   } late_t;
 
 endpackage

@@ -6,89 +6,89 @@
 // are counted per epoch, and a fill passes only once every mark older than it
 // is answered.
 module lnc_l2_recall #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter int unsigned RecallEntries = 4,
-  parameter int unsigned ReplyEntries = 2,
-  localparam int unsigned Sets = Cfg.l2_sets,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned WayWidth = $clog2(Ways),
-  localparam int unsigned EntryWidth = $clog2(RecallEntries),
-  localparam int unsigned SlotWidth = (ReplyEntries > 1) ? $clog2(ReplyEntries) : 1
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned RecallEntries = 4,
+    parameter int unsigned ReplyEntries = 2,
+    localparam int unsigned Sets = Cfg.l2_sets,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned EntryWidth = $clog2(RecallEntries),
+    localparam int unsigned SlotWidth = (ReplyEntries > 1) ? $clog2(ReplyEntries) : 1
 ) (
-  input  logic                                      clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                      rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Queries of the pipeline's compare stage
-  input  logic                     [  SetWidth-1:0] query_set_i,
-  output logic                     [      Ways-1:0] busy_ways_o,
-  output logic                     [      Ways-1:0] entry_ways_o,
-  input  lnc_pkg::line_addr_t                       query_line_i,
-  output logic                                      line_locked_o,
-  output logic                                      answer_hit_o,
-  output logic                                      answer_sent_o,
-  output logic                                      answer_reply_o,
-  output logic                     [ SlotWidth-1:0] answer_slot_o,
-  output lnc_pkg::recall_kind_e                     answer_kind_o,
-  output lnc_pkg::recall_kind_e                     answer_action_o,
-  output logic                                      answer_dirty_o,
-  output logic                                      epoch_o,
-  output logic                                      room_o,
-  // Compare-stage events
-  input  logic                                      mark_valid_i,
-  input  lnc_pkg::line_addr_t                       mark_line_i,
-  input  logic                     [  WayWidth-1:0] mark_way_i,
-  input  logic                                      unmark_valid_i,
-  input  logic                                      unmark_epoch_i,
-  input  logic                                      recall_valid_i,
-  input  lnc_pkg::line_addr_t                       recall_line_i,
-  input  logic                     [  WayWidth-1:0] recall_way_i,
-  input  lnc_pkg::recall_kind_e                     recall_kind_i,
-  input  logic                                      found_valid_i,
-  input  lnc_pkg::line_addr_t                       found_line_i,
-  input  logic                     [  WayWidth-1:0] found_way_i,
-  input  logic                                      found_epoch_i,
-  input  logic                                      scan_done_valid_i,
-  input  logic                     [  SetWidth-1:0] scan_done_set_i,
-  input  logic                                      scan_keep_i,
-  input  logic                                      answer_valid_i,
-  input  logic                                      cancel_i,
-  output logic                                      cancel_hit_o,
-  // Owner replies
-  input  logic                                      reply_alloc_i,
-  input  logic                                      reply_park_i,
-  input  lnc_pkg::line_addr_t                       reply_line_i,
-  input  logic                     [  WayWidth-1:0] reply_way_i,
-  input  logic                                      reply_dirty_i,
-  input  lnc_pkg::recall_kind_e                     reply_kind_i,
-  output logic                     [ SlotWidth-1:0] reply_tail_o,
-  output logic                                      reply_room_o,
-  input  logic                                      reply_fill_valid_i,
-  input  logic                     [ SlotWidth-1:0] reply_fill_slot_i,
-  input  lnc_pkg::line_data_t                       reply_fill_data_i,
-  input  logic                                      reply_fill_dirty_i,
-  output logic                                      snoop_data_valid_o,
-  input  logic                                      snoop_data_ready_i,
-  output lnc_node_pkg::snoop_data_t                 snoop_data_o,
-  // Scan source
-  output logic                                      scan_valid_o,
-  output logic                     [  SetWidth-1:0] scan_set_o,
-  input  logic                                      scan_take_i,
-  // Fill barrier
-  input  logic                                      probe_seen_i,
-  input  logic                                      fill_check_i,
-  output logic                                      fill_clear_o,
-  input  logic                                      fill_taken_i,
-  // Recall channel
-  output logic                                      rcl_valid_o,
-  input  logic                                      rcl_ready_i,
-  output lnc_pkg::core_recall_t                     rcl_o,
-  output lnc_pkg::line_addr_t                       send_line_o,
-  input  logic                                      send_block_i,
-  output logic                                      send_lost_o,
-  output logic                                      idle_o
+    input  logic                                      clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Queries of the pipeline's compare stage
+    input  logic                      [ SetWidth-1:0] query_set_i,
+    output logic                      [     Ways-1:0] busy_ways_o,
+    output logic                      [     Ways-1:0] entry_ways_o,
+    input  lnc_pkg::line_addr_t                       query_line_i,
+    output logic                                      line_locked_o,
+    output logic                                      answer_hit_o,
+    output logic                                      answer_sent_o,
+    output logic                                      answer_reply_o,
+    output logic                      [SlotWidth-1:0] answer_slot_o,
+    output lnc_pkg::recall_kind_e                     answer_kind_o,
+    output lnc_pkg::recall_kind_e                     answer_action_o,
+    output logic                                      answer_dirty_o,
+    output logic                                      epoch_o,
+    output logic                                      room_o,
+    // Compare-stage events
+    input  logic                                      mark_valid_i,
+    input  lnc_pkg::line_addr_t                       mark_line_i,
+    input  logic                      [ WayWidth-1:0] mark_way_i,
+    input  logic                                      unmark_valid_i,
+    input  logic                                      unmark_epoch_i,
+    input  logic                                      recall_valid_i,
+    input  lnc_pkg::line_addr_t                       recall_line_i,
+    input  logic                      [ WayWidth-1:0] recall_way_i,
+    input  lnc_pkg::recall_kind_e                     recall_kind_i,
+    input  logic                                      found_valid_i,
+    input  lnc_pkg::line_addr_t                       found_line_i,
+    input  logic                      [ WayWidth-1:0] found_way_i,
+    input  logic                                      found_epoch_i,
+    input  logic                                      scan_done_valid_i,
+    input  logic                      [ SetWidth-1:0] scan_done_set_i,
+    input  logic                                      scan_keep_i,
+    input  logic                                      answer_valid_i,
+    input  logic                                      cancel_i,
+    output logic                                      cancel_hit_o,
+    // Owner replies
+    input  logic                                      reply_alloc_i,
+    input  logic                                      reply_park_i,
+    input  lnc_pkg::line_addr_t                       reply_line_i,
+    input  logic                      [ WayWidth-1:0] reply_way_i,
+    input  logic                                      reply_dirty_i,
+    input  lnc_pkg::recall_kind_e                     reply_kind_i,
+    output logic                      [SlotWidth-1:0] reply_tail_o,
+    output logic                                      reply_room_o,
+    input  logic                                      reply_fill_valid_i,
+    input  logic                      [SlotWidth-1:0] reply_fill_slot_i,
+    input  lnc_pkg::line_data_t                       reply_fill_data_i,
+    input  logic                                      reply_fill_dirty_i,
+    output logic                                      snoop_data_valid_o,
+    input  logic                                      snoop_data_ready_i,
+    output lnc_node_pkg::snoop_data_t                 snoop_data_o,
+    // Scan source
+    output logic                                      scan_valid_o,
+    output logic                      [ SetWidth-1:0] scan_set_o,
+    input  logic                                      scan_take_i,
+    // Fill barrier
+    input  logic                                      probe_seen_i,
+    input  logic                                      fill_check_i,
+    output logic                                      fill_clear_o,
+    input  logic                                      fill_taken_i,
+    // Recall channel
+    output logic                                      rcl_valid_o,
+    input  logic                                      rcl_ready_i,
+    output lnc_pkg::core_recall_t                     rcl_o,
+    output lnc_pkg::line_addr_t                       send_line_o,
+    input  logic                                      send_block_i,
+    output logic                                      send_lost_o,
+    output logic                                      idle_o
 );
 
   import lnc_pkg::*;
@@ -126,12 +126,12 @@ module lnc_l2_recall #(
   l2_way_t      [ ReplyEntries-1:0] slot_way_q;
   recall_kind_e [ ReplyEntries-1:0] slot_kind_q;
   line_data_t   [ ReplyEntries-1:0] slot_data_q;
-  slot_t slot_head_q;
-  slot_t slot_tail_q;
+  slot_t                            slot_head_q;
+  slot_t                            slot_tail_q;
 
   // Epoch counts of probe marks
-  count_t [1:0] count_q;
-  logic epoch_q_cur;
+  count_t       [              1:0] count_q;
+  logic                             epoch_q_cur;
 
   assign epoch_o = epoch_q_cur;
 
@@ -141,11 +141,11 @@ module lnc_l2_recall #(
 
   always_comb begin
     free_index = '0;
-    free_any = 1'b0;
+    free_any   = 1'b0;
     for (int entry = RecallEntries - 1; entry >= 0; entry--) begin
       if (!valid_q[entry]) begin
         free_index = entry_index_t'(entry);
-        free_any = 1'b1;
+        free_any   = 1'b1;
       end
     end
   end
@@ -163,7 +163,7 @@ module lnc_l2_recall #(
   end
 
   always_comb begin
-    busy_ways_o = '0;
+    busy_ways_o   = '0;
     line_locked_o = 1'b0;
     for (int entry = 0; entry < RecallEntries; entry++) begin
       if (valid_q[entry] && line_q[entry][SetWidth-1:0] == query_set_i) begin
@@ -186,12 +186,12 @@ module lnc_l2_recall #(
   // with the replies riding on it, or a reply's own recall
   logic [RecallEntries-1:0] answer_entry;
   logic [RecallEntries-1:0] answer_sent_entry;
-  logic [ReplyEntries-1:0] line_slot;
-  logic [ReplyEntries-1:0] answer_slot;
+  logic [ ReplyEntries-1:0] line_slot;
+  logic [ ReplyEntries-1:0] answer_slot;
 
   // A cancel settles the recalls of the line that are not sent yet instead
   logic [RecallEntries-1:0] unsent_entry;
-  logic [ReplyEntries-1:0] unsent_slot;
+  logic [ ReplyEntries-1:0] unsent_slot;
 
   for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_answer_entry
     assign answer_entry[entry] = valid_q[entry] && line_q[entry] == query_line_i;
@@ -221,10 +221,10 @@ module lnc_l2_recall #(
     answer_dirty_o = 1'b0;
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       if (answer_slot[slot]) begin
-        answer_slot_o = slot_t'(slot);
-        answer_kind_o = slot_kind_q[slot];
+        answer_slot_o   = slot_t'(slot);
+        answer_kind_o   = slot_kind_q[slot];
         answer_action_o = slot_kind_q[slot];
-        answer_dirty_o = slot_dirty_park_q[slot];
+        answer_dirty_o  = slot_dirty_park_q[slot];
       end
     end
     for (int entry = 0; entry < RecallEntries; entry++) begin
@@ -232,7 +232,7 @@ module lnc_l2_recall #(
     end
     // An unanswered line still shows as hit, so an L1 eviction leaves its mark alone
     if (!answer_hit_o && (answer_entry != '0 || line_slot != '0)) begin
-      answer_hit_o = 1'b1;
+      answer_hit_o  = 1'b1;
       answer_sent_o = 1'b0;
     end
   end
@@ -268,10 +268,10 @@ module lnc_l2_recall #(
   assign reply_room_o = !slot_valid_q[slot_tail_q];
   assign snoop_data_valid_o = slot_valid_q[slot_head_q] && slot_ready_q[slot_head_q];
   assign snoop_data_o = '{
-      line: slot_line_q[slot_head_q],
-      dirty: slot_dirty_q[slot_head_q],
-      data: slot_data_q[slot_head_q]
-  };
+          line: slot_line_q[slot_head_q],
+          dirty: slot_dirty_q[slot_head_q],
+          data: slot_data_q[slot_head_q]
+      };
   assign reply_out = snoop_data_valid_o && snoop_data_ready_i;
 
   // One recall of a line is out at a time, so an answer names its recall
@@ -311,7 +311,9 @@ module lnc_l2_recall #(
     end
     for (int slot = ReplyEntries - 1; slot >= 0; slot--) begin
       if (slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] && !slot_piggy_q[slot] &&
-          !outstanding(slot_line_q[slot])) begin
+          !outstanding(
+              slot_line_q[slot]
+          )) begin
         send_any = 1'b1;
         send_is_slot = 1'b1;
         send_slot = slot_t'(slot);
@@ -349,7 +351,7 @@ module lnc_l2_recall #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      sent_q <= '0;
+      sent_q  <= '0;
       probe_q <= '0;
       epoch_q <= '0;
     end else begin
@@ -370,7 +372,7 @@ module lnc_l2_recall #(
       end
       if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
         valid_q[free_index] <= 1'b1;
-        sent_q[free_index] <= 1'b0;
+        sent_q[free_index]  <= 1'b0;
         probe_q[free_index] <= !recall_valid_i;
         epoch_q[free_index] <= found_valid_i ? found_epoch_i : epoch_q_cur;
       end
@@ -404,12 +406,12 @@ module lnc_l2_recall #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
-      slot_park_q <= '0;
+      slot_park_q  <= '0;
       slot_piggy_q <= '0;
-      slot_sent_q <= '0;
+      slot_sent_q  <= '0;
       slot_ready_q <= '0;
-      slot_head_q <= '0;
-      slot_tail_q <= '0;
+      slot_head_q  <= '0;
+      slot_tail_q  <= '0;
     end else begin
       if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
       if (answer_valid_i) begin
@@ -439,7 +441,7 @@ module lnc_l2_recall #(
   always_ff @(posedge clk_i) begin
     if (reply_alloc_i) begin
       slot_line_q[slot_tail_q] <= reply_line_i;
-      slot_way_q[slot_tail_q]  <= reply_way_i;
+      slot_way_q[slot_tail_q] <= reply_way_i;
       slot_dirty_park_q[slot_tail_q] <= reply_dirty_i;
       slot_kind_q[slot_tail_q] <= reply_kind_i;
     end
@@ -457,8 +459,7 @@ module lnc_l2_recall #(
   logic count_down;
   logic down_epoch;
 
-  assign count_up = (mark_valid_i || (reply_alloc_i && reply_park_i)) &&
-      !answer_entry_probe;
+  assign count_up = (mark_valid_i || (reply_alloc_i && reply_park_i)) && !answer_entry_probe;
   always_comb begin
     count_down = 1'b0;
     down_epoch = unmark_epoch_i;
@@ -493,8 +494,9 @@ module lnc_l2_recall #(
   logic flip;
 
   assign all_clear = count_q[0] == '0 && count_q[1] == '0;
-  assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(quiet_q)-1:0]) ||
-      (fill_wait_q && epoch_q_cur != wait_epoch_q && count_q[wait_epoch_q] == '0);
+  assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(
+      quiet_q
+  )-1:0]) || (fill_wait_q && epoch_q_cur != wait_epoch_q && count_q[wait_epoch_q] == '0);
   assign flip = fill_wait_q && epoch_q_cur == wait_epoch_q && flip_timer_q == '0 &&
       count_q[!epoch_q_cur] == '0;
 
@@ -522,7 +524,7 @@ module lnc_l2_recall #(
       if (fill_taken_i) begin
         fill_wait_q <= 1'b0;
       end else if (fill_check_i && !fill_clear_o && !fill_wait_q) begin
-        fill_wait_q <= 1'b1;
+        fill_wait_q  <= 1'b1;
         wait_epoch_q <= epoch_q_cur;
         flip_timer_q <= QuietCycles[$bits(flip_timer_q)-1:0];
       end
@@ -542,7 +544,7 @@ module lnc_l2_recall #(
   end
 
   assign scan_valid_o = owe_q != '0 && free_any && !scan_busy_q;
-  assign scan_set_o = owe_set;
+  assign scan_set_o   = owe_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -571,16 +573,21 @@ module lnc_l2_recall #(
 
   // Handshakes held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rcl_valid_o && !rcl_ready_i |=> rcl_valid_o && $stable(rcl_o))
+                   rcl_valid_o && !rcl_ready_i |=> rcl_valid_o && $stable(
+      rcl_o
+  ))
   else $error("lnc_l2_recall: recall dropped or changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    snoop_data_valid_o && !snoop_data_ready_i |=> snoop_data_valid_o &&
-                   $stable(snoop_data_o))
+                   $stable(
+      snoop_data_o
+  ))
   else $error("lnc_l2_recall: snoop data dropped or changed before it was taken");
 
   // One allocation per cycle, and only into room
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   $onehot0({mark_valid_i, recall_valid_i, found_valid_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {mark_valid_i, recall_valid_i, found_valid_i}
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (recall_valid_i || found_valid_i) |-> free_any)
   else $error("lnc_l2_recall: recall entry allocated with none free");

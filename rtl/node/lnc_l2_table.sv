@@ -4,61 +4,61 @@
 // for its miss to be taken and for the fill of its line. Entries answered by
 // a fill stay bound to its MSHR, and fill done pulses once none is left.
 module lnc_l2_table #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter int unsigned NumLost = 3,
-  localparam int unsigned Entries = 1 << lnc_pkg::CoreIdWidth,
-  localparam int unsigned Mshrs = Cfg.num_mshrs
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned NumLost = 3,
+    localparam int unsigned Entries = 1 << lnc_pkg::CoreIdWidth,
+    localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
-  input  logic                                           clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                           rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // New core requests
-  input  logic                                           accept_valid_i,
-  output logic                                           accept_ready_o,
-  input  lnc_pkg::core_request_t                         accept_req_i,
-  // Pick into the pipeline; align_i says which parity may change state next
-  input  logic                                     [1:0] align_i,
-  output logic                                           pick_valid_o,
-  output lnc_pkg::core_id_t                              pick_id_o,
-  output lnc_pkg::core_request_t                         pick_req_o,
-  output logic                                           pick_answer_o,
-  output logic                                           pick_lost_o,
-  input  logic                                           pick_take_i,
-  // Outcome of the pipeline pass
-  input  logic                                           outcome_valid_i,
-  input  lnc_pkg::core_id_t                              outcome_id_i,
-  input  lnc_l2_pkg::outcome_e                     outcome_i,
-  input  lnc_pkg::msg_e                                  outcome_msg_i,
-  input  logic                                           outcome_lost_i,
-  input  logic                                           wake_i,
-  // A fill of a line: replay its waiting entries or answer them from the fill
-  input  logic                                           fill_mark_valid_i,
-  input  lnc_pkg::line_addr_t                            fill_mark_line_i,
-  input  lnc_node_pkg::mshr_index_t                      fill_mark_mshr_i,
-  input  logic                                           fill_mark_answer_i,
-  output logic                                           answer_left_o,
-  input  logic                                           hold_valid_i,
-  input  lnc_pkg::line_addr_t                            hold_line_i,
-  input  logic                                           fill_taken_valid_i,
-  input  lnc_node_pkg::mshr_index_t                      fill_taken_mshr_i,
-  output logic                                           fill_done_valid_o,
-  output lnc_node_pkg::fill_done_t                       fill_done_o,
-  // Response taken by the core
-  input  logic                                           pop_valid_i,
-  input  lnc_pkg::core_id_t                              pop_id_i,
-  // The L1 copy of a line is gone
-  input  logic                             [NumLost-1:0] lost_valid_i,
-  input  lnc_pkg::line_addr_t              [NumLost-1:0] lost_line_i,
-  // A victim whose line an Upgrade still needs
-  input  lnc_pkg::line_addr_t                            victim_line_i,
-  output logic                                           victim_upgrade_o,
-  // Misses to the request engine
-  output logic                                           miss_valid_o,
-  input  logic                                           miss_ready_i,
-  output lnc_node_pkg::miss_req_t                        miss_o,
-  output logic                                           empty_o
+    input  logic                                    clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                    rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // New core requests
+    input  logic                                    accept_valid_i,
+    output logic                                    accept_ready_o,
+    input  lnc_pkg::core_request_t                  accept_req_i,
+    // Pick into the pipeline; align_i says which parity may change state next
+    input  logic                      [        1:0] align_i,
+    output logic                                    pick_valid_o,
+    output lnc_pkg::core_id_t                       pick_id_o,
+    output lnc_pkg::core_request_t                  pick_req_o,
+    output logic                                    pick_answer_o,
+    output logic                                    pick_lost_o,
+    input  logic                                    pick_take_i,
+    // Outcome of the pipeline pass
+    input  logic                                    outcome_valid_i,
+    input  lnc_pkg::core_id_t                       outcome_id_i,
+    input  lnc_l2_pkg::outcome_e                    outcome_i,
+    input  lnc_pkg::msg_e                           outcome_msg_i,
+    input  logic                                    outcome_lost_i,
+    input  logic                                    wake_i,
+    // A fill of a line: replay its waiting entries or answer them from the fill
+    input  logic                                    fill_mark_valid_i,
+    input  lnc_pkg::line_addr_t                     fill_mark_line_i,
+    input  lnc_node_pkg::mshr_index_t               fill_mark_mshr_i,
+    input  logic                                    fill_mark_answer_i,
+    output logic                                    answer_left_o,
+    input  logic                                    hold_valid_i,
+    input  lnc_pkg::line_addr_t                     hold_line_i,
+    input  logic                                    fill_taken_valid_i,
+    input  lnc_node_pkg::mshr_index_t               fill_taken_mshr_i,
+    output logic                                    fill_done_valid_o,
+    output lnc_node_pkg::fill_done_t                fill_done_o,
+    // Response taken by the core
+    input  logic                                    pop_valid_i,
+    input  lnc_pkg::core_id_t                       pop_id_i,
+    // The L1 copy of a line is gone
+    input  logic                      [NumLost-1:0] lost_valid_i,
+    input  lnc_pkg::line_addr_t       [NumLost-1:0] lost_line_i,
+    // A victim whose line an Upgrade still needs
+    input  lnc_pkg::line_addr_t                     victim_line_i,
+    output logic                                    victim_upgrade_o,
+    // Misses to the request engine
+    output logic                                    miss_valid_o,
+    input  logic                                    miss_ready_i,
+    output lnc_node_pkg::miss_req_t                 miss_o,
+    output logic                                    empty_o
 );
 
   import lnc_pkg::*;
@@ -121,21 +121,23 @@ module lnc_l2_table #(
     logic needs_align;
     assign needs_align = !answer_q[entry] && req_q[entry].op != CoreReadShared;
     assign pick_request[entry] = valid_q[entry] && phase_q[entry] == PhaseReady &&
-        (!needs_align || align_i[line_parity(line[entry])]);
+        (!needs_align || align_i[line_parity(
+        line[entry]
+    )]);
   end
 
   // Only the grant index is used
   // verilator lint_off PINCONNECTEMPTY
   lnc_rr_arbiter #(
-    .NumRequesters(Entries)
+      .NumRequesters(Entries)
   ) u_pick (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .request_i    (pick_request),
-    .grant_o      (),
-    .grant_index_o(pick_id_o),
-    .valid_o      (pick_any),
-    .ready_i      (pick_take_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (pick_request),
+      .grant_o      (),
+      .grant_index_o(pick_id_o),
+      .valid_o      (pick_any),
+      .ready_i      (pick_take_i)
   );
 
   assign pick_valid_o = pick_any;
@@ -156,15 +158,15 @@ module lnc_l2_table #(
   end
 
   lnc_rr_arbiter #(
-    .NumRequesters(Entries)
+      .NumRequesters(Entries)
   ) u_miss_pick (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .request_i    (miss_request),
-    .grant_o      (),
-    .grant_index_o(miss_next_id),
-    .valid_o      (miss_any),
-    .ready_i      (!miss_valid_q || miss_fire)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (miss_request),
+      .grant_o      (),
+      .grant_index_o(miss_next_id),
+      .valid_o      (miss_any),
+      .ready_i      (!miss_valid_q || miss_fire)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -193,8 +195,13 @@ module lnc_l2_table #(
   always_comb begin
     miss_req = req_q[miss_id_q];
     miss_o = '{
-        msg: (msg_q[miss_id_q] == MsgUpgrade && lost_hit[miss_id_q]) ? MsgReadUnique :
-            msg_q[miss_id_q],
+        msg:
+        (
+        msg_q[miss_id_q] == MsgUpgrade && lost_hit[miss_id_q]
+        ) ?
+        MsgReadUnique
+        :
+        msg_q[miss_id_q],
         line: line[miss_id_q],
         id: miss_req.id,
         op: miss_req.op,
@@ -252,11 +259,11 @@ module lnc_l2_table #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      phase_q <= '{default: PhaseReady};
-      lost_q <= '0;
+      valid_q  <= '0;
+      phase_q  <= '{default: PhaseReady};
+      lost_q   <= '0;
       answer_q <= '0;
-      bound_q <= '0;
+      bound_q  <= '0;
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         if (lost_hit[entry]) lost_q[entry] <= 1'b1;
@@ -306,11 +313,11 @@ module lnc_l2_table #(
       end
 
       if (accept_fire) begin
-        valid_q[accept_req_i.id] <= 1'b1;
-        phase_q[accept_req_i.id] <= PhaseReady;
-        lost_q[accept_req_i.id] <= 1'b0;
+        valid_q[accept_req_i.id]  <= 1'b1;
+        phase_q[accept_req_i.id]  <= PhaseReady;
+        lost_q[accept_req_i.id]   <= 1'b0;
         answer_q[accept_req_i.id] <= 1'b0;
-        bound_q[accept_req_i.id] <= 1'b0;
+        bound_q[accept_req_i.id]  <= 1'b0;
       end
     end
   end
@@ -355,10 +362,14 @@ module lnc_l2_table #(
   // lost turns into ReadUnique
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    miss_valid_o && !miss_ready_i |=> miss_valid_o &&
-                   $stable({miss_o.line, miss_o.id, miss_o.op, miss_o.amo, miss_o.double_word,
-                            miss_o.data, miss_o.offset}) &&
-                   ($stable(miss_o.msg) ||
-                    ($past(miss_o.msg) == MsgUpgrade && miss_o.msg == MsgReadUnique)))
+                   $stable(
+      {miss_o.line, miss_o.id, miss_o.op, miss_o.amo, miss_o.double_word,
+                            miss_o.data, miss_o.offset}
+  ) && ($stable(
+      miss_o.msg
+  ) || ($past(
+      miss_o.msg
+  ) == MsgUpgrade && miss_o.msg == MsgReadUnique)))
   else $error("lnc_l2_table: miss dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)

@@ -5,47 +5,47 @@
 // after that. A walk that writes every way invalid runs after reset and on
 // request.
 module lnc_l2_tags #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  localparam int unsigned Sets = Cfg.l2_sets,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned WayWidth = $clog2(Ways),
-  localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    localparam int unsigned Sets = Cfg.l2_sets,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth
 ) (
-  input  logic                                                  clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                                  rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Invalidate walk
-  input  logic                                                  clear_i,
-  output logic                                                  clear_busy_o,
-  output logic                                                  clear_done_o,
-  // Lookup
-  input  logic                                                  lookup_valid_i,
-  output logic                                                  lookup_ready_o,
-  input  lnc_pkg::line_addr_t                                   lookup_line_i,
-  // Lookup result, two cycles after the lookup
-  output logic                                                  result_valid_o,
-  output lnc_pkg::line_addr_t                                   result_line_o,
-  output logic                                                  result_hit_o,
-  output logic                 [WayWidth-1:0]                   result_hit_way_o,
-  output lnc_pkg::line_state_e                                  result_hit_state_o,
-  output logic                 [    Ways-1:0]                   result_match_o,
-  output logic                 [    Ways-1:0][LineTagWidth-1:0] result_tags_o,
-  output lnc_pkg::line_state_e [    Ways-1:0]                   result_states_o,
-  output logic                 [    Ways-1:0]                   result_l1_o,
-  output logic                 [    Ways-1:0]                   result_l1_dirty_o,
-  output logic                 [    Ways-1:0]                   result_epoch_o,
-  // Write of one way
-  input  logic                                                  write_valid_i,
-  output logic                                                  write_ready_o,
-  input  lnc_pkg::line_addr_t                                   write_line_i,
-  input  logic                 [WayWidth-1:0]                   write_way_i,
-  input  lnc_pkg::line_state_e                                  write_state_i,
-  input  logic                                                  write_l1_i,
-  input  logic                                                  write_l1_dirty_i,
-  input  logic                                                  write_epoch_i
+    input  logic                                                  clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                                  rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Invalidate walk
+    input  logic                                                  clear_i,
+    output logic                                                  clear_busy_o,
+    output logic                                                  clear_done_o,
+    // Lookup
+    input  logic                                                  lookup_valid_i,
+    output logic                                                  lookup_ready_o,
+    input  lnc_pkg::line_addr_t                                   lookup_line_i,
+    // Lookup result, two cycles after the lookup
+    output logic                                                  result_valid_o,
+    output lnc_pkg::line_addr_t                                   result_line_o,
+    output logic                                                  result_hit_o,
+    output logic                 [WayWidth-1:0]                   result_hit_way_o,
+    output lnc_pkg::line_state_e                                  result_hit_state_o,
+    output logic                 [    Ways-1:0]                   result_match_o,
+    output logic                 [    Ways-1:0][LineTagWidth-1:0] result_tags_o,
+    output lnc_pkg::line_state_e [    Ways-1:0]                   result_states_o,
+    output logic                 [    Ways-1:0]                   result_l1_o,
+    output logic                 [    Ways-1:0]                   result_l1_dirty_o,
+    output logic                 [    Ways-1:0]                   result_epoch_o,
+    // Write of one way
+    input  logic                                                  write_valid_i,
+    output logic                                                  write_ready_o,
+    input  lnc_pkg::line_addr_t                                   write_line_i,
+    input  logic                 [WayWidth-1:0]                   write_way_i,
+    input  lnc_pkg::line_state_e                                  write_state_i,
+    input  logic                                                  write_l1_i,
+    input  logic                                                  write_l1_dirty_i,
+    input  logic                                                  write_epoch_i
 );
 
   import lnc_pkg::*;
@@ -110,27 +110,27 @@ module lnc_l2_tags #(
 
   assign write_set = write_line_i[SetWidth-1:0];
   assign write_entry = '{
-      epoch: write_epoch_i,
-      l1_dirty: write_l1_dirty_i,
-      l1: write_l1_i,
-      state: write_state_i,
-      tag: write_line_i[LineAddrWidth-1:SetWidth]
-  };
+          epoch: write_epoch_i,
+          l1_dirty: write_l1_dirty_i,
+          l1: write_l1_i,
+          state: write_state_i,
+          tag: write_line_i[LineAddrWidth-1:SetWidth]
+      };
 
   for (genvar way = 0; way < Ways; way++) begin : g_ways
     lnc_sram_1r1w #(
-      .Depth(Sets),
-      .Width(EntryWidth)
+        .Depth(Sets),
+        .Width(EntryWidth)
     ) u_ram (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .read_i      (lookup_fire),
-      .read_addr_i (lookup_line_i[SetWidth-1:0]),
-      .read_data_o (ram_rdata[way]),
-      .write_i     (clear_busy_q || (write_fire && write_way_i == way_t'(way))),
-      .write_addr_i(clear_busy_q ? clear_set_q : write_set),
-      .write_data_i(clear_busy_q ? '0 : write_entry),
-      .write_mask_i(1'b1)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .read_i      (lookup_fire),
+        .read_addr_i (lookup_line_i[SetWidth-1:0]),
+        .read_data_o (ram_rdata[way]),
+        .write_i     (clear_busy_q || (write_fire && write_way_i == way_t'(way))),
+        .write_addr_i(clear_busy_q ? clear_set_q : write_set),
+        .write_data_i(clear_busy_q ? '0 : write_entry),
+        .write_mask_i(1'b1)
     );
   end
 
@@ -157,8 +157,8 @@ module lnc_l2_tags #(
       compare_line_q <= lookup_line_i;
     end
     if (write_fire) begin
-      last_write_set_q <= write_set;
-      last_write_way_q <= write_way_i;
+      last_write_set_q   <= write_set;
+      last_write_way_q   <= write_way_i;
       last_write_entry_q <= write_entry;
     end
   end
@@ -268,9 +268,7 @@ module lnc_l2_tags #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> !$isunknown(
       {write_line_i, write_way_i, write_state_i, write_l1_i, write_l1_dirty_i, write_epoch_i}
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> !$isunknown(
-      entries
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> !$isunknown(entries))
   else $error("lnc_l2_tags: set %0d read unknown", compare_set);
 `endif
 
