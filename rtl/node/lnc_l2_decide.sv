@@ -167,13 +167,25 @@ module lnc_l2_decide #(
     end
   end
 
-  // A snoop command decided before this operation but not yet applied
-  function automatic logic snoop_pending(line_addr_t line);
+  // A snoop command decided before this operation but not yet applied: in
+  // stage A or B, or still behind a snoop lock
+  logic [3:0] pending_valid;
+  line_addr_t [3:0] pending_line;
+
+  assign pending_valid = {
+    snoop_lock_i[1].valid,
+    snoop_lock_i[0].valid,
+    b_valid_q && b_op_q == OpSnoop,
+    a_valid && a_op == OpSnoop
+  };
+  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_q, a_line};
+
+  function automatic logic snoop_pending(line_addr_t line, logic [3:0] valid,
+                                         line_addr_t [3:0] lines);
     logic result;
-    result = (a_valid && a_op == OpSnoop && a_line == line) ||
-        (b_valid_q && b_op_q == OpSnoop && b_line_q == line);
-    for (int half = 0; half < 2; half++) begin
-      if (snoop_lock_i[half].valid && snoop_lock_i[half].line == line) result = 1'b1;
+    result = 1'b0;
+    for (int source = 0; source < 4; source++) begin
+      if (valid[source] && lines[source] == line) result = 1'b1;
     end
     return result;
   endfunction
@@ -181,9 +193,9 @@ module lnc_l2_decide #(
   logic victim_hazard;
   logic walk_hazard;
 
-  assign snoop_hazard  = snoop_pending(c_line_q);
-  assign victim_hazard = snoop_pending(victim_line);
-  assign walk_hazard   = snoop_pending({result_tags[walk_way_q], c_set});
+  assign snoop_hazard = snoop_pending(c_line_q, pending_valid, pending_line);
+  assign victim_hazard = snoop_pending(victim_line, pending_valid, pending_line);
+  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set}, pending_valid, pending_line);
 
   // Victim choice: free ways first, then ways the L1 does not hold
   logic [Ways-1:0] victim_eligible;
@@ -705,7 +717,8 @@ module lnc_l2_decide #(
     end
 
     // A state change offered to the snoop unit goes ahead only when taken
-    c_dir_go = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line) && dir_update_ready_i;
+    c_dir_go = c_dir_want && handover_ok &&
+        !snoop_pending(dir_update_o.line, pending_valid, pending_line) && dir_update_ready_i;
     if (c_core && c_dir_want && !c_dir_go && outcome == OutcomeRespond) outcome = OutcomeRetry;
     if (c_core && c_dir_want && outcome == OutcomeRetry && c_req_q.op != CoreReadShared) begin
       tag_write = 1'b0;
@@ -716,7 +729,9 @@ module lnc_l2_decide #(
     end
   end
 
-  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(dir_update_o.line);
+  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(
+      dir_update_o.line, pending_valid, pending_line
+  );
 
 `ifndef SYNTHESIS
   // Assertions

@@ -32,7 +32,8 @@ module lnc_l2_evict #(
   import lnc_node_pkg::*;
 
   localparam int unsigned Entries = Cfg.wb_entries;
-  localparam int unsigned SendDepth = Entries + 2;
+  // A power of two, so the queue's read index never passes its end
+  localparam int unsigned SendDepth = 1 << $clog2(Entries + 2);
 
   typedef struct packed {
     logic                    notice;
