@@ -9,7 +9,9 @@ may be present, decide at ``t+2`` and commit at ``t+3``, when the trailing
 slot of the same parity is in the first stage and carries the probe's
 response field. Probes of one parity come at most once a frame, so each
 bank has exactly one probe in flight, and its commit falls in the same
-cycle as the next probe's filter read.
+cycle as the next probe's filter read. The command that the commit owes
+the L2 is offered at ``t+4`` from a register of the half, and the L2 takes
+it in that cycle.
 
 The even and odd halves are two copies of the same pipeline. The even
 probe slot leads the frame, so the odd pipeline runs one cycle behind the
@@ -32,6 +34,8 @@ transfer windows        lines whose ownership this node gave away, or is
                         giving away by a write-back or notice, until a loop
                         after the message was last seen
 reservation             the line held by an LR reservation
+                        (``reservation_t``), nacked while ``window``
+                        is high
 escalation records      line and source of every escalated probe seen in the
                         last three loops
 ======================  ====================================================
@@ -69,11 +73,12 @@ With ``filter_enable`` clear every probe reads the bank. The unit pulses
 that the snoop filtering target limits to 30%.
 
 The decision at ``t+2`` combines the hit way and its state with the MSHR
-view, the transfer window, the reservation, the escalation records and the
-free entries of the reply buffer as they stand in that cycle. The result
-is registered and carried to ``t+3`` unchanged, and nothing is read again
-at the commit. An ack with data reserves its reply buffer entry at
-``t+2``, so the commit always has room for the reply.
+view, the transfer window, the reservation, the escalation records, the
+free entries of the reply buffer and the L2's ``reply_room_i`` as they
+stand in that cycle. The result is registered and carried to ``t+3``
+unchanged, and nothing is read again at the commit. An ack with data
+reserves its reply buffer entry at ``t+2``, so the commit always has room
+for the reply.
 
 Bank port schedule
 ~~~~~~~~~~~~~~~~~~
@@ -111,9 +116,12 @@ that it is clean everywhere.
 2   MSHR for the line ``MshrWon`` or ``MshrFilling``  nack       none
     with ownership (``ReadUnique``, ``Upgrade``, or
     ``ReadShared`` with ``exclusive``)
-3   line ``E`` or ``M``, and a reservation on it, an  nack       none
-    escalation record for it from another source,
-    or no reply buffer entry free
+3   line ``E`` or ``M``, and any of: the reservation  nack       none
+    window on it for a probe that is not escalated,
+    an escalation record for it from another source,
+    an action that needs data with no reply buffer
+    entry free or ``reply_room_i`` low, no free
+    window entry, or ``hdr.msg`` is ``Upgrade``
 4   line ``M`` and ``hdr.msg`` is ``WritePartial``    nack       write back, go to I,
                                                                  open the window
 5   line ``E`` or ``M``, any other request            ack        by message, see below
@@ -127,8 +135,10 @@ The owner's action for row 5 is a data reply and a move to S for
 move to I for ``ReadUnique``, ``WriteFull`` and ``WritePartial`` (with data
 for ``ReadUnique``). A node owner never has to answer an ``Upgrade``,
 because an ``Upgrade`` comes only from a node that holds S, so the home is
-the owner. The ring protocol specification makes a node owner that sees one
-nack it and count a protocol error. Every action except the one for
+the owner. A node owner that sees one nacks it under row 3 and pulses
+``bad_response`` of ``node_events_t`` at the commit, which the registers
+count as a protocol error. It is not an error when row 1 or 2 explains the
+owner state, for example a line whose fill the core has not taken yet. Every action except the one for
 ``ReadOnce`` opens the transfer window. ``CleanLine`` and ``FlushLine`` are
 answered on the same path, with a write-back or notice as the action and S
 or I as the new state, as the protocol specification gives them.
@@ -161,8 +171,9 @@ empty           ``resp_write`` with the tentative       apply unless the node
 
 In the commit cycle the snoop unit also:
 
-- sends the change of the core-side copy (``snoop_cmd_t``) to the L2, which
-  must show the new state to every core access that follows
+- registers the change of the core-side copy (``snoop_cmd_t``), which is
+  offered to the L2 at ``t+4``. The L2 must show the new state to every
+  core access that it admits after the command
 - pushes the changed way into the bank's write buffer (``write_valid_i``),
   with the way found by the decision
 - registers the counter update for ``t+4`` when the line leaves the set
@@ -171,6 +182,64 @@ In the commit cycle the snoop unit also:
   stale fill and convert a queued ``Upgrade``
 - writes the escalation record when ``hdr.escalated`` is set, and opens the
   transfer window for an owner action
+- pulses ``nack_sent`` for a nack it writes, and ``resv_nack`` when that
+  nack was written while the reservation window covered the line
+
+Flow control and the owner lock
+-------------------------------
+
+Work that a probe gives the node is of two kinds. An owner's action is
+voluntary: the owner nacks when it cannot take it on (row 3), which rule 1
+allows whenever the trailing field is empty. A sharer's invalidation under
+rule 2 is forced, because the probe may already carry an ack from
+upstream. It is a one-pass change of the dual tags and the filter at the
+commit and one command to the L2, which never refuses it, so nothing can
+back up behind the pipeline. Each half holds at most one command, in the
+register that offers it at ``t+4``. The halves offer in different cycles,
+so at most two commands reach the L2 in a frame. The snoop unit asserts
+that ``snoop_cmd_ready_i`` is high whenever it offers a command.
+
+An owner reply may wait in the L2 for an L1 recall. ``reply_room_i`` tells
+the snoop unit that the L2 can park one more such reply, and it must
+count every command that the L2 took before the current cycle. The odd
+half decides in the cycle in which the even half's command is committed,
+and the even half decides in the cycle in which the odd half's command is
+offered, so neither command is in ``reply_room_i`` yet. A half therefore
+sees room only when ``reply_room_i`` is high and the other half has no
+data command at its commit or in its offer register. An owner action that
+needs data and finds no room, here or in the reply buffer, is nacked. An
+owner action without data (``WriteFull``, ``WritePartial`` to E) needs no
+room.
+
+The L2 may read an owner's reply data as early as ``t+2``. A core store
+admitted between that read and the command would be lost with the line it
+gives away, so each half drives ``snoop_lock_o`` with the line:
+
+===========  ==============================================================
+cycle        lock of the half
+===========  ==============================================================
+``t+2``      the decision finds the line in E or M
+``t+3``      the same decision, whatever the trailing field holds
+``t+4``      the commit took an owner action, and its command is offered
+===========  ==============================================================
+
+So the lock ends with the commit when the probe was nacked (by this node or
+upstream) or leaves no command, and with the offer otherwise. The L2
+parks core requests to a locked line. The lock at ``t+2`` is driven from
+the tag compare in the same cycle. A sharer's invalidation takes no lock,
+because a core store never hits an S line.
+
+Example: node 1 holds A in M and its L1 does not hold A. A ``ReadUnique``
+to A passes at ``t``. At ``t+2`` the decision finds A in M and the lock
+rises, and the L2 reads A's data. A core store to A at ``t+2`` or ``t+3``
+parks. At ``t+3`` the field is empty, node 1 acks with data, and at
+``t+4`` the ``SnoopGiveUp`` enters the L2 ahead of every core request of
+that cycle. From ``t+5`` the store misses and goes to the ring.
+
+The reservation of the atomics unit is a ``reservation_t`` level. While
+``window`` is high the owner nacks every probe to ``line`` that is not
+escalated, and counts each such nack in ``resv_nack``. An escalated probe
+is never nacked for a reservation, which keeps the escalation grant's bound.
 
 Bypasses
 --------
@@ -221,10 +290,10 @@ cycle later, so the next filter read already counts an installed line.
 core-side change            what is handed over
 ==========================  =================================================
 fill install                ``DirFill`` with the granted state, counter
-                            increment, MSHR freed (``fill_done``)
+                            increment
 Read-Only fill found stale  no install, the data serves the waiting accesses
-                            only, MSHR freed
-Upgrade grant               ``DirState`` to M, MSHR freed
+                            only
+Upgrade grant               ``DirState`` to M
 first write or writable L1  ``DirState`` E to M
 copy of an E line
 eviction                    ``DirEvict``, counter decrement, and for an E
@@ -232,14 +301,29 @@ eviction                    ``DirEvict``, counter decrement, and for an E
                             transfer window opened in the same cycle
 ==========================  =================================================
 
+The MSHR is freed by ``fill_done``, which the L2 pulses only when the core
+has taken the fill or grant, and that can be many cycles after the
+install. Until then the MSHR stays ``MshrFilling`` and row 2 nacks every
+probe to the line, although the dual tags already show it in E or M
+(rule 5). The MSHR view is read only by the decision, so a ``fill_done``
+in any cycle acts as if it came in the next bank-read cycle.
+
+A ``DirEvict`` or ``DirState`` must name a way that the dual tags hold
+with that line, and a ``DirFill`` a way that they hold empty. The L2 must
+therefore drop an eviction whose victim a snoop command took away after
+the victim was chosen. Otherwise the commit and the eviction both
+decrement the line's counter. A simulation-only shadow of the bank's valid
+ways checks both rules at every hand-over.
+
 Because nothing changes between the decision at ``t+2`` and the commit at
 ``t+3``, the decision is what a node that handled the probe alone, at
 ``t+3``, would decide. A change that would fall between them waits for the
 next bank-read cycle. For example, take an acked ``ReadUnique`` of this
 node whose fill is ready at ``t+2``, while P, a foreign probe to the same
 line, is in the pipeline. The fill is installed at ``t+4``. P is nacked at
-``t+3`` under row 2 of the decision, and the probe that arrives at ``t+3``
-finds the line installed and is acked.
+``t+3`` under row 2 of the decision. The probe that arrives at ``t+3``
+finds the line installed, and it is acked only if the core has taken the
+fill by its decision at ``t+5``.
 
 The keep-or-use-once choice of a Read-Only fill is taken in its hand-over
 cycle from the MSHR's stale mark as it stands then, which includes every
@@ -285,8 +369,8 @@ range assertion and the bound of 8 that its sizing assumes.
 The halves must have an update port each. With one port for both halves a
 frame carries two commits and two hand-overs, four updates in three cycles,
 and the even hand-over's update collides with the odd commit's in phase 2.
-The present ``lnc_presence_filter`` serves both halves through one update
-port and needs a second port or one instance per half.
+Each half therefore has its own ``lnc_presence_filter`` over its half of
+the sets.
 
 The filter read is answered with the present bits only, so a probe whose
 counter is zero skips the bank read. The decision still checks the MSHR
@@ -311,14 +395,19 @@ These rules were settled while the pipeline model was built.
 - A sharer in its transfer window nacks an invalidating probe with an empty
   field but still invalidates when the field arrives with an ack.
 - ``probe_seen_t.nacked`` means that the probe left the node nacked.
+- The command is offered at ``t+4``, the owner lock covers ``t+2`` to the
+  offer, and the L2 admits the command ahead of core requests of that cycle.
+- ``reply_room_i`` counts commands taken before the current cycle, and the
+  decision also counts the other half's data command that is not in it yet.
+- The MSHR stays owning until ``fill_done``, which comes only when the core
+  has taken the fill or grant.
 - The dual-tag state M covers an E line whose L1 copy is writable, so
   ``WritePartial`` nacks it (write-back or notice, then I).
 
 The L2 reads an owner's reply data and changes the line's state with no
-core write to the line in between. It either holds core writes to the line
-from the data read to the commit or reads the data at the commit, and a
-core write after the commit misses. The model has no data, so this rule is
-reasoned, not checked.
+core write to the line in between. The owner lock makes it hold core
+writes from the data read to the command. The model has no data, but it
+checks that no core store is admitted between the read and the command.
 
 Pipeline model
 --------------
@@ -333,8 +422,14 @@ Foreign probes arrive in any frame with any of ``ReadShared``,
 ``ReadUnique``, ``Upgrade``, ``ReadOnce`` and ``WritePartial``, escalated or
 not, from one of two sources, and with any trailing field the protocol
 allows. The node's own requests to the first line go through allocation,
-insertion, return, response, fill or grant. The second line is only
+insertion, return, response, fill or grant, and the core's taking of the
+fill, which frees the MSHR in any later frame. The second line is only
 installed Read-Only, evicted and probed, to compete for ways and counters.
+The L2 has one place for an owner reply that waits for a recall. An owner
+command takes it at ``t+4`` when it must wait, and it is freed in any
+later frame, and the decision reads it as ``reply_room_i``. A core store
+to the first line can come in any cycle in which the L2 holds the line in
+M and the lock is down.
 
 Beside the pipeline the model keeps a reference, the state of each line as
 a node that handled each probe alone at its commit would have it. The
@@ -363,13 +458,25 @@ write buffer overflow, bank written in     port schedule
 its read cycle
 Upgrade inserted without a valid copy      an ``Upgrade`` goes out only while
                                            its copy is valid
+owner reply parked without room            no owner command must park while
+                                           the L2's place is taken
+line taken while the core has not yet      no owner action on the line
+taken its fill                             between its install and
+                                           ``fill_done``
+no core store between an owner's data      the lock covers the owner's early
+read and its command                       data read up to its command
 =========================================  ==================================
 
-The last run explored 204,804 states with 3,315,860 rules fired, in 6 to
-14 seconds depending on the machine's load, with no error. Every check but the underflow check was also seen
-to fail, on copies of the model with one rule of this document removed or
-one table write dropped. The underflow check never fired first, because
-the exact count fails as soon as an update goes missing.
+The last run explored 647,640 states with 13,325,568 rules fired and found
+no error. It took 223 seconds on a heavily loaded machine, on which the
+model before the lock, the reply room and the late ``fill_done`` (204,804
+states) took 50 seconds, so expect about a quarter of that on an idle one.
+Every check but the underflow check was also seen to fail, on copies of
+the model with one rule of this document removed or one table write
+dropped. For the three newest checks the copies ended the lock with the
+decision, let the decision ignore the room, and ended rule 5 at the
+install. The underflow check never fired first, because the exact count
+fails as soon as an update goes missing.
 
 The model leaves out:
 
@@ -379,8 +486,12 @@ The model leaves out:
   than one MSHR and merged secondary misses
 - ``WriteFull``, ``CleanLine`` and ``FlushLine``, which use the commit paths
   of ``Upgrade`` and the write-back
-- data, the data reply and the reply buffer, the L1 and recalls, and the
-  L2's own tag port
+- data, the data reply, the reply buffer and the L1. A recall is only the
+  choice whether an owner command parks, and every owner action of the
+  model needs data
+- the other half's share of the L2's reply room, which the decision
+  counts as described under flow control
+- the L2's own tag port
 - the timers of windows, reservations and records, which the model lets
   expire in any frame
 - the response rules themselves, which the message model checks

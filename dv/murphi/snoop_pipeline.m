@@ -24,10 +24,10 @@ type
   resp_t: enum { RESP_NONE, RESP_ACK, RESP_NACK };
   action_t: enum { NO_ACTION, SUPPLY_KEEP, SUPPLY_SHARE, GIVE_UP, WRITE_BACK };
   request_t: enum { REQ_SHARED, REQ_UNIQUE, REQ_UPGRADE };
-  progress_t: enum { WAITING, ON_RING, WON };
+  progress_t: enum { WAITING, ON_RING, WON, FILLING };
   event_t: enum { EV_NONE, EV_ALLOCATE, EV_FILL, EV_GRANT, EV_EVICT, EV_DIRTY,
                   EV_RESERVE, EV_UNRESERVE, EV_CLOSE_WINDOW, EV_EXPIRE_ESCALATION,
-                  EV_FILL_OTHER, EV_EVICT_OTHER };
+                  EV_FILL_OTHER, EV_EVICT_OTHER, EV_FILL_DONE, EV_UNPARK };
   filter_change_t: enum { FILTER_NONE, FILTER_UP, FILTER_DOWN };
 
   -- Slot in the first stage: 0 empty, 1 own probe coming back, 2 to 21 a
@@ -85,6 +85,7 @@ type
     decision: decision_t;
     way: way_t;
     state: state_t;
+    room: boolean;
   end;
 
 var
@@ -100,8 +101,14 @@ var
   handover_filter: filter_op_t;
   pipe: pipe_t;
 
-  -- core side
+  -- core side: the owner reply that the L2 can park, the command on its
+  -- way to the L2, the data read of an owner reply before its command, and
+  -- a core store that landed between the two
   l2: array [way_t] of way_entry_t;
+  parked: boolean;
+  command_valid: boolean;
+  reply_read: boolean;
+  store_lost: boolean;
 
   -- flop tables of the probed line
   own_return: boolean;
@@ -217,18 +224,27 @@ end;
 
 -- Response rules, the same for the pipeline and the reference
 
+function owning(m: mshr_t): boolean;
+begin
+  if !m.busy then return false; end;
+  return (m.progress = WON | m.progress = FILLING) & (m.request != REQ_SHARED | m.exclusive);
+end;
+
+-- Every owner action of the model needs data, so an owner without room for
+-- a parked reply nacks. Only the home answers an Upgrade, so a node owner
+-- nacks one as a protocol error.
 function decide(st: state_t; m: mshr_t; in_window: boolean; is_reserved: boolean;
-                blocked: boolean; p: probe_t): decision_t;
+                blocked: boolean; room: boolean; p: probe_t): decision_t;
 var d: decision_t;
 begin
   d.resp := RESP_NONE;
   d.action := NO_ACTION;
   if in_window then
     d.resp := RESP_NACK;
-  elsif m.busy & m.progress = WON & (m.request != REQ_SHARED | m.exclusive) then
+  elsif owning(m) then
     d.resp := RESP_NACK;
   elsif owner_state(st) then
-    if is_reserved | blocked then
+    if is_reserved | blocked | !room | p.msg = UPGRADE then
       d.resp := RESP_NACK;
     elsif p.msg = WRITE_PARTIAL & st = LINE_M then
       d.resp := RESP_NACK;
@@ -246,7 +262,7 @@ begin
   end;
   d.invalidate := st = LINE_S & invalidating(p.msg);
   d.stale := invalidating(p.msg) & m.busy & m.request = REQ_SHARED &
-             (m.progress = ON_RING | (m.progress = WON & !m.exclusive));
+             (m.progress = ON_RING | ((m.progress = WON | m.progress = FILLING) & !m.exclusive));
   return d;
 end;
 
@@ -271,24 +287,40 @@ begin
 end;
 
 -- The other line never has an MSHR, a window, a reservation or a record
-function decide_line(st: state_t; p: probe_t): decision_t;
+function decide_line(st: state_t; room: boolean; p: probe_t): decision_t;
 var idle: mshr_t;
 begin
   if p.line = PROBED then
-    return decide(st, mshr, window, reserved, blocked_by_escalation(p), p);
+    return decide(st, mshr, window, reserved, blocked_by_escalation(p), room, p);
   end;
   undefine idle;
   idle.busy := false;
-  return decide(st, idle, false, false, false, p);
+  return decide(st, idle, false, false, false, room, p);
 end;
 
 function owner_now(): boolean;
 begin
   if owner_state(reference[PROBED]) then return true; end;
-  if mshr.busy then
-    if mshr.progress = WON & (mshr.request != REQ_SHARED | mshr.exclusive) then return true; end;
+  return owning(mshr);
+end;
+
+-- The L2 parks core requests to the probed line while the snoop unit holds
+-- its lock: from an owner decision at t+2 to the cycle its command is
+-- offered, or to the commit when it leaves no command
+function locked(): boolean;
+begin
+  if pipe.valid & phase != 1 then
+    if pipe.probe.line = PROBED & owner_state(pipe.state) then return true; end;
   end;
-  return false;
+  return command_valid;
+end;
+
+-- A core store hits the probed line in M unless the line is locked
+procedure core_store(store: boolean);
+begin
+  if store & l2_state(PROBED) = LINE_M & !locked() then
+    if reply_read then store_lost := true; end;
+  end;
 end;
 
 -- Presence filter and dual-tag write buffer
@@ -364,7 +396,7 @@ var p: probe_t; d: decision_t; r: decision_t; final: resp_t; ns: state_t; e: way
 begin
   p := pipe.probe;
   d := pipe.decision;
-  r := decide_line(reference[p.line], p);
+  r := decide_line(reference[p.line], pipe.room, p);
   assert d.resp = r.resp "pipelined response differs from the reference";
   assert d.action = r.action "pipelined owner action differs from the reference";
   assert d.invalidate = r.invalidate "pipelined sharer invalidation differs from the reference";
@@ -398,6 +430,17 @@ begin
     l2[pipe.way] := e;
     push(pipe.way, e, false);
   end;
+
+  -- A fill of E or M still held for the core belongs to the core
+  if field = RESP_NONE & d.action != NO_ACTION & p.line = PROBED & mshr.busy then
+    assert mshr.progress != FILLING "line taken while the core has not yet taken its fill";
+  end;
+
+  -- Owner command to the L2 in the next cycle, with data for every action
+  if field = RESP_NONE & d.action != NO_ACTION & p.line = PROBED then
+    command_valid := true;
+  end;
+  if !(field = RESP_NONE & d.action != NO_ACTION) then reply_read := false; end;
 
   -- reference
   reference[p.line] := next_state(reference[p.line], r, field);
@@ -441,6 +484,10 @@ begin
     if mshr.busy then return false; end;
     if r = REQ_UPGRADE then return reference[PROBED] = LINE_S; end;
     return reference[PROBED] = LINE_I;
+  case EV_FILL_DONE:
+    return mshr.busy & mshr.progress = FILLING;
+  case EV_UNPARK:
+    return parked;
   case EV_FILL:
     if !(mshr.busy & mshr.progress = WON & mshr.request != REQ_UPGRADE) then return false; end;
     return reference[PROBED] != LINE_I | has_free_way() |
@@ -491,14 +538,18 @@ begin
       hand_over(w, e);
     end;
     if !(e.state = LINE_S & reference_stale) then reference[PROBED] := e.state; end;
-    clear_mshr();
+    mshr.progress := FILLING;
   case EV_GRANT:
     assert reference[PROBED] = LINE_S "Upgrade grant finds no copy";
     e.line := PROBED;
     e.state := LINE_M;
     hand_over(l2_way(PROBED), e);
     reference[PROBED] := LINE_M;
+    mshr.progress := FILLING;
+  case EV_FILL_DONE:
     clear_mshr();
+  case EV_UNPARK:
+    parked := false;
   case EV_EVICT:
     if owner_state(reference[PROBED]) then window := true; end;
     undefine e;
@@ -626,6 +677,10 @@ begin
   pipe.valid := false;
   own_return := false;
   clear_mshr();
+  parked := false;
+  command_valid := false;
+  reply_read := false;
+  store_lost := false;
   window := false;
   reserved := false;
   escalation_valid := false;
@@ -638,15 +693,19 @@ end;
 
 -- Cycle t+3 of the previous probe and t of the next: commit or response
 -- read, filter read, insert
-ruleset c: content_t; f: field_choice_t; n: boolean do
+ruleset c: content_t; f: field_choice_t; n: boolean; store: boolean do
 rule "probe slot"
-  phase = 0 & legal_slot(c) & legal_field(f) & legal_insert(c, n)
+  phase = 0 & legal_slot(c) & legal_field(f) & legal_insert(c, n) &
+  (store -> l2_state(PROBED) = LINE_M)
 ==>
 var lost: boolean; h: hash_t;
 begin
   if n then lost := mshr.request = REQ_UPGRADE & mshr.copy_lost; end;
 
   drain();
+
+  -- the lock still stands in the commit cycle
+  core_store(store);
 
   if pipe.valid then
     commit(field_of(f));
@@ -684,11 +743,23 @@ end;
 end;
 
 -- Cycle t+1: bank read, hand-over, filter update of the commit
-ruleset ev: event_t; r: request_t do
+-- The command enters the L2 ahead of any core request of this cycle, so a
+-- store in this cycle comes after it, and it parks when it waits for an L1
+-- recall
+ruleset ev: event_t; r: request_t; recall: boolean do
 rule "bank read"
-  phase = 1 & legal_event(ev, r)
+  phase = 1 & legal_event(ev, r) & (recall -> command_valid)
 ==>
 begin
+  if command_valid then
+    reply_read := false;
+    if recall then
+      assert !parked "owner reply parked without room";
+      parked := true;
+    end;
+  end;
+  command_valid := false;
+
   if pipe.valid then
     if pipe.count != 0 then
       port_busy := true;
@@ -717,8 +788,9 @@ end;
 end;
 
 -- Cycle t+2: decision, filter update of the hand-over
+ruleset store: boolean do
 rule "decide"
-  phase = 2
+  phase = 2 & (store -> l2_state(PROBED) = LINE_M)
 ==>
 var view: array [way_t] of way_entry_t; st: state_t; hit_way: way_t; p: probe_t;
 begin
@@ -748,12 +820,18 @@ begin
         hit_way := w;
       end;
     end;
-    pipe.decision := decide_line(st, p);
+    -- room as the L2 shows it, counting every command taken before now
+    pipe.room := !parked;
+    pipe.decision := decide_line(st, pipe.room, p);
     pipe.state := st;
     pipe.way := hit_way;
     undefine pipe.read;
     undefine pipe.data;
+
+    -- an owner reply's data is read early, overlapping the decision
+    if pipe.decision.action != NO_ACTION & p.line = PROBED then reply_read := true; end;
   end;
+  core_store(store);
 
   drain();
   for i: buffer_index_t do
@@ -765,6 +843,7 @@ begin
   undefine handover_filter.hash;
 
   phase := 0;
+end;
 end;
 
 -- Checks
@@ -782,3 +861,6 @@ invariant "presence filter counts the ways of its hash"
   forall h: hash_t do
     filter[h] + pending(h, FILTER_UP) = l2_count(h) + pending(h, FILTER_DOWN)
   end;
+
+invariant "no core store between an owner's data read and its command"
+  !store_lost;
