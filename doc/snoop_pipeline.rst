@@ -296,6 +296,9 @@ Read-Only fill found stale  no install, the data serves the waiting accesses
 Upgrade grant               ``DirState`` to M
 first write or writable L1  ``DirState`` E to M
 copy of an E line
+clean of an M line          ``DirState`` M to S, and the transfer window
+                            opened and held until the write-back with
+                            ``keep_shared`` is inserted
 eviction                    ``DirEvict``, counter decrement, and for an E
                             or M line a write-back or notice with the
                             transfer window opened in the same cycle

@@ -501,6 +501,13 @@ module tb_lnc_node_snoop;
         default: begin
           ref_state[dir_update.line] = dir_update.state;
           if (dir_update.state == LineM) ref_dirty[dir_update.line] = 1'b1;
+          // A clean of an M line writes back and gives ownership to the home
+          if (dir_update.state == LineS) begin
+            ref_dirty[dir_update.line] = 1'b0;
+            window_until[dir_update.line] = n + WindowCycles;
+            window_held[dir_update.line] = 1'b1;
+            sent_queue.push_back('{n + 2 + $urandom_range(0, 40), dir_update.line, MsgWriteBack});
+          end
         end
       endcase
     end
@@ -708,6 +715,9 @@ module tb_lnc_node_snoop;
         if (ref_state[line] == LineE && $urandom_range(0, 1)) begin
           dir_update_valid <= 1'b1;
           dir_update <= '{op: DirState, line: line, way: way_t'(ref_way[line]), state: LineM};
+        end else if (ref_state[line] == LineM && $urandom_range(0, 2) == 0) begin
+          dir_update_valid <= 1'b1;
+          dir_update <= '{op: DirState, line: line, way: way_t'(ref_way[line]), state: LineS};
         end else begin
           dir_update_valid <= 1'b1;
           dir_update <= '{
@@ -1144,6 +1154,25 @@ module tb_lnc_node_snoop;
               "nacked while the core has not taken the fill");
         named(seen_write[t+18] && seen_resp[t+18] == AckData, "acked once the MSHR is free");
         named(cmd_cycle(SnoopShare, a) == t + 19, "share offered at t+19");
+      end
+      "clean_hand_over_window": begin
+        // The core cleans A, which the node holds in M: the write-back
+        // carries ownership to the home, so the node nacks until a loop
+        // after the write-back was inserted
+        install(a, 2, LineM);
+        t = even_slot(n + 3);
+        offer = '{op: DirState, line: a, way: 3'd2, state: LineS};
+        offer_from = t + 1;
+        offer_valid = 1'b1;
+        put_probe(t + 3, MsgReadShared, a);
+        wait_until(t + 9);
+        named(handover_cycle[$] == t + 1, "clean taken at t+1");
+        named(seen_write[t+6] && seen_resp[t+6] == Nack, "ReadShared nacked in the window");
+        named(!windows_closed, "window held until the write-back is sent");
+        sent_queue.push_back('{t + 12, a, MsgWriteBack});
+        wait_until(t + 12 + WindowCycles + 6);
+        named(windows_closed, "window closed a loop after the write-back was sent");
+        named(ref_state[a] == LineS, "A kept in S");
       end
       default: $fatal(1, "unknown case %s", case_name);
     endcase

@@ -299,7 +299,11 @@ module lnc_node_snoop_half #(
   logic handover_increment_q;
   line_addr_t handover_line_q;
 
-  assign handover_window = dir_update_i.op == DirEvict && dir_update_i.state inside {LineE, LineM};
+  // A core-side clean of an M line is handed over as a change to S, and its
+  // write-back carries ownership to the home, so it opens a held window
+  // exactly like an eviction of an owned line.
+  assign handover_window = (dir_update_i.op == DirEvict && dir_update_i.state inside {LineE, LineM}) ||
+      (dir_update_i.op == DirState && dir_update_i.state == LineS);
   assign dir_update_ready_o = read_slot_q && !clear_busy_o && bank_write_ready &&
       filter_update_ready && (!handover_window || handover_room);
   assign handover = dir_update_valid_i && dir_update_ready_o;
