@@ -56,6 +56,9 @@ module lnc_l2_decide #(
     input lnc_pkg::recall_kind_e answer_kind,
     input lnc_pkg::recall_kind_e answer_action,
     input logic answer_dirty,
+    input logic answer_inval,
+    input logic answer_epoch,
+    input logic slot_hit,
     input logic cancel_hit,
     input logic epoch,
     input logic recall_room,
@@ -99,6 +102,9 @@ module lnc_l2_decide #(
     output lnc_pkg::msg_e outcome_msg,
     output logic upgrade_lost,
     output logic mark_valid,
+    output logic mark_own_epoch,
+    output logic mark_epoch,
+    output logic slot_invalidate,
     output logic [L2WayWidth-1:0] mark_way,
     output logic unmark_valid,
     output logic unmark_epoch,
@@ -275,6 +281,9 @@ module lnc_l2_decide #(
     outcome = OutcomeRetry;
     outcome_msg = MsgReadShared;
     mark_valid = 1'b0;
+    mark_own_epoch = 1'b0;
+    mark_epoch = 1'b0;
+    slot_invalidate = 1'b0;
     mark_way = hit_way;
     unmark_valid = 1'b0;
     unmark_epoch = 1'b0;
@@ -310,7 +319,12 @@ module lnc_l2_decide #(
       unique case (c_op_q)
         // Snoop commands finish here; only a reply that needs the L1's data waits
         OpSnoop: begin
-          if (!c_snoop_q.need_data) begin
+          if (!c_snoop_q.need_data && slot_hit) begin
+            // The line's owner reply still waits for the L1, so the
+            // invalidation is applied when the reply leaves
+            slot_invalidate = 1'b1;
+            resv_clear = 1'b1;
+          end else if (!c_snoop_q.need_data) begin
             tag_write = result_hit;
             tag_write_state = LineI;
             tag_write_l1_dirty = 1'b0;
@@ -394,6 +408,17 @@ module lnc_l2_decide #(
               if (answer_action == RecallInvalidate) begin
                 tag_write_state = LineI;
                 tag_write_l1 = 1'b0;
+                resv_clear = 1'b1;
+              end
+              // A copy the L1 keeps after the answer now owes a recall,
+              // counted in the reply's epoch
+              if (answer_inval) begin
+                tag_write_state = LineI;
+                tag_write_epoch = answer_epoch;
+                mark_valid = tag_write_l1;
+                mark_own_epoch = 1'b1;
+                mark_epoch = answer_epoch;
+                mark_way = match_way;
                 resv_clear = 1'b1;
               end
               if (release_dirty) begin

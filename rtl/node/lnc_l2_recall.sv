@@ -34,6 +34,12 @@ module lnc_l2_recall #(
     output lnc_pkg::recall_kind_e                     answer_kind_o,
     output lnc_pkg::recall_kind_e                     answer_action_o,
     output logic                                      answer_dirty_o,
+    output logic                                      answer_inval_o,
+    output logic                                      answer_epoch_o,
+    output logic                                      slot_hit_o,
+    input  logic                                      slot_invalidate_i,
+    input  logic                                      mark_own_epoch_i,
+    input  logic                                      mark_epoch_i,
     output logic                                      epoch_o,
     output logic                                      room_o,
     // Compare-stage events
@@ -65,6 +71,7 @@ module lnc_l2_recall #(
     input  lnc_pkg::recall_kind_e                     reply_kind_i,
     output logic                      [SlotWidth-1:0] reply_tail_o,
     output logic                                      reply_room_o,
+    input  logic                      [          1:0] reply_coming_i,
     input  logic                                      reply_fill_valid_i,
     input  logic                      [SlotWidth-1:0] reply_fill_slot_i,
     input  lnc_pkg::line_data_t                       reply_fill_data_i,
@@ -118,6 +125,7 @@ module lnc_l2_recall #(
   logic         [ ReplyEntries-1:0] slot_sent_q;
   logic         [ ReplyEntries-1:0] slot_epoch_q;
   logic         [ ReplyEntries-1:0] slot_counted_q;
+  logic         [ ReplyEntries-1:0] slot_inval_q;
   logic         [ ReplyEntries-1:0] slot_piggy_q;
   logic         [ ReplyEntries-1:0] slot_dirty_park_q;
   logic         [ ReplyEntries-1:0] slot_ready_q;
@@ -134,6 +142,11 @@ module lnc_l2_recall #(
   logic                             epoch_q_cur;
 
   assign epoch_o = epoch_q_cur;
+
+  // A mark that an owner reply left behind keeps the reply's epoch
+  logic up_epoch;
+
+  assign up_epoch = (mark_valid_i && mark_own_epoch_i) ? mark_epoch_i : epoch_q_cur;
 
   // Free entry
   entry_index_t free_index;
@@ -210,6 +223,7 @@ module lnc_l2_recall #(
   end
 
   assign cancel_hit_o = unsent_entry != '0 || unsent_slot != '0;
+  assign slot_hit_o   = line_slot != '0;
 
   always_comb begin
     answer_hit_o = answer_sent_entry != '0 || answer_slot != '0;
@@ -219,12 +233,16 @@ module lnc_l2_recall #(
     answer_kind_o = RecallInvalidate;
     answer_action_o = RecallInvalidate;
     answer_dirty_o = 1'b0;
+    answer_inval_o = 1'b0;
+    answer_epoch_o = 1'b0;
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       if (answer_slot[slot]) begin
         answer_slot_o   = slot_t'(slot);
         answer_kind_o   = slot_kind_q[slot];
         answer_action_o = slot_kind_q[slot];
         answer_dirty_o  = slot_dirty_park_q[slot];
+        answer_inval_o  = slot_inval_q[slot];
+        answer_epoch_o  = slot_epoch_q[slot];
       end
     end
     for (int entry = 0; entry < RecallEntries; entry++) begin
@@ -265,7 +283,13 @@ module lnc_l2_recall #(
   end
 
   assign reply_tail_o = slot_tail_q;
-  assign reply_room_o = !slot_valid_q[slot_tail_q];
+  // Room for one more command beyond those already taken and on their way
+  logic [$clog2(ReplyEntries+1)-1:0] slot_free;
+  logic slot_next;
+
+  assign slot_free = $bits(slot_free)'(ReplyEntries) - slot_count;
+  assign slot_next = !slot_valid_q[slot_tail_q];
+  assign reply_room_o = 32'(slot_free) > 32'(reply_coming_i[0]) + 32'(reply_coming_i[1]);
   assign snoop_data_valid_o = slot_valid_q[slot_head_q] && slot_ready_q[slot_head_q];
   assign snoop_data_o = '{
           line: slot_line_q[slot_head_q],
@@ -366,7 +390,7 @@ module lnc_l2_recall #(
         for (int entry = 0; entry < RecallEntries; entry++) begin
           if (adoptable[entry] && !probe_q[entry]) begin
             probe_q[entry] <= 1'b1;
-            epoch_q[entry] <= epoch_q_cur;
+            epoch_q[entry] <= up_epoch;
           end
         end
       end
@@ -374,7 +398,7 @@ module lnc_l2_recall #(
         valid_q[free_index] <= 1'b1;
         sent_q[free_index]  <= 1'b0;
         probe_q[free_index] <= !recall_valid_i;
-        epoch_q[free_index] <= found_valid_i ? found_epoch_i : epoch_q_cur;
+        epoch_q[free_index] <= found_valid_i ? found_epoch_i : up_epoch;
       end
     end
   end
@@ -406,6 +430,7 @@ module lnc_l2_recall #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
+      slot_inval_q <= '0;
       slot_park_q  <= '0;
       slot_piggy_q <= '0;
       slot_sent_q  <= '0;
@@ -425,7 +450,14 @@ module lnc_l2_recall #(
         slot_ready_q[slot_head_q] <= 1'b0;
         slot_head_q <= (slot_head_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_head_q + 1'b1;
       end
+      // A sharer invalidation of a line whose reply waits is applied when the reply leaves
+      if (slot_invalidate_i) begin
+        for (int slot = 0; slot < ReplyEntries; slot++) begin
+          if (line_slot[slot]) slot_inval_q[slot] <= 1'b1;
+        end
+      end
       if (reply_alloc_i) begin
+        slot_inval_q[slot_tail_q] <= 1'b0;
         slot_valid_q[slot_tail_q] <= 1'b1;
         slot_park_q[slot_tail_q] <= reply_park_i;
         slot_sent_q[slot_tail_q] <= 1'b0;
@@ -511,7 +543,7 @@ module lnc_l2_recall #(
     end else begin
       for (int epoch = 0; epoch < 2; epoch++) begin
         count_q[epoch] <= count_q[epoch] +
-            ((count_up && epoch_q_cur == 1'(epoch)) ? count_t'(1) : count_t'(0)) -
+            ((count_up && up_epoch == 1'(epoch)) ? count_t'(1) : count_t'(0)) -
             ((count_down && down_epoch == 1'(epoch)) ? count_t'(1) : count_t'(0));
       end
       if (probe_seen_i) begin
@@ -591,7 +623,7 @@ module lnc_l2_recall #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (recall_valid_i || found_valid_i) |-> free_any)
   else $error("lnc_l2_recall: recall entry allocated with none free");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_alloc_i |-> reply_room_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_alloc_i |-> slot_next)
   else $error("lnc_l2_recall: owner reply with no slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_fill_valid_i |-> slot_valid_q[reply_fill_slot_i] &&
