@@ -405,7 +405,7 @@ module lnc_node_req #(
 
   assign ready_index = rotate_pick(ready_set, fill_pointer_q);
 
-  assign fill_fire = fill_active_q && fill_ready_i;
+  assign fill_fire   = fill_active_q && fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -53,7 +53,7 @@ module lnc_node_snoop #(
     input  logic                              snoop_cmd_ready_i,
     // verilator lint_on UNUSEDSIGNAL
     output snoop_cmd_t                        snoop_cmd_o,
-    output snoop_lock_t               [1:0]   snoop_lock_o,
+    output snoop_lock_t           [      1:0] snoop_lock_o,
     input  logic                              reply_room_i,
     input  logic                              snoop_data_valid_i,
     output logic                              snoop_data_ready_o,
@@ -128,9 +128,9 @@ module lnc_node_snoop #(
     ) == 1'(half);
 
     lnc_node_snoop_half #(
-        .Cfg         (Cfg),
-        .StopId      (StopId),
-        .Parity      (1'(half)),
+        .Cfg          (Cfg),
+        .StopId       (StopId),
+        .Parity       (1'(half)),
         .mshr_view_t  (mshr_view_t),
         .dir_update_t (dir_update_t),
         .snoop_cmd_t  (snoop_cmd_t),
@@ -311,10 +311,14 @@ module lnc_node_snoop #(
   // The L2 takes every command in the cycle it is offered, so no command
   // ever waits behind the pipeline
   assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_cmd_valid_o |-> snoop_cmd_ready_i)
-  else $error("lnc_node_snoop: L2 not ready for snoop command %s of line %h",
-              snoop_cmd_o.action.name(), snoop_cmd_o.line);
+  else
+    $error(
+        "lnc_node_snoop: L2 not ready for snoop command %s of line %h",
+        snoop_cmd_o.action.name(),
+        snoop_cmd_o.line
+    );
 
-  // Neither the reply buffer nor the reservation count overflows
+  // The reply buffer and its reservations never overflow
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_in |-> reply_in_ready)
   else $error("lnc_node_snoop: reply buffer full at a commit");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

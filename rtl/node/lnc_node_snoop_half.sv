@@ -699,6 +699,8 @@ module lnc_node_snoop_half #(
   logic [(Cfg.l2_sets/2)-1:0][Ways-1:0] shadow_valid_q;
   line_tag_t [(Cfg.l2_sets/2)-1:0][Ways-1:0] shadow_tag_q;
   logic shadow_holds;
+  logic shadow_empty;
+  bank_set_t shadow_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -707,12 +709,15 @@ module lnc_node_snoop_half #(
       shadow_valid_q <= '0;
     end else if (bank_write_valid) begin
       shadow_valid_q[bank_set_of(bank_write_line)][bank_write_way] <= bank_write_state != LineI;
-      shadow_tag_q[bank_set_of(bank_write_line)][bank_write_way] <= tag_of(bank_write_line);
+      shadow_tag_q[bank_set_of(bank_write_line)][bank_write_way]   <= tag_of(bank_write_line);
     end
   end
 
-  assign shadow_holds = shadow_valid_q[bank_set_of(dir_update_i.line)][dir_update_i.way] &&
-      shadow_tag_q[bank_set_of(dir_update_i.line)][dir_update_i.way] == tag_of(dir_update_i.line);
+  assign shadow_set = bank_set_of(dir_update_i.line);
+  assign shadow_empty = !shadow_valid_q[shadow_set][dir_update_i.way];
+  assign shadow_holds = !shadow_empty && shadow_tag_q[shadow_set][dir_update_i.way] == tag_of(
+      dir_update_i.line
+  );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    handover && dir_update_i.op != DirFill |-> shadow_holds)
@@ -725,7 +730,7 @@ module lnc_node_snoop_half #(
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    handover && dir_update_i.op == DirFill |->
-                   !shadow_valid_q[bank_set_of(dir_update_i.line)][dir_update_i.way])
+                   shadow_empty)
   else
     $error(
         "lnc_node_snoop_half: fill of line %h into way %0d, which still holds a line",

@@ -9,35 +9,35 @@ module lnc_node_snoop_windows #(
     parameter int unsigned RecordEntries = 4,
     localparam int unsigned WindowIndexWidth = $clog2(WindowEntries)
 ) (
-    input  logic                                 clk_i,
+    input  logic                                       clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                                 rst_ni,
+    input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     // Decision lookup
-    input  lnc_pkg::line_addr_t                  probe_line_i,
-    input  lnc_pkg::stop_id_t                    probe_source_i,
-    output logic                                 window_open_o,
-    output logic                                 window_room_o,
+    input  lnc_pkg::line_addr_t                        probe_line_i,
+    input  lnc_pkg::stop_id_t                          probe_source_i,
+    output logic                                       window_open_o,
+    output logic                                       window_room_o,
     output logic                [WindowIndexWidth-1:0] window_index_o,
-    output logic                                 record_other_o,
+    output logic                                       record_other_o,
     // Commit
-    input  logic                                 commit_open_i,
+    input  logic                                       commit_open_i,
     input  logic                [WindowIndexWidth-1:0] commit_index_i,
-    input  logic                                 commit_held_i,
-    input  lnc_pkg::line_addr_t                  commit_line_i,
-    input  logic                                 record_write_i,
-    input  lnc_pkg::stop_id_t                    record_source_i,
-    // Eviction of an owned line at a hand-over
-    input  lnc_pkg::line_addr_t                  handover_line_i,
-    output logic                                 handover_room_o,
-    input  logic                                 handover_open_i,
+    input  logic                                       commit_held_i,
+    input  lnc_pkg::line_addr_t                        commit_line_i,
+    input  logic                                       record_write_i,
+    input  lnc_pkg::stop_id_t                          record_source_i,
+    // Hand-over that gives up ownership (eviction or clean)
+    input  lnc_pkg::line_addr_t                        handover_line_i,
+    output logic                                       handover_room_o,
+    input  logic                                       handover_open_i,
     // Own ownership message passing the stop, and an insert of one
-    input  logic                                 own_pass_i,
-    input  lnc_pkg::line_addr_t                  own_pass_line_i,
-    input  logic                                 sent_valid_i,
-    input  lnc_pkg::line_addr_t                  sent_line_i,
-    output logic                                 windows_closed_o
+    input  logic                                       own_pass_i,
+    input  lnc_pkg::line_addr_t                        own_pass_line_i,
+    input  logic                                       sent_valid_i,
+    input  lnc_pkg::line_addr_t                        sent_line_i,
+    output logic                                       windows_closed_o
 );
 
   import lnc_pkg::*;
