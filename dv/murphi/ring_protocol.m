@@ -13,12 +13,17 @@ const
   ESCALATED_RETRIES: 4;
   -- Escalation records live three loops: the next RECORD_STEPS commits.
   RECORD_STEPS: 5;
+  -- An LR opens a reservation window of the next RESV_STEPS commits of the
+  -- line, about one loop
+  RESV_STEPS: 2;
+  -- A core accepts a fill or grant within ACCEPT_STEPS ring steps
+  ACCEPT_STEPS: 4;
   HOME: 3;
   BRIDGE: 4;
   REQUESTERS: 4;
 
   -- Scenarios checked in one run, a bit mask in the order of Scenario
-  SCENARIOS: 63;
+  SCENARIOS: 127;
   EVICTIONS: true;
   STORE_NODES: 3;
   POWER_NODE: 2;
@@ -28,6 +33,10 @@ const
   HOME_UNKNOWN_NACKS: true;
   UNKNOWN_ONCE: true;
   HOME_REFUSALS: true;
+  -- A node owner may lack room to park a reply that waits for an L1 recall
+  -- and nack a probe that is not escalated, once per request, in scenarios
+  -- with the adversary
+  ROOM_NACKS: true;
 
   -- Size of each scenario: nodes whose cores issue requests, lines used,
   -- requests outstanding at once over all nodes and the bridge, and whether
@@ -58,6 +67,10 @@ const
   POWER_LINES: 1;
   POWER_ACTIVE: 2;
   POWER_ADVERSARY: true;
+  ATOMIC_NODES: 2;
+  ATOMIC_LINES: 1;
+  ATOMIC_ACTIVE: 2;
+  ATOMIC_ADVERSARY: true;
 
 type
   NodeId: 0..NODES-1;
@@ -66,6 +79,8 @@ type
   Value: 0..VALUES-1;
   SlotId: 0..STAGES-1;
   Window: 0..WINDOW_STEPS+1;
+  ResvTimer: 0..RESV_STEPS;
+  AcceptTimer: 0..ACCEPT_STEPS;
   RecordTimer: 0..RECORD_STEPS+1;
   RetryCount: 0..RETRY_LIMIT+ESCALATED_RETRIES;
   RequesterIndex: 0..REQUESTERS-1;
@@ -74,15 +89,19 @@ type
               CleanLine, FlushLine, EvictNotice };
   Resp: enum { RespNone, RespAck, RespAckExclusive, RespNack };
   LineState: enum { LineI, LineS, LineE, LineM };
-  Phase: enum { Free, Queued, Holding, InFlight, WaitFill };
+  -- Delivering: the L2 has installed an E or M fill or an Upgrade grant that
+  -- the core has not yet accepted
+  Phase: enum { Free, Queued, Holding, InFlight, WaitFill, Delivering };
   Grant: enum { GrantS, GrantE, GrantM };
   BlockKind: enum { DataReply, WriteBack, DmaWrite };
   Power: enum { PowerOn, PowerDrain, PowerOff };
 
   -- Every scenario has loads, stores, evictions and escalation. TwoLines and
   -- CrossLines use both lines, Dma adds the bridge, Maintenance clean and
-  -- flush, and PowerDown lets node POWER_NODE drain, enter bypass and wake.
-  Scenario: enum { ScCore, ScTwoLines, ScCrossLines, ScDma, ScMaintenance, ScPowerDown };
+  -- flush, PowerDown lets node POWER_NODE drain, enter bypass and wake, and
+  -- Atomics adds LR and SC.
+  Scenario: enum { ScCore, ScTwoLines, ScCrossLines, ScDma, ScMaintenance, ScPowerDown,
+                   ScAtomics };
 
   -- One record covers probe and block slots; slot kind is the slot id modulo 3
   Slot: record
@@ -108,6 +127,7 @@ type
     mine: boolean;
     msg: Msg;
     source: AgentId;
+    escalated: boolean;
   end;
 
   EscRecord: record
@@ -123,8 +143,20 @@ type
     escalated: boolean;
     stale: boolean;
     home_nacked: boolean;
+    room_nacked: boolean;
+    lr: boolean;
+    waited: AcceptTimer;
     grant: Grant;
     ghost: Value;
+  end;
+
+  -- broken is set when another agent writes the line while the reservation
+  -- lives; an SC that succeeds then is an error
+  Reservation: record
+    valid: boolean;
+    line: LineId;
+    window: ResvTimer;
+    broken: boolean;
   end;
 
   BlockOut: record
@@ -173,6 +205,7 @@ var
   last_grant: RequesterIndex;
   latest: array [LineId] of Value;
   power: array [NodeId] of Power;
+  resv: array [NodeId] of Reservation;
   scenario: Scenario;
 
 -- Helpers
@@ -189,7 +222,8 @@ begin
   case ScTwoLines, ScCrossLines: return true;
   case ScDma: return l < DMA_LINES;
   case ScMaintenance: return l < MAINTENANCE_LINES;
-  else return l < POWER_LINES;
+  case ScPowerDown: return l < POWER_LINES;
+  else return l < ATOMIC_LINES;
   endswitch;
 end;
 
@@ -201,7 +235,8 @@ begin
   case ScCrossLines: return n < CROSS_NODES;
   case ScDma: return n < DMA_NODES;
   case ScMaintenance: return n < MAINTENANCE_NODES;
-  else return n < POWER_NODES;
+  case ScPowerDown: return n < POWER_NODES;
+  else return n < ATOMIC_NODES;
   endswitch;
 end;
 
@@ -213,7 +248,8 @@ begin
   case ScCrossLines: return CROSS_ADVERSARY;
   case ScDma: return DMA_ADVERSARY;
   case ScMaintenance: return MAINTENANCE_ADVERSARY;
-  else return POWER_ADVERSARY;
+  case ScPowerDown: return POWER_ADVERSARY;
+  else return ATOMIC_ADVERSARY;
   endswitch;
 end;
 
@@ -276,10 +312,47 @@ begin
   if window[a][l] < w then window[a][l] := w; endif;
 end;
 
--- Rule 5: the new owner nacks until its fill lands
+-- Rule 5: the new owner nacks until its core has accepted the fill or grant
 function OwnerInTransit(a: AgentId; l: LineId): boolean;
 begin
-  return mshr[a].phase = WaitFill & mshr[a].line = l & mshr[a].grant != GrantS;
+  return (mshr[a].phase = WaitFill | mshr[a].phase = Delivering) & mshr[a].line = l
+         & mshr[a].grant != GrantS;
+end;
+
+-- LR reservations
+function ReservedLine(n: NodeId; l: LineId): boolean;
+begin
+  if resv[n].valid then return resv[n].line = l; endif;
+  return false;
+end;
+
+function ResvWindow(n: NodeId; l: LineId): boolean;
+begin
+  if ReservedLine(n, l) then return resv[n].window > 0; endif;
+  return false;
+end;
+
+procedure ClearReservation(n: NodeId; l: LineId);
+begin
+  if ReservedLine(n, l) then
+    undefine resv[n];
+    resv[n].valid := false;
+  endif;
+end;
+
+procedure SetReservation(n: NodeId; l: LineId);
+begin
+  resv[n].valid := true;
+  resv[n].line := l;
+  resv[n].window := RESV_STEPS;
+  resv[n].broken := false;
+end;
+
+procedure BreakReservations(writer: AgentId; l: LineId);
+begin
+  for m: NodeId do
+    if m != writer & ReservedLine(m, l) then resv[m].broken := true; endif;
+  endfor;
 end;
 
 function RecordForOther(a: AgentId; l: LineId; src: AgentId): boolean;
@@ -329,10 +402,19 @@ procedure Invalidate(n: NodeId; l: LineId);
 begin
   cache[n][l].state := LineI;
   undefine cache[n][l].data;
+  ClearReservation(n, l);
+end;
+
+-- Every loss of write permission clears the reservation
+procedure Downgrade(n: NodeId; l: LineId);
+begin
+  cache[n][l].state := LineS;
+  ClearReservation(n, l);
 end;
 
 procedure Store(n: NodeId; l: LineId);
 begin
+  BreakReservations(n, l);
   latest[l] := NextValue(latest[l]);
   cache[n][l].state := LineM;
   cache[n][l].data := latest[l];
@@ -389,7 +471,7 @@ begin
       ring[s].resp := RespAck;
       Serve(src, l, v);
       QueueReply(n, l, src, true, v);
-      cache[n][l].state := LineS;
+      Downgrade(n, l);
       OpenWindow(n, l, true);
     endif;
   case Upgrade:
@@ -443,7 +525,7 @@ begin
       else
         ring[s].resp := RespAck;
         QueueWriteBack(n, l, true);
-        cache[n][l].state := LineS;
+        Downgrade(n, l);
         OpenWindow(n, l, true);
       endif;
     else
@@ -472,7 +554,15 @@ begin
   endswitch;
 end;
 
-procedure NodeSnoop(n: NodeId; l: LineId; m: Msg; src: AgentId; s: SlotId; l1_holds: boolean);
+-- An owner parks a reply that waits for an L1 recall, and needs room for it
+function NeedsRoom(n: NodeId; l: LineId; m: Msg): boolean;
+begin
+  return m = ReadShared | m = ReadUnique | m = ReadOnce
+         | (cache[n][l].state = LineM & (m = CleanLine | m = FlushLine));
+end;
+
+procedure NodeSnoop(n: NodeId; l: LineId; m: Msg; src: AgentId; esc: boolean; s: SlotId;
+                    l1_holds: boolean; no_room: boolean);
 var st: LineState;
 begin
   st := cache[n][l].state;
@@ -481,6 +571,10 @@ begin
   elsif st = LineE | st = LineM then
     if ring[s].resp = RespNone then
       if RecordForOther(n, l, src) then ring[s].resp := RespNack;
+      elsif ResvWindow(n, l) & !esc then ring[s].resp := RespNack;
+      elsif no_room & !esc & NeedsRoom(n, l, m) & !mshr[src].room_nacked then
+        ring[s].resp := RespNack;
+        mshr[src].room_nacked := true;
       else NodeOwner(n, l, m, src, s, l1_holds);
       endif;
     else
@@ -629,8 +723,10 @@ begin
   case Upgrade:
     assert r = RespAck "unexpected response to Upgrade";
     assert cache[a][l].state = LineS "Upgrade granted without a valid copy";
-    Store(a, l);
-    FreeMshr(a);
+    cache[a][l].state := LineM;
+    mshr[a].phase := Delivering;
+    mshr[a].waited := 0;
+    mshr[a].grant := GrantM;
   case ReadOnce:
     assert r = RespAck "unexpected response to ReadOnce";
     mshr[a].phase := WaitFill;
@@ -674,15 +770,18 @@ begin
       cache[a][l].state := LineS;
       cache[a][l].data := v;
     endif;
+    FreeMshr(a);
   case GrantE:
     cache[a][l].state := LineE;
     cache[a][l].data := v;
+    mshr[a].phase := Delivering;
+    mshr[a].waited := 0;
   case GrantM:
     cache[a][l].state := LineM;
     cache[a][l].data := v;
-    Store(a, l);
+    mshr[a].phase := Delivering;
+    mshr[a].waited := 0;
   endswitch;
-  FreeMshr(a);
 end;
 
 -- Home taking a block
@@ -703,6 +802,7 @@ begin
     if ring[s].partial then
       assert mem[l] = latest[l] "partial write merged into stale memory";
     endif;
+    BreakReservations(BRIDGE, l);
     latest[l] := NextValue(latest[l]);
     mem[l] := latest[l];
     dirty[l] := false;
@@ -721,7 +821,7 @@ end;
 -- One stop acting on the slot in front of it
 
 procedure ProbeStep(a: AgentId; s: SlotId; home_unknown: boolean; home_refuse: boolean;
-                    l1_holds: boolean);
+                    l1_holds: boolean; no_room: boolean);
 var l: LineId; removed: boolean; reserved: boolean;
 begin
   l := s % 3;
@@ -737,7 +837,8 @@ begin
     elsif a = BRIDGE then
       BridgeSnoop(l, s);
     else
-      NodeSnoop(a, l, latch[a][l].msg, latch[a][l].source, s, l1_holds);
+      NodeSnoop(a, l, latch[a][l].msg, latch[a][l].source, latch[a][l].escalated, s, l1_holds,
+                no_room);
     endif;
   else
     assert ring[s].resp = RespNone "response field without a probe";
@@ -765,6 +866,7 @@ begin
       latch[a][l].mine := true;
       latch[a][l].msg := ring[s].msg;
       latch[a][l].source := a;
+      latch[a][l].escalated := ring[s].escalated;
       ClearSlot(s);
       removed := true;
     else
@@ -772,6 +874,7 @@ begin
       latch[a][l].mine := false;
       latch[a][l].msg := ring[s].msg;
       latch[a][l].source := ring[s].source;
+      latch[a][l].escalated := ring[s].escalated;
       if ring[s].escalated then
         escrec[a][l].timer := RECORD_STEPS + 1;
         escrec[a][l].source := ring[s].source;
@@ -812,6 +915,9 @@ begin
 
   -- windows and records count this agent's steps of the parity
   if window[a][l] > 0 then window[a][l] := window[a][l] - 1; endif;
+  if IsNode(a) then
+    if ResvWindow(a, l) then resv[a].window := resv[a].window - 1; endif;
+  endif;
   if escrec[a][l].timer > 0 then
     escrec[a][l].timer := escrec[a][l].timer - 1;
     if escrec[a][l].timer = 0 then undefine escrec[a][l].source; endif;
@@ -975,6 +1081,7 @@ begin
         latch[n][s % 3].mine := false;
         latch[n][s % 3].msg := ring[s].msg;
         latch[n][s % 3].source := ring[s].source;
+        latch[n][s % 3].escalated := ring[s].escalated;
       endif;
     endif;
   endif;
@@ -1061,11 +1168,47 @@ begin
   return found;
 end;
 
-ruleset choice: 0..7 do
+function RoomChoice(): boolean;
+var s: SlotId; l: LineId; found: boolean; st: LineState;
+begin
+  if !ROOM_NACKS | !Adversary() then return false; endif;
+  found := false;
+  for n: NodeId do
+    s := SlotAt(AgentPosition(n));
+    if s % 3 < LINES & power[n] != PowerOff then
+      l := s % 3;
+      st := cache[n][l].state;
+      if latch[n][l].valid & (st = LineE | st = LineM) & ring[s].resp = RespNone then
+        if !latch[n][l].mine & !latch[n][l].escalated then
+          if NeedsRoom(n, l, latch[n][l].msg) & !mshr[latch[n][l].source].room_nacked then
+            found := true;
+          endif;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+-- The ring waits for a core that has held a fill or grant for ACCEPT_STEPS
+-- steps, so every core accepts within that bound
+function CoreOverdue(): boolean;
+begin
+  for n: NodeId do
+    if mshr[n].phase = Delivering then
+      if mshr[n].waited = ACCEPT_STEPS then return true; endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+ruleset choice: 0..15 do
   rule "ring step"
+    !CoreOverdue() &
     ((choice & 1) = 0 | HomeUnknownChoice())
     & ((choice & 2) = 0 | HomeRefuseChoice())
     & ((choice & 4) = 0 | L1Choice())
+    & ((choice & 8) = 0 | RoomChoice())
   ==>
   var s: SlotId;
   begin
@@ -1082,14 +1225,17 @@ ruleset choice: 0..7 do
         else BlockStep(p - 3, s, false);
         endif;
       else
-        if p = 1 then ProbeStep(BRIDGE, s, false, false, false);
-        elsif p = 2 then ProbeStep(HOME, s, (choice & 1) != 0, (choice & 2) != 0, false);
+        if p = 1 then ProbeStep(BRIDGE, s, false, false, false, false);
+        elsif p = 2 then ProbeStep(HOME, s, (choice & 1) != 0, (choice & 2) != 0, false, false);
         elsif power[p - 3] = PowerOff then Bypass(p - 3, s);
-        else ProbeStep(p - 3, s, false, false, (choice & 4) != 0);
+        else ProbeStep(p - 3, s, false, false, (choice & 4) != 0, (choice & 8) != 0);
         endif;
       endif;
     endfor;
 
+    for n: NodeId do
+      if mshr[n].phase = Delivering then mshr[n].waited := mshr[n].waited + 1; endif;
+    endfor;
     rot := (rot + 1) % STAGES;
     Normalize();
   end;
@@ -1106,6 +1252,8 @@ begin
   mshr[a].escalated := false;
   mshr[a].stale := false;
   mshr[a].home_nacked := false;
+  mshr[a].room_nacked := false;
+  mshr[a].lr := false;
   undefine mshr[a].grant;
   undefine mshr[a].ghost;
 end;
@@ -1123,7 +1271,8 @@ begin
   case ScCrossLines: return count < CROSS_ACTIVE;
   case ScDma: return count < DMA_ACTIVE;
   case ScMaintenance: return count < MAINTENANCE_ACTIVE;
-  else return count < POWER_ACTIVE;
+  case ScPowerDown: return count < POWER_ACTIVE;
+  else return count < ATOMIC_ACTIVE;
   endswitch;
 end;
 
@@ -1156,6 +1305,7 @@ ruleset n: NodeId; l: LineId do
   rule "store hit"
     power[n] = PowerOn & n < STORE_NODES
     & (cache[n][l].state = LineE | cache[n][l].state = LineM)
+    & !(mshr[n].phase = Delivering & mshr[n].line = l)
   ==>
   begin
     Store(n, l);
@@ -1199,7 +1349,7 @@ ruleset n: NodeId; l: LineId do
   begin
     if cache[n][l].state = LineM then
       QueueWriteBack(n, l, true);
-      cache[n][l].state := LineS;
+      Downgrade(n, l);
     else
       NewRequest(n, l, CleanLine);
     endif;
@@ -1223,6 +1373,64 @@ ruleset n: NodeId; l: LineId do
     case LineI:
       NewRequest(n, l, FlushLine);
     endswitch;
+  end;
+endruleset;
+
+-- The core takes an E or M fill or an Upgrade grant. Rule 5 ends here, not
+-- at the install, because the line belongs to the core until it has it.
+ruleset n: NodeId do
+  rule "core accepts fill or grant"
+    mshr[n].phase = Delivering
+  ==>
+  var l: LineId;
+  begin
+    l := mshr[n].line;
+    assert cache[n][l].state = LineE | cache[n][l].state = LineM
+      "line taken before the core accepted its fill or grant";
+    if mshr[n].lr then
+      SetReservation(n, l);
+    elsif mshr[n].grant = GrantM then
+      Store(n, l);
+    endif;
+    FreeMshr(n);
+    Normalize();
+  end;
+endruleset;
+
+-- LR takes ownership first, so the SC needs no ring traffic. An SC to a line
+-- without a reservation fails at once, which changes nothing here.
+ruleset n: NodeId; l: LineId do
+  rule "load reserved"
+    scenario = ScAtomics & NodeOnLine(n, l) & power[n] = PowerOn & mshr[n].phase = Free
+    & ((cache[n][l].state = LineE | cache[n][l].state = LineM) | LineQuiet(n, l))
+  ==>
+  begin
+    switch cache[n][l].state
+    case LineE, LineM:
+      SetReservation(n, l);
+    case LineS:
+      NewRequest(n, l, Upgrade);
+      mshr[n].lr := true;
+    else
+      NewRequest(n, l, ReadUnique);
+      mshr[n].lr := true;
+    endswitch;
+  end;
+
+  rule "store conditional"
+    scenario = ScAtomics & NodeOnLine(n, l) & power[n] = PowerOn & resv[n].valid
+    & !(mshr[n].phase = Delivering & mshr[n].line = l)
+  ==>
+  begin
+    if resv[n].line = l then
+      assert !resv[n].broken "SC succeeded although another agent wrote the line after the LR";
+      assert cache[n][l].state = LineE | cache[n][l].state = LineM
+        "SC succeeded on a line the node does not own";
+      Store(n, l);
+    endif;
+    undefine resv[n];
+    resv[n].valid := false;
+    Normalize();
   end;
 endruleset;
 
@@ -1309,6 +1517,8 @@ begin
   endfor;
   rot := 0;
   for n: NodeId do
+    undefine resv[n];
+    resv[n].valid := false;
     for l: LineId do
       Invalidate(n, l);
     endfor;
@@ -1342,7 +1552,7 @@ end;
 endruleset;
 
 function ScenarioSelected(): boolean;
-var bit: 0..5;
+var bit: 0..6;
 begin
   switch scenario
   case ScCore: bit := 0;
@@ -1351,6 +1561,7 @@ begin
   case ScDma: bit := 3;
   case ScMaintenance: bit := 4;
   case ScPowerDown: bit := 5;
+  case ScAtomics: bit := 6;
   endswitch;
   return ((SCENARIOS >> bit) & 1) = 1;
 end;
@@ -1373,6 +1584,20 @@ invariant "every valid copy holds the latest store"
       cache[n][l].state != LineI -> cache[n][l].data = latest[l]
     endforall
   endforall;
+
+function ReservationOwned(n: NodeId): boolean;
+begin
+  if resv[n].valid then
+    return cache[n][resv[n].line].state = LineE | cache[n][resv[n].line].state = LineM;
+  endif;
+  return true;
+end;
+
+invariant "a reservation lives only on a line its node owns"
+  forall n: NodeId do ReservationOwned(n) endforall;
+
+invariant "a reservation window lives only with its reservation"
+  forall n: NodeId do resv[n].valid | isundefined(resv[n].window) endforall;
 
 invariant "an owning node has the home's dirty bit set"
   forall l: LineId do
