@@ -69,8 +69,13 @@ release   core to node  ``core_release_t``   recall answers and L1 write-backs
 
 The core must answer a recall without waiting for any of its own
 requests, and the node accepts a release without waiting for anything but
-its L2 array. Fills carry the state the L1 may keep (I, S or M). A fill
-with state I returns data for the waiting access only.
+its L2 array. The core must also take every response without waiting for
+any of its own requests. Until the core has taken a fill of M or a grant,
+the node nacks every other agent's probe to the line, so a response held
+back delays every other requester of that line, and the reissue bound of
+the protocol specification holds only for a core that takes its
+responses within a few cycles. Fills carry the state the L1 may keep (I,
+S or M). A fill with state I returns data for the waiting access only.
 
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
