@@ -564,7 +564,9 @@ module lnc_l2_decide #(
             if (outcome == OutcomeRespond && !rsp_room) outcome = OutcomePark;
             c_late.resp   = outcome == OutcomeRespond;
             c_late.answer = 1'b1;
-          end else if (snoop_hazard || line_locked) begin
+          end else if (snoop_hazard || line_locked || (result_hit && hit_l1_dirty)) begin
+            // A request for a line the L1 may hold modified follows an L1
+            // write-back that has not reached the L2 yet, so it waits for it
             outcome = OutcomePark;
           end else begin
             unique case (c_req_q.op)
