@@ -210,6 +210,9 @@ What parks and why
 case                                        what happens
 ==========================================  =====================================
 core request to a locked line               parks until the next wake-up
+core request to a line the L1 may hold      parks until the L1's write-back arrives,
+modified                                    because the core asks for a line it
+                                            wrote only after evicting it
 response queue full                         parks
 E to M, CleanLine or FlushLine outside      goes back to the table and is picked
 its hand-over cycle                         again in an aligned cycle
@@ -246,7 +249,10 @@ therefore bounded by the lines of the L1 and never by a queue, and the
 recall channel may stay shut for any length of time.
 
 An owner reply that needs the L1's data takes one of two reply slots in
-command order and waits there for the answer. Replies leave in command
+command order and waits there for the answer. A sharer invalidation of a
+line whose reply waits (a ReadShared reply, then another node's write) is
+kept in the slot and applied when the reply leaves, and a copy that the L1
+still holds then owes a recall counted in the reply's epoch. Replies leave in command
 order. ``reply room`` is high while a slot is free for a command that the
 snoop unit may still send. At most one recall of a line is out at a time,
 so an answer always names its recall. A recall is never sent while a
