@@ -488,7 +488,8 @@ The model leaves out:
 - more than two lines and two ways, owner states of the second line, more
   than one MSHR and merged secondary misses
 - ``WriteFull``, ``CleanLine`` and ``FlushLine``, which use the commit paths
-  of ``Upgrade`` and the write-back
+  of ``Upgrade`` and the write-back, and the core-side clean of an M line,
+  whose window opens at its hand-over as an eviction's does
 - data, the data reply, the reply buffer and the L1. A recall is only the
   choice whether an owner command parks, and every owner action of the
   model needs data
