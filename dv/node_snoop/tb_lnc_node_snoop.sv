@@ -767,6 +767,8 @@ module tb_lnc_node_snoop;
   bit seen_lock[2][int];
   line_addr_t seen_lock_line[2][int];
   bit seen_protocol_error[int];
+  bit seen_closed[int];
+  int sent_cycle = -1;
   bit seen_resv_nack[int];
 
   // Request-engine hold and probe_seen as seen by the named checks
@@ -789,6 +791,8 @@ module tb_lnc_node_snoop;
         seen_lock_line[half][n] = snoop_lock[half].line;
       end
       seen_protocol_error[n] = events.bad_response;
+      seen_closed[n] = windows_closed;
+      if (sent_valid) sent_cycle = n;
       seen_resv_nack[n] = events.resv_nack;
       if (invalidation_valid) begin
         hold_cycle = n;
@@ -1168,10 +1172,11 @@ module tb_lnc_node_snoop;
         wait_until(t + 9);
         named(handover_cycle[$] == t + 1, "clean taken at t+1");
         named(seen_write[t+6] && seen_resp[t+6] == Nack, "ReadShared nacked in the window");
-        named(!windows_closed, "window held until the write-back is sent");
-        sent_queue.push_back('{t + 12, a, MsgWriteBack});
-        wait_until(t + 12 + WindowCycles + 6);
-        named(windows_closed, "window closed a loop after the write-back was sent");
+        wait_until(t + 80);
+        named(sent_cycle > t + 1, "write-back inserted");
+        named(!seen_closed[sent_cycle] && !seen_closed[sent_cycle+WindowCycles-2],
+              "window open until a loop after the write-back was inserted");
+        named(seen_closed[sent_cycle+WindowCycles+2], "window closed after that loop");
         named(ref_state[a] == LineS, "A kept in S");
       end
       default: $fatal(1, "unknown case %s", case_name);
