@@ -529,6 +529,7 @@ module lnc_node_req_tb;
     if (ins.escalated && !(h.reserved && h.reserved_for == Me))
       fail("escalated probe outside a reserved slot");
     if (ins.source != Me) fail("probe with a foreign source");
+    if (mshr_window[mshr_index_t'(ins.tag)]) fail("probe inserted while its own window is open");
     if (!requests.exists(line)) begin
       fail($sformatf("probe for line %h with no request", line));
     end else begin
@@ -1119,6 +1120,26 @@ module lnc_node_req_tb;
     if (filled < 100) fail($sformatf("fills held for only %0d cycles", filled));
   endtask
 
+  // Rule 10: no probe goes out while the snoop unit reports the stop's own
+  // window on its line, and it goes out once the window closes
+  task automatic test_window_hold();
+    line_addr_t a = line_of(220, 0, 0);
+    line_addr_t b = line_of(221, 1, 1);
+    int inserts_before;
+    set_world(a);
+    set_world(b);
+    mshr_window = '1;
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgUpgrade, b);
+    repeat (6 * Stages) @(posedge clk);
+    inserts_before = requests.exists(a) && requests.exists(b) ?
+        requests[a].inserts + requests[b].inserts : -1;
+    if (inserts_before != 0) fail($sformatf("%0d probes inserted inside the window", inserts_before));
+    // Change the input away from the clock edge, as the ring model does
+    #2 mshr_window = '0;
+    wait_idle();
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1177,6 +1198,7 @@ module lnc_node_req_tb;
       "random": test_random();
       "fair_issue": test_fair_issue();
       "fill_held": test_fill_held();
+      "window_hold": test_window_hold();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

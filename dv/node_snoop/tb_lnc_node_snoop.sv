@@ -28,6 +28,7 @@ module tb_lnc_node_snoop;
   probe_seen_t probe_seen;
   logic invalidation_valid;
   line_addr_t invalidation_line;
+  logic [Mshrs-1:0] mshr_window;
   reservation_t reservation;
   logic reply_room;
   snoop_lock_t [1:0] snoop_lock;
@@ -67,6 +68,7 @@ module tb_lnc_node_snoop;
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),
       .invalidation_line_o (invalidation_line),
+      .mshr_window_o       (mshr_window),
       .reservation_i       (reservation),
       .snoop_cmd_valid_o   (snoop_cmd_valid),
       .snoop_cmd_ready_i   (snoop_cmd_ready),
@@ -261,6 +263,11 @@ module tb_lnc_node_snoop;
       any_live = 1'b0;
       foreach (window_until[line]) if (window_live(line, n)) any_live = 1'b1;
       check(windows_closed == !any_live, $sformatf("windows_closed %0b", windows_closed));
+      // Rule 10: the request engine holds a request while its own window is open
+      for (int index = 0; index < Mshrs; index++) begin
+        check(mshr_window[index] == window_live(mshr_view[index].line, n), $sformatf(
+              "MSHR %0d window %0b for line %h", index, mshr_window[index], mshr_view[index].line));
+      end
     end
 
     // Counter updates that reads of this cycle see
@@ -768,6 +775,7 @@ module tb_lnc_node_snoop;
   line_addr_t seen_lock_line[2][int];
   bit seen_protocol_error[int];
   bit seen_closed[int];
+  bit seen_hold[int];
   int sent_cycle = -1;
   bit seen_resv_nack[int];
 
@@ -792,6 +800,7 @@ module tb_lnc_node_snoop;
       end
       seen_protocol_error[n] = events.bad_response;
       seen_closed[n] = windows_closed;
+      seen_hold[n] = mshr_window[3];
       if (sent_valid) sent_cycle = n;
       seen_resv_nack[n] = events.resv_nack;
       if (invalidation_valid) begin
@@ -1178,6 +1187,27 @@ module tb_lnc_node_snoop;
               "window open until a loop after the write-back was inserted");
         named(seen_closed[sent_cycle+WindowCycles+2], "window closed after that loop");
         named(ref_state[a] == LineS, "A kept in S");
+      end
+      "own_request_in_window": begin
+        // The node gives A up to a reader and its core then stores to A:
+        // the Upgrade waits until a loop after the data reply left
+        install(a, 2, LineE);
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadShared, a);
+        wait_until(t + 6);
+        mshr_view[3] <= '{
+            valid: 1'b1,
+            line: a,
+            msg: MsgUpgrade,
+            phase: MshrQueued,
+            exclusive: 1'b0,
+            escalated: 1'b0
+        };
+        wait_until(t + 80);
+        named(seen_write[t+3] && seen_resp[t+3] == AckData, "ReadShared acked with data");
+        named(sent_cycle > t + 3, "data reply inserted");
+        named(seen_hold[t+7] && seen_hold[sent_cycle+WindowCycles-2], "request held in the window");
+        named(!seen_hold[sent_cycle+WindowCycles+2], "request free a loop after the reply left");
       end
       default: $fatal(1, "unknown case %s", case_name);
     endcase

@@ -44,6 +44,7 @@ module lnc_node_snoop #(
     output probe_seen_t                       probe_seen_o,
     output logic                              invalidation_valid_o,
     output lnc_pkg::line_addr_t               invalidation_line_o,
+    output logic                  [Mshrs-1:0] mshr_window_o,
     // LR reservation
     input  reservation_t                      reservation_i,
     // L2
@@ -109,6 +110,7 @@ module lnc_node_snoop #(
   logic [NumHalves-1:0] invalidation_valid;
   line_addr_t [NumHalves-1:0] invalidation_line;
   logic [NumHalves-1:0] windows_closed;
+  logic [NumHalves-1:0][Mshrs-1:0] mshr_window;
   logic [NumHalves-1:0] lookup;
   logic [NumHalves-1:0] bank_read;
   logic [NumHalves-1:0] nack_sent;
@@ -173,6 +175,7 @@ module lnc_node_snoop #(
         .invalidation_valid_o(invalidation_valid[half]),
         .invalidation_line_o (invalidation_line[half]),
         .windows_closed_o    (windows_closed[half]),
+        .mshr_window_o       (mshr_window[half]),
         .lookup_o            (lookup[half]),
         .bank_read_o         (bank_read[half]),
         .nack_sent_o         (nack_sent[half]),
@@ -184,6 +187,7 @@ module lnc_node_snoop #(
   assign clear_busy_o = |clear_busy;
   assign dir_update_ready_o = dir_update_ready[line_parity(dir_update_i.line)];
   assign windows_closed_o = &windows_closed;
+  assign mshr_window_o = mshr_window[0] | mshr_window[1];
 
   // Commits of the two halves never share a cycle, so outputs are merged by OR
   logic commit_odd;

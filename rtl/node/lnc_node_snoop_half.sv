@@ -72,6 +72,7 @@ module lnc_node_snoop_half #(
     output logic                             invalidation_valid_o,
     output lnc_pkg::line_addr_t              invalidation_line_o,
     output logic                             windows_closed_o,
+    output logic                 [Mshrs-1:0] mshr_window_o,
     // Events
     output logic                             lookup_o,
     output logic                             bank_read_o,
@@ -252,8 +253,15 @@ module lnc_node_snoop_half #(
   logic commit_window;
   logic record_write;
 
+  line_addr_t [Mshrs-1:0] mshr_lines;
+
+  for (genvar index = 0; index < Mshrs; index++) begin : g_mshr_lines
+    assign mshr_lines[index] = mshr_view_i[index].line;
+  end
+
   lnc_node_snoop_windows #(
       .Cfg          (Cfg),
+      .Mshrs        (Mshrs),
       .WindowEntries(WindowEntries),
       .RecordEntries(RecordEntries)
   ) u_windows (
@@ -278,6 +286,8 @@ module lnc_node_snoop_half #(
       .own_pass_line_i (view_i.hdr.line),
       .sent_valid_i    (sent_valid_i),
       .sent_line_i     (sent_line_i),
+      .mshr_line_i     (mshr_lines),
+      .mshr_window_o   (mshr_window_o),
       .windows_closed_o(windows_closed_o)
   );
 

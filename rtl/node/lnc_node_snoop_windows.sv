@@ -7,6 +7,7 @@ module lnc_node_snoop_windows #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned WindowEntries = 8,
     parameter int unsigned RecordEntries = 4,
+    parameter int unsigned Mshrs = Cfg.num_mshrs,
     localparam int unsigned WindowIndexWidth = $clog2(WindowEntries)
 ) (
     input  logic                                       clk_i,
@@ -37,6 +38,9 @@ module lnc_node_snoop_windows #(
     input  lnc_pkg::line_addr_t                        own_pass_line_i,
     input  logic                                       sent_valid_i,
     input  lnc_pkg::line_addr_t                        sent_line_i,
+    // Lines of the MSHRs, and which of them this half's windows cover
+    input  lnc_pkg::line_addr_t [           Mshrs-1:0] mshr_line_i,
+    output logic                [           Mshrs-1:0] mshr_window_o,
     output logic                                       windows_closed_o
 );
 
@@ -87,6 +91,19 @@ module lnc_node_snoop_windows #(
     for (int entry = WindowEntries - 1; entry >= 0; entry--) begin
       if (probe_match[entry]) probe_index = window_index_t'(entry);
       if (handover_match[entry]) handover_index = window_index_t'(entry);
+    end
+  end
+
+  // A stop sends no request for a line while its own window on it is open,
+  // because nobody else would answer the probe
+  always_comb begin
+    for (int index = 0; index < Mshrs; index++) begin
+      mshr_window_o[index] = 1'b0;
+      for (int entry = 0; entry < WindowEntries; entry++) begin
+        if (window_live[entry] && window_line_q[entry] == mshr_line_i[index]) begin
+          mshr_window_o[index] = 1'b1;
+        end
+      end
     end
   end
 
