@@ -236,6 +236,14 @@ parks. At ``t+3`` the field is empty, node 1 acks with data, and at
 ``t+4`` the ``SnoopGiveUp`` enters the L2 ahead of every core request of
 that cycle. From ``t+5`` the store misses and goes to the ring.
 
+The window table also compares every MSHR's line with its live windows
+and drives ``mshr_window_o``, one bit per MSHR, which the request engine
+takes as its hold. A stop inserts no request for a line while its own
+window on it is open, because nobody would answer the probe (rule 10).
+For example, a node that gives A to a reader keeps its window held until
+its data reply to the home is inserted, and an ``Upgrade`` that its core
+raises meanwhile waits in the MSHR until a loop after that insert.
+
 The reservation of the atomics unit is a ``reservation_t`` level. While
 ``window`` is high the owner nacks every probe to ``line`` that is not
 escalated, and counts each such nack in ``resv_nack``. An escalated probe
