@@ -17,6 +17,7 @@ tb_lnc_l2_data_case.sv
 tb_lnc_l2_data.sv
 tb_lnc_l2_tags_case.sv
 tb_lnc_l2_tags.sv
+tb_lnc_l2_plru.sv
 tb_lnc_dual_tags_case.sv
 tb_lnc_dual_tags.sv
 tb_lnc_presence_filter_case.sv
