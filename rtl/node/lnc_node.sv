@@ -121,6 +121,7 @@ module lnc_node #(
   logic l2_flushed;
   logic l2_cold_done;
   logic [Mshrs-1:0] mshr_stale;
+  logic [Mshrs-1:0] mshr_window;
   logic snoop_clear_busy;
   logic windows_closed;
 
@@ -187,8 +188,7 @@ module lnc_node #(
       .idle_o            (l2_idle)
   );
 
-  // The snoop unit keeps the transfer windows but has no port that reports
-  // them per MSHR, so rule 10 of the protocol is not enforced here yet.
+  // Transfer windows per MSHR hold requests back
   lnc_node_req #(
       .Cfg   (Cfg),
       .StopId(StopId)
@@ -206,7 +206,7 @@ module lnc_node #(
       .fill_done_i       (fill_done),
       .mshr_view_o       (mshr_view),
       .mshr_stale_o      (mshr_stale),
-      .mshr_window_i     ('0),
+      .mshr_window_i     (mshr_window),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
       .view_i            (view_i),
@@ -235,6 +235,7 @@ module lnc_node #(
       .resp_write_o        (snoop_resp_write),
       .resp_o              (snoop_resp),
       .mshr_view_i         (mshr_view),
+      .mshr_window_o       (mshr_window),
       .probe_seen_valid_o  (probe_seen_valid),
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),
