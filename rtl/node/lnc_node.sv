@@ -116,6 +116,20 @@ module lnc_node #(
   stop_cmd_t request_cmd;
   logic request_take;
 
+  // Cold start: one tag walk per request, since a held clear restarts the walk
+  logic cold_q;
+  logic cold_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cold_q <= 1'b0;
+    end else begin
+      cold_q <= power_i.cold_init;
+    end
+  end
+
+  assign cold_start = power_i.cold_init && !cold_q;
+
   // Power hooks
   logic l2_idle;
   logic l2_flushed;
@@ -228,7 +242,7 @@ module lnc_node #(
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .rt_cfg_i            (rt_cfg_i),
-      .clear_i             (power_i.cold_init),
+      .clear_i             (cold_start),
       .clear_busy_o        (snoop_clear_busy),
       .view_i              (view_i),
       .view_data_i         (view_data_i),
@@ -428,7 +442,7 @@ module lnc_node #(
       drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting && source_valid == '0,
       flushed: l2_flushed && !send_waiting && source_valid == '0,
       windows_closed: windows_closed,
-      cold_done: l2_cold_done && !snoop_clear_busy
+      cold_done: l2_cold_done && !snoop_clear_busy && cold_q
   };
 
   assign events_o = request_events | snoop_events;
