@@ -34,8 +34,8 @@ const
   UNKNOWN_ONCE: true;
   HOME_REFUSALS: true;
   -- A node owner may lack room to park a reply that waits for an L1 recall
-  -- and nack a probe that is not escalated, once per request, in scenarios
-  -- with the adversary
+  -- and nack a probe that is not escalated, once per request, in the
+  -- scenarios that have the adversary and room nacks
   ROOM_NACKS: true;
 
   -- Size of each scenario: nodes whose cores issue requests, lines used,
@@ -45,6 +45,7 @@ const
   CORE_LINES: 1;
   CORE_ACTIVE: 3;
   CORE_ADVERSARY: true;
+  CORE_ROOM: true;
   -- With two lines, nodes below LINE0_END use line 0 and nodes from
   -- LINE1_START on use line 1, so node 1 works on both
   LINE0_END: 2;
@@ -52,6 +53,7 @@ const
   TWO_LINE_NODES: 3;
   TWO_LINE_ACTIVE: 1;
   TWO_LINE_ADVERSARY: true;
+  TWO_LINE_ROOM: false;
   CROSS_NODES: 2;
   CROSS_ACTIVE: 2;
   CROSS_ADVERSARY: false;
@@ -59,18 +61,22 @@ const
   DMA_LINES: 1;
   DMA_ACTIVE: 3;
   DMA_ADVERSARY: true;
+  DMA_ROOM: false;
   MAINTENANCE_NODES: 2;
   MAINTENANCE_LINES: 1;
   MAINTENANCE_ACTIVE: 2;
   MAINTENANCE_ADVERSARY: true;
+  MAINTENANCE_ROOM: true;
   POWER_NODES: 3;
   POWER_LINES: 1;
   POWER_ACTIVE: 2;
   POWER_ADVERSARY: true;
+  POWER_ROOM: false;
   ATOMIC_NODES: 2;
   ATOMIC_LINES: 1;
   ATOMIC_ACTIVE: 2;
   ATOMIC_ADVERSARY: true;
+  ATOMIC_ROOM: true;
 
 type
   NodeId: 0..NODES-1;
@@ -250,6 +256,19 @@ begin
   case ScMaintenance: return MAINTENANCE_ADVERSARY;
   case ScPowerDown: return POWER_ADVERSARY;
   else return ATOMIC_ADVERSARY;
+  endswitch;
+end;
+
+function RoomNacks(): boolean;
+begin
+  switch scenario
+  case ScCore: return CORE_ROOM;
+  case ScTwoLines: return TWO_LINE_ROOM;
+  case ScCrossLines: return false;
+  case ScDma: return DMA_ROOM;
+  case ScMaintenance: return MAINTENANCE_ROOM;
+  case ScPowerDown: return POWER_ROOM;
+  else return ATOMIC_ROOM;
   endswitch;
 end;
 
@@ -925,7 +944,7 @@ begin
 end;
 
 procedure BlockStep(a: AgentId; s: SlotId; home_refuse: boolean);
-var l: LineId; removed: boolean; reserved: boolean; done: boolean;
+var l: LineId; removed: boolean; done: boolean;
 begin
   removed := false;
   if ring[s].valid then
@@ -958,53 +977,51 @@ begin
     endif;
   endif;
 
-  -- insert; only the home may refill a slot it emptied on this pass
+  -- insert; only the home may refill a slot it emptied on this pass, and the
+  -- escalation grant reserves no block slot
   if !ring[s].valid & (!removed | a = HOME) then
-    reserved := (s < 3) & grant_valid;
-    if !reserved | grant_to = a then
-      if a = HOME then
-        done := false;
-        for k: LineId do
-          if !done & tracker[k].valid then
-            ring[s].valid := true;
-            ring[s].kind := DataReply;
-            ring[s].line := k;
-            ring[s].source := HOME;
-            ring[s].dest := tracker[k].dest;
-            ring[s].update_home := false;
-            ring[s].keep_shared := false;
-            ring[s].partial := false;
-            ring[s].requester_taken := false;
-            ring[s].home_taken := false;
-            ring[s].refused := false;
-            ring[s].data := tracker[k].data;
-            undefine tracker[k];
-            tracker[k].valid := false;
-            done := true;
-          endif;
-        endfor;
-      elsif blockq[a].valid then
-        ring[s].valid := true;
-        ring[s].kind := blockq[a].kind;
-        ring[s].line := blockq[a].line;
-        ring[s].source := a;
-        if blockq[a].kind = DataReply then
-          ring[s].dest := blockq[a].dest;
+    if a = HOME then
+      done := false;
+      for k: LineId do
+        if !done & tracker[k].valid then
+          ring[s].valid := true;
+          ring[s].kind := DataReply;
+          ring[s].line := k;
+          ring[s].source := HOME;
+          ring[s].dest := tracker[k].dest;
+          ring[s].update_home := false;
+          ring[s].keep_shared := false;
+          ring[s].partial := false;
+          ring[s].requester_taken := false;
+          ring[s].home_taken := false;
+          ring[s].refused := false;
+          ring[s].data := tracker[k].data;
+          undefine tracker[k];
+          tracker[k].valid := false;
+          done := true;
         endif;
-        ring[s].update_home := blockq[a].update_home;
-        ring[s].keep_shared := blockq[a].keep_shared;
-        ring[s].partial := blockq[a].partial;
-        ring[s].requester_taken := false;
-        ring[s].home_taken := false;
-        ring[s].refused := false;
-        if blockq[a].kind != DmaWrite then
-          ring[s].data := blockq[a].data;
-        endif;
-        if CarriesOwnership(blockq[a].kind, blockq[a].update_home) then
-          OpenWindow(a, blockq[a].line, false);
-        endif;
-        ClearBlockOut(a);
+      endfor;
+    elsif blockq[a].valid then
+      ring[s].valid := true;
+      ring[s].kind := blockq[a].kind;
+      ring[s].line := blockq[a].line;
+      ring[s].source := a;
+      if blockq[a].kind = DataReply then
+        ring[s].dest := blockq[a].dest;
       endif;
+      ring[s].update_home := blockq[a].update_home;
+      ring[s].keep_shared := blockq[a].keep_shared;
+      ring[s].partial := blockq[a].partial;
+      ring[s].requester_taken := false;
+      ring[s].home_taken := false;
+      ring[s].refused := false;
+      if blockq[a].kind != DmaWrite then
+        ring[s].data := blockq[a].data;
+      endif;
+      if CarriesOwnership(blockq[a].kind, blockq[a].update_home) then
+        OpenWindow(a, blockq[a].line, false);
+      endif;
+      ClearBlockOut(a);
     endif;
   endif;
 end;
@@ -1171,7 +1188,7 @@ end;
 function RoomChoice(): boolean;
 var s: SlotId; l: LineId; found: boolean; st: LineState;
 begin
-  if !ROOM_NACKS | !Adversary() then return false; endif;
+  if !ROOM_NACKS | !Adversary() | !RoomNacks() then return false; endif;
   found := false;
   for n: NodeId do
     s := SlotAt(AgentPosition(n));
