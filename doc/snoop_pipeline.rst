@@ -289,9 +289,8 @@ The L2 and the request engine change a line's state on the core side, and
 those changes race the probes. We keep them apart with one rule: every
 core-side change that a probe decision can see is taken in the bank-read
 cycle of the line's parity (``t+1`` of the even half), at most one per half
-and frame. In that cycle the L2 writes its tags, the ``dir_update_t``
-write joins the bank's write buffer, and the MSHR view stops showing the
-line from the next cycle. The counter update of the hand-over fires one
+and frame. In that cycle the L2 writes its tags and the ``dir_update_t``
+write joins the bank's write buffer. The counter update of the hand-over fires one
 cycle later, so the next filter read already counts an installed line.
 
 ==========================  =================================================
@@ -350,7 +349,7 @@ Other core-side events need no slot:
 
 - MSHR allocation and probe insertion are seen through the MSHR view,
   which changes only at the stop's first-stage cycles (insertion at ``t``,
-  response read at ``t+3``) and at hand-overs.
+  response read at ``t+3``), at a fill's arrival and at ``fill_done``.
 - A queued ``Upgrade`` is not inserted into the slot whose arrival commits
   a decision with sharer invalidation for its line. It waits one frame and
   is then converted to ``ReadUnique`` if the probe invalidated the copy. The
