@@ -120,8 +120,10 @@ that it is clean everywhere.
     window on it for a probe that is not escalated,
     an escalation record for it from another source,
     an action that needs data with no reply buffer
-    entry free or ``reply_room_i`` low, no free
-    window entry, or ``hdr.msg`` is ``Upgrade``
+    entry free or ``reply_room_i`` low (for an
+    escalated probe only its own buffer entries
+    count), no free window entry, or ``hdr.msg``
+    is ``Upgrade``
 4   line ``M`` and ``hdr.msg`` is ``WritePartial``    nack       write back, go to I,
                                                                  open the window
 5   line ``E`` or ``M``, any other request            ack        by message, see below
@@ -210,6 +212,16 @@ data command at its commit or in its offer register. An owner action that
 needs data and finds no room, here or in the reply buffer, is nacked. An
 owner action without data (``WriteFull``, ``WritePartial`` to E) needs no
 room.
+
+An escalated probe is never nacked for lack of room, as the protocol
+specification requires. The L2 keeps a place of each parity for its
+parked reply, so the decision ignores ``reply_room_i`` for it, and the
+reply buffer has one entry per half beyond ``ReplyEntries`` that only
+escalated probes may take. Only the two probe slots of the reserved frame
+carry escalated probes, so one of each parity passes per loop. An
+escalated reply that still waits for a block slot when the next one of
+its parity arrives leaves that one nothing, and the owner nacks it, so
+the bound rests on the block-slot grant as well.
 
 The L2 may read an owner's reply data as early as ``t+2``. A core store
 admitted between that read and the command would be lost with the line it
@@ -501,7 +513,8 @@ The model leaves out:
   choice whether an owner command parks, and every owner action of the
   model needs data
 - the other half's share of the L2's reply room, which the decision
-  counts as described under flow control
+  counts as described under flow control, and the reserved room of
+  escalated probes, which the model treats like any other probe's
 - the L2's own tag port
 - the timers of windows, reservations and records, which the model lets
   expire in any frame

@@ -346,6 +346,12 @@ module tb_lnc_node_snoop;
       in.reply_free = reply_used < ReplyEntries;
       in.reply_room = reply_room && !(decided.exists(n - 3) && decided[n-3].reply != ReplyNone) &&
           data_cmd_commit != n - 1;
+      // An escalated probe is never nacked for lack of room: the L2 keeps a
+      // place for it, and the reply buffer one entry per half
+      if (probe.escalated) begin
+        in.reply_free = reply_used < ReplyEntries + 2;
+        in.reply_room = 1'b1;
+      end
       in.held = 1'b0;
       decision = decide(probe, in);
       decided[n-2] = decision;
@@ -1208,6 +1214,19 @@ module tb_lnc_node_snoop;
         named(sent_cycle > t + 3, "data reply inserted");
         named(seen_hold[t+7] && seen_hold[sent_cycle+WindowCycles-2], "request held in the window");
         named(!seen_hold[sent_cycle+WindowCycles+2], "request free a loop after the reply left");
+      end
+      "reply_room_escalated": begin
+        // With the L2 out of room a plain ReadShared is nacked, and an
+        // escalated one from the same requester is acked with data
+        install(a, 2, LineM);
+        reply_room <= 1'b0;
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadShared, a, 4'd6);
+        put_probe(t + 3, MsgReadShared, a, 4'd6, 1'b1);
+        wait_until(t + 14);
+        named(seen_write[t+3] && seen_resp[t+3] == Nack, "plain probe nacked for lack of room");
+        named(seen_write[t+6] && seen_resp[t+6] == AckData, "escalated probe acked with data");
+        named(cmd_cycle(SnoopShare, a) == t + 7, "share offered at t+7");
       end
       default: $fatal(1, "unknown case %s", case_name);
     endcase

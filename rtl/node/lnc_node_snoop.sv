@@ -78,7 +78,10 @@ module lnc_node_snoop #(
   import lnc_node_pkg::*;
 
   localparam int unsigned NumHalves = 2;
-  localparam int unsigned ReplyCountWidth = $clog2(ReplyEntries + 1);
+  // One more entry per half serves escalated probes only, which are never
+  // nacked for lack of room
+  localparam int unsigned ReplyDepth = ReplyEntries + NumHalves;
+  localparam int unsigned ReplyCountWidth = $clog2(ReplyDepth + 1);
 
   typedef logic [ReplyCountWidth-1:0] reply_count_t;
 
@@ -117,6 +120,7 @@ module lnc_node_snoop #(
   logic [NumHalves-1:0] resv_nack;
   logic [NumHalves-1:0] protocol_error;
   logic reply_free;
+  logic reply_free_escalated;
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_halves
     // The L2 shows a command in reply_room_i from the cycle after it takes
@@ -140,47 +144,48 @@ module lnc_node_snoop #(
         .snoop_lock_t (snoop_lock_t),
         .reservation_t(reservation_t)
     ) u_half (
-        .clk_i               (clk_i),
-        .rst_ni              (rst_ni),
-        .clear_i             (clear_i),
-        .clear_busy_o        (clear_busy[half]),
-        .view_i              (view_i),
-        .filter_enable_i     (rt_cfg_i.filter_enable),
-        .resp_write_o        (resp_write[half]),
-        .resp_o              (resp[half]),
-        .mshr_view_i         (mshr_view_i),
-        .reservation_i       (reservation_i),
-        .reply_free_i        (reply_free),
-        .reply_room_i        (reply_room[half]),
-        .reply_pending_o     (reply_pending[half]),
-        .reply_reserve_o     (reply_reserve[half]),
-        .reply_release_o     (reply_release[half]),
-        .dir_update_valid_i  (dir_update_valid[half]),
-        .dir_update_ready_o  (dir_update_ready[half]),
-        .dir_update_i        (dir_update_i),
-        .sent_valid_i        (sent_valid_i),
-        .sent_line_i         (sent_line_i),
-        .cmd_valid_o         (cmd_valid[half]),
-        .cmd_o               (cmd[half]),
-        .lock_o              (snoop_lock_o[half]),
-        .reply_push_o        (reply_push[half]),
-        .reply_msg_o         (reply[half].msg),
-        .reply_line_o        (reply[half].line),
-        .reply_dest_o        (reply[half].dest),
-        .reply_tag_o         (reply[half].tag),
-        .reply_update_home_o (reply[half].update_home),
-        .reply_keep_shared_o (reply[half].keep_shared),
-        .probe_seen_valid_o  (probe_seen_valid[half]),
-        .probe_seen_o        (probe_seen[half]),
-        .invalidation_valid_o(invalidation_valid[half]),
-        .invalidation_line_o (invalidation_line[half]),
-        .windows_closed_o    (windows_closed[half]),
-        .mshr_window_o       (mshr_window[half]),
-        .lookup_o            (lookup[half]),
-        .bank_read_o         (bank_read[half]),
-        .nack_sent_o         (nack_sent[half]),
-        .resv_nack_o         (resv_nack[half]),
-        .protocol_error_o    (protocol_error[half])
+        .clk_i                 (clk_i),
+        .rst_ni                (rst_ni),
+        .clear_i               (clear_i),
+        .clear_busy_o          (clear_busy[half]),
+        .view_i                (view_i),
+        .filter_enable_i       (rt_cfg_i.filter_enable),
+        .resp_write_o          (resp_write[half]),
+        .resp_o                (resp[half]),
+        .mshr_view_i           (mshr_view_i),
+        .reservation_i         (reservation_i),
+        .reply_free_i          (reply_free),
+        .reply_free_escalated_i(reply_free_escalated),
+        .reply_room_i          (reply_room[half]),
+        .reply_pending_o       (reply_pending[half]),
+        .reply_reserve_o       (reply_reserve[half]),
+        .reply_release_o       (reply_release[half]),
+        .dir_update_valid_i    (dir_update_valid[half]),
+        .dir_update_ready_o    (dir_update_ready[half]),
+        .dir_update_i          (dir_update_i),
+        .sent_valid_i          (sent_valid_i),
+        .sent_line_i           (sent_line_i),
+        .cmd_valid_o           (cmd_valid[half]),
+        .cmd_o                 (cmd[half]),
+        .lock_o                (snoop_lock_o[half]),
+        .reply_push_o          (reply_push[half]),
+        .reply_msg_o           (reply[half].msg),
+        .reply_line_o          (reply[half].line),
+        .reply_dest_o          (reply[half].dest),
+        .reply_tag_o           (reply[half].tag),
+        .reply_update_home_o   (reply[half].update_home),
+        .reply_keep_shared_o   (reply[half].keep_shared),
+        .probe_seen_valid_o    (probe_seen_valid[half]),
+        .probe_seen_o          (probe_seen[half]),
+        .invalidation_valid_o  (invalidation_valid[half]),
+        .invalidation_line_o   (invalidation_line[half]),
+        .windows_closed_o      (windows_closed[half]),
+        .mshr_window_o         (mshr_window[half]),
+        .lookup_o              (lookup[half]),
+        .bank_read_o           (bank_read[half]),
+        .nack_sent_o           (nack_sent[half]),
+        .resv_nack_o           (resv_nack[half]),
+        .protocol_error_o      (protocol_error[half])
     );
   end
 
@@ -208,7 +213,7 @@ module lnc_node_snoop #(
 
   // Room is checked by assertion only
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(ReplyEntries+1)-1:0] reply_count;
+  logic [$clog2(ReplyDepth+1)-1:0] reply_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Reply buffer: an entry is reserved at the decision and pushed at the commit
@@ -220,10 +225,11 @@ module lnc_node_snoop #(
   reply_t reply_head;
 
   assign reply_free = reply_used_q < reply_count_t'(ReplyEntries);
-  assign reply_in   = |reply_push;
+  assign reply_free_escalated = reply_used_q < reply_count_t'(ReplyDepth);
+  assign reply_in = |reply_push;
 
   lnc_fifo #(
-      .Depth (ReplyEntries),
+      .Depth (ReplyDepth),
       .data_t(reply_t)
   ) u_reply_fifo (
       .clk_i      (clk_i),
@@ -326,7 +332,7 @@ module lnc_node_snoop #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_in |-> reply_in_ready)
   else $error("lnc_node_snoop: reply buffer full at a commit");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reply_used_q <= reply_count_t'(ReplyEntries))
+                   reply_used_q <= reply_count_t'(ReplyDepth))
   else $error("lnc_node_snoop: reply buffer over-reserved");
 
   // Reply data arrives in command order

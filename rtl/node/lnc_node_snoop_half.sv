@@ -45,6 +45,7 @@ module lnc_node_snoop_half #(
     input  reservation_t                     reservation_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             reply_free_i,
+    input  logic                             reply_free_escalated_i,
     input  logic                             reply_room_i,
     output logic                             reply_pending_o,
     output logic                             reply_reserve_o,
@@ -372,6 +373,7 @@ module lnc_node_snoop_half #(
   logic mshr_owner;
   logic mshr_upgrade;
   logic reserved_line;
+  logic reply_room;
   logic busy_nack;
 
   always_comb begin
@@ -404,6 +406,10 @@ module lnc_node_snoop_half #(
       end
     end
   end
+
+  // An escalated probe finds room in the L2 and in the reply buffer that
+  // only escalated probes use, so it is never nacked for lack of room
+  assign reply_room = s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i && reply_room_i;
 
   assign reserved_line = reservation_i.window && reservation_i.line == s2_probe_q.line &&
       !s2_probe_q.escalated;
@@ -496,7 +502,7 @@ module lnc_node_snoop_half #(
 
     // Rows 1 to 3 turn any answer into a bare nack
     busy_nack = decision.owner && (reserved_line || record_other ||
-                                   (decision.need_data && !(reply_free_i && reply_room_i)) ||
+                                   (decision.need_data && !reply_room) ||
                                    (decision.window && !window_room) ||
                                    s2_probe_q.msg == MsgUpgrade);
     if (window_open || mshr_owner || busy_nack) begin
@@ -696,7 +702,8 @@ module lnc_node_snoop_half #(
   else $error("lnc_node_snoop_half: hand-over in a commit cycle");
 
   // A reply entry is reserved only while one is free
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_reserve_o |-> reply_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_reserve_o |-> s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i);
 
   // The lock covers every owner action until its command is offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)
