@@ -724,12 +724,26 @@ frame earlier.
 
 One rule moves the whole ring by one stage and lets every stop act on the
 slot in front of it. Core requests, the bridge's requests, stores to E and
-M lines, evictions, power-down and wake are separate rules that can fire
-between any two ring steps. Inside a ring step the home may nack a request
-once for unknown state (never while an escalation record pins the line),
-may leave any block or notice on the ring once, and an E owner may find
-the line in its L1 on a ``WritePartial``. A message that a state does not
-expect is an error.
+M lines, evictions, LR and SC, a core taking its fill or grant, power-down
+and wake are separate rules that can fire between any two ring steps.
+Inside a ring step the home may nack a request once for unknown state
+(never while an escalation record pins the line), may leave any block or
+notice on the ring once, an E owner may find the line in its L1 on a
+``WritePartial``, and a node owner may lack room for a reply and nack a
+probe that needs data, once per request and never an escalated one. A
+message that a state does not expect is an error.
+
+An E or M fill and an ``Upgrade`` grant are installed when they arrive and
+taken by the core in a separate rule, which performs the waiting store or
+LR. Rule 5 holds until then. The core takes them within four ring steps
+(two thirds of the model's loop), and the ring waits for a core that has
+not. In the Atomics scenario nodes 0 and 1 also run LR and SC. An LR on a
+line that the node holds E or M sets the reservation and opens a window of
+two commits of the line, about one loop. On any other line it sends
+``ReadUnique`` or ``Upgrade`` and takes effect when the core takes the
+grant. An SC with the reservation stores, every SC clears the
+reservation, and the node clears it whenever it loses write permission.
+The window nacks every probe from another stop that is not escalated.
 
 Each line carries a data value of 0 to 2, advanced by every store and DMA
 write, and the model checks:
@@ -747,6 +761,10 @@ write, and the model checks:
 - every awaited fill and every probe in flight is on its way, so no
   request waits for a message that no longer exists;
 - nothing is addressed to a node in bypass;
+- a node still holds the line E or M when its core takes the fill or
+  grant;
+- a reservation lives only on a line that its node holds E or M, and an
+  SC succeeds only if no other agent has written the line since the LR;
 - no request is reissued more than ``RETRY_LIMIT + ESCALATED_RETRIES``
   times (2 + 4).
 
@@ -757,34 +775,46 @@ in stages, which is exact for every decision taken at a commit. The drain
 check, which is taken between commits, also waits for the node's messages
 to leave the ring, as a window timed in stages does.
 
-The whole model does not fit in five minutes, so one run checks six
+The whole model does not fit in five minutes, so one run checks seven
 scenarios side by side, each a starting state of its own. Every scenario
 has loads, stores, evictions and escalation, and the table gives what each
 adds and its size.
 
 ==============  ========================  =====  ===========  ===========  ==========
-scenario        nodes issuing requests    lines  at once      home nacks,  states
+scenario        nodes issuing requests    lines  at once      nacks and    states
                                                               refusals
 ==============  ========================  =====  ===========  ===========  ==========
-Core            0, 1, 2                   1      3            yes           4,079,708
-TwoLines        0 and 1 on line 0, 1 and  2      1            yes           3,947,695
+Core            0, 1, 2                   1      3            home, room    8,661,010
+TwoLines        0 and 1 on line 0, 1 and  2      1            home          4,160,179
                 2 on line 1
-CrossLines      0 on line 0, 1 on both    2      2            no              760,524
-Dma             0, 1 and the bridge       1      3            yes           3,798,491
-Maintenance     0, 1 with clean, flush    1      2            yes             579,733
-PowerDown       0, 1, 2; node 2 drains,   1      2            yes           3,545,819
+CrossLines      0 on line 0, 1 on both    2      2            none            909,874
+Dma             0, 1 and the bridge       1      3            home          4,468,644
+Maintenance     0, 1 with clean, flush    1      2            home, room      905,278
+PowerDown       0, 1, 2; node 2 drains,   1      2            home          4,102,754
                 enters bypass and wakes
+Atomics         0, 1 with LR and SC       1      2            home, room      382,259
 ==============  ========================  =====  ===========  ===========  ==========
 
-``make model`` (rumur 2025.02.02, C compiled with ``-O2 -mcx16``, one
-thread per core, ``--pack-state off``) explores 16,711,970 states and fires
-37,658,110 rules, and finds no error. On the 8-core build machine the
-check took 84 seconds while other jobs kept the load average near 8, and
-145 seconds near 20, with 14 seconds more to generate and compile. The
-constants at the top of the model size each scenario and select them
-(``SCENARIOS``).
+In the nacks column, home stands for the home's nacks for unknown state
+and the blocks and notices it leaves on the ring, and room for the
+owners' nacks for lack of room. The constants at the top of the model
+size each scenario and select them (``SCENARIOS``).
 
-Larger configurations were run by hand with the same model:
+Each scenario was checked on its own with rumur 2025.02.02 (C compiled
+with ``-O2 -mcx16``, two threads, ``--pack-state off``), and none found
+an error. Together they explore 23,589,998 states and fire 52,207,490
+rules, in 1,016 seconds while the build machine's load average was
+between 25 and 48. The whole model run as ``make model`` runs it, one
+thread per core, was cut off by its 300-second limit after about
+4,530,000 states, with no error found, while the load average stayed
+near 45. The five-minute budget is therefore not confirmed for this
+version. The version before LR and SC explored 16,711,970 states in 84
+seconds at a load average near 8, and at that rate this one would take
+about two minutes, which is an estimate and not a measurement.
+
+Larger configurations were run by hand with the model as it stood before
+LR and SC, the owner's nack for lack of room and the later end of rule 5
+were added, and have not been rerun since:
 
 ==========================================  ============  =======  ===================================
 configuration                               states        time     result
@@ -800,6 +830,31 @@ condition was taken out of the model in turn, and the default run then
 fails (no response, reissue bound, an ``Upgrade`` granted without a copy,
 and a message from a node in bypass).
 
+Five more rules of this specification come from counterexamples of the
+model with LR, SC, room nacks and the core's acceptance added. Each was
+found by a run of the scenario named, and with the rule in place that run
+finds no error.
+
+- A core that never takes its E fill keeps its node nacking under rule 5,
+  and an escalated requester of the line is reissued past the bound
+  (Atomics, before the core had to take its responses). The core port
+  therefore requires the core to take every response without waiting for
+  its own requests.
+- With rule 5 ending when the L2 installs the line, a probe is acked and
+  takes the line between the install and the core's acceptance, and the
+  core then stores into a line it no longer owns (Atomics, with four ring
+  steps to accept; two steps were too few to show it).
+- With the owner allowed to nack an escalated probe for lack of room, an
+  escalated request needs five reissues: the four of the reissue bound
+  and one for the room (Maintenance). So an escalated probe is never
+  nacked for lack of room.
+- With the reservation window nacking escalated probes as well, the
+  escalated requester is nacked by every new LR and the reissue bound is
+  exceeded (Atomics). So the window never nacks an escalated probe.
+- Without clearing the reservation when the owner goes to S, a
+  reservation outlives the node's ownership (Atomics), and an SC to a
+  line that the node does not own could no longer fail at once.
+
 The model leaves out the following:
 
 - eight nodes and the second home;
@@ -809,15 +864,22 @@ The model leaves out the following:
   one reply tracker per line at the home;
 - memory latency, state-cache fills and the recall round trip (the home
   decides at once, and a recall is answered before the reply leaves);
-- LR/SC reservations and AMOs other than a store;
-- the block-slot starvation request and the wait for a free probe slot, so
+- AMOs other than a store (the owner performs an AMO like a store), LR
+  and SC at more than two nodes or together with DMA, maintenance or
+  power-down, and a reservation window timed in cycles (it is counted in
+  commits of the line);
+- a core that holds a fill or grant for more than four ring steps, and
+  room nacks more than once per request;
+- a node refilling the block slot that it has just emptied (only the home
+  does);
+- the block-slot grant and its request, and the wait for a free probe slot, so
   escalation comes only from nacks, and no check that a request waiting
   for a free slot or for the grant gets one (a rumur liveness property for
   it did not finish in reasonable time, so deadlock freedom rests on the
   two checks above and the reissue bound);
 - header parity errors, the fill timeout and AXI errors;
-- the master's stamping of reserved slots, replaced by reserving frame 0
-  for the current grant;
+- the master's stamping of reserved slots, replaced by reserving the two
+  probe slots of frame 0 for the current grant;
 - home nacks for unknown state more than once per request, and a block or
   notice left on the ring more than once;
 - the cycle-by-cycle snoop pipeline (a stop decides when the trailing slot
