@@ -596,9 +596,10 @@ request and a node powering down              the draining node answers as owner
                                               back, then nacks under rule 4 until the window closes
 AMO, LR or SC and a request of another agent  ordered by the owner like a store and the request; the atomic is
                                               wholly before or wholly after it
-LR reservation and a probe of another stop    nacked while the window is open, unless escalated; a probe acked
-                                              after that takes the line, clears the reservation and the SC fails
-owner without room for a reply                the owner nacks (rule 3); a sharer's invalidation is never refused
+LR reservation and a probe of another stop    nacked while the window is open, unless escalated. An acked
+                                              probe that takes the line clears the reservation, and the SC fails
+owner without room for a reply                the owner nacks (rule 3) unless the probe is escalated; a sharer's
+                                              invalidation is never refused
 requests on two lines                         independent, except for shared buffers (one reply buffer and one
                                               notice buffer per node in the model, the home's trackers) and
                                               the reserved frame
