@@ -466,8 +466,9 @@ can still fall in the window but the third cannot. The owner's core can
 open the window again with a new LR, so the window alone does not bound
 the wait. Escalation does: after ``RETRY_LIMIT`` nacks the requester asks
 for the grant, and its escalated probe is never nacked for a reservation.
-The owner acks it and acts as the owner table says, which clears the
-reservation, so the core's SC fails. The core's next LR needs a
+The owner acks it and acts as the owner table says. A probe that takes
+the line clears the reservation, so the core's SC fails (a ``ReadOnce``
+leaves both in place). The core's next LR needs a
 ``ReadUnique``, which the escalation record nacks until the escalated
 requester has been served. Window nacks happen only before escalation and
 do not add to the reissue bound.
