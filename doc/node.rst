@@ -248,8 +248,10 @@ the set and moves the mark into an entry. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
 recall channel may stay shut for any length of time.
 
-An owner reply that needs the L1's data takes one of two reply slots in
-command order and waits there for the answer. A sharer invalidation of a
+An owner reply that needs the L1's data takes one of four reply slots in
+command order and waits there for the answer. Four is the snoop unit's
+reply buffer (two entries, and one more per half for escalated probes), so
+a command always finds a slot. A sharer invalidation of a
 line whose reply waits (a ReadShared reply, then another node's write) is
 kept in the slot and applied when the reply leaves, and a copy that the L1
 still holds then owes a recall counted in the reply's epoch. Replies leave in command

@@ -28,7 +28,7 @@ package lnc_l2_pkg;
     DataFill    = 2'd3
   } data_sel_e;
 
-  localparam int unsigned ReplySlotWidth = 1;
+  localparam int unsigned ReplySlotWidth = 2;
 
   // Work that the data stage finishes
   typedef struct packed {
