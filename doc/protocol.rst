@@ -530,13 +530,15 @@ the grant does not end while the escalated request is nacked.
 A stop whose oldest block has waited one loop for a free block slot sets
 its ``block_starving`` bit. The master grants one requesting stop at a
 time, round robin, and stamps ``reserved`` and ``reserved_for`` on the
-block slot of one frame per loop for the holder. The grant moves on to the
-next requesting stop every loop and stays with the holder only while no
-other stop asks, so that a home with a steady stream of replies cannot
-keep it. A waiting block therefore leaves within one loop of waiting plus
-one loop for each other requesting stop, at most 12 loops (288 cycles) on
-the product ring, whatever the escalation grant is doing. The reset value
-of ``FILL_TIMEOUT`` (4,096 cycles) is well above that.
+block slot of one frame per loop for the holder. The holder keeps the grant
+while its bit is set. A stop that has just inserted a block into its
+reserved slot, or inserted any block while asking, sets no bit for two
+loops, so that a home with a steady stream of replies cannot keep the
+grant. A waiting block therefore leaves within ``(6 + 5R)`` loops, where
+``R`` is the number of other stops that may ask: 56 loops (1,344 cycles) on
+the product ring, whatever the escalation grant is doing. The ring
+description gives the arithmetic. The reset value of ``FILL_TIMEOUT``
+(4,096 cycles) is well above that.
 
 The escalation grant reserves only the two probe slots of its frame and
 the block-slot grant only the block slot, so the two never compete for a
