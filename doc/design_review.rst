@@ -5,8 +5,9 @@ The architecture was reviewed against the requirements before design work
 by working concrete cases through its rules, and the ring protocol was then
 model-checked, which found further faults. Each row gives the failing case,
 its severity, the fix and the test or run that covers it; rows R are from
-the review of the plan, D from a second review, and M from the protocol
-model.
+the review of the plan, D from a second review, M from the protocol model,
+and A from the review of the changed architecture (the core-side L2
+pipeline, snoop-side flow control and the block-slot grant).
 
 .. list-table::
    :header-rows: 1
@@ -213,3 +214,50 @@ model.
      - The reset value of the retry limit is 6, which bounds every request at
        16 reissues with eight nodes.
      - ``tts_lock``, ``dir_r7_starving_stops_hold``, make model
+   * - A1
+     - Node 2 holds a line Read-Write and its L1 holds it modified. A
+       ``ReadUnique`` is acked, the snoop command parks for the recall and
+       locks the line, and the core's release of the line finds it locked
+       and parks too. Neither moves, and the requester's fill timeout
+       returns stale memory.
+     - high
+     - Releases never park and take no lock. A release writes its line in
+       its own pass and wakes the operation waiting for it.
+     - ``dir_a1_release_during_recall``
+   * - A2
+     - An owner reply for a ``ReadUnique`` is read early and leaves no lock.
+       A core store hits the Read-Write line a cycle later and is answered,
+       and the reply then leaves with the old data, so the store is lost.
+     - high
+     - The snoop unit locks the line in the L2 from its decision until the
+       committed command or the nack reaches the L2. Core requests to the
+       line park meanwhile.
+     - ``dir_a2_core_store_during_owner_reply``
+   * - A3
+     - A fill in E is installed in the L2 while the response channel holds
+       it behind an unanswered recall of another line. A passing
+       ``ReadUnique`` is acked from the L2, and the core then receives the
+       held fill and stores beside the new owner.
+     - high
+     - Rule 5 and the rule 7 mark end only when the core accepts the fill or
+       grant.
+     - ``dir_a3_fill_held_behind_recall``
+   * - A4
+     - A node holds many lines S in its L1 and its core holds the recall
+       channel not ready. ``ReadUnique`` probes acked upstream arrive two
+       per frame, the node may not refuse them, and the snoop command queue
+       overflows and loses an invalidation.
+     - high
+     - A sharer's forced invalidation is a one-pass state change that the
+       L2 always admits, and the L1 recall it owes is a mark in the
+       core-side tags. Only an owner's voluntary work is refused by nack.
+     - ``dir_a4_forced_invalidations_recall_blocked``
+   * - A5
+     - Node 0's owner reply waits for a block slot behind home 0's stream.
+       Its requester nacks under rule 5, which keeps another node's
+       escalated request, and so the probe grant, alive. The reply waits
+       behind that grant until the fill timeout.
+     - high
+     - Block slots have their own round-robin grant, requested after one
+       loop of waiting, and the fill timeout lies above its bound.
+     - ``dir_a5_owner_reply_behind_home_stream``

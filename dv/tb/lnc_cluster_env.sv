@@ -9,6 +9,7 @@ package lnc_cluster_env_pkg;
   import lnc_dma_master_pkg::*;
   import lnc_apb_driver_pkg::*;
   import lnc_core_model_pkg::*;
+  import lnc_ring_monitor_pkg::*;
 
   // Register offsets from the register map of the interface specification
   class lnc_reg_map;
@@ -17,6 +18,9 @@ package lnc_cluster_env_pkg;
     localparam int HomeInit = 'h01c;
     localparam int ErrorStatus = 'h020;
     localparam int ErrorIrqEnable = 'h024;
+    localparam int Config = 'h010;
+    localparam int FillTimeout = 'h014;
+    localparam int GrantChanges = 'h0d4;
     localparam int PowerRequest = 'h040;
     localparam int PowerStatus = 'h044;
     localparam int ErrorCounters = 'h080;
@@ -110,6 +114,12 @@ package lnc_cluster_env_pkg;
     virtual lnc_axi_if clock_vif;
     int unsigned failures;
 
+    // Cluster reset from a test: tb_cluster holds rst_ni low for reset_length
+    // cycles while reset_request is set
+    bit reset_request;
+    int unsigned reset_length;
+    int unsigned retry_limit;
+
     // Self-test of the checks: the stand-in carries a planted fault, and
     // the test passes only if the reference model reports it
     bit expect_violation;
@@ -135,7 +145,61 @@ package lnc_cluster_env_pkg;
       plan = new(cfg);
       failures = 0;
       expect_violation = 1'b0;
+      reset_request = 1'b0;
+      reset_length = 0;
+      set_bounds(cfg.retry_limit_reset, cfg.fill_timeout_reset);
     endfunction
+
+    // Escalation bounds from the retry limit and the grant rules; the test
+    // plan gives the arithmetic
+    function longint request_wait_bound(int unsigned limit, int unsigned fill_timeout);
+      longint loop;
+      longint escalated;
+      longint requesters;
+      longint before_grant;
+      longint grant_queue;
+      loop = 3 * cfg.num_frames;
+      escalated = (cfg.num_nodes - 1) + 3;
+      requesters = cfg.num_nodes + (cfg.io_present ? 1 : 0);
+      before_grant = (limit + 1) * ((limit + 2) * loop + 3);
+      grant_queue = ((longint'(cfg.num_nodes) * cfg.num_mshrs +
+                      (cfg.io_present ? cfg.bridge_inflight : 0)) * (escalated + 1) +
+                     3 * requesters) * loop;
+      return before_grant + 2 * loop + grant_queue + fill_timeout + 1000;
+    endfunction
+
+    function void set_bounds(int unsigned limit, int unsigned fill_timeout);
+      retry_limit = limit;
+      lnc_ring_stats::reissue_bound = limit + (cfg.num_nodes - 1) + 3;
+      lnc_ring_stats::retry_limit = limit;
+      ref_model.request_timeout = request_wait_bound(limit, fill_timeout);
+    endfunction
+
+    // CONFIG with a new retry limit; the other fields keep their reset values
+    task set_retry_limit(int unsigned limit);
+      write_reg(lnc_reg_map::Config, 32'(limit) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
+      set_bounds(limit, cfg.fill_timeout_reset);
+    endtask
+
+    // Cluster reset in the middle of a test. Every model drops what was in
+    // flight, and the reference model starts each line again from memory.
+    task reset_cluster(int unsigned length);
+      line_addr_t known[$];
+      reset_length = length;
+      reset_request = 1'b1;
+      while (clock_vif.rst_ni) @(posedge clock_vif.clk_i);
+      @(posedge clock_vif.clk_i);
+      for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].restart();
+      foreach (ref_model.lines[line]) known.push_back(line);
+      ref_model.restart();
+      foreach (known[i]) begin
+        if (in_memory(cfg, addr_of(known[i])) && !in_state_region(cfg, addr_of(known[i])))
+          ref_model.restart_line(known[i], memories[line_home(cfg, known[i])].peek_line(known[i]));
+      end
+      for (int s = 0; s < NumStopIds; s++) lnc_ring_stats::reset(stop_id_t'(s));
+      while (!clock_vif.rst_ni) @(posedge clock_vif.clk_i);
+      reset_request = 1'b0;
+    endtask
 
     function void fail(string text);
       failures++;
@@ -327,6 +391,10 @@ package lnc_cluster_env_pkg;
     endtask
 
     function void summary(string test);
+      if (lnc_ring_stats::stops > 0)
+        $display("ring monitor: %0d stops, most reissues of one request %0d (bound %0d)",
+                 lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total,
+                 lnc_ring_stats::reissue_bound);
       for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].summary();
       for (int h = 0; h < int'(cfg.num_homes); h++) memories[h].summary();
       dma.summary();
@@ -336,11 +404,12 @@ package lnc_cluster_env_pkg;
         if (i < 5) $display("expected violation: %s", ref_model.violations[i]);
         if (ref_model.violation_count > 0) $display("TEST PASSED");
         else $error("%s: the planted fault was not reported", test);
-      end else if (failures == 0 && ref_model.violation_count == 0) begin
+      end else if (failures == 0 && ref_model.violation_count == 0 &&
+                   lnc_ring_stats::bound_violations == 0) begin
         $display("TEST PASSED");
       end else begin
-        $error("%s: %0d failures and %0d reference model violations", test, failures,
-               ref_model.violation_count);
+        $error("%s: %0d failures, %0d reference model violations, %0d reissue bound violations", test,
+               failures, ref_model.violation_count, lnc_ring_stats::bound_violations);
       end
     endfunction
   endclass

@@ -33,6 +33,7 @@ package lnc_core_model_pkg;
     bit error;
     bit hit;
     bit sc_fail;
+    bit lost;
     logic [63:0] result;
     line_state_e fill_state;
     core_op_e sent;
@@ -53,6 +54,7 @@ package lnc_core_model_pkg;
       error = 1'b0;
       hit = 1'b0;
       sc_fail = 1'b0;
+      lost = 1'b0;
       result = '0;
       fill_state = LineI;
       sent = CoreReadShared;
@@ -180,6 +182,31 @@ package lnc_core_model_pkg;
         op = new(OpEvict, addr_of(line));
         push(op);
       end
+    endfunction
+
+    // A cluster reset takes every request in flight and the L1 with it.
+    // Operations not yet finished end as lost, so that tests can go on.
+    function void restart();
+      foreach (outstanding[id]) begin
+        outstanding[id].op.lost = 1'b1;
+        outstanding[id].op.error = 1'b1;
+        finish(outstanding[id].op);
+      end
+      foreach (pending_ops[i]) begin
+        pending_ops[i].lost = 1'b1;
+        pending_ops[i].error = 1'b1;
+        finish(pending_ops[i]);
+      end
+      outstanding.delete();
+      pending_ops.delete();
+      request_queue.delete();
+      release_queue.delete();
+      l1.delete();
+      busy.delete();
+      releasing.delete();
+      free_ids.delete();
+      for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
+      pause_left = 0;
     endfunction
 
     function bit holds(line_addr_t line);

@@ -33,10 +33,14 @@ package lnc_ref_model_pkg;
     logic [63:0] operand;
   endclass
 
+  // A candidate is one value the line may hold and the set of pending
+  // writes already in it. Orders that reach the same value merge, and each
+  // applied AMO keeps the set of old values it may have returned, so that
+  // eight AMOs to one word make 256 candidates rather than 40,320.
   class lnc_ref_candidate;
     line_data_t value;
     logic [MaxPending-1:0] applied;
-    logic [63:0] amo_old[MaxPending];
+    logic [63:0] amo_old[MaxPending][$];
     bit owner_live;
 
     function lnc_ref_candidate clone();
@@ -50,13 +54,32 @@ package lnc_ref_model_pkg;
     endfunction
 
     function bit same_as(lnc_ref_candidate other);
-      if (value !== other.value || applied !== other.applied || owner_live != other.owner_live) begin
-        return 1'b0;
-      end
+      return value === other.value && applied === other.applied && owner_live == other.owner_live;
+    endfunction
+
+    // Take the other's old values; returns whether any was new
+    function bit merge(lnc_ref_candidate other);
+      bit grew;
+      grew = 1'b0;
       for (int s = 0; s < MaxPending; s++) begin
-        if (applied[s] && amo_old[s] !== other.amo_old[s]) return 1'b0;
+        foreach (other.amo_old[s][i]) begin
+          bit found;
+          found = 1'b0;
+          foreach (amo_old[s][k]) if (amo_old[s][k] === other.amo_old[s][i]) found = 1'b1;
+          if (!found) begin
+            amo_old[s].push_back(other.amo_old[s][i]);
+            grew = 1'b1;
+          end
+        end
       end
-      return 1'b1;
+      return grew;
+    endfunction
+
+    function bit may_have_returned(int slot, logic [63:0] old, int unsigned size);
+      foreach (amo_old[slot][i]) begin
+        if (size == 8 ? amo_old[slot][i] === old : amo_old[slot][i][31:0] === old[31:0]) return 1'b1;
+      end
+      return 1'b0;
     endfunction
   endclass
 
@@ -148,6 +171,7 @@ package lnc_ref_model_pkg;
     lnc_ref_observer observer;
     core_request_t request;
     bit has_request;
+    bit expect_error;
   endclass
 
   class lnc_ref_model;
@@ -258,7 +282,8 @@ package lnc_ref_model_pkg;
         PendAmo: begin
           size = op.double_word ? 8 : 4;
           old = take_word(cand.value, op.offset, size);
-          result.amo_old[slot] = old;
+          result.amo_old[slot].delete();
+          result.amo_old[slot].push_back(old);
           result.value = merge_bytes(
               cand.value,
               place_word(
@@ -277,9 +302,10 @@ package lnc_ref_model_pkg;
       return (size == 8) ? (a === b) : (a[31:0] === b[31:0]);
     endfunction
 
-    function bit holds(lnc_ref_line entry, lnc_ref_candidate cand);
-      foreach (entry.candidates[i]) if (entry.candidates[i].same_as(cand)) return 1'b1;
-      return 1'b0;
+    // Index of the candidate with the same value and writes, or -1
+    function int find(lnc_ref_line entry, lnc_ref_candidate cand);
+      foreach (entry.candidates[i]) if (entry.candidates[i].same_as(cand)) return i;
+      return -1;
     endfunction
 
     function void dedupe(lnc_ref_line entry);
@@ -287,44 +313,47 @@ package lnc_ref_model_pkg;
       foreach (entry.candidates[i]) begin
         bit found;
         found = 1'b0;
-        foreach (kept[k]) if (kept[k].same_as(entry.candidates[i])) found = 1'b1;
+        foreach (kept[k]) begin
+          if (kept[k].same_as(entry.candidates[i])) begin
+            void'(kept[k].merge(entry.candidates[i]));
+            found = 1'b1;
+          end
+        end
         if (!found) kept.push_back(entry.candidates[i]);
       end
       entry.candidates = kept;
     endfunction
 
-    // Add every order in which the pending operations may have been applied
+    // Add every order in which the pending operations may have been applied.
+    // A merge that gives a candidate new old values is passed on to what
+    // follows from it, so the loop runs until nothing grows.
     function void close(lnc_ref_line entry);
-      int index;
+      bit grew;
       if (entry.pending_count() == 0) return;
-      index = 0;
-      while (index < entry.candidates.size()) begin
-        lnc_ref_candidate cand;
-        cand = entry.candidates[index];
-        for (int s = 0; s < MaxPending; s++) begin
-          if (entry.pending[s] != null && !cand.applied[s] && can_apply(
-                  entry.pending[s], cand
-              )) begin
-            lnc_ref_candidate next;
-            next = apply(entry.pending[s], s, cand);
-            if (!holds(entry, next)) begin
-              if (entry.candidates.size() >= MaxCandidates) begin
-                violation($sformatf(
-                          "%s: more than %0d possible values from %0d unresolved writes",
-                          line_text(
-                              entry.line
-                          ),
-                          MaxCandidates,
-                          entry.pending_count()
-                          ));
+      do begin
+        grew = 1'b0;
+        for (int index = 0; index < entry.candidates.size(); index++) begin
+          lnc_ref_candidate cand;
+          cand = entry.candidates[index];
+          for (int s = 0; s < MaxPending; s++) begin
+            if (entry.pending[s] != null && !cand.applied[s] && can_apply(entry.pending[s], cand)) begin
+              lnc_ref_candidate next;
+              int found;
+              next = apply(entry.pending[s], s, cand);
+              found = find(entry, next);
+              if (found >= 0) begin
+                if (entry.candidates[found].merge(next)) grew = 1'b1;
+              end else if (entry.candidates.size() >= MaxCandidates) begin
+                violation($sformatf("%s: more than %0d possible values from %0d unresolved writes",
+                                    line_text(entry.line), MaxCandidates, entry.pending_count()));
                 return;
+              end else begin
+                entry.candidates.push_back(next);
               end
-              entry.candidates.push_back(next);
             end
           end
         end
-        index++;
-      end
+      end while (grew);
     endfunction
 
     function void record_history(lnc_ref_line entry);
@@ -399,9 +428,10 @@ package lnc_ref_model_pkg;
           if (!can_apply(op, cand)) continue;
           cand = apply(op, slot, cand);
         end
-        if (check_old && !same_word(cand.amo_old[slot], old, size)) continue;
+        if (check_old && !cand.may_have_returned(slot, old, size)) continue;
         cand = cand.clone();
         cand.applied[slot] = 1'b0;
+        cand.amo_old[slot].delete();
         kept.push_back(cand);
       end
       if (kept.size() == 0) begin
@@ -562,10 +592,22 @@ package lnc_ref_model_pkg;
         CoreReadShared: return kind == RspFill && state inside {LineI, LineS};
         CoreReadUnique: return kind == RspFill && state == LineM;
         CoreUpgrade:    return kind inside {RspFill, RspGrant} && state == LineM;
-        // No atomics unit: AMO, LR and SC are answered with Error
-        CoreAmo, CoreLoadReserved, CoreStoreConditional: return kind == RspError;
+        // The interface gives no response kind for atomics yet, so a Fill or
+        // a Done that leaves the L1 without the line is taken
+        CoreAmo, CoreLoadReserved, CoreStoreConditional:
+        return kind inside {RspFill, RspDone} && state == LineI;
         default:        return kind == RspDone;
       endcase
+    endfunction
+
+    // An atomic access that RISC-V or the address map refuses: misaligned,
+    // outside memory, or in a home's state region
+    function bit atomic_refused(core_request_t request);
+      int unsigned size;
+      size = request.double_word ? 8 : 4;
+      if (request.addr % size != 0) return 1'b1;
+      if (!in_memory(cfg, request.addr) || in_state_region(cfg, request.addr)) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void core_request(int core, core_request_t request);
@@ -586,6 +628,8 @@ package lnc_ref_model_pkg;
       ticket.observer = null;
       ticket.request = request;
       ticket.has_request = 1'b1;
+      ticket.expect_error = request.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional} &&
+                            atomic_refused(request);
       ticket.what = $sformatf(
           "core%0d %s id %0d at 0x%010h (accepted cycle %0d)",
           core,
@@ -596,6 +640,11 @@ package lnc_ref_model_pkg;
           request.addr,
           cycle
       );
+      // A refused atomic changes nothing, so it opens no write
+      if (ticket.expect_error) begin
+        open_requests[key] = ticket;
+        return;
+      end
       case (request.op)
         CoreReadShared, CoreReadUnique, CoreUpgrade, CoreLoadReserved: begin
           ticket.observer = watch(entry, ticket.what);
@@ -643,17 +692,15 @@ package lnc_ref_model_pkg;
       entry = get_line(ticket.line);
       op = ticket.request.op;
 
-      // Atomics end in Error and change nothing
-      if (op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}) begin
-        if (!legal_response(op, response.kind, response.state))
+      if (ticket.expect_error) begin
+        if (response.kind != RspError)
           violation($sformatf("%s answered with kind %0d, not Error", ticket.what, response.kind));
-        if (ticket.observer != null) unwatch(entry, ticket.observer);
-        if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
         return;
       end
 
       if (response.kind == RspError) begin
         if (!allow_error_responses) violation({ticket.what, " completed with an error"});
+        if (op == CoreStoreConditional) reserved[core] = 1'b0;
         if (ticket.observer != null) unwatch(entry, ticket.observer);
         if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
         entry.unknown = 1'b1;
@@ -937,6 +984,19 @@ package lnc_ref_model_pkg;
                 ));
     endfunction
 
+    // A cluster reset loses every cached copy and every request in flight.
+    // Each line starts again from what its memory holds.
+    function void restart_line(line_addr_t line, line_data_t memory);
+      lines[line] = new(line, memory);
+    endfunction
+
+    function void restart();
+      lines.delete();
+      open_requests.delete();
+      open_dma.delete();
+      for (int c = 0; c < MaxNodes; c++) reserved[c] = 1'b0;
+    endfunction
+
     function void mark_unknown(line_addr_t line);
       lnc_ref_line entry;
       entry = get_line(line);
@@ -971,16 +1031,17 @@ package lnc_ref_model_pkg;
       end
       foreach (open_requests[key]) begin
         if (cycle - open_requests[key].start > request_timeout) begin
-          violation(
-              $sformatf(
-              "%s has not completed after %0d cycles", open_requests[key].what, request_timeout));
+          violation($sformatf("%s has not completed after %0d cycles, past the escalation bound",
+                              open_requests[key].what, request_timeout));
           open_requests[key].start = cycle;
         end
       end
       foreach (open_dma[key]) begin
-        if (cycle - open_dma[key].start > request_timeout) begin
+        // A DMA line waits behind the bridge's other lines, so its watchdog
+        // is twice the bound of one request
+        if (cycle - open_dma[key].start > 2 * request_timeout) begin
           violation($sformatf(
-                    "%s has not completed after %0d cycles", open_dma[key].what, request_timeout));
+                    "%s has not completed after %0d cycles", open_dma[key].what, 2 * request_timeout));
           open_dma[key].start = cycle;
         end
       end

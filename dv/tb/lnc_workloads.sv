@@ -9,6 +9,7 @@ package lnc_workloads_pkg;
   import lnc_dma_master_pkg::*;
   import lnc_core_model_pkg::*;
   import lnc_cluster_env_pkg::*;
+  import lnc_ring_monitor_pkg::*;
 
   class lnc_workloads;
     lnc_cluster_env env;
@@ -263,92 +264,132 @@ package lnc_workloads_pkg;
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
     endtask
 
-    // Uniform random over the random window with every MSHR busy
+    // Uniform random over the random window with every MSHR busy. The ring
+    // figures come from the stop links and are taken between warm-up and the
+    // moment the first core runs out of work.
     task throughput(int unsigned per_core);
       logic [31:0] ring[5];
-      logic [31:0] nacks[MaxNodes];
-      logic [31:0] seen[MaxNodes];
-      logic [31:0] completions[MaxNodes];
-      logic [31:0] reissues[MaxNodes];
-      longint issued_sum;
       longint full_before[MaxNodes];
       longint start;
       longint elapsed;
-      longint nack_sum;
-      longint seen_sum;
+      longint issued;
+      longint nacks;
+      longint use_total;
+      longint use_probes;
+      int unsigned pushed;
       env.set_memory(20, 0, 100);
       for (int n = 0; n < int'(nodes); n++) begin
         env.cores[n].max_outstanding = 2 * cfg.num_mshrs;
         env.cores[n].lookahead = 32;
         env.cores[n].set_backpressure(100);
-        full_before[n] = env.cores[n].busy_cycles_full;
       end
-      env.clear_counters();
-      start = env.ref_model.cycle;
-      stream(per_core, env.plan.random_base, env.plan.random_span, 30, 1'b0, 1'b0, 0);
+      if (lnc_ring_stats::stops == 0) begin
+        env.fail("throughput: no ring stop monitors, so the ring figures cannot be measured");
+        return;
+      end
+      pushed = 0;
+      start = 0;
+      fork
+        for (int unsigned i = 0; i < per_core; i++) begin
+          for (int n = 0; n < int'(nodes); n++) begin
+            while (env.cores[n].pending_ops.size() > 24) @(posedge env.clock_vif.clk_i);
+            env.cores[n].push(random_op(env.plan.random_base, env.plan.random_span, 30, 1'b0));
+          end
+          pushed = i + 1;
+        end
+        begin
+          while (pushed < per_core / 8) @(posedge env.clock_vif.clk_i);
+          env.clear_counters();
+          lnc_ring_stats::clear();
+          lnc_ring_stats::measuring = 1'b1;
+          start = env.ref_model.cycle;
+          for (int n = 0; n < int'(nodes); n++) full_before[n] = env.cores[n].busy_cycles_full;
+          while (pushed < per_core) @(posedge env.clock_vif.clk_i);
+          while (!any_core_starved()) @(posedge env.clock_vif.clk_i);
+          lnc_ring_stats::measuring = 1'b0;
+          env.freeze_counters();
+        end
+      join
       elapsed = env.ref_model.cycle - start;
-      env.freeze_counters();
+      env.wait_quiet("throughput", 2000000);
       env.read_reg(lnc_reg_map::ProbeSlots, ring[0]);
       env.read_reg(lnc_reg_map::ProbeBusy, ring[1]);
       env.read_reg(lnc_reg_map::NoticeBusy, ring[2]);
       env.read_reg(lnc_reg_map::BlockSlots, ring[3]);
       env.read_reg(lnc_reg_map::BlockBusy, ring[4]);
-      read_node_counters(lnc_reg_map::NodeNacksReceived, nacks);
-      read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
-      read_node_counters(lnc_reg_map::NodeCompletions, completions);
-      read_node_counters(lnc_reg_map::NodeReissues, reissues);
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
-      nack_sum = 0;
-      seen_sum = 0;
-      issued_sum = 0;
+
       for (int n = 0; n < int'(nodes); n++) begin
-        nack_sum += nacks[n];
-        seen_sum += seen[n];
-        issued_sum += 64'(completions[n]) + reissues[n];
-        $display("throughput: core %0d kept %0d requests out for %0d of %0d cycles", n, 2 * cfg.num_mshrs,
-                 env.cores[n].busy_cycles_full - full_before[n], elapsed);
+        $display("throughput: core %0d kept %0d requests out for %0d of %0d measured cycles", n,
+                 2 * cfg.num_mshrs, env.cores[n].busy_cycles_full - full_before[n], elapsed);
       end
-      $display("throughput: %0d cycles, probe slots %0d, with probes %0d, with notices %0d, block slots %0d, busy %0d, nacks received %0d, probes seen %0d",
-               elapsed, ring[0], ring[1], ring[2], ring[3], ring[4], nack_sum, seen_sum);
-      if (ring[0] == 0 || seen_sum == 0) begin
-        env.fail("throughput: the counters show no probe traffic");
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!lnc_ring_stats::present[s]) continue;
+        $display("throughput: stop %2d: probe slots %0d, probes %0d, notices %0d, block slots %0d, blocks %0d, issued %0d, reissued %0d, nacked %0d",
+                 s, lnc_ring_stats::probe_slots[s], lnc_ring_stats::probe_busy[s],
+                 lnc_ring_stats::notice_busy[s], lnc_ring_stats::block_slots[s],
+                 lnc_ring_stats::block_busy[s], lnc_ring_stats::first_issues[s],
+                 lnc_ring_stats::reissues[s], lnc_ring_stats::nacks[s]);
+      end
+      issued = lnc_ring_stats::total_issued();
+      nacks = lnc_ring_stats::total_nacks();
+      use_total = lnc_ring_stats::mean_probe_use(1'b1);
+      use_probes = lnc_ring_stats::mean_probe_use(1'b0);
+      $display("throughput: master counters: probe slots %0d, probes %0d, notices %0d, block slots %0d, blocks %0d",
+               ring[0], ring[1], ring[2], ring[3], ring[4]);
+      if (issued == 0) begin
+        env.fail("throughput: the stop links show no probes");
         return;
       end
-      $display("throughput: probe-slot utilization %0d%% (target at least 80%%), probes alone %0d%%, block slots %0d%%, nack rate %0d.%0d%% (target at most 10%%)",
-               (64'(ring[1]) + ring[2]) * 100 / ring[0], 64'(ring[1]) * 100 / ring[0],
-               ring[3] == 0 ? 0 : 64'(ring[4]) * 100 / ring[3], nack_sum * 100 / seen_sum,
-               (nack_sum * 1000 / seen_sum) % 10);
-      // The register map divides by probes seen, which counts each probe at
-      // every node it passes, so the rate per probe issued is shown as well
-      if (issued_sum != 0) begin
-        $display("throughput: nacks per probe issued %0d.%0d%% (%0d completions and reissues)",
-                 nack_sum * 100 / issued_sum, (nack_sum * 1000 / issued_sum) % 10, issued_sum);
+      $display("throughput: %0d cycles measured, probe-slot utilization %0d.%02d%% (target at least 80%%), probes alone %0d.%02d%%",
+               elapsed, use_total / 100, use_total % 100, use_probes / 100, use_probes % 100);
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        longint occupancy;
+        occupancy = lnc_ring_stats::block_use(home_stop_id(h));
+        $display("throughput: block-slot occupancy on the link leaving home %0d: %0d.%02d%%", h, occupancy / 100,
+                 occupancy % 100);
       end
-      if ((64'(ring[1]) + ring[2]) * 100 < 64'(ring[0]) * 80) env.fail("throughput: probe-slot utilization under 80%");
-      if (nack_sum * 100 > seen_sum * 10) env.fail("throughput: nacks over 10% of probes");
+      $display("throughput: %0d probes issued (%0d reissues), %0d nacked, nack rate %0d.%02d%% (target at most 10%%)",
+               issued, lnc_ring_stats::total_reissues(), nacks, nacks * 100 / issued,
+               (nacks * 10000 / issued) % 100);
+      if (use_total < 8000) env.fail("throughput: probe-slot utilization under 80%");
+      if (nacks * 100 > issued * 10) env.fail("throughput: nacks over 10% of the probes issued");
     endtask
 
-    // Test&Test&Set on one lock by every core, the set a swap in the L1
+    function bit any_core_starved();
+      for (int n = 0; n < int'(nodes); n++) if (env.cores[n].pending_ops.size() == 0) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Test&Test&Set on one lock by every core: the set is an AMOSWAP, a
+    // core that finds the lock taken spins on loads until it reads zero, and
+    // the release is a store
     int lock_holder;
     int unsigned acquisitions;
+    bit atomics_refused;
 
     task tts_worker(int core, int unsigned rounds);
       lnc_core_op op;
-      for (int unsigned r = 0; r < rounds; r++) begin
+      for (int unsigned r = 0; r < rounds && !atomics_refused; r++) begin
         bit acquired;
         acquired = 1'b0;
-        while (!acquired) begin
-          load(core, env.plan.lock_addr, op);
-          if (op.result != 0) begin
-            env.cores[core].push(make_op(OpPause, env.plan.lock_addr));
-            env.cycles(pick(2, 10));
-            continue;
-          end
-          // The cluster answers AMOs with Error, so the L1 swaps on its M copy
-          op = make_op(OpSwap, env.plan.lock_addr, 8, 64'd1);
+        while (!acquired && !atomics_refused) begin
+          op = make_op(OpAmo, env.plan.lock_addr, 8, 64'd1);
+          op.amo = AmoSwap;
           run_op(core, op);
-          acquired = !op.error && op.result == 0;
+          if (op.error) begin
+            env.fail($sformatf("tts: core%0d AMOSWAP on the lock answered with an error", core));
+            atomics_refused = 1'b1;
+            break;
+          end
+          acquired = op.result == 0;
+          while (!acquired) begin
+            load(core, env.plan.lock_addr, op);
+            if (op.result == 0) break;
+            env.cycles(pick(2, 10));
+          end
         end
+        if (atomics_refused) break;
         if (lock_holder >= 0) env.fail($sformatf("tts: core%0d took the lock held by core%0d", core, lock_holder));
         lock_holder = core;
         acquisitions++;
@@ -360,14 +401,42 @@ package lnc_workloads_pkg;
       end
     endtask
 
-    task tts_lock(int unsigned rounds);
+    // NODE_MAX_REISSUES is compared whole with the bound, and with the
+    // largest count seen on the ring, because a five-bit field that wrapped
+    // would read small
+    task check_max_reissues(string test, int unsigned bound);
       logic [31:0] most[MaxNodes];
+      int unsigned field_max;
+      field_max = (1 << RetryCountWidth) - 1;
+      read_node_counters(lnc_reg_map::NodeMaxReissues, most);
+      for (int n = 0; n < int'(nodes); n++) begin
+        longint seen;
+        longint expected;
+        seen = lnc_ring_stats::most_reissues[n];
+        expected = seen > field_max ? field_max : seen;
+        $display("%s: node %0d NODE_MAX_REISSUES 0x%08h, most reissues seen on the ring %0d (bound %0d)", test, n,
+                 most[n], seen, bound);
+        if (most[n] > bound) env.fail($sformatf("%s: node %0d reissued a request %0d times", test, n, most[n]));
+        if (seen > bound) env.fail($sformatf("%s: node %0d reissued a request %0d times on the ring", test, n, seen));
+        if ((most[n] >> RetryCountWidth) != 0)
+          env.fail($sformatf("%s: node %0d NODE_MAX_REISSUES 0x%08h sets reserved bits", test, n, most[n]));
+        if (lnc_ring_stats::stops > 0 && longint'(most[n]) != expected) begin
+          env.fail($sformatf("%s: node %0d NODE_MAX_REISSUES reads %0d, the ring showed %0d (saturating at %0d)", test,
+                             n, most[n], seen, field_max));
+        end
+      end
+    endtask
+
+    task tts_lock(int unsigned rounds);
       lnc_core_op op;
       lock_holder = -1;
       acquisitions = 0;
-      env.clear_counters();
+      atomics_refused = 1'b0;
       store(0, env.plan.lock_addr, 64'd0);
       store(0, env.plan.counter_addr, 64'd0);
+      env.cycles(100);
+      env.clear_counters();
+      lnc_ring_stats::clear();
       // The outer fork keeps wait fork away from the models' own threads
       fork
         begin
@@ -380,17 +449,15 @@ package lnc_workloads_pkg;
           wait fork;
         end
       join
+      env.freeze_counters();
       load(0, env.plan.counter_addr, op);
       if (op.result != 64'(acquisitions)) begin
         env.fail($sformatf("tts: counter %0d after %0d acquisitions", op.result, acquisitions));
       end
-      env.freeze_counters();
-      read_node_counters(lnc_reg_map::NodeMaxReissues, most);
+      if (!atomics_refused && acquisitions != rounds * nodes)
+        env.fail($sformatf("tts: %0d acquisitions, expected %0d", acquisitions, rounds * nodes));
+      check_max_reissues("tts", 16);
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
-      for (int n = 0; n < int'(nodes); n++) begin
-        $display("tts: node %0d most reissues of one request %0d (bound 16)", n, most[n][4:0]);
-        if (most[n][4:0] > 16) env.fail($sformatf("tts: node %0d reissued a request %0d times", n, most[n]));
-      end
     endtask
 
     // Corner: an Upgrade loses to a concurrent write miss
@@ -619,6 +686,11 @@ package lnc_workloads_pkg;
       stream(200, env.plan.shared_base, env.plan.shared_span, 30, 1'b1, 1'b0, 0);
     endtask
 
+    // Tests of the derived classes
+    virtual task run_named(string name, int unsigned size, output bit found);
+      found = 1'b0;
+    endtask
+
     task run(string name, int unsigned size);
       logic [31:0] id;
       env.read_reg(lnc_reg_map::Id, id);
@@ -639,7 +711,11 @@ package lnc_workloads_pkg;
         "corner_notice_cross_probe": corner_notice_cross_probe();
         "corner_power_down": corner_power_down();
         "mem_error": mem_error();
-        default: env.fail($sformatf("no test named '%s'", name));
+        default: begin
+          bit found;
+          run_named(name, size, found);
+          if (!found) env.fail($sformatf("no test named '%s'", name));
+        end
       endcase
       print_cover(name);
     endtask

@@ -4,12 +4,16 @@ lnc_axi_if.sv
 lnc_core_if.sv
 lnc_apb_if.sv
 lnc_ref_model.sv
+lnc_ring_monitor.sv
 lnc_axi_mem_model.sv
 lnc_dma_master.sv
 lnc_apb_driver.sv
 lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
+lnc_directed.sv
+lnc_system_tests.sv
+lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv
 tb_cluster_full.sv

@@ -19,6 +19,7 @@ module tb_cluster #(
   import lnc_tb_pkg::*;
   import lnc_cluster_env_pkg::*;
   import lnc_workloads_pkg::*;
+  import lnc_system_tests_pkg::*;
 
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Homes = Cfg.num_homes;
@@ -34,6 +35,7 @@ module tb_cluster #(
   end
 
   always #5 clk = !clk;
+
 
   // Ports of the cluster
   core_req_t core_req[Nodes];
@@ -107,12 +109,22 @@ module tb_cluster #(
   assign u_apb_if.rsp = apb_rsp;
 
   lnc_cluster_env env;
-  lnc_workloads workloads;
+  lnc_system_tests workloads;
   string test;
   int unsigned size;
   longint watchdog;
   int unsigned irq_rises;
   bit allow_irq;
+
+  // Cluster reset asked for by a test
+  always @(posedge clk) begin
+    if (env != null && env.reset_request && rst_n) begin
+      env.reset_request = 1'b0;
+      rst_n <= 1'b0;
+      repeat (env.reset_length) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+  end
 
   // Reference model time and interrupt watch
   always @(posedge clk) begin
@@ -134,7 +146,7 @@ module tb_cluster #(
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if (!$value$plusargs("size=%d", size)) size = 200;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 5_000_000;
-    allow_irq = $test$plusargs("allow_irq") || test == "mem_error";
+    allow_irq = $test$plusargs("allow_irq") || test == "mem_error" || test == "dir_r9_lost_fill_times_out";
 
     // Let the generate blocks hand over their interfaces
     #1;
@@ -143,6 +155,7 @@ module tb_cluster #(
     if ($value$plusargs("request_timeout=%d", value)) env.ref_model.request_timeout = value;
     env.expect_violation = $test$plusargs("expect_violation");
     env.ref_model.quiet = env.expect_violation;
+    lnc_ring_monitor_pkg::lnc_ring_stats::quiet = env.expect_violation;
     workloads = new(env);
     env.start();
 
@@ -153,7 +166,7 @@ module tb_cluster #(
              Cfg.num_frames, (longint'(1) << Cfg.mem_bytes_log2) >> 20);
     workloads.run(test, size);
     env.finish(test);
-    env.check_error_status(test == "mem_error");
+    env.check_error_status(allow_irq);
     $display("tb_cluster: %0d interrupts", irq_rises);
     env.summary(test);
     $finish;

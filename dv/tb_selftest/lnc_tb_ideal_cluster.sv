@@ -12,7 +12,9 @@
 // state region, one 32-byte write per 128 lines of its memory, and core
 // and DMA ready stay low until every home is done. ReadShared is filled S,
 // ReadUnique filled M, Upgrade granted (or filled M when the copy is gone),
-// the L1 is never given E, and AMO, LR and SC are answered with Error.
+// the L1 is never given E. AMO, LR and SC are done on the engine's own copy
+// after every L1 copy is recalled, and end in Error only when misaligned or
+// outside memory.
 module lnc_tb_ideal_cluster #(
   parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
   parameter type core_req_t = lnc_pkg::core_req_t,
@@ -48,6 +50,14 @@ module lnc_tb_ideal_cluster #(
   bit dirty[line_addr_t];
   core_release_t answers[Nodes][$];
   bit ready;
+
+  // LR reservations, lost to any other agent's write of the line
+  bit reserved[Nodes];
+  line_addr_t reserved_line[Nodes];
+
+  function automatic void drop_reservations(int node, line_addr_t line);
+    for (int n = 0; n < Nodes; n++) if (n != node && reserved_line[n] == line) reserved[n] = 1'b0;
+  endfunction
 
   // rst_ni is synchronized: the logic leaves reset two edges after it rises
   logic [1:0] reset_sync;
@@ -273,6 +283,56 @@ module lnc_tb_ideal_cluster #(
     core_q[node].rsp_valid <= 1'b0;
   endtask
 
+  // Atomics on the engine's copy, with every L1 copy recalled first
+  task automatic serve_atomic(int node, core_request_t request, core_response_t value);
+    line_addr_t line;
+    int unsigned size;
+    int unsigned offset;
+    logic [63:0] old;
+    bit error;
+    line = line_of(request.addr);
+    size = request.double_word ? 8 : 4;
+    offset = offset_of(request.addr);
+    if (request.addr % size != 0 || !in_memory(Cfg, request.addr) || in_state_region(Cfg, request.addr)) begin
+      value.kind = RspError;
+      respond(node, value);
+      return;
+    end
+    recall_others(node, line, RecallInvalidate, 1'b0);
+    fetch(line, error);
+    if (error) begin
+      value.kind = RspError;
+      respond(node, value);
+      return;
+    end
+    value.data = lines[line];
+    old = take_word(lines[line], offset, size);
+    case (request.op)
+      CoreAmo: begin
+        lines[line] = merge_bytes(lines[line], place_word(offset, size, amo_result(
+                                  request.amo, old, request_word(request.data, request.double_word),
+                                  request.double_word)), size_mask(offset, size));
+        dirty[line] = 1'b1;
+        drop_reservations(node, line);
+      end
+      CoreLoadReserved: begin
+        reserved[node] = 1'b1;
+        reserved_line[node] = line;
+      end
+      default: begin
+        value.sc_fail = !(reserved[node] && reserved_line[node] == line);
+        if (!value.sc_fail) begin
+          lines[line] = merge_bytes(lines[line], place_word(offset, size, request.data), size_mask(offset, size));
+          dirty[line] = 1'b1;
+          drop_reservations(node, line);
+        end
+        reserved[node] = 1'b0;
+      end
+    endcase
+    if (dirty.exists(line) && dirty[line]) memory_write(line);
+    respond(node, value);
+  endtask
+
   // One core request from start to end
   task automatic serve_core(int node, core_request_t request);
     core_response_t value;
@@ -285,10 +345,8 @@ module lnc_tb_ideal_cluster #(
     value.kind = RspDone;
     value.state = LineI;
 
-    // No atomics unit: AMO, LR and SC end in Error and change nothing
     if (request.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}) begin
-      value.kind = RspError;
-      respond(node, value);
+      serve_atomic(node, request, value);
       return;
     end
 
@@ -313,6 +371,7 @@ module lnc_tb_ideal_cluster #(
         dir[line][node] = LineS;
       end
       CoreReadUnique, CoreUpgrade: begin
+        drop_reservations(node, line);
         value.kind = (request.op == CoreUpgrade && dir[line][node] == LineS) ? RspGrant : RspFill;
         value.state = LineM;
         value.data = lines[line];
@@ -403,6 +462,7 @@ module lnc_tb_ideal_cluster #(
         line_addr_t line;
         line = order[i];
         touch(line);
+        drop_reservations(-1, line);
         recall_others(-1, line, RecallInvalidate, 1'b0);
         fetch(line, error);
         if (error) begin

@@ -5,12 +5,15 @@
 ../tb/lnc_core_if.sv
 ../tb/lnc_apb_if.sv
 ../tb/lnc_ref_model.sv
+../tb/lnc_ring_monitor.sv
 ../tb/lnc_axi_mem_model.sv
 ../tb/lnc_dma_master.sv
 ../tb/lnc_apb_driver.sv
 ../tb/lnc_core_model.sv
 ../tb/lnc_cluster_env.sv
 ../tb/lnc_workloads.sv
+../tb/lnc_directed.sv
+../tb/lnc_system_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv

@@ -131,46 +131,46 @@ module tb_selftest_ref_model;
         return "never the latest";
       end
       7: begin
-        name = "two AMOs answered with Error leave the line alone";
+        name = "two AMOADDs answered with their old values, the second response first";
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd2));
         wait_cycles(10);
-        model.core_response(1, response(1, RspError, LineI), '0);
-        model.core_response(0, response(1, RspError, LineI), '0);
-        model.compare_memory(line_a, initial_a);
+        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
+        model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd3));
         return "";
       end
       8: begin
-        name = "an AMO answered with its old value";
+        name = "an AMO answered with an old value the word never held";
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
-        model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
-        return "not Error";
+        model.core_response(0, response(1, RspDone, LineI, with_word(initial_a, 0, 64'h77)), '0);
+        return "no legal place";
       end
       9: begin
-        name = "LR and SC answered with Error leave the line alone";
-        model.core_request(0, request(CoreLoadReserved, 5, LineBase));
+        name = "a misaligned LR and SC answered with Error leave the line alone";
+        model.core_request(0, request(CoreLoadReserved, 5, LineBase + 40'd4));
         wait_cycles(4);
         model.core_response(0, response(5, RspError, LineI), '0);
-        model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
+        model.core_request(0, request(CoreStoreConditional, 6, LineBase + 40'd4, 64'h55));
         wait_cycles(4);
         model.core_response(0, response(6, RspError, LineI), '0);
         model.compare_memory(line_a, initial_a);
         return "";
       end
       10: begin
-        name = "an LR answered with the line's data";
+        name = "an LR answered with data the line never held";
         model.core_request(0, request(CoreLoadReserved, 5, LineBase));
         wait_cycles(4);
-        model.core_response(0, response(5, RspDone, LineI, initial_a), '0);
-        return "not Error";
+        model.core_response(0, response(5, RspDone, LineI, with_word(initial_a, 0, 64'h99)), '0);
+        return "never the latest";
       end
       11: begin
-        name = "an SC answered with success";
+        name = "an SC that succeeds without an LR";
         model.core_request(2, request(CoreStoreConditional, 6, LineBase, 64'h55));
         wait_cycles(4);
         model.core_response(2, response(6, RspDone, LineI, '0, 1'b0), '0);
-        return "not Error";
+        return "without a reservation";
       end
       12: begin
         name = "two cores hold the line M";
@@ -323,9 +323,9 @@ module tb_selftest_ref_model;
         return "stored while holding the line S";
       end
       30: begin
-        name = "an AMO answered with Error while another core holds the line M";
+        name = "a misaligned AMO answered with Error while another core holds the line M";
         fill(0, 1, CoreReadUnique, LineM, initial_a);
-        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        model.core_request(1, request(CoreAmo, 1, LineBase + 40'd4, 64'd1));
         wait_cycles(5);
         model.core_response(1, response(1, RspError, LineI), '0);
         store(0, 0, 64'h1111_2222_3333_4444);
@@ -342,15 +342,15 @@ module tb_selftest_ref_model;
         return "completed with an error";
       end
       32: begin
-        name = "an SC answered with a failure";
-        model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
+        name = "a misaligned AMO answered with an old value";
+        model.core_request(0, request(CoreAmo, 6, LineBase + 40'd4, 64'h55));
         wait_cycles(4);
-        model.core_response(0, response(6, RspDone, LineI, '0, 1'b1), '0);
+        model.core_response(0, response(6, RspDone, LineI, initial_a), '0);
         return "not Error";
       end
       33: begin
-        name = "an SC answered with Error whose data still reaches memory";
-        model.core_request(0, request(CoreStoreConditional, 6, LineBase, 64'h55));
+        name = "a misaligned SC answered with Error whose data still reaches memory";
+        model.core_request(0, request(CoreStoreConditional, 6, LineBase + 40'd4, 64'h55));
         wait_cycles(4);
         model.core_response(0, response(6, RspError, LineI), '0);
         model.compare_memory(line_a, with_word(initial_a, 0, 64'h55));
@@ -380,8 +380,8 @@ module tb_selftest_ref_model;
         return "answered with kind";
       end
       38: begin
-        name = "an AMO answered with Error whose result still reaches memory";
-        model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
+        name = "a misaligned AMO answered with Error whose result still reaches memory";
+        model.core_request(0, request(CoreAmo, 1, LineBase + 40'd4, 64'd1));
         wait_cycles(5);
         model.core_response(0, response(1, RspError, LineI), '0);
         model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd1));

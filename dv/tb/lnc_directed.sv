@@ -1,0 +1,913 @@
+// Directed tests of the design-review rows and the protocol model's counterexamples
+// verilator lint_off DECLFILENAME
+// One package per testbench file, holding the file's classes.
+package lnc_directed_pkg;
+  import lnc_pkg::*;
+  import lnc_tb_pkg::*;
+  import lnc_ref_model_pkg::*;
+  import lnc_axi_mem_model_pkg::*;
+  import lnc_dma_master_pkg::*;
+  import lnc_core_model_pkg::*;
+  import lnc_cluster_env_pkg::*;
+  import lnc_ring_monitor_pkg::*;
+  import lnc_workloads_pkg::*;
+
+  // Ring positions of the product: master, I/O stop, home 0, nodes 0 to 3,
+  // home 1, nodes 4 to 7. A probe from a node of one half reaches the home
+  // of the other half before the nodes behind that home.
+  class lnc_directed extends lnc_workloads;
+    int unsigned next_fresh[2];
+    int unsigned reached;
+
+    function new(lnc_cluster_env env);
+      super.new(env);
+      next_fresh[0] = 0;
+      next_fresh[1] = 0;
+      reached = 0;
+    endfunction
+
+    // Lines never used before, of one home and one probe parity. Region 6
+    // serves the tests, region 7 the bulk streams.
+    function addr_t fresh_in(int region, int home, int parity);
+      addr_t addr;
+      int unsigned slot;
+      slot = region == 6 ? 0 : 1;
+      home = home % int'(cfg.num_homes);
+      do begin
+        addr = line_addr(env.plan.directed(region), next_fresh[slot]++);
+      end while (line_home(cfg, line_of(addr)) != home || int'(line_parity(line_of(addr))) != parity);
+      return addr;
+    endfunction
+
+    function addr_t fresh(int home, int parity);
+      return fresh_in(6, home, parity);
+    endfunction
+
+    function addr_t bulk(int home);
+      return fresh_in(7, home, next_fresh[1] % 2);
+    endfunction
+
+    task expect_value(int core, addr_t addr, logic [63:0] value, string what);
+      lnc_core_op op;
+      load(core, addr, op);
+      if (op.result !== value)
+        env.fail($sformatf("%s: core%0d read %0h at 0x%010h, expected %0h", what, core, op.result, addr, value));
+    endtask
+
+    // A load that must miss in the L1 because the copy had to be recalled
+    task expect_recalled(int core, addr_t addr, string what);
+      lnc_core_op op;
+      load(core, addr, op);
+      if (op.hit) env.fail($sformatf("%s: core%0d still held 0x%010h in its L1", what, core, addr));
+    endtask
+
+    // Start two operations offset cycles apart (b first when negative)
+    task pair(int core_a, lnc_core_op a, int core_b, lnc_core_op b, int offset);
+      if (offset < 0) begin
+        env.cores[core_b].push(b);
+        env.cycles(-offset);
+        env.cores[core_a].push(a);
+      end else begin
+        env.cores[core_a].push(a);
+        env.cycles(offset);
+        env.cores[core_b].push(b);
+      end
+      while (!a.done || !b.done) env.cycles(1);
+      note(a);
+      note(b);
+    endtask
+
+    task wait_all(lnc_core_op ops[$]);
+      foreach (ops[i]) while (!ops[i].done) env.cycles(1);
+      foreach (ops[i]) note(ops[i]);
+    endtask
+
+    // DMA write of one line: a whole line in two beats, or 8 bytes at offset 8
+    task dma_write(addr_t line_base, bit whole, bit wait_done);
+      lnc_axi_txn txn;
+      if (whole) txn = env.dma.make(1'b1, 4'd3, line_base, 1, 5, AxiBurstIncr);
+      else txn = env.dma.make(1'b1, 4'd3, line_base + 40'd8, 0, 3, AxiBurstIncr);
+      env.dma.expect_bridge(txn);
+      env.dma.submit_when_free(txn);
+      if (wait_done) env.dma.wait_done(txn);
+    endtask
+
+    task dma_read(addr_t line_base);
+      lnc_axi_txn txn;
+      txn = env.dma.make(1'b0, 4'd5, line_base, 1, 5, AxiBurstIncr);
+      env.dma.expect_bridge(txn);
+      env.dma.submit_when_free(txn);
+      env.dma.wait_done(txn);
+    endtask
+
+    // Recalls of one core held back: rcl_ready low for stall cycles at a time
+    function void slow_recalls(int core, int unsigned stall);
+      env.cores[core].rcl_ready = new(0, stall);
+    endfunction
+
+    function void fast_recalls(int core);
+      env.cores[core].rcl_ready = new(100);
+    endfunction
+
+    task read_home_nacks(output logic [31:0] total);
+      logic [31:0] value;
+      total = 0;
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        env.read_reg('h0f0 + 4 * h, value);
+        total += value;
+      end
+    endtask
+
+    function longint escalated_total();
+      longint sum;
+      sum = 0;
+      for (int s = 0; s < NumStopIds; s++) sum += lnc_ring_stats::escalated[s];
+      return sum;
+    endfunction
+
+    // The test must reach its collision; a run that never did proves nothing
+    function void require(bit condition, string what);
+      if (!condition) env.fail({"collision not reached: ", what});
+      else reached++;
+    endfunction
+
+    // Several cores store to one line in rounds, the rest read it
+    task contend(addr_t addr, int unsigned rounds, int unsigned writers, bit readers);
+      lnc_core_op ops[$];
+      for (int unsigned r = 0; r < rounds; r++) begin
+        ops.delete();
+        for (int n = 0; n < int'(nodes); n++) begin
+          lnc_core_op op;
+          if (n < int'(writers)) op = make_op(OpStore, addr, 8, {32'(r), 32'(n)});
+          else if (readers) op = make_op(OpLoad, addr);
+          else continue;
+          env.cores[n].push(op);
+          ops.push_back(op);
+        end
+        wait_all(ops);
+      end
+    endtask
+
+    // R1: sharers downstream of the acking home still invalidate
+    task dir_r1_sharer_downstream_of_home();
+      for (int home = 0; home < int'(cfg.num_homes); home++) begin
+        int writer;
+        int sharer[2];
+        writer = home == 0 ? 6 : 2;
+        sharer[0] = home == 0 ? 1 : 5;
+        sharer[1] = home == 0 ? 3 : 7;
+        for (int variant = 0; variant < 4; variant++) begin
+          addr_t addr;
+          lnc_core_op op;
+          logic [63:0] value;
+          addr = fresh(home, variant % 2);
+          value = 64'h0100_0000 + 64'(home * 16 + variant);
+          load(sharer[0], addr, op);
+          load(sharer[1], addr, op);
+          if (variant == 1) load(writer, addr, op);
+          env.cycles(60);
+          case (variant)
+            0, 1: store(writer, addr, value);
+            2: run_op(writer, make_op(OpFlush, addr));
+            default: dma_write(addr, 1'b1, 1'b1);
+          endcase
+          env.cycles(300);
+          foreach (sharer[i]) expect_recalled(sharer[i], addr, "dir_r1");
+          if (variant < 2) foreach (sharer[i]) expect_value(sharer[i], addr, value, "dir_r1");
+        end
+      end
+      require(1'b1, "");
+    endtask
+
+    // R2: a read acked by the home while a write miss passes the reader
+    task dir_r2_read_fill_passed_by_write();
+      int unsigned stale;
+      stale = cover_fill_stale;
+      for (int offset = 0; offset <= 26; offset += 2) begin
+        addr_t addr;
+        lnc_core_op read;
+        lnc_core_op write;
+        logic [63:0] value;
+        addr = fresh(0, offset % 4 == 0);
+        value = 64'h0200_0000 + 64'(offset);
+        read = make_op(OpLoad, addr);
+        write = make_op(OpStore, addr, 8, value);
+        pair(0, read, 4, write, offset);
+        env.cycles(300);
+        expect_value(0, addr, value, "dir_r2");
+      end
+      // Whether a fill comes back use-once depends on whether the home's
+      // ordering nacked the write, which the ports do not show
+      $display("dir_r2: %0d reads returned use-once (state I)", cover_fill_stale - stale);
+      require(1'b1, "");
+    endtask
+
+    // R3: a clean keeps an S copy, so the next reader may not get E
+    task dir_r3_clean_keeps_shared();
+      int pairs[3][2] = '{'{2, 5}, '{5, 2}, '{0, 7}};
+      foreach (pairs[p]) begin
+        addr_t addr;
+        lnc_core_op op;
+        int cleaner;
+        int reader;
+        cleaner = pairs[p][0];
+        reader = pairs[p][1];
+        addr = fresh(p % 2, p % 2);
+        store(cleaner, addr, 64'h0300_0000 + 64'(p));
+        run_op(cleaner, make_op(OpClean, addr));
+        load(cleaner, addr, op);
+        load(reader, addr, op);
+        store(reader, addr, 64'h0300_1000 + 64'(p));
+        env.cycles(300);
+        expect_value(cleaner, addr, 64'h0300_1000 + 64'(p), "dir_r3");
+      end
+      require(1'b1, "");
+    endtask
+
+    // R4: a partial DMA write to sharers, an E owner, an M owner and the home
+    task dir_r4_partial_write_sharers_and_e();
+      for (int variant = 0; variant < 4; variant++) begin
+        addr_t addr;
+        lnc_core_op op;
+        addr = fresh(variant % 2, variant / 2);
+        case (variant)
+          0: begin
+            load(1, addr, op);
+            load(5, addr, op);
+          end
+          1: begin
+            load(3, addr, op);
+            run_op(3, make_op(OpEvict, addr));
+          end
+          2: store(6, addr, 64'h0400_0000);
+          default: ;
+        endcase
+        env.cycles(60);
+        dma_write(addr, 1'b0, 1'b1);
+        env.cycles(200);
+        if (variant == 0) begin
+          expect_recalled(1, addr, "dir_r4");
+          expect_recalled(5, addr, "dir_r4");
+        end
+        load(3, addr, op);
+        load(6, addr, op);
+        dma_read(addr);
+      end
+      require(1'b1, "");
+    endtask
+
+    // R5: notices keep flowing while another stop holds the escalation grant
+    task dir_r5_notice_under_grant();
+      addr_t hot;
+      addr_t lines[2][$];
+      logic [31:0] grants;
+      lnc_core_op ops[$];
+      longint notices_before[2];
+      env.set_retry_limit(1);
+      hot = fresh(0, 0);
+      for (int n = 0; n < 2; n++) begin
+        for (int i = 0; i < 16; i++) begin
+          lnc_core_op op;
+          lines[n].push_back(fresh(i % 2, i / 8));
+          load(6 + n, lines[n][i], op);
+        end
+      end
+      env.clear_counters();
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      fork
+        contend(hot, 12, 6, 1'b0);
+        begin
+          env.cycles(200);
+          for (int n = 0; n < 2; n++) begin
+            for (int i = 0; i < lines[n].size(); i++) begin
+              lnc_core_op op;
+              op = make_op(OpFlush, lines[n][i]);
+              env.cores[6 + n].push(op);
+              ops.push_back(op);
+            end
+          end
+          wait_all(ops);
+        end
+      join
+      lnc_ring_stats::measuring = 1'b0;
+      env.read_reg(lnc_reg_map::GrantChanges, grants);
+      $display("dir_r5: %0d grant changes, %0d escalated probes, notices from nodes 6 and 7: %0d %0d", grants,
+               escalated_total(), lnc_ring_stats::notices[6], lnc_ring_stats::notices[7]);
+      for (int n = 0; n < 2; n++) begin
+        if (lnc_ring_stats::notices[6+n] < 16)
+          env.fail($sformatf("dir_r5: node %0d sent %0d notices for 16 E lines flushed", 6 + n,
+                             lnc_ring_stats::notices[6+n]));
+      end
+      require(grants != 0, "no escalation grant while the notices were sent");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // R6: pending Upgrades against an escalated requester
+    task dir_r6_upgrade_against_escalation();
+      addr_t addr;
+      longint escalated;
+      env.set_retry_limit(1);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      addr = fresh(0, 1);
+      for (int round = 0; round < 10; round++) begin
+        lnc_core_op ops[$];
+        for (int n = 0; n < int'(nodes); n++) begin
+          lnc_core_op op;
+          load(n, addr, op);
+        end
+        for (int n = 0; n < int'(nodes); n++) begin
+          lnc_core_op op;
+          op = make_op(OpStore, addr, 8, {32'(round), 32'(n)});
+          env.cores[n].push(op);
+          ops.push_back(op);
+        end
+        wait_all(ops);
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      escalated = escalated_total();
+      $display("dir_r6: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      require(escalated != 0, "no escalated probe among the Upgrades");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // R7: starving stops hold their requests until granted
+    task dir_r7_starving_stops_hold();
+      addr_t addr;
+      longint escalated;
+      env.set_retry_limit(2);
+      env.clear_counters();
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      addr = fresh(1, 0);
+      contend(addr, 24, nodes, 1'b0);
+      lnc_ring_stats::measuring = 1'b0;
+      env.freeze_counters();
+      escalated = escalated_total();
+      $display("dir_r7: %0d escalated probes", escalated);
+      check_max_reissues("dir_r7", env.retry_limit + (nodes - 1) + 3);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      require(escalated != 0, "no request was escalated");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // R8: a cluster reset in mid-traffic, then accesses from the first cycle
+    longint first_ready;
+    longint memory_violations;
+    bit watching_init;
+
+    task watch_init_ports();
+      while (watching_init) begin
+        @(posedge env.clock_vif.clk_i);
+        if (!env.clock_vif.rst_ni) continue;
+        for (int n = 0; n < int'(nodes); n++) begin
+          if (env.core_vifs[n].rsp.req_ready && first_ready < 0) first_ready = env.ref_model.cycle;
+        end
+        for (int h = 0; h < int'(cfg.num_homes); h++) begin
+          axi_req_t req;
+          req = env.memories[h].vif.req;
+          if (req.ar_valid || (req.aw_valid && !in_state_region(cfg, req.aw.addr))) memory_violations++;
+        end
+      end
+    endtask
+
+    task dir_r8_reset_then_first_access();
+      lnc_core_op ops[$];
+      logic [31:0] value;
+      bit slverr;
+      longint last_not_done;
+      logic [31:0] all_homes;
+      all_homes = (32'h1 << cfg.num_homes) - 1;
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int i = 0; i < 6; i++) env.cores[n].push(make_op(i % 2 ? OpLoad : OpStore, fresh(i % 2, n % 2), 8, 64'(i)));
+      end
+      env.cycles(150);
+      fork
+        env.reset_cluster(6);
+      join_none
+      while (env.clock_vif.rst_ni) @(posedge env.clock_vif.clk_i);
+      // Requests wait on every core port from the first cycle after reset
+      while (!env.clock_vif.rst_ni) @(posedge env.clock_vif.clk_i);
+      for (int n = 0; n < int'(nodes); n++) begin
+        lnc_core_op op;
+        op = make_op(OpLoad, fresh(n % 2, 0));
+        env.cores[n].push(op);
+        ops.push_back(op);
+      end
+      first_ready = -1;
+      memory_violations = 0;
+      watching_init = 1'b1;
+      fork
+        watch_init_ports();
+      join_none
+      // The register port works from the first cycle after the internal reset
+      @(posedge env.clock_vif.clk_i);
+      env.apb.read(ApbAddrWidth'(lnc_reg_map::Id), value, slverr);
+      if (slverr || value != 32'h4c4e_4352)
+        env.fail($sformatf("dir_r8: first ID read after reset returned 0x%08h (PSLVERR %0d)", value, slverr));
+      last_not_done = -1;
+      do begin
+        longint setup;
+        setup = env.ref_model.cycle;
+        env.read_reg(lnc_reg_map::HomeInit, value);
+        if ((value & all_homes) != all_homes) last_not_done = setup;
+      end while ((value & all_homes) != all_homes && env.ref_model.cycle < 200000);
+      watching_init = 1'b0;
+      wait_all(ops);
+      $display("dir_r8: last HOME_INIT poll not done at cycle %0d, first core port ready at %0d", last_not_done,
+               first_ready);
+      if (first_ready >= 0 && first_ready <= last_not_done)
+        env.fail("dir_r8: a core port was ready before every home had zeroed its state region");
+      if (memory_violations != 0)
+        env.fail($sformatf("dir_r8: %0d memory-port cycles carried other traffic than state-region writes during initialization",
+                           memory_violations));
+      env.enable_error_irq(1'b0);
+      foreach (ops[i]) if (ops[i].lost) env.fail("dir_r8: a request presented after reset was lost");
+      require(first_ready >= 0 && last_not_done >= 0, "reset did not restart initialization");
+    endtask
+
+    // R9: an acked fill that misses the fill timeout
+    task dir_r9_lost_fill_times_out();
+      addr_t addr;
+      lnc_core_op op;
+      logic [31:0] status;
+      logic [31:0] timeouts;
+      logic [31:0] unmatched;
+      env.ref_model.allow_error_responses = 1'b1;
+      addr = fresh(0, 0);
+      env.set_memory(120, 0, 100);
+      env.write_reg(lnc_reg_map::FillTimeout, 32'd8);
+      load(4, addr, op);
+      env.cycles(400);
+      env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
+      env.set_memory(20, 0, 100);
+      if (!op.error) env.fail("dir_r9: a fill 120 cycles late completed without error under an 8-cycle timeout");
+      env.read_reg(lnc_reg_map::ErrorStatus, status);
+      env.read_reg(lnc_reg_map::ErrorCounters + 4, timeouts);
+      env.read_reg(lnc_reg_map::ErrorCounters + 12, unmatched);
+      $display("dir_r9: ERROR_STATUS 0x%08h, FILL_TIMEOUTS %0d, UNMATCHED_BLOCKS %0d", status, timeouts, unmatched);
+      if (!status[1] || timeouts == 0) env.fail("dir_r9: the fill timeout was not reported");
+      if (!status[3] || unmatched == 0) env.fail("dir_r9: the late block was not reported as unmatched");
+      // Ownership came back to the home: the line reads as memory holds it
+      env.ref_model.allow_error_responses = 1'b0;
+      expect_value(6, addr, take_word(env.memories[0].peek_line(line_of(addr)), 0, 8), "dir_r9");
+      store(2, addr, 64'h0900_0000);
+      expect_value(7, addr, 64'h0900_0000, "dir_r9");
+      env.write_reg(lnc_reg_map::ErrorStatus, 32'h0000_000f);
+      for (int i = 0; i < 4; i++) env.write_reg(lnc_reg_map::ErrorCounters + 4 * i, 32'h0);
+      require(op.error, "the fill did not time out");
+    endtask
+
+    // R10: the presence filter skips bank reads for lines a node never held
+    task dir_r10_filter_gates_bank_read();
+      logic [31:0] seen[MaxNodes];
+      logic [31:0] reads[MaxNodes];
+      addr_t owned;
+      for (int phase = 0; phase < 2; phase++) begin
+        env.write_reg(lnc_reg_map::Config, 32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) |
+                      (phase == 0 ? 32'h1_0000 : 32'h0));
+        env.clear_counters();
+        for (int i = 0; i < 24; i++) begin
+          lnc_core_op op;
+          load(i % 6, fresh(i % 2, (i / 2) % 2), op);
+        end
+        env.freeze_counters();
+        read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
+        read_node_counters(lnc_reg_map::NodeBankReads, reads);
+        $display("dir_r10: filter %s: node 7 saw %0d probes and read its banks %0d times", phase == 0 ? "on" : "off",
+                 seen[7], reads[7]);
+        if (seen[7] == 0) env.fail("dir_r10: node 7 counted no probes");
+        if (phase == 0 && reads[7] != 0) env.fail("dir_r10: node 7 read its banks for lines it never held");
+        if (phase == 1 && reads[7] != seen[7])
+          env.fail("dir_r10: with the filter off node 7 skipped bank reads");
+      end
+      env.write_reg(lnc_reg_map::Config, 32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      // Lines node 7 does hold are still found
+      owned = fresh(0, 1);
+      store(7, owned, 64'h0a00_0000);
+      for (int n = 0; n < 7; n++) expect_value(n, owned, 64'h0a00_0000, "dir_r10");
+      require(1'b1, "");
+    endtask
+
+    // R11: every node reads home 0's lines at once
+    task dir_r11_block_slots_from_home0();
+      lnc_core_op ops[$];
+      longint busiest;
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int i = 0; i < 48; i++) begin
+        for (int n = 0; n < int'(nodes); n++) begin
+          lnc_core_op op;
+          op = make_op(OpLoad, bulk(0));
+          env.cores[n].push(op);
+          ops.push_back(op);
+        end
+      end
+      wait_all(ops);
+      lnc_ring_stats::measuring = 1'b0;
+      busiest = 0;
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (lnc_ring_stats::present[s] && lnc_ring_stats::block_use(stop_id_t'(s)) > busiest)
+          busiest = lnc_ring_stats::block_use(stop_id_t'(s));
+      end
+      $display("dir_r11: block-slot occupancy leaving home 0 %0d.%02d%%, busiest link %0d.%02d%%",
+               lnc_ring_stats::block_use(home_stop_id(0)) / 100, lnc_ring_stats::block_use(home_stop_id(0)) % 100,
+               busiest / 100, busiest % 100);
+      if (lnc_ring_stats::block_use(home_stop_id(0)) < busiest)
+        env.fail("dir_r11: a link other than the one leaving home 0 carried more blocks");
+      require(lnc_ring_stats::block_busy[home_stop_id(0)] != 0, "no block left home 0");
+    endtask
+
+    // D1: a partial write to an E owner whose L1 holds the line
+    task dir_d1_partial_write_to_exclusive_l1();
+      for (int variant = 0; variant < 4; variant++) begin
+        addr_t addr;
+        lnc_core_op op;
+        addr = fresh(variant % 2, variant / 2);
+        load(3, addr, op);
+        if (variant < 2) store(3, addr + 40'd16, 64'h0d10_0000 + 64'(variant));
+        env.cycles(60);
+        dma_write(addr, 1'b0, 1'b1);
+        env.cycles(200);
+        expect_recalled(3, addr, "dir_d1");
+        load(6, addr, op);
+        dma_read(addr);
+      end
+      require(1'b1, "");
+    endtask
+
+    // D2: home block buffers drain while write-backs and reads pour in
+    task dir_d2_home_buffers_drain();
+      lnc_core_op ops[$];
+      env.set_memory(60, 60, 30);
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int i = 0; i < 12; i++) begin
+          addr_t addr;
+          addr = bulk(0);
+          env.cores[n].push(make_op(OpStore, addr, 8, {32'(n), 32'(i)}));
+          ops.push_back(make_op(OpFlush, addr));
+          env.cores[n].push(ops[ops.size()-1]);
+          ops.push_back(make_op(OpLoad, bulk(0)));
+          env.cores[(n + 3) % nodes].push(ops[ops.size()-1]);
+        end
+      end
+      wait_all(ops);
+      env.set_memory(20, 0, 100);
+      require(1'b1, "");
+    endtask
+
+    // D3: no fill reaches a core ahead of an older recall
+    task dir_d3_recall_before_fill();
+      int unsigned ordered;
+      ordered = 0;
+      for (int trial = 0; trial < 8; trial++) begin
+        addr_t flag;
+        addr_t data;
+        lnc_core_op op;
+        lnc_core_op flag_read;
+        int reader;
+        int writer;
+        reader = trial % 2 ? 5 : 2;
+        writer = trial % 2 ? 1 : 6;
+        data = fresh(trial % 2, 0);
+        flag = fresh(trial % 2, 1);
+        load(reader, data, op);
+        slow_recalls(reader, 200);
+        store(writer, data, 64'h0d30_0000 + 64'(trial));
+        store(writer, flag, 64'h1);
+        flag_read = make_op(OpLoad, flag);
+        run_op(reader, flag_read);
+        load(reader, data, op);
+        fast_recalls(reader);
+        if (flag_read.result == 64'h1) begin
+          ordered++;
+          if (op.result != 64'h0d30_0000 + 64'(trial))
+            env.fail($sformatf("dir_d3: core%0d saw the flag set and then old data %0h", reader, op.result));
+        end
+      end
+      require(ordered != 0, "the reader never saw the flag set");
+    endtask
+
+    // D4: an owner's reply leaves while home 0 fills the block slots
+    task dir_d4_block_slot_starvation();
+      addr_t owned[$];
+      lnc_core_op ops[$];
+      logic [31:0] c2c[MaxNodes];
+      for (int i = 0; i < 16; i++) begin
+        owned.push_back(fresh(0, i % 2));
+        store(0, owned[i], 64'h0d40_0000 + 64'(i));
+      end
+      env.clear_counters();
+      for (int i = 0; i < 40; i++) begin
+        for (int n = 1; n < int'(nodes); n++) begin
+          lnc_core_op op;
+          if (n == 4) continue;
+          op = make_op(OpLoad, bulk(0));
+          env.cores[n].push(op);
+          ops.push_back(op);
+        end
+      end
+      env.cycles(100);
+      foreach (owned[i]) begin
+        lnc_core_op op;
+        op = make_op(OpLoad, owned[i]);
+        env.cores[4].push(op);
+        ops.push_back(op);
+      end
+      wait_all(ops);
+      env.freeze_counters();
+      read_node_counters(lnc_reg_map::NodeC2cFills, c2c);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      $display("dir_d4: node 4 took %0d fills from another node", c2c[4]);
+      require(c2c[4] != 0, "node 4 took no fill from node 0");
+    endtask
+
+    // D5: an escalated probe beside state-cache misses at its home
+    task dir_d5_escalated_probe_state_cache();
+      addr_t hot;
+      longint escalated;
+      env.set_retry_limit(1);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      // Lines 4 MiB apart map to one state-cache set of the home
+      hot = env.plan.dma_base + 40'h40;
+      fork
+        contend(hot, 10, 4, 1'b0);
+        for (int round = 0; round < 6; round++) begin
+          lnc_core_op ops[$];
+          for (int n = 4; n < int'(nodes); n++) begin
+            for (int k = 1; k < 4; k++) begin
+              addr_t addr;
+              addr = hot + addr_t'(k) * 40'h40_0000 + addr_t'(round * 4 + n) * 40'h100;
+              if (!in_memory(cfg, addr) || in_state_region(cfg, addr)) continue;
+              ops.push_back(make_op(OpLoad, addr));
+              env.cores[n].push(ops[ops.size()-1]);
+            end
+          end
+          wait_all(ops);
+        end
+      join
+      lnc_ring_stats::measuring = 1'b0;
+      escalated = escalated_total();
+      $display("dir_d5: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      require(escalated != 0, "no request was escalated");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // D6: with the state cached and distinct lines, the homes never nack
+    task dir_d6_home_nacks_only_by_rule();
+      addr_t base;
+      logic [31:0] home_nacks;
+      lnc_core_op ops[$];
+      base = env.plan.directed(7) + 40'h8_0000;
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int i = 0; i < 32; i++)
+          env.cores[n].push(make_op(OpLoad, base + addr_t'((n * 32 + i) * 2) * LineBytes));
+      end
+      env.wait_quiet("dir_d6 warm-up", 200000);
+      env.clear_counters();
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int n = 0; n < int'(nodes); n++) begin
+        for (int i = 0; i < 32; i++) begin
+          ops.push_back(make_op(OpLoad, base + addr_t'((n * 32 + i) * 2 + 1) * LineBytes));
+          env.cores[n].push(ops[ops.size()-1]);
+        end
+      end
+      wait_all(ops);
+      lnc_ring_stats::measuring = 1'b0;
+      env.freeze_counters();
+      read_home_nacks(home_nacks);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      $display("dir_d6: %0d probes, HOME_NACKS %0d, nacks on the ring %0d", lnc_ring_stats::total_issued(), home_nacks,
+               lnc_ring_stats::total_nacks());
+      if (home_nacks != 0 || lnc_ring_stats::total_nacks() != 0)
+        env.fail("dir_d6: a home nacked a probe to a distinct line whose state was cached");
+      require(lnc_ring_stats::total_issued() >= 64'(nodes) * 32, "fewer probes than misses");
+    endtask
+
+    // M1: an EvictNotice comes round as the owner's window ends
+    task model_notice_returns_at_window_end();
+      for (int offset = -6; offset <= 12; offset++) begin
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op flush;
+        lnc_core_op probe;
+        addr = fresh(0, offset & 1);
+        load(5, addr, op);
+        run_op(5, make_op(OpEvict, addr));
+        for (int i = 0; i < 6; i++) env.cores[6 + i % 2].push(make_op(OpLoad, bulk(0)));
+        flush = make_op(OpFlush, addr);
+        probe = make_op(offset % 3 == 0 ? OpLoad : OpStore, addr, 8, 64'h0e10_0000 + 64'(offset + 6));
+        pair(5, flush, 2, probe, offset);
+      end
+      require(1'b1, "");
+    endtask
+
+    // M2: the owner misses again on a line its write-back still carries
+    task model_request_inside_own_window();
+      for (int trial = 0; trial < 16; trial++) begin
+        addr_t addr;
+        lnc_core_op evict;
+        lnc_core_op again;
+        logic [63:0] value;
+        addr = fresh(trial % 2, (trial / 2) % 2);
+        value = 64'h0e20_0000 + 64'(trial);
+        store(3, addr, value);
+        if (trial < 8) begin
+          evict = make_op(OpFlush, addr);
+        end else begin
+          for (int way = 1; way <= int'(cfg.l2_ways); way++) env.cores[3].push(make_op(OpLoad, same_set(addr, way)));
+          evict = make_op(OpLoad, same_set(addr, cfg.l2_ways + 1));
+        end
+        again = make_op(OpLoad, addr);
+        env.cores[3].push(evict);
+        env.cores[3].push(again);
+        while (!evict.done || !again.done) env.cycles(1);
+        if (again.result != value) env.fail($sformatf("dir_m2: core3 read back %0h, expected %0h", again.result, value));
+      end
+      require(1'b1, "");
+    endtask
+
+    // M3: an escalated request against plain reads one frame ahead
+    task model_record_outlives_reissue();
+      addr_t addr;
+      longint escalated;
+      env.set_retry_limit(1);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      addr = fresh(1, 1);
+      contend(addr, 16, 4, 1'b1);
+      lnc_ring_stats::measuring = 1'b0;
+      escalated = escalated_total();
+      $display("model_record: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      require(escalated != 0, "no request was escalated");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // M4: an Upgrade inserted just before an acked FlushLine passes it
+    task model_upgrade_after_acked_flush();
+      for (int offset = -12; offset <= 12; offset++) begin
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op flush;
+        lnc_core_op upgrade;
+        logic [63:0] value;
+        addr = fresh(0, offset & 1);
+        value = 64'h0e40_0000 + 64'(offset + 12);
+        load(1, addr, op);
+        load(4, addr, op);
+        env.cycles(60);
+        flush = make_op(OpFlush, addr);
+        upgrade = make_op(OpStore, addr, 8, value);
+        pair(1, flush, 4, upgrade, offset);
+        env.cycles(100);
+        expect_value(6, addr, value, "model_upgrade_after_acked_flush");
+      end
+      require(1'b1, "");
+    endtask
+
+    // A1: a release crosses the recall that an owner reply waits for
+    task dir_a1_release_during_recall();
+      for (int offset = -8; offset <= 16; offset++) begin
+        addr_t addr;
+        lnc_core_op release_op;
+        lnc_core_op steal;
+        addr = fresh(0, offset & 1);
+        store(2, addr, 64'h0a10_0000 + 64'(offset + 8));
+        env.cycles(40);
+        release_op = make_op(OpEvict, addr);
+        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a11_0000 + 64'(offset + 8));
+        pair(2, release_op, 5, steal, offset);
+        expect_value(7, addr, 64'h0a10_0000 + 64'(offset + 8), "dir_a1");
+      end
+      require(1'b1, "");
+    endtask
+
+    // A2: a core store enters the L2 while the owner reply is on its way
+    task dir_a2_core_store_during_owner_reply();
+      for (int offset = -10; offset <= 20; offset++) begin
+        addr_t addr;
+        lnc_core_op store_op;
+        lnc_core_op steal;
+        addr = fresh(1, offset & 1);
+        store(1, addr, 64'h0a20_0000);
+        run_op(1, make_op(OpEvict, addr));
+        env.cycles(40);
+        store_op = make_op(OpStore, addr, 8, 64'h0a21_0000 + 64'(offset + 10));
+        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a22_0000 + 64'(offset + 10));
+        pair(1, store_op, 6, steal, offset);
+        env.cycles(100);
+        expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 10), "dir_a2");
+      end
+      require(1'b1, "");
+    endtask
+
+    // A3: a fill held behind an unanswered recall keeps the line protected
+    task dir_a3_fill_held_behind_recall();
+      for (int offset = 0; offset <= 40; offset += 2) begin
+        addr_t shared_line;
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op mine;
+        lnc_core_op theirs;
+        shared_line = fresh(0, 0);
+        addr = fresh(0, 1);
+        load(3, shared_line, op);
+        slow_recalls(3, 120);
+        env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a30_0000));
+        env.cycles(30);
+        mine = make_op(OpStore, addr, 8, 64'h0a31_0000 + 64'(offset));
+        theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a32_0000 + 64'(offset));
+        pair(3, mine, 6, theirs, offset);
+        fast_recalls(3);
+        env.cycles(100);
+        expect_value(7, addr, 64'h0a31_0000 + 64'(offset), "dir_a3");
+      end
+      require(1'b1, "");
+    endtask
+
+    // A4: forced invalidations pile up while the core holds recalls back
+    task dir_a4_forced_invalidations_recall_blocked();
+      addr_t lines[$];
+      lnc_core_op ops[$];
+      for (int i = 0; i < 48; i++) begin
+        lnc_core_op op;
+        lines.push_back(fresh(0, i % 2));
+        load(3, lines[i], op);
+      end
+      slow_recalls(3, 1500);
+      foreach (lines[i]) begin
+        ops.push_back(make_op(OpStore, lines[i], 8, 64'h0a40_0000 + 64'(i)));
+        env.cores[5 + i % 3].push(ops[ops.size()-1]);
+      end
+      wait_all(ops);
+      fast_recalls(3);
+      env.cycles(300);
+      foreach (lines[i]) expect_value(3, lines[i], 64'h0a40_0000 + 64'(i), "dir_a4");
+      require(1'b1, "");
+    endtask
+
+    // A5: an owner reply waits behind home 0's stream while the line is contended
+    task dir_a5_owner_reply_behind_home_stream();
+      addr_t hot;
+      lnc_core_op ops[$];
+      env.set_retry_limit(1);
+      hot = fresh(0, 0);
+      store(0, hot, 64'h0a50_0000);
+      fork
+        for (int i = 0; i < 40; i++) begin
+          lnc_core_op batch[$];
+          for (int n = 1; n < 4; n++) begin
+            batch.push_back(make_op(OpLoad, bulk(0)));
+            env.cores[n].push(batch[batch.size()-1]);
+          end
+          wait_all(batch);
+        end
+        begin
+          env.cycles(100);
+          contend(hot, 8, 8, 1'b0);
+        end
+      join
+      env.set_retry_limit(cfg.retry_limit_reset);
+      require(1'b1, "");
+    endtask
+
+    virtual task run_named(string name, int unsigned size, output bit found);
+      found = 1'b1;
+      case (name)
+        "dir_r1_sharer_downstream_of_home": dir_r1_sharer_downstream_of_home();
+        "dir_r2_read_fill_passed_by_write": dir_r2_read_fill_passed_by_write();
+        "dir_r3_clean_keeps_shared": dir_r3_clean_keeps_shared();
+        "dir_r4_partial_write_sharers_and_e": dir_r4_partial_write_sharers_and_e();
+        "dir_r5_notice_under_grant": dir_r5_notice_under_grant();
+        "dir_r6_upgrade_against_escalation": dir_r6_upgrade_against_escalation();
+        "dir_r7_starving_stops_hold": dir_r7_starving_stops_hold();
+        "dir_r8_reset_then_first_access": dir_r8_reset_then_first_access();
+        "dir_r9_lost_fill_times_out": dir_r9_lost_fill_times_out();
+        "dir_r10_filter_gates_bank_read": dir_r10_filter_gates_bank_read();
+        "dir_r11_block_slots_from_home0": dir_r11_block_slots_from_home0();
+        "dir_d1_partial_write_to_exclusive_l1": dir_d1_partial_write_to_exclusive_l1();
+        "dir_d2_home_buffers_drain": dir_d2_home_buffers_drain();
+        "dir_d3_recall_before_fill": dir_d3_recall_before_fill();
+        "dir_d4_block_slot_starvation": dir_d4_block_slot_starvation();
+        "dir_d5_escalated_probe_state_cache": dir_d5_escalated_probe_state_cache();
+        "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
+        "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
+        "model_request_inside_own_window": model_request_inside_own_window();
+        "model_record_outlives_reissue": model_record_outlives_reissue();
+        "model_upgrade_after_acked_flush": model_upgrade_after_acked_flush();
+        "dir_a1_release_during_recall": dir_a1_release_during_recall();
+        "dir_a2_core_store_during_owner_reply": dir_a2_core_store_during_owner_reply();
+        "dir_a3_fill_held_behind_recall": dir_a3_fill_held_behind_recall();
+        "dir_a4_forced_invalidations_recall_blocked": dir_a4_forced_invalidations_recall_blocked();
+        "dir_a5_owner_reply_behind_home_stream": dir_a5_owner_reply_behind_home_stream();
+        default: super.run_named(name, size, found);
+      endcase
+    endtask
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME

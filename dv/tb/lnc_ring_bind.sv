@@ -1,0 +1,30 @@
+// Monitor bound into every ring stop of the cluster under test
+module lnc_ring_stop_monitor #(
+  parameter lnc_pkg::stop_id_t StopId = '0
+) (
+  input logic           clk_i,
+  input logic           rst_ni,
+  input lnc_pkg::slot_t slot_i,
+  input lnc_pkg::slot_t slot_o,
+  input logic           bypass_i
+);
+  import lnc_ring_monitor_pkg::*;
+
+  initial lnc_ring_stats::attach(StopId);
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) lnc_ring_stats::reset(StopId);
+    else lnc_ring_stats::observe(StopId, slot_i.hdr, slot_o.hdr, bypass_i);
+  end
+
+endmodule
+
+bind lnc_ring_stop lnc_ring_stop_monitor #(
+  .StopId(StopId)
+) u_ring_monitor (
+  .clk_i(clk_i),
+  .rst_ni(rst_ni),
+  .slot_i(slot_i),
+  .slot_o(slot_o),
+  .bypass_i(bypass_i)
+);
