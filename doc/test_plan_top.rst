@@ -14,7 +14,10 @@ workload. ``tb_cluster`` builds ``DefaultCfg`` with a 16 MiB memory
 by the ``LNC_TB_CFG`` define. ``tb_cluster_full`` builds ``DefaultCfg``
 with its full memory, and ``tb_cluster_formal`` builds ``FormalCfg``.
 
-Every test first reads ``ID`` and then polls ``HOME_INIT`` until every
+The testbench drives ``rst_ni`` high at time zero and low one time unit
+later, so every asynchronous reset and synchronizer sees a falling edge
+whatever state the simulator starts from, and holds it low for ten clock
+cycles. Every test first reads ``ID`` and then polls ``HOME_INIT`` until every
 home is done, for at most one ring loop plus 8 cycles per state-region
 write of a home plus 1,000 cycles. The APB driver starts no transfer
 before the block's internal reset has ended, two edges after ``rst_ni``
@@ -68,6 +71,26 @@ order can give. A load is checked against every value the set held between
 its acceptance and its completion. A Read-Write grant, an AMO old value, an
 SC result and the final memory image remove the members they rule out.
 
+Atomics follow the RISC-V A extension until the interface specification
+gives their encoding. An AMO is a read and a store at one place of the
+line's store order, somewhere between its request and its response, and
+the model computes the stored value with its own AMO arithmetic (32-bit
+operations sign-extend for the comparisons and write four bytes). An SC
+that succeeds is a store at one place in the same interval, and a failed
+SC writes nothing. Orders that reach the same value and the same set of
+applied writes are merged, and each applied AMO keeps the set of old
+values it may have returned, so eight AMOs to one word give 256 members
+rather than 40,320. An AMO, LR or SC that is misaligned, outside memory
+or in a home's state region must end in ``Error``, and the model opens no
+write for it. Any other ``Error`` on an atomic is a violation unless the
+test injects memory errors. Until the interface gives the response kind
+of a successful atomic, ``Fill`` or ``Done`` with state I is accepted.
+
+A cluster reset in the middle of a test drops every request in flight in
+the core models, the memory models and the reference model, and each line
+the model knew starts again from what its memory holds. Operations that a
+test had queued end as lost.
+
 Observation points
 ~~~~~~~~~~~~~~~~~~
 
@@ -103,7 +126,11 @@ LR/SC reservation                              an SC succeeds only after an LR o
                                                another agent wholly between them
 nothing lost or applied twice                  every memory write is a value the line held, and the final image equals the
                                                end of the store order
-every request completes                        request watchdog per core request and DMA line operation
+every request completes                        each core request within the escalation bound below, each DMA line
+                                               operation within twice that bound
+reissues stay bounded                          each request's nacks, counted on the ring, at most the bound below
+escalation holds the request                   no unescalated reissue after more nacks than the retry limit
+nacked Upgrade becomes ReadUnique              no Upgrade reissued as Upgrade
 responses match requests                       response IDs, kinds and states legal for the request: ReadShared
                                                Fill S or I, ReadUnique Fill M, Upgrade Grant or Fill M (the L1 is
                                                never given E), CleanLine and FlushLine Done, AMO, LR and SC Error
@@ -111,6 +138,65 @@ responses match requests                       response IDs, kinds and states le
 DMA per-ID order and responses                 B and R in issue order per ID, RLAST placement, expected response per burst
 no protocol error                              ``ERROR_STATUS`` bits 3:0 and the error counters stay zero
 =============================================  ================================================================================
+
+Ring monitor
+~~~~~~~~~~~~
+
+A monitor is bound into every ``lnc_ring_stop`` of the design under test
+(``lnc_ring_bind.sv``, which only the cluster bench compiles). It watches
+the stop's link in (``slot_i``) and the link leaving it (``slot_o``), as the
+ring specification describes them, and needs no other name inside the
+design. A stop removes its own probe when it comes back and never refills
+that slot, so a valid probe of the stop's own source on the leaving link
+has just been inserted. The answer is read from the link in, in the
+trailing slot three cycles after the probe came back, after every other
+stop has had its turn. Per stop and transaction tag, the monitor counts
+the nacks (and probes with neither or both bits) since the tag's first
+issue, and an ack ends the request. From these it checks the reissue
+bound, the escalation rule and the conversion of a nacked ``Upgrade`` in
+every test, and it keeps the figures of the measurement tests: probe and
+notice occupancy of every leaving link, block occupancy, first issues,
+reissues, escalated probes, notices, acks and nacks per stop.
+
+Bounds
+~~~~~~
+
+The reissue bound is that of the protocol specification,
+``L + (N - 1) + 3`` for retry limit ``L`` and ``N`` nodes, which is 16 for
+the product at the reset value ``L = 6`` and 7 at ``FormalCfg``
+(``L = 2``, three nodes). Tests that write ``CONFIG`` move the bound with
+it.
+
+The escalation bound on a request's wait, from its request handshake to
+its response handshake, is built from the retry limit and the grant rules
+with ``P = 3F`` cycles per loop, ``E = N + 2`` escalated reissues, ``M``
+MSHRs per node, ``B`` bridge operations in flight and ``R`` stops that
+can request the grant (the nodes and the bridge):
+
+=====================================================  ==============================  =======  =========
+part                                                   cycles                          product  FormalCfg
+=====================================================  ==============================  =======  =========
+``L + 1`` flights before the request starves, each     ``(L + 1)((L + 2)P + 3)``       1,365    153
+waiting at most ``L + 1`` loops for a free probe slot
+(past ``L`` loops it asks for the grant instead) and
+flying one loop and a frame
+the starving bit reaches the master and its window     ``2P``                          48       24
+ends
+every requesting stop, this one included, holds the    ``((NM + B)(E + 1) + 3R)P``     21,768   720
+grant for at most one reserved frame per loop for
+each of its held requests' ``E + 1`` sends, plus the
+three loops a grant takes to end
+the acked fill, after which the request ends in an     ``FILL_TIMEOUT``                4,096    512
+error
+memory latency, recall answers and the models'         1,000                           1,000    1,000
+response backpressure
+total                                                                                  28,277   2,409
+=====================================================  ==============================  =======  =========
+
+The bound is loose because it takes every other stop's every request as
+escalated at once. It catches a request that is never served, not a slow
+one; the reissue bound is the tight check.
+
 
 The recall bound (``+recall_grace``, 2,000 cycles) exists because the
 ring serializes a write before the sharers' cores have answered their
@@ -126,8 +212,8 @@ test                           stimulus                                         
 ``smoke``                      each core stores and reloads a private line,     ring end to end                 fills M and S, DMA read and write
                                all read one shared line, 20 DMA bursts
 ``random_mixed``               per core 50% private, 50% over 16 KiB shared,    loads, ownership, atomics,      Upgrade answered with data, stale
-                               loads, stores of 1 to 8 bytes, AMOs, LR/SC,      nothing lost, completion,       (I) fills, atomics answered with
-                               clean, flush, evictions, 16-line L1s; DMA        backpressure, DMA errors        Error, recalls of every kind, DMA
+                               loads, stores of 1 to 8 bytes, AMOs, LR/SC,      nothing lost, completion,       (I) fills, SC failures, recalls of
+                               clean, flush, evictions, 16-line L1s; DMA        backpressure, DMA errors        every kind, DMA
                                bursts with FIXED and state-region targets;                                      FIXED and decode errors
                                70% ready on every channel
 ``random_mixed_formal``        ``random_mixed`` at ``FormalCfg``                as above at proof size          as above
@@ -141,11 +227,13 @@ test                           stimulus                                         
 ``snoop_filter``               90% private and 10% shared streams, counters     filtering target, 30%           bank reads per node
                                cleared and frozen around the run
 ``throughput``                 uniform random over 4 MiB, 70% loads, 16         utilization 80%, nacks 10%      MSHRs all busy, block-slot occupancy
-                               requests per core, 20-cycle memory reads
-``tts_lock``                   Test&Test&Set on one lock by every core, the     progress target, 16 reissues    escalation grants
-                               set a swap done by the L1 on its M copy (the
-                               cluster answers AMOs with Error), counter
-                               increment in the critical section
+                               requests per core, 20-cycle memory reads,                                        on the links leaving the homes
+                               measured after warm-up until a core runs dry
+``tts_lock``                   Test&Test&Set on one lock by every core: the     progress target, 16 reissues    escalation grants
+                               set is an AMOSWAP, a core that finds the lock    and the whole
+                               taken spins on loads until it reads zero, the    ``NODE_MAX_REISSUES``
+                               release is a store; counter increment in the
+                               critical section, 20 rounds per core
 ``corner_upgrade_race``        two sharers; one stores (Upgrade) while a third  write-on-clean losing to a      Upgrade answered with data
                                core stores (ReadUnique), offsets -9 to 9        write miss
                                cycles, every pair
@@ -163,25 +251,227 @@ test                           stimulus                                         
 =============================  ===============================================  ==============================  ======================================
 
 The measurement tests print their figures beside the target and fail when
-the target is missed. Probe-slot utilization is ``PROBE_BUSY`` plus
-``NOTICE_BUSY`` over ``PROBE_SLOTS``, the nack rate is the sum of
-``NODE_NACKS_RECEIVED`` over the sum of ``NODE_PROBES_SEEN``, and
-cache-to-cache latency runs from the request handshake to the first cycle
+the target is missed. ``throughput`` takes its figures from the ring
+monitor between warm-up (an eighth of the requests issued) and the cycle
+in which the first core has nothing left to issue, so every MSHR is busy
+while it measures. Probe-slot utilization is the mean over all eleven
+stops of the fraction of probe slots on the link leaving the stop that
+hold a probe, a reissue or a notice; it is printed with and without
+notices. Block-slot occupancy is printed for the link leaving each home.
+The nack rate is the nacks counted on the ring over the probes issued
+(first issues and reissues, notices excluded); a rate over probes seen
+would count every probe once at each node and be eight times too small.
+The master's counters (``PROBE_BUSY`` and the others) are printed beside
+these for comparison, because they see each slot at one place only.
+Cache-to-cache latency runs from the request handshake to the first cycle
 in which the fill is valid.
+
+``tts_lock`` reads ``NODE_MAX_REISSUES`` of every node as a whole word.
+The word must not exceed 16, its reserved bits 31:5 must read zero, and it
+must equal the largest count the ring monitor saw at that node. The
+interface specification gives the field as bits 4:0 but no rule for a
+count that does not fit, so the test takes saturation at 31 as the rule:
+a count of 31 or more must read 31, never a wrapped value.
 
 The L2 set of a line is taken as the low bits of its line address, so the
 set-pressure variants of the two eviction corner tests load 9 lines at a
 stride of ``l2_sets`` lines. If the L2 indexes its sets another way, those
 variants still run but may not evict the line.
 
-Protocol model counterexamples
-------------------------------
+Directed tests of the design review
+-----------------------------------
 
-Each counterexample found by the protocol models becomes a directed
-sequence in ``lnc_workloads`` and a row of the test table above, named
-after the counterexample in the protocol models' test plan, with the
-counterexample in its covers column. None had been published when this
-plan was written.
+Each row of the design review table has a directed test of the name given
+there, in ``lnc_directed.sv`` and ``lnc_system_tests.sv``. A test drives a
+concrete case into the collision the row describes, usually swept over a
+range of offsets between the two requests, and checks the outcome through
+the reference model, the ring monitor and checks of its own. A test whose
+collision depends on an event it can see (an escalation grant, a fill from
+another node) fails when the event never happened. Node positions are
+those of the product: the master, the I/O stop, home 0, nodes 0 to 3,
+home 1 and nodes 4 to 7, so a probe from nodes 4 to 7 reaches home 0
+before nodes 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - test
+     - stimulus
+     - explicit checks
+   * - ``dir_r1_sharer_downstream_of_home``
+     - nodes 1 and 3 hold a home-0 line S, node 6 writes it by ReadUnique,
+       by Upgrade, by FlushLine, or the DMA port writes the whole line; the
+       same on home 1 with nodes 5 and 7 and writer node 2
+     - both sharers' next loads miss and return the new value
+   * - ``dir_r2_read_fill_passed_by_write``
+     - node 0 reads a fresh home-0 line and node 4 writes it 0 to 26 cycles
+       later
+     - node 0 reads the written value; use-once fills are counted
+   * - ``dir_r3_clean_keeps_shared``
+     - an M owner cleans, another node reads and writes, three node pairs
+     - the cleaner reads the other node's value
+   * - ``dir_r4_partial_write_sharers_and_e``
+     - an 8-byte DMA write to a line held S by two nodes, held E by a node
+       whose L1 dropped it, held M, and held by the home
+     - the sharers' loads miss; loads and a DMA read by the reference model
+   * - ``dir_r5_notice_under_grant``
+     - retry limit 1, six nodes write one line for 12 rounds while nodes 6
+       and 7 flush 16 E lines each
+     - at least 16 notices from each, ``GRANT_CHANGES`` nonzero
+   * - ``dir_r6_upgrade_against_escalation``
+     - retry limit 1, all eight nodes hold a line S and all write it, 10
+       rounds
+     - an escalated probe was sent; reissue bound on every request
+   * - ``dir_r7_starving_stops_hold``
+     - retry limit 2, all eight nodes write one line for 24 rounds
+     - an escalated probe was sent; ``NODE_MAX_REISSUES`` checked whole
+       against the bound
+   * - ``dir_r8_reset_then_first_access``
+     - cluster reset in mid-traffic, a request waiting on every core port
+       from the first cycle after it and an APB read in the first cycle
+       after the internal reset
+     - the read returns ``ID``; no core port is ready at or before the last
+       ``HOME_INIT`` poll that read not done; the memory ports carry only
+       state-region writes until then; no request is lost
+   * - ``dir_r9_lost_fill_times_out``
+     - ``FILL_TIMEOUT`` set to 8 with 120-cycle memory reads, one load
+     - the load ends in ``Error``; ``FILL_TIMEOUT`` and
+       ``UNMATCHED_BLOCK`` status bits and counters set; the line then
+       reads as memory holds it and takes a new store
+   * - ``dir_r10_filter_gates_bank_read``
+     - 24 loads of fresh lines by nodes 0 to 5 with the filter on, then off;
+       then node 7 writes a line and the others read it
+     - node 7 reads no bank with the filter on and one per probe seen with
+       it off; the others read node 7's value
+   * - ``dir_r11_block_slots_from_home0``
+     - all eight nodes read 48 fresh home-0 lines each at once
+     - the link leaving home 0 carries the highest block-slot occupancy of
+       the ring
+   * - ``dir_d1_partial_write_to_exclusive_l1``
+     - an 8-byte DMA write to a line node 3 holds E with its L1 holding it
+       modified, and with its L1 holding it clean
+     - node 3's next load misses; the stored and DMA bytes both survive
+   * - ``dir_d2_home_buffers_drain``
+     - every node writes and flushes 12 home-0 lines while others read
+       home-0 lines, with 60 to 120-cycle memory and 30% ready
+     - reference model, completion
+   * - ``dir_d3_recall_before_fill``
+     - a reader holds line X S and answers recalls slowly, the writer stores
+       X and then a flag line, the reader reads the flag and then X
+     - a reader that sees the flag reads the new X; the flag was seen at
+       least once
+   * - ``dir_d4_block_slot_starvation``
+     - node 0 holds 16 lines M, six nodes stream home-0 reads, node 4 reads
+       node 0's lines
+     - ``NODE_C2C_FILLS`` of node 4 nonzero; no fill timeout
+   * - ``dir_d5_escalated_probe_state_cache``
+     - retry limit 1, four nodes write one line while four others read
+       lines 4 MiB apart, which fall in one state-cache set
+     - an escalated probe was sent; reissue bound
+   * - ``dir_d6_home_nacks_only_by_rule``
+     - 256 loads warm the state cache, then 256 loads of other lines in the
+       same entries, 32 per node at once
+     - ``HOME_NACKS`` and the ring's nacks are zero
+   * - ``model_notice_returns_at_window_end``
+     - an E owner flushes while node 2 reads or writes, offsets -6 to 12 in
+       single cycles, beside a home-0 read stream
+     - no probe returns without an answer (``BAD_RESPONSE``)
+   * - ``model_request_inside_own_window``
+     - node 3 writes a line, flushes it or evicts it from its L2 set, and
+       reads it at once
+     - node 3 reads its own value
+   * - ``model_record_outlives_reissue``
+     - retry limit 1, four nodes write one line while four read it, 16
+       rounds
+     - an escalated probe was sent; reissue bound
+   * - ``model_upgrade_after_acked_flush``
+     - nodes 1 and 4 hold a line S, node 1 flushes it and node 4 writes it,
+       offsets -12 to 12 in single cycles
+     - node 4's value survives; no Upgrade granted without a copy
+   * - ``model_drain_with_circulating_writeback``
+     - node 4 writes 16 lines and is powered down at once, beside a read
+       stream; others read the lines, node 4 wakes and reads them
+     - every read returns node 4's values
+   * - ``dir_a1_release_during_recall``
+     - node 2 holds a line M in its L1 and writes it back while node 5
+       writes the line, offsets -8 to 16
+     - node 2's value survives
+   * - ``dir_a2_core_store_during_owner_reply``
+     - node 1's L2 holds a line M without its L1; node 1 stores while node
+       6 writes another word, offsets -10 to 20
+     - node 1's value survives
+   * - ``dir_a3_fill_held_behind_recall``
+     - node 3 holds line B S and answers recalls slowly, node 0 writes B,
+       node 3 writes fresh line A while node 6 writes A, offsets 0 to 40
+     - node 3's value of A survives; no two M holders
+   * - ``dir_a4_forced_invalidations_recall_blocked``
+     - node 3 holds 48 home-0 lines S and holds its recall channel for
+       1,500 cycles at a time; nodes 5 to 7 write all of them
+     - node 3 reads every new value
+   * - ``dir_a5_owner_reply_behind_home_stream``
+     - retry limit 1, node 0 holds a line M while nodes 1 to 3 stream home-0
+       reads and all eight nodes write the line, 8 rounds
+     - reissue bound, no fill timeout
+
+Protocol model counterexamples M1 to M5 have the tests above. M6, the
+reissue bound with eight nodes, is checked by ``tts_lock`` and
+``dir_r7_starving_stops_hold`` and by the ring monitor in every test.
+
+Atomics, power and resets
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 46 26
+
+   * - test
+     - stimulus
+     - explicit checks
+   * - ``amo_add_counter``
+     - every core adds one to a 64-bit counter 8 times, and 2\ :sup:`31` to
+       a 32-bit word; then every AMO kind from four cores at a time on one
+       word, 32- and 64-bit
+     - the old values are exactly 0 to 63, once each; the counters read 64
+       and 0
+   * - ``lr_sc_counter``
+     - every core increments one word by LR/SC until it has succeeded 6
+       times
+     - the word reads 48; no core needs more than 384 attempts
+   * - ``sc_fail_intervening_store``
+     - LR, then another core's store, another core's AMO, or a DMA write
+       to the line, then SC
+     - the SC fails
+   * - ``resv_window_expires``
+     - LR, four reservation windows of waiting, another core's store, SC;
+       then the store and the SC 0 to 88 cycles apart
+     - the first SC fails and the store's value stays
+   * - ``amo_modified_and_dma``
+     - an AMO to a line another node holds M; AMOs beside full and partial
+       DMA writes to one line
+     - the old value is the owner's store and the owner reads the sum
+   * - ``amo_errors``
+     - misaligned AMO, LR and SC, and AMO, LR and SC outside memory and in
+       the state region
+     - each ends in ``Error`` and the line keeps its value
+   * - ``amo_reset_in_flight``
+     - 160 AMOs in flight when the cluster is reset, then 32 more
+     - the counter after reset equals memory; the 32 adds are exact
+   * - ``power_sequence``
+     - 40 random accesses per core over the shared window; nodes 1, 3 and
+       5 powered down and woken one after another, then 2 and 6 overlapping
+     - every status bit reached, every access completes
+   * - ``power_down_grant_holder``
+     - retry limit 1, all nodes write one line; the first node seen sending
+       an escalated probe is powered down and woken
+     - a node was escalated; reissue bound
+
+A cluster reset in mid-traffic with an access in the first cycle after it
+is covered by ``dir_r8_reset_then_first_access`` and
+``amo_reset_in_flight``. A node-local reset happens only inside a
+power-down and wake, and ``power_sequence`` has requests waiting at the
+node's port when it wakes, so they are taken in the first cycle the node
+accepts them.
 
 Self-tests of the testbench
 ---------------------------
@@ -195,7 +485,7 @@ in the stand-in must be reported by the reference model.
 =====================================  ===========================================================================
 test                                   checks
 =====================================  ===========================================================================
-``ref_model_histories``                36 hand-written histories, 14 legal and 22 illegal, each judged as the
+``ref_model_histories``                40 hand-written histories, 14 legal and 26 illegal, each judged as the
                                        specification says, illegal ones by the expected check
 ``loopback``                           2,000 random DMA bursts straight into the memory model, data checked by the
                                        reference model, memory image compared at the end

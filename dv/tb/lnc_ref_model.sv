@@ -62,10 +62,10 @@ package lnc_ref_model_pkg;
       bit grew;
       grew = 1'b0;
       for (int s = 0; s < MaxPending; s++) begin
-        foreach (other.amo_old[s][i]) begin
+        for (int i = 0; i < other.amo_old[s].size(); i++) begin
           bit found;
           found = 1'b0;
-          foreach (amo_old[s][k]) if (amo_old[s][k] === other.amo_old[s][i]) found = 1'b1;
+          for (int k = 0; k < amo_old[s].size(); k++) if (amo_old[s][k] === other.amo_old[s][i]) found = 1'b1;
           if (!found) begin
             amo_old[s].push_back(other.amo_old[s][i]);
             grew = 1'b1;
@@ -76,7 +76,7 @@ package lnc_ref_model_pkg;
     endfunction
 
     function bit may_have_returned(int slot, logic [63:0] old, int unsigned size);
-      foreach (amo_old[slot][i]) begin
+      for (int i = 0; i < amo_old[slot].size(); i++) begin
         if (size == 8 ? amo_old[slot][i] === old : amo_old[slot][i][31:0] === old[31:0]) return 1'b1;
       end
       return 1'b0;

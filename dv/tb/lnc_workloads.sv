@@ -632,7 +632,7 @@ package lnc_workloads_pkg;
         if (down) reached = status[node] && status[8+node] && status[16+node];
         else reached = status[24+node];
       end while (!reached && polls < limit);
-      if (!reached) env.fail($sformatf("corner_power_down: node %0d never reported %s (POWER_STATUS 0x%08h)", node,
+      if (!reached) env.fail($sformatf("node %0d never reported %s (POWER_STATUS 0x%08h)", node,
                                        down ? "off" : "awake", status));
     endtask
 
