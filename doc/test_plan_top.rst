@@ -479,8 +479,9 @@ Self-tests of the testbench
 The testbench checks itself without the design (``dv/tb_selftest``). A
 behavioural stand-in with the ports of ``lnc_cluster`` (one request at a
 time against a directory, recalls before every grant, write-through to the
-memory models) lets the cluster tests run end to end. Three planted faults
-in the stand-in must be reported by the reference model.
+memory models, atomics on its own copy with an LR reservation) lets the
+cluster tests run end to end. Four planted faults in the stand-in must be
+reported by the reference model or by a test's own checks.
 
 =====================================  ===========================================================================
 test                                   checks
@@ -494,7 +495,7 @@ test                                   checks
 ``loopback_corruption_caught``         one line corrupted behind the model's back must be reported, and nothing else
 ``stand_in_*``                         the cluster tests that need no counters, run on the stand-in
 ``stand_in_fault_*_caught``            sharers not invalidated, L1 write-backs dropped, reads served without
-                                       recalling the owner: each must be reported
+                                       recalling the owner, every SC succeeding: each must be reported
 =====================================  ===========================================================================
 
 Status

@@ -296,9 +296,9 @@ package lnc_system_tests_pkg;
     // port and are taken from the first cycle after it wakes.
     task power_down_and_wake(int unsigned mask);
       env.write_reg(lnc_reg_map::PowerRequest, 32'(mask));
-      for (int n = 0; n < int'(nodes); n++) if (mask[n]) wait_power(n, 1'b1, 20000);
+      for (int n = 0; n < int'(nodes); n++) if (mask[n]) wait_power(n, 1'b1, 3000);
       env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
-      for (int n = 0; n < int'(nodes); n++) if (mask[n]) wait_power(n, 1'b0, 20000);
+      for (int n = 0; n < int'(nodes); n++) if (mask[n]) wait_power(n, 1'b0, 3000);
     endtask
 
     task power_sequence(int unsigned per_core);
@@ -316,12 +316,12 @@ package lnc_system_tests_pkg;
       env.write_reg(lnc_reg_map::PowerRequest, 32'h04);
       env.cycles(pick(20, 200));
       env.write_reg(lnc_reg_map::PowerRequest, 32'h44);
-      wait_power(2, 1'b1, 20000);
-      wait_power(6, 1'b1, 20000);
+      wait_power(2, 1'b1, 3000);
+      wait_power(6, 1'b1, 3000);
       env.write_reg(lnc_reg_map::PowerRequest, 32'h40);
-      wait_power(2, 1'b0, 20000);
+      wait_power(2, 1'b0, 3000);
       env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
-      wait_power(6, 1'b0, 20000);
+      wait_power(6, 1'b0, 3000);
       wait_all(ops);
     endtask
 
@@ -374,11 +374,11 @@ package lnc_system_tests_pkg;
         ops.push_back(make_op(OpLoad, lines[i]));
         env.cores[5 + i % 3].push(ops[ops.size()-1]);
       end
-      wait_power(4, 1'b1, 20000);
+      wait_power(4, 1'b1, 3000);
       wait_all(ops);
       foreach (lines[i]) expect_value(7, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
       env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
-      wait_power(4, 1'b0, 20000);
+      wait_power(4, 1'b0, 3000);
       foreach (lines[i]) expect_value(4, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
     endtask
 

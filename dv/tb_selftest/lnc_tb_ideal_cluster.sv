@@ -78,7 +78,7 @@ module lnc_tb_ideal_cluster #(
 
   // Planted faults that the testbench must catch: 1 leaves sharers of a
   // written line alone, 2 drops L1 write-back data, 3 serves reads without
-  // recalling the owner
+  // recalling the owner, 4 lets every SC succeed
   int fault;
   initial if (!$value$plusargs("ideal_fault=%d", fault)) fault = 0;
 
@@ -320,7 +320,7 @@ module lnc_tb_ideal_cluster #(
         reserved_line[node] = line;
       end
       default: begin
-        value.sc_fail = !(reserved[node] && reserved_line[node] == line);
+        value.sc_fail = !(reserved[node] && reserved_line[node] == line) && fault != 4;
         if (!value.sc_fail) begin
           lines[line] = merge_bytes(lines[line], place_word(offset, size, request.data), size_mask(offset, size));
           dirty[line] = 1'b1;
