@@ -498,10 +498,35 @@ test                                   checks
                                        recalling the owner, every SC succeeding: each must be reported
 =====================================  ===========================================================================
 
+Running the tests
+-----------------
+
+``make test-sim`` runs every list in the simulator. ``make test-verilator``
+builds each bench with Verilator, with C++ at Verilator's default
+optimization (``OPT_FAST``), and starts every test from random register
+state (``+verilator+rand+reset+2`` with the test's seed). In CI it runs the
+whole top-level list on ``tb_cluster``. Three tests run in Verilator only
+in ``make test-verilator-all``: ``random_mixed_formal``,
+``corner_upgrade_race_formal`` and ``corner_wb_cross_read_formal``, because
+``tb_cluster_formal`` is a second cluster build. ``smoke_full_memory``
+runs in the simulator only, because its 262,144 state-region writes per
+home take too long in Verilator.
+
+A top-level test takes 1 to 70 seconds in Verilator and 20 to 230 seconds
+in the simulator, so the Verilator build of the cluster dominates. It
+generates about 57 MB of C++, and on the shared 8-core machine, with the
+load average between 25 and 50, it took 38 minutes with two build jobs.
+It has not been timed on an idle machine, so whether ``make ci`` stays
+near ten minutes with it is not yet known.
+
 Status
 ------
 
-The self-tests pass in the simulator and in Verilator. The cluster tests
-run on the design. The measurement
-tests and ``corner_power_down`` need the counters and power registers, so
-they fail on the stand-in, which has neither.
+The self-tests pass in the simulator. On the current design the cluster
+tests that need the atomics unit, the power manager or the pipelined L2
+fail for those reasons, each with a line in ``dv/known_failures.list``.
+From random register state in Verilator, and in the simulator with a
+random two-state start of ``lnc_cluster``, assertions in the memory port
+and the I/O bridge's AXI slave fail at the first clock edge while
+``rst_ni`` is still low, whatever the reset sequence, so those runs fail
+until the design disables them in reset or resets the state they check.

@@ -311,8 +311,16 @@ package lnc_axi_mem_model_pkg;
       r_current = null;
     endfunction
 
+    // Outputs drop as soon as reset falls, as a design with asynchronous
+    // reset does, so nothing stays valid into the first cycle of reset
     task run();
       reset_outputs();
+      fork
+        forever begin
+          @(negedge vif.rst_ni);
+          reset_outputs();
+        end
+      join_none
       forever begin
         @(posedge vif.clk_i);
         if (!vif.rst_ni) reset_outputs();

@@ -533,8 +533,16 @@ package lnc_core_model_pkg;
       vif.req <= idle;
     endfunction
 
+    // Outputs drop as soon as reset falls, as a design with asynchronous
+    // reset does, so nothing stays valid into the first cycle of reset
     task run();
       reset_outputs();
+      fork
+        forever begin
+          @(negedge vif.rst_ni);
+          reset_outputs();
+        end
+      join_none
       forever begin
         @(posedge vif.clk_i);
         if (!vif.rst_ni) reset_outputs();

@@ -417,7 +417,9 @@ package lnc_directed_pkg;
       wait_all(ops);
       $display("dir_r8: last HOME_INIT poll not done at cycle %0d, first core port ready at %0d", last_not_done,
                first_ready);
-      if (first_ready >= 0 && first_ready <= last_not_done)
+      // A poll whose setup cycle is s shows the events up to s - 1, so a
+      // ready port before s means a port opened before the homes were done
+      if (first_ready >= 0 && first_ready < last_not_done)
         env.fail("dir_r8: a core port was ready before every home had zeroed its state region");
       if (memory_violations != 0)
         env.fail($sformatf("dir_r8: %0d memory-port cycles carried other traffic than state-region writes during initialization",
