@@ -77,16 +77,16 @@ def verdict(code, log):
     return None
 
 
-def verilator_build(unit, top, build, timeout):
+def verilator_build(unit, top, build, timeout, build_jobs=1):
     folder = os.path.join(build, "vl", f"{unit.replace('/', '_')}_{top}")
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
+    # The C++ is built with Verilator's default optimization (OPT_FAST), never
+    # for the host's own instruction set
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+               "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
-               "-Mdir", folder, "-o", "simv", "-j", "1",
-               # Tests are short, so an unoptimized C++ build is faster overall
-               "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+               "-Mdir", folder, "-o", "simv", "-j", "1", "--build-jobs", str(build_jobs)]
     code, _ = run(command, log, timeout)
     return (os.path.join(folder, "simv") if code == 0 else None), log
 
@@ -98,16 +98,21 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--build-timeout", type=int, default=1200,
+                        help="seconds for one Verilator build")
     parser.add_argument("--known-timeout", type=int, default=60,
                         help="seconds for a test listed as a known failure")
     parser.add_argument("--units", nargs="*")
     parser.add_argument("--skip-units", nargs="*", default=[])
     parser.add_argument("--only", nargs="*", help="test names unit/name")
+    parser.add_argument("--skip-tops", nargs="*", default=[],
+                        help="leave out the tests of these benches, given as unit/top")
     args = parser.parse_args()
 
     tests = [test for test in read_tests(args.units) if test["unit"] not in args.skip_units]
     if args.only:
         tests = [test for test in tests if test["name"] in args.only]
+    tests = [test for test in tests if f"{test['unit']}/{test['top']}" not in args.skip_tops]
     if not tests:
         sys.exit("no tests found")
     known = read_known(args.backend)
@@ -123,8 +128,10 @@ def main():
     binaries = {}
     if args.backend == "verilator":
         pairs = sorted({(test["unit"], test["top"]) for test in tests})
+        build_jobs = max(1, args.jobs // max(1, len(pairs)))
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            built = pool.map(lambda pair: (pair, verilator_build(*pair, args.build, args.timeout)), pairs)
+            built = pool.map(lambda pair: (pair, verilator_build(*pair, args.build, args.build_timeout, build_jobs)),
+                             pairs)
             for pair, (binary, log) in built:
                 binaries[pair] = (binary, log)
     elif not args.sim_cmd:
@@ -139,11 +146,8 @@ def main():
             binary, build_log = binaries[(test["unit"], test["top"])]
             if binary is None:
                 return test, f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, log
-            # +zero_start: registers start at zero rather than random values, for
-            # benches whose resets come through a synchronizer that a two-state
-            # start may leave low with no falling edge
-            start = "0" if "+zero_start" in test["args"] else "2"
-            command = [binary, f"+verilator+seed+{test['seed']}", f"+verilator+rand+reset+{start}"] + test["args"]
+            # Every register starts from a random value of the test's seed
+            command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["args"]
         limit = args.known_timeout if test["name"] in known else args.timeout
         code, seconds = run(command, log, limit)
         return test, verdict(code, log), seconds, log
