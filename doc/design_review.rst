@@ -95,7 +95,8 @@ pipeline, snoop-side flow control and the block-slot grant).
        the fill timeout completes with an error and returns ownership with a
        notice. A lost dirty reply or write-back still leaves the line
        unowned (see the protocol specification's error section).
-     - ``dir_r9_lost_fill_times_out``
+     - ``dir_r9_lost_fill_times_out`` (the fill timeout), the ring test
+       ``parity`` (the freed slot)
    * - R10
      - The presence filter and the dual-tag bank were read in the same
        cycle, so the filter could not gate the bank read, and reading them in

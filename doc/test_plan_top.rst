@@ -335,7 +335,9 @@ before nodes 0 to 3.
        ``HOME_INIT`` poll that read not done; the memory ports carry only
        state-region writes until then; no request is lost
    * - ``dir_r9_lost_fill_times_out``
-     - ``FILL_TIMEOUT`` set to 8 with 120-cycle memory reads, one load
+     - ``FILL_TIMEOUT`` set to 8 with 120-cycle memory reads, one load (the
+       ports give no place to flip a header bit, so the freed slot itself is
+       left to the ring test ``parity``)
      - the load ends in ``Error``; ``FILL_TIMEOUT`` and
        ``UNMATCHED_BLOCK`` status bits and counters set; the line then
        reads as memory holds it and takes a new store

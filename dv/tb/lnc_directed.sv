@@ -17,13 +17,11 @@ package lnc_directed_pkg;
   // of the other half before the nodes behind that home.
   class lnc_directed extends lnc_workloads;
     int unsigned next_fresh[2];
-    int unsigned reached;
 
     function new(lnc_cluster_env env);
       super.new(env);
       next_fresh[0] = 0;
       next_fresh[1] = 0;
-      reached = 0;
     endfunction
 
     // Lines never used before, of one home and one probe parity. Region 6
@@ -128,7 +126,6 @@ package lnc_directed_pkg;
     // The test must reach its collision; a run that never did proves nothing
     function void require(bit condition, string what);
       if (!condition) env.fail({"collision not reached: ", what});
-      else reached++;
     endfunction
 
     // Several cores store to one line in rounds, the rest read it
@@ -176,7 +173,6 @@ package lnc_directed_pkg;
           if (variant < 2) foreach (sharer[i]) expect_value(sharer[i], addr, value, "dir_r1");
         end
       end
-      require(1'b1, "");
     endtask
 
     // R2: a read acked by the home while a write miss passes the reader
@@ -199,7 +195,6 @@ package lnc_directed_pkg;
       // Whether a fill comes back use-once depends on whether the home's
       // ordering nacked the write, which the ports do not show
       $display("dir_r2: %0d reads returned use-once (state I)", cover_fill_stale - stale);
-      require(1'b1, "");
     endtask
 
     // R3: a clean keeps an S copy, so the next reader may not get E
@@ -221,7 +216,6 @@ package lnc_directed_pkg;
         env.cycles(300);
         expect_value(cleaner, addr, 64'h0300_1000 + 64'(p), "dir_r3");
       end
-      require(1'b1, "");
     endtask
 
     // R4: a partial DMA write to sharers, an E owner, an M owner and the home
@@ -253,7 +247,6 @@ package lnc_directed_pkg;
         load(6, addr, op);
         dma_read(addr);
       end
-      require(1'b1, "");
     endtask
 
     // R5: notices keep flowing while another stop holds the escalation grant
@@ -490,7 +483,6 @@ package lnc_directed_pkg;
       owned = fresh(0, 1);
       store(7, owned, 64'h0a00_0000);
       for (int n = 0; n < 7; n++) expect_value(n, owned, 64'h0a00_0000, "dir_r10");
-      require(1'b1, "");
     endtask
 
     // R11: every node reads home 0's lines at once
@@ -537,7 +529,6 @@ package lnc_directed_pkg;
         load(6, addr, op);
         dma_read(addr);
       end
-      require(1'b1, "");
     endtask
 
     // D2: home block buffers drain while write-backs and reads pour in
@@ -557,7 +548,6 @@ package lnc_directed_pkg;
       end
       wait_all(ops);
       env.set_memory(20, 0, 100);
-      require(1'b1, "");
     endtask
 
     // D3: no fill reaches a core ahead of an older recall
@@ -705,7 +695,6 @@ package lnc_directed_pkg;
         probe = make_op(offset % 3 == 0 ? OpLoad : OpStore, addr, 8, 64'h0e10_0000 + 64'(offset + 6));
         pair(5, flush, 2, probe, offset);
       end
-      require(1'b1, "");
     endtask
 
     // M2: the owner misses again on a line its write-back still carries
@@ -730,7 +719,6 @@ package lnc_directed_pkg;
         while (!evict.done || !again.done) env.cycles(1);
         if (again.result != value) env.fail($sformatf("dir_m2: core3 read back %0h, expected %0h", again.result, value));
       end
-      require(1'b1, "");
     endtask
 
     // M3: an escalated request against plain reads one frame ahead
@@ -768,7 +756,6 @@ package lnc_directed_pkg;
         env.cycles(100);
         expect_value(6, addr, value, "model_upgrade_after_acked_flush");
       end
-      require(1'b1, "");
     endtask
 
     // A1: a release crosses the recall that an owner reply waits for
@@ -785,7 +772,6 @@ package lnc_directed_pkg;
         pair(2, release_op, 5, steal, offset);
         expect_value(7, addr, 64'h0a10_0000 + 64'(offset + 8), "dir_a1");
       end
-      require(1'b1, "");
     endtask
 
     // A2: a core store enters the L2 while the owner reply is on its way
@@ -804,7 +790,6 @@ package lnc_directed_pkg;
         env.cycles(100);
         expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 10), "dir_a2");
       end
-      require(1'b1, "");
     endtask
 
     // A3: a fill held behind an unanswered recall keeps the line protected
@@ -828,7 +813,6 @@ package lnc_directed_pkg;
         env.cycles(100);
         expect_value(7, addr, 64'h0a31_0000 + 64'(offset), "dir_a3");
       end
-      require(1'b1, "");
     endtask
 
     // A4: forced invalidations pile up while the core holds recalls back
@@ -849,7 +833,6 @@ package lnc_directed_pkg;
       fast_recalls(3);
       env.cycles(300);
       foreach (lines[i]) expect_value(3, lines[i], 64'h0a40_0000 + 64'(i), "dir_a4");
-      require(1'b1, "");
     endtask
 
     // A5: an owner reply waits behind home 0's stream while the line is contended
@@ -874,7 +857,6 @@ package lnc_directed_pkg;
         end
       join
       env.set_retry_limit(cfg.retry_limit_reset);
-      require(1'b1, "");
     endtask
 
     virtual task run_named(string name, int unsigned size, output bit found);
