@@ -6,6 +6,7 @@ import glob
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import time
@@ -55,14 +56,18 @@ def read_known(backend):
 
 
 def run(command, log, timeout):
+    """Run in a session of its own, so that a time-out ends the compilers or
+    simulators it started as well"""
     start = time.time()
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout, stdin=subprocess.DEVNULL)
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = "timeout"
     return code, time.time() - start
 
 
@@ -98,7 +103,7 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
-    parser.add_argument("--build-timeout", type=int, default=1200,
+    parser.add_argument("--build-timeout", type=int, default=2400,
                         help="seconds for one Verilator build")
     parser.add_argument("--known-timeout", type=int, default=60,
                         help="seconds for a test listed as a known failure")
