@@ -514,21 +514,32 @@ in ``make test-verilator-all``: ``random_mixed_formal``,
 runs in the simulator only, because its 262,144 state-region writes per
 home take too long in Verilator.
 
-A top-level test takes 1 to 70 seconds in Verilator and 20 to 230 seconds
+A top-level test takes 1 to 70 seconds in Verilator and 10 to 230 seconds
 in the simulator, so the Verilator build of the cluster dominates. It
 generates about 57 MB of C++, and on the shared 8-core machine, with the
-load average between 25 and 50, it took 38 minutes with two build jobs.
-It has not been timed on an idle machine, so whether ``make ci`` stays
-near ten minutes with it is not yet known.
+load average between 25 and 50, it took 30 to 38 minutes with two build
+jobs. It has not been timed on an idle machine, so whether ``make ci``
+stays near ten minutes with it is not yet known.
 
 Status
 ------
 
-The self-tests pass in the simulator. On the current design the cluster
-tests that need the atomics unit, the power manager or the pipelined L2
-fail for those reasons, each with a line in ``dv/known_failures.list``.
-From random register state in Verilator, and in the simulator with a
-random two-state start of ``lnc_cluster``, assertions in the memory port
+On the current design, with the atomics unit, the power manager, the
+block grant and the pipelined L2 not yet in it:
+
+============  ==============================================  ==============================================
+list          simulator                                       Verilator, random register state
+============  ==============================================  ==============================================
+tb_selftest   25 of 25 pass                                   25 of 25 pass
+tb            26 of 54 pass, 28 fail as listed in the         11 of 49 pass on ``tb_cluster``; 26 stop at the
+              known failures                                  memory port's assertion in reset, the rest fail
+                                                              as listed
+============  ==============================================  ==============================================
+
+The tests that need the atomics unit or the power manager fail for that
+reason. From random register state in Verilator, and in the simulator with
+a random two-state start of ``lnc_cluster``, assertions in the memory port
 and the I/O bridge's AXI slave fail at the first clock edge while
 ``rst_ni`` is still low, whatever the reset sequence, so those runs fail
-until the design disables them in reset or resets the state they check.
+until the design disables the assertions in reset or resets the state
+they check.
