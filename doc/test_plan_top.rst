@@ -516,10 +516,11 @@ home take too long in Verilator.
 
 A top-level test takes 1 to 70 seconds in Verilator and 10 to 230 seconds
 in the simulator, so the Verilator build of the cluster dominates. It
-generates about 57 MB of C++, and on the shared 8-core machine, with the
-load average between 25 and 50, it took 30 to 38 minutes with two build
-jobs. It has not been timed on an idle machine, so whether ``make ci``
-stays near ten minutes with it is not yet known.
+generates about 57 MB of C++, and on the shared 8-core machine it took 13
+minutes with two build jobs at a load average near 10 and 30 to 38
+minutes near 40. It has not been timed on an idle machine with eight build
+jobs, so whether ``make ci`` stays near ten minutes with it is not yet
+known; the whole ``tb_cluster`` list then runs in about two minutes.
 
 Status
 ------
