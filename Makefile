@@ -35,11 +35,11 @@ test: test-sim test-verilator
 test-sim:
 	SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py --backend sim --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
 
-# CI runs the top-level list in Verilator on the product bench only; the
-# FormalCfg bench needs a second cluster build, so its tests run in Verilator
-# only in test-verilator-all
+# The optimized Verilator build of a cluster bench takes 13 minutes or more,
+# so CI runs the top-level list in the simulator only and test-verilator-all
+# adds the Verilator runs
 test-verilator:
-	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-tops tb/tb_cluster_formal $(if $(UNITS),--units $(UNITS))
+	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-units tb $(if $(UNITS),--units $(UNITS))
 
 test-verilator-all:
 	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
