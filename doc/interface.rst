@@ -77,6 +77,13 @@ the protocol specification holds only for a core that takes its
 responses within a few cycles. Fills carry the state the L1 may keep (I,
 S or M). A fill with state I returns data for the waiting access only.
 
+The request and release channels are not ordered against each other, so
+the core sends no request for a line while a release of that line is
+waiting on the release channel. Without this rule a clean eviction taken
+after a later ``ReadUnique`` of the same line would clear the node's
+record of the new M copy in the L1, and a later probe would be served from
+the L2's older data.
+
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
