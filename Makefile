@@ -15,7 +15,7 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal mutants mutants-prove mutants-draw clean
+.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal formal-full mutants mutants-prove mutants-draw clean
 
 all: lint test elab
 
@@ -64,6 +64,10 @@ model:
 formal:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/ring && sby -f --prefix $(abspath $(BUILD))/formal/ring ring.sby
+
+# The cluster proofs take far longer than CI's budget
+formal-full: formal
+	cd dv/formal/cluster && sby -f --prefix $(abspath $(BUILD))/formal/cluster cluster.sby
 
 mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

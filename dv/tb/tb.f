@@ -13,3 +13,4 @@ lnc_workloads.sv
 tb_cluster.sv
 tb_cluster_formal.sv
 tb_cluster_full.sv
+-F ../formal/cluster/sim.f

@@ -1,0 +1,58 @@
+[tasks]
+slots slot_checks
+slots_bmc slot_checks
+probes
+blocks
+owner
+data
+progress
+cover
+
+[options]
+slots: mode prove
+slots: depth 16
+slots_bmc: mode bmc
+slots_bmc: depth 40
+probes: mode bmc
+probes: depth 60
+blocks: mode bmc
+blocks: depth 60
+owner: mode bmc
+owner: depth 60
+data: mode bmc
+data: depth 60
+progress: mode bmc
+progress: depth 800
+progress: timeout 3600
+cover: mode cover
+cover: depth 100
+
+[engines]
+~cover: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS --ignore-assertions --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_dut.sv
+blocks: read_slang -D FORMAL -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+~blocks: read_slang -D FORMAL --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+hierarchy -top lnc_cluster_formal
+slot_checks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.slot_* %d
+probes: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* %d
+blocks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.block_* %d
+owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.owner_* %d
+data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
+progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
+prep -top lnc_cluster_formal
+memory_map
+setundef -zero -init lnc_cluster_formal_dut
+opt -fast
+
+[files]
+rtl ../../../rtl
+lnc_cluster_formal_dut.sv
+lnc_cluster_formal_dut_stub.sv
+lnc_cluster_checks.sv
+lnc_cluster_formal_core.sv
+lnc_cluster_formal_memory.sv
+lnc_cluster_formal_dma.sv
+lnc_cluster_formal.sv

@@ -1,0 +1,64 @@
+// Binds the cluster proof properties into every lnc_cluster; they check the
+// proof configuration only
+bind lnc_cluster lnc_cluster_sva #(
+    .Cfg(Cfg)
+) u_formal_sva (
+    .clk_i(clk_i),
+    .rst_ni(rst_sync_n),
+    .core_req_i(core_req_i),
+    .core_rsp_i(core_rsp_o),
+    .dma_req_i(dma_req_i),
+    .dma_rsp_i(dma_rsp_o),
+    .view_i(view),
+    .cmd_i(cmd),
+    .take_i(take),
+    .link_i(link),
+    .tag_write_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i
+    }),
+    .tag_ready_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o
+    }),
+    .tag_line_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line
+    }),
+    .tag_way_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i
+    }),
+    .tag_state_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i
+    }),
+    .tag_clear_i({
+        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o
+    })
+);
