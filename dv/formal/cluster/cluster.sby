@@ -14,13 +14,13 @@ slots: depth 16
 slots_bmc: mode bmc
 slots_bmc: depth 40
 probes: mode bmc
-probes: depth 60
+probes: depth 120
 blocks: mode bmc
-blocks: depth 60
+blocks: depth 120
 owner: mode bmc
-owner: depth 60
+owner: depth 120
 data: mode bmc
-data: depth 60
+data: depth 120
 progress: mode bmc
 progress: depth 800
 progress: timeout 3600
@@ -28,7 +28,13 @@ cover: mode cover
 cover: depth 100
 
 [engines]
-~cover: smtbmc bitwuzla
+slots: smtbmc bitwuzla
+slots_bmc: smtbmc bitwuzla
+probes: abc bmc3
+blocks: abc bmc3
+owner: abc bmc3
+data: abc bmc3
+progress: abc bmc3
 cover: smtbmc yices
 
 [script]

@@ -366,6 +366,10 @@ module lnc_cluster_checks #(
             id_line[n][core_rsp_i[n].rsp.id][b]) begin
           l1_data[n][b] <= value_t'(core_rsp_i[n].rsp.data);
         end
+        // A recall answer with data shows what an L1 that keeps the line holds
+        if (rel_fire[n] && core_req_i[n].rel.dirty && core_req_i[n].rel.line == line_i[b]) begin
+          l1_data[n][b] <= value_t'(core_req_i[n].rel.data);
+        end
       end
     end
   end

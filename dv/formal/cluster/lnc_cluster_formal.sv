@@ -23,6 +23,7 @@ module lnc_cluster_formal #(
     // Memory and DMA master
     input logic                                      mem_accept_i,
     input logic                                      mem_answer_i,
+    input logic                [1:0][DataBits-1:0]   mem_contents_i,
     input logic                                      dma_read_i,
     input logic                                      dma_write_i,
     input logic                                      dma_line_i,
@@ -126,7 +127,8 @@ module lnc_cluster_formal #(
       .req_i   (mem_req),
       .rsp_o   (mem_rsp),
       .accept_i(mem_accept_i),
-      .answer_i(mem_answer_i)
+      .answer_i  (mem_answer_i),
+      .contents_i(mem_contents_i)
   );
 
   lnc_cluster_formal_dma #(

@@ -32,8 +32,10 @@ module lnc_cluster_formal_core #(
   core_op_e    [1:0] op_q;
   logic              req_valid_q;
   core_request_t     req_q;
-  logic              rel_valid_q;
-  core_release_t     rel_q;
+  // Releases wait in order, an eviction or recall answer behind another
+  logic [1:0]            rel_count_q;
+  core_release_t [1:0]   rel_q;
+  logic                  rel_valid_q;
   logic [StallWidth-1:0] rsp_wait_q;
   logic [StallWidth-1:0] rcl_wait_q;
 
@@ -46,7 +48,8 @@ module lnc_cluster_formal_core #(
   logic rel_fire;
 
   assign rsp_ready = rsp_ready_i || rsp_wait_q == StallWidth'(Stall);
-  assign rcl_ready = (rcl_ready_i || rcl_wait_q == StallWidth'(Stall)) && !rel_valid_q;
+  assign rel_valid_q = rel_count_q != '0;
+  assign rcl_ready = (rcl_ready_i || rcl_wait_q == StallWidth'(Stall)) && rel_count_q != 2'd2;
   assign req_fire  = req_valid_q && rsp_i.req_ready;
   assign rsp_fire  = rsp_i.rsp_valid && rsp_ready;
   assign rcl_fire  = rsp_i.rcl_valid && rcl_ready;
@@ -57,7 +60,7 @@ module lnc_cluster_formal_core #(
     req_o.req_valid = req_valid_q;
     req_o.req       = req_q;
     req_o.rel_valid = rel_valid_q;
-    req_o.rel       = rel_q;
+    req_o.rel       = rel_q[0];
     req_o.rsp_ready = rsp_ready;
     req_o.rcl_ready = rcl_ready;
   end
@@ -73,7 +76,8 @@ module lnc_cluster_formal_core #(
       CoreUpgrade:    issue_ok = l1_q[issue_line_i] == LineS;
       CoreCleanLine, CoreFlushLine: begin
         issue_ok = l1_q[issue_line_i] == LineI &&
-            !(rel_valid_q && rel_q.line == line_i[issue_line_i]);
+            !(rel_count_q != '0 && rel_q[0].line == line_i[issue_line_i]) &&
+            !(rel_count_q == 2'd2 && rel_q[1].line == line_i[issue_line_i]);
       end
       default:        issue_ok = 1'b0;
     endcase
@@ -97,7 +101,7 @@ module lnc_cluster_formal_core #(
       op_q        <= '{default: CoreReadShared};
       req_valid_q <= 1'b0;
       req_q       <= '0;
-      rel_valid_q <= 1'b0;
+      rel_count_q <= '0;
       rel_q       <= '0;
       rsp_wait_q  <= '0;
       rcl_wait_q  <= '0;
@@ -136,27 +140,38 @@ module lnc_cluster_formal_core #(
         data_q[store_line_i] <= store_value_i;
       end
 
-      // Recalls, answered from the L1 as it stands
-      if (rel_fire) rel_valid_q <= 1'b0;
-      if (rcl_fire) begin
-        rel_valid_q    <= 1'b1;
-        rel_q          <= '0;
-        rel_q.kind     <= (l1_q[answer_line] == LineM) ? ReleaseData : ReleaseAck;
-        rel_q.line     <= rsp_i.rcl.line;
-        rel_q.dirty    <= l1_q[answer_line] == LineM;
-        rel_q.data     <= (l1_q[answer_line] == LineM) ? line_data_t'(data_q[answer_line]) : '0;
-        if (rsp_i.rcl.kind == RecallInvalidate) l1_q[answer_line] <= LineI;
-        else if (rsp_i.rcl.kind == RecallShare && l1_q[answer_line] != LineI) begin
-          l1_q[answer_line] <= LineS;
+      // Recalls, answered from the L1 as it stands, and evictions
+      begin
+        core_release_t [1:0] queue;
+        logic [1:0] count;
+        queue = rel_q;
+        count = rel_count_q;
+        if (rel_fire) begin
+          queue[0] = queue[1];
+          count    = count - 1'b1;
         end
-      end else if (evict_ok) begin
-        rel_valid_q <= 1'b1;
-        rel_q       <= '0;
-        rel_q.kind  <= (l1_q[evict_line_i] == LineM) ? ReleaseWriteBack : ReleaseEvict;
-        rel_q.line  <= line_i[evict_line_i];
-        rel_q.dirty <= l1_q[evict_line_i] == LineM;
-        rel_q.data  <= (l1_q[evict_line_i] == LineM) ? line_data_t'(data_q[evict_line_i]) : '0;
-        l1_q[evict_line_i] <= LineI;
+        if (rcl_fire) begin
+          queue[count]       = '0;
+          queue[count].kind  = (l1_q[answer_line] == LineM) ? ReleaseData : ReleaseAck;
+          queue[count].line  = rsp_i.rcl.line;
+          queue[count].dirty = l1_q[answer_line] == LineM;
+          queue[count].data  = (l1_q[answer_line] == LineM) ? line_data_t'(data_q[answer_line]) : '0;
+          count              = count + 1'b1;
+          if (rsp_i.rcl.kind == RecallInvalidate) l1_q[answer_line] <= LineI;
+          else if (rsp_i.rcl.kind == RecallShare && l1_q[answer_line] != LineI) begin
+            l1_q[answer_line] <= LineS;
+          end
+        end else if (evict_ok) begin
+          queue[count]       = '0;
+          queue[count].kind  = (l1_q[evict_line_i] == LineM) ? ReleaseWriteBack : ReleaseEvict;
+          queue[count].line  = line_i[evict_line_i];
+          queue[count].dirty = l1_q[evict_line_i] == LineM;
+          queue[count].data  = (l1_q[evict_line_i] == LineM) ? line_data_t'(data_q[evict_line_i]) : '0;
+          count              = count + 1'b1;
+          l1_q[evict_line_i] <= LineI;
+        end
+        rel_q       <= queue;
+        rel_count_q <= count;
       end
     end
   end

@@ -12,7 +12,8 @@ module lnc_cluster_formal_memory #(
     output lnc_pkg::axi_rsp_t         rsp_o,
     // Free choices of the solver
     input  logic                      accept_i,
-    input  logic                      answer_i
+    input  logic                      answer_i,
+    input  logic [1:0][DataBits-1:0]  contents_i
 );
 
   import lnc_pkg::*;
@@ -35,7 +36,7 @@ module lnc_cluster_formal_memory #(
   logic [7:0] len_q;
   logic [StallWidth-1:0] wait_q;
 
-  // Contents survive reset, as a memory does
+  // Contents are unknown at reset: the lines take a free value
   value_t [1:0]           line_data_q;
   logic [StateBits-1:0]   state_bits_q;
 
@@ -112,7 +113,9 @@ module lnc_cluster_formal_memory #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (w_fire && req_i.w.strb[0]) begin
+    if (!rst_ni) begin
+      line_data_q <= contents_i;
+    end else if (w_fire && req_i.w.strb[0]) begin
       for (int unsigned l = 0; l < 2; l++) begin
         if (beat_addr == addr_t'(line_i[l]) << LineOffsetWidth) begin
           line_data_q[l] <= value_t'(req_i.w.data);

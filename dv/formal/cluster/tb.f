@@ -1,0 +1,9 @@
+-F ../../../rtl/cluster.f
++incdir+.
+lnc_cluster_formal_dut.sv
+lnc_cluster_checks.sv
+lnc_cluster_formal_core.sv
+lnc_cluster_formal_memory.sv
+lnc_cluster_formal_dma.sv
+lnc_cluster_formal.sv
+lnc_cluster_formal_tb.sv
