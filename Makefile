@@ -38,7 +38,7 @@ test-sim:
 # The cluster benches take several minutes in Verilator, so CI runs them in
 # the simulator only and test-verilator-all adds them
 test-verilator:
-	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-units tb $(if $(UNITS),--units $(UNITS))
+	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-units tb formal/cluster $(if $(UNITS),--units $(UNITS))
 
 test-verilator-all:
 	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))

@@ -1,4 +1,5 @@
 // Protocol invariants of the cluster, seen at its ports, ring links and dual tags
+
 // Longest wait of a core request, in cycles: the attempts up to the retry
 // limit, the other requesters' grants, the escalated reissues and the fill,
 // once for every round of MSHRs that the core's requests can fill
@@ -19,8 +20,7 @@ module lnc_cluster_checks #(
     parameter int unsigned DataBits = lnc_pkg::LineWidth,
     // Requests a core keeps in flight at most
     parameter int unsigned Outstanding = 1 << lnc_pkg::CoreIdWidth,
-    // Cycles a core request may stay unanswered, from the retry escalation
-    // bound (see the README)
+    // Cycles a core request may stay unanswered, from the retry escalation bound
     parameter int unsigned ResponseBound = response_bound(Cfg, Outstanding),
     localparam int unsigned Nodes = Cfg.num_nodes,
     localparam int unsigned Stops = lnc_pkg::num_stops(Cfg),
