@@ -15,17 +15,22 @@ slots_bmc: mode bmc
 slots_bmc: depth 40
 probes: mode bmc
 probes: depth 120
+probes: timeout 3600
 blocks: mode bmc
 blocks: depth 120
+blocks: timeout 3600
 owner: mode bmc
 owner: depth 120
+owner: timeout 3600
 data: mode bmc
 data: depth 120
+data: timeout 3600
 progress: mode bmc
 progress: depth 800
 progress: timeout 3600
 cover: mode cover
 cover: depth 100
+cover: timeout 3600
 
 [engines]
 slots: smtbmc bitwuzla
