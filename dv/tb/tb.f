@@ -17,3 +17,4 @@ lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv
 tb_cluster_full.sv
+-F ../formal/cluster/sim.f
