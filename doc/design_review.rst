@@ -262,3 +262,117 @@ pipeline, snoop-side flow control and the block-slot grant).
      - Block slots have their own round-robin grant, requested after one
        loop of waiting, and the fill timeout lies above its bound.
      - ``dir_a5_owner_reply_behind_home_stream``
+   * - A6
+     - Notices are about 0.31 per miss and travel about 13 stages, so with
+       the block slots binding the probe-slot utilization of the throughput
+       workload is about 74 to 75%, below the 80% target.
+     - medium
+     - Budget corrected. The target and workload stay as defined, and the
+       throughput test reports block-slot occupancy on the links leaving the
+       homes beside the utilization, so a miss can be traced to its cause.
+     - ``throughput`` (listed as a known issue)
+   * - E1
+     - A sharer invalidation commits and decrements its presence-filter
+       counter, but waits in the snoop unit's command queue. The L2 picks
+       the same line as a victim from tags that are still stale and hands
+       over an eviction, which decrements the counter a second time.
+     - high
+     - Commands reach the L2 four cycles after the probe with no queue, and
+       the L2 drops an eviction whose victim a snoop command has taken.
+     - ``random_mixed_formal`` in Verilator from random state
+   * - E2
+     - The snoop unit acked an ``Upgrade`` that it saw as a node owner in E
+       or M, where the specification says a node owner nacks it and counts a
+       protocol error.
+     - medium
+     - Nack and count the protocol error.
+     - ``node_snoop/upgrade_node_owner``
+   * - E3
+     - Two functions of the snoop half read module variables directly, so
+       synthesis warned that simulation and netlist could differ.
+     - medium
+     - Windows and escalation records moved to a module of plain logic.
+     - the elaboration check of ``lnc_node_snoop``
+   * - E4
+     - The request engine issued the lowest free MSHR first, and the old L2
+       table picked the lowest core id, so requests of high core ids waited
+       over 20,000 cycles in the snoop-filter workload.
+     - medium
+     - Round robin among MSHRs for probes, fills and notices, and among core
+       ids in the L2.
+     - ``node_req/fair_issue``, the wait-bound check of every top-level test
+   * - E5
+     - A core's ``CleanLine`` of an M line wrote the line back without a
+       transfer window, so a probe passing meanwhile found neither the node
+       nor the home answering.
+     - high
+     - The clean opens a held window like any ownership transfer.
+     - ``node_snoop/clean_hand_over_window``
+   * - E6
+     - Rule 10 (no request of a node's own inside its transfer window for the
+       line) was specified but not wired between the snoop unit and the
+       request engine.
+     - high
+     - The snoop unit reports its windows per MSHR, and the request engine
+       holds such a request.
+     - ``node_snoop/own_request_in_window``, ``node_req/window_hold``,
+       ``dma_coherence``
+   * - E7
+     - A core evicts a clean line, and before the release is taken it asks
+       for the same line with ``ReadUnique``. The late release clears the
+       node's record of the new M copy, and a later read is served from the
+       L2's older data.
+     - high
+     - The core port orders a request behind a queued release of its line
+       (core port specification), and the core model keeps the rule.
+     - ``snoop_filter``
+   * - E8
+     - The I/O bridge's own testbench judged the bridge against a home model
+       without a transfer window, against an estimate of window nacks, and
+       against a memory image that ignored what a reset loses.
+     - low
+     - The bench's home keeps its window, every nack is classed by rules 4,
+       5 and 9, and a reset loses only messages on the ring.
+     - ``io_bridge/mixed``, ``io_bridge/small_table``,
+       ``io_bridge/transient_owner``, ``io_bridge/reset_mid_burst``,
+       ``io_bridge/small_reset``
+   * - E9
+     - From a random start the synchronized reset can be low without a
+       falling edge, so the port reset checks of the memory port and the
+       bridge fired at the first clock edge.
+     - low
+     - The checks skip the first clock edge of a simulation.
+     - ``smoke`` in Verilator from random state (outside CI)
+   * - P1
+     - A core that never takes its E fill keeps its node nacking under rule
+       5, and another requester passes the reissue bound.
+     - medium
+     - The core takes every response without waiting for its own requests
+       (core port specification).
+     - make model (ring protocol model)
+   * - P2
+     - If rule 5 ended when the L2 installs the line, a probe could take the
+       line before the core has it.
+     - high
+     - Rule 5 ends when the core accepts the fill or grant.
+     - make model, ``dir_a3_fill_held_behind_recall``
+   * - P3
+     - An owner that nacks an escalated probe for lack of reply room costs
+       one reissue beyond the bound.
+     - medium
+     - An escalated probe is never nacked for room, and the L2 keeps one
+       parked-reply place of each parity for it.
+     - make model, ``node_snoop`` escalation cases
+   * - P4
+     - A reservation window that also nacks escalated probes breaks the
+       reissue bound.
+     - medium
+     - Escalated probes are never nacked for a reservation and clear it.
+     - make model, ``node_amo`` reservation cases
+   * - P5
+     - Unless the reservation is cleared when the owner drops to S, it
+       outlives ownership and a later SC succeeds without it.
+     - high
+     - Every snoop command that takes the line or its write permission
+       clears the reservation.
+     - make model, ``sc_fail_intervening_store``
