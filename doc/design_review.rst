@@ -6,8 +6,10 @@ by working concrete cases through its rules, and the ring protocol was then
 model-checked, which found further faults. Each row gives the failing case,
 its severity, the fix and the test or run that covers it; rows R are from
 the review of the plan, D from a second review, M from the protocol model,
-and A from the review of the changed architecture (the core-side L2
-pipeline, snoop-side flow control and the block-slot grant).
+A from the review of the changed architecture (the core-side L2 pipeline,
+snoop-side flow control and the block-slot grant), E from a review of the
+landed design and its tests, and P from the protocol model after those
+changes.
 
 .. list-table::
    :header-rows: 1
