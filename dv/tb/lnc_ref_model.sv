@@ -383,7 +383,7 @@ package lnc_ref_model_pkg;
         foreach (entry.candidates[k]) entry.observers[i].add(entry.candidates[k].value);
       end
       for (int c = 0; c < MaxNodes; c++) begin
-        if (entry.state[c] == LineS && !entry.has_value(entry.copy[c])) begin
+        if (!entry.unknown && entry.state[c] == LineS && !entry.has_value(entry.copy[c])) begin
           set_due(entry, c, "its S copy was superseded by a later write");
         end
         if (entry.owner == c && !entry.condemned[c] && !entry.owner_alive()) begin
@@ -722,7 +722,10 @@ package lnc_ref_model_pkg;
         CoreReadShared, CoreReadUnique, CoreUpgrade: begin
           line_data_t data;
           data = (response.kind == RspGrant) ? held_copy : response.data;
-          if (op == CoreUpgrade && response.kind == RspGrant && entry.state[core] != LineS) begin
+          // The model stops following the fills and stores of an unknown
+          // line, and with them its holders
+          if (op == CoreUpgrade && response.kind == RspGrant && !entry.unknown &&
+              entry.state[core] != LineS) begin
             violation($sformatf(
                       "%s granted without data while the core holds the line %s",
                       ticket.what,

@@ -400,6 +400,30 @@ module tb_selftest_ref_model;
         model.core_load_hit(1, LineBase, 8, after_x);
         return "";
       end
+      40: begin
+        name = "a sharer's Upgrade is granted after an error made the line unknown";
+        model.allow_error_responses = 1'b1;
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(5);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        fill(0, 1, CoreReadShared, LineS, initial_a);
+        model.core_request(0, request(CoreUpgrade, 2, LineBase));
+        wait_cycles(3);
+        model.core_response(0, response(2, RspGrant, LineM), initial_a);
+        return "";
+      end
+      41: begin
+        name = "an owner of an unknown line keeps its own stores through a RecallShare";
+        model.allow_error_responses = 1'b1;
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(5);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        fill(0, 1, CoreReadUnique, LineM, initial_a);
+        store(0, 0, 64'h1111_2222_3333_4444);
+        model.core_lose(0, line_a, LineS, after_x);
+        wait_cycles(model.recall_grace + 200);
+        return "";
+      end
       default: begin
         name = "";
         return "";
