@@ -761,7 +761,10 @@ package lnc_ref_model_pkg;
           end
         end
         CoreLoadReserved: begin
-          check_load(entry, ticket.observer, response.data, size_mask(
+          if (!response_sign_ok(response.data, ticket.request.double_word))
+            violation({ticket.what, " returned a word that is not sign-extended"});
+          check_load(entry, ticket.observer, place_word(offset_of(ticket.request.addr),
+                     ticket.request.double_word ? 8 : 4, response.data[63:0]), size_mask(
                      offset_of(ticket.request.addr), ticket.request.double_word ? 8 : 4),
                      ticket.what);
           unwatch(entry, ticket.observer);
@@ -772,6 +775,8 @@ package lnc_ref_model_pkg;
         CoreAmo: begin
           logic [63:0] old;
           old = response_word(response.data, ticket.request.addr, ticket.request.double_word);
+          if (!response_sign_ok(response.data, ticket.request.double_word))
+            violation({ticket.what, " returned a word that is not sign-extended"});
           loads_checked++;
           if (ticket.slot >= 0) begin
             resolve(entry, ticket.slot, 1'b1, 1'b1, old, $sformatf(

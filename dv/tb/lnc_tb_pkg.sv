@@ -131,12 +131,18 @@ package lnc_tb_pkg;
     return result;
   endfunction
 
-  // AMO old values, LR values and SC data travel in the line's own byte
-  // lanes at the access's offset. This one function is the place to
-  // change if the port's definition moves them.
+  // AMO old values, LR values and SC results travel in data[63:0], sign-extended
+  // for word operations; a word is compared on its low half and the upper
+  // half is checked separately by response_sign_ok
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [63:0] response_word(line_data_t data, addr_t addr, bit double_word);
-    return take_word(data, offset_of(addr), double_word ? 8 : 4);
+    return double_word ? data[63:0] : {32'h0, data[31:0]};
   endfunction
+
+  function automatic bit response_sign_ok(line_data_t data, bit double_word);
+    return double_word || data[63:32] == {32{data[31]}};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic [63:0] request_word(logic [63:0] data, bit double_word);
     return double_word ? data : {32'h0, data[31:0]};

@@ -305,8 +305,9 @@ module lnc_tb_ideal_cluster #(
       respond(node, value);
       return;
     end
-    value.data = lines[line];
     old = take_word(lines[line], offset, size);
+    value.data = '0;
+    value.data[63:0] = request.double_word ? old : {{32{old[31]}}, old[31:0]};
     case (request.op)
       CoreAmo: begin
         lines[line] = merge_bytes(lines[line], place_word(offset, size, amo_result(
@@ -321,6 +322,8 @@ module lnc_tb_ideal_cluster #(
       end
       default: begin
         value.sc_fail = !(reserved[node] && reserved_line[node] == line) && fault != 4;
+        value.data = '0;
+        value.data[0] = value.sc_fail;
         if (!value.sc_fail) begin
           lines[line] = merge_bytes(lines[line], place_word(offset, size, request.data), size_mask(offset, size));
           dirty[line] = 1'b1;
