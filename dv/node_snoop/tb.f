@@ -5,5 +5,7 @@
 ../../rtl/node/lnc_node_snoop_windows.sv
 ../../rtl/node/lnc_node_snoop_half.sv
 ../../rtl/node/lnc_node_snoop.sv
+../../rtl/node/lnc_l2_recall.sv
 tb_lnc_node_snoop_ref.sv
 tb_lnc_node_snoop.sv
+tb_lnc_l2_recall_room.sv

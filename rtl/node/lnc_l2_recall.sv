@@ -2,13 +2,15 @@
 // live in a few entries until the L1 answers, and an invalidation that finds
 // no free entry leaves only its mark in the tags and a bit per set, from
 // which a scan pass fetches it later. Owner replies take a slot in command
-// order and leave in that order once their data is in. Marks made by probes
+// order and leave in that order once their data is in. Two of the reply
+// places are held back, one per line parity, for escalated probes, which the
+// snoop unit never nacks for lack of room. Marks made by probes
 // are counted per epoch, and a fill passes only once every mark older than it
 // is answered.
 module lnc_l2_recall #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned RecallEntries = 4,
-    parameter int unsigned ReplyEntries = 2,
+    parameter int unsigned ReplyEntries = 4,
     localparam int unsigned Sets = Cfg.l2_sets,
     localparam int unsigned Ways = Cfg.l2_ways,
     localparam int unsigned SetWidth = $clog2(Sets),
@@ -102,6 +104,8 @@ module lnc_l2_recall #(
   import lnc_node_pkg::*;
 
   localparam int unsigned CountWidth = $clog2(Sets * Ways + 1) + 1;
+  localparam int unsigned ReservedEntries = 2;
+  localparam int unsigned NormalEntries = ReplyEntries - ReservedEntries;
   localparam int unsigned QuietCycles = 6;
 
   typedef logic [SetWidth-1:0] set_t;
@@ -124,6 +128,7 @@ module lnc_l2_recall #(
   logic         [ ReplyEntries-1:0] slot_park_q;
   logic         [ ReplyEntries-1:0] slot_sent_q;
   logic         [ ReplyEntries-1:0] slot_epoch_q;
+  logic         [ ReplyEntries-1:0] slot_reserved_q;
   logic         [ ReplyEntries-1:0] slot_counted_q;
   logic         [ ReplyEntries-1:0] slot_inval_q;
   logic         [ ReplyEntries-1:0] slot_piggy_q;
@@ -271,25 +276,42 @@ module lnc_l2_recall #(
   assign line_has_entry = |answer_entry;
   assign adopt = adoptable != '0 && (mark_valid_i || (reply_alloc_i && reply_park_i));
 
-  // Owner-reply bookkeeping
+  // Owner-reply places
   logic [$clog2(ReplyEntries+1)-1:0] slot_count;
+  logic [$clog2(ReplyEntries+1)-1:0] normal_count;
+  logic [1:0] reserved_used;
   logic reply_out;
 
   always_comb begin
     slot_count = '0;
+    normal_count = '0;
+    reserved_used = '0;
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       slot_count = slot_count + $bits(slot_count)'(slot_valid_q[slot]);
+      if (slot_valid_q[slot] && !slot_reserved_q[slot]) begin
+        normal_count = normal_count + $bits(normal_count)'(1);
+      end
+      if (slot_valid_q[slot] && slot_reserved_q[slot]) begin
+        reserved_used[line_parity(slot_line_q[slot])] = 1'b1;
+      end
     end
   end
 
   assign reply_tail_o = slot_tail_q;
-  // Room for one more command beyond those already taken and on their way
-  logic [$clog2(ReplyEntries+1)-1:0] slot_free;
-  logic slot_next;
 
-  assign slot_free = $bits(slot_free)'(ReplyEntries) - slot_count;
+  // The room promised covers the normal places only, and counts every
+  // command on its way as taking one. A reply that finds them full can only
+  // be escalated, so it takes the reserved place of its line's parity.
+  logic [$clog2(ReplyEntries+1)-1:0] normal_free;
+  logic slot_next;
+  logic take_reserved;
+  logic reply_parity;
+
+  assign normal_free = $bits(normal_free)'(NormalEntries) - normal_count;
   assign slot_next = !slot_valid_q[slot_tail_q];
-  assign reply_room_o = 32'(slot_free) > 32'(reply_coming_i[0]) + 32'(reply_coming_i[1]);
+  assign reply_parity = line_parity(reply_line_i);
+  assign take_reserved = normal_free == '0;
+  assign reply_room_o = 32'(normal_free) > 32'(reply_coming_i[0]) + 32'(reply_coming_i[1]);
   assign snoop_data_valid_o = slot_valid_q[slot_head_q] && slot_ready_q[slot_head_q];
   assign snoop_data_o = '{
           line: slot_line_q[slot_head_q],
@@ -431,12 +453,13 @@ module lnc_l2_recall #(
     if (!rst_ni) begin
       slot_valid_q <= '0;
       slot_inval_q <= '0;
-      slot_park_q  <= '0;
+      slot_park_q <= '0;
       slot_piggy_q <= '0;
-      slot_sent_q  <= '0;
+      slot_sent_q <= '0;
       slot_ready_q <= '0;
-      slot_head_q  <= '0;
-      slot_tail_q  <= '0;
+      slot_head_q <= '0;
+      slot_tail_q <= '0;
+      slot_reserved_q <= '0;
     end else begin
       if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
       if (answer_valid_i) begin
@@ -464,6 +487,7 @@ module lnc_l2_recall #(
         slot_piggy_q[slot_tail_q] <= adoptable != '0;
         slot_ready_q[slot_tail_q] <= 1'b0;
         slot_epoch_q[slot_tail_q] <= epoch_q_cur;
+        slot_reserved_q[slot_tail_q] <= take_reserved;
         slot_counted_q[slot_tail_q] <= reply_park_i && adoptable == '0;
         slot_tail_q <= (slot_tail_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_tail_q + 1'b1;
       end
@@ -601,6 +625,8 @@ module lnc_l2_recall #(
   initial begin
     assert (RecallEntries >= 2 && (1 << EntryWidth) == RecallEntries)
     else $fatal(1, "lnc_l2_recall: recall entries must be a power of two, at least two");
+    assert (ReplyEntries > ReservedEntries && (1 << SlotWidth) >= ReplyEntries)
+    else $fatal(1, "lnc_l2_recall: reply entries must leave a normal place beside the reserved");
   end
 
   // Handshakes held until taken
@@ -623,7 +649,8 @@ module lnc_l2_recall #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (recall_valid_i || found_valid_i) |-> free_any)
   else $error("lnc_l2_recall: recall entry allocated with none free");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_alloc_i |-> slot_next)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_alloc_i |-> slot_next && !(take_reserved && reserved_used[reply_parity]))
   else $error("lnc_l2_recall: owner reply with no slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_fill_valid_i |-> slot_valid_q[reply_fill_slot_i] &&
