@@ -47,6 +47,7 @@ module tb_lnc_node_snoop;
   line_data_t block_send_data;
   logic sent_valid;
   line_addr_t sent_line;
+  logic sent_owner;
   logic windows_closed;
   node_events_t events;
 
@@ -161,13 +162,19 @@ module tb_lnc_node_snoop;
   } data_return_t;
   data_return_t data_returns[$];
 
+  // The node stages one of the unit's blocks at a time, and the L2's
+  // write-backs and notices of a line wait behind a staged block of it
   typedef struct {
     int at;
     line_addr_t line;
     msg_e msg;
+    bit owner;
   } sent_t;
   sent_t sent_queue[$];
   sent_t pass_queue[$];
+  sent_t stage;
+  bit stage_valid = 1'b0;
+  int insert_delay = -1;
 
   // Directed script
   probe_t script_probe[int];
@@ -234,6 +241,7 @@ module tb_lnc_node_snoop;
     data_returns.delete();
     sent_queue.delete();
     pass_queue.delete();
+    stage_valid = 1'b0;
     expected_lock[0].delete();
     expected_lock[1].delete();
     data_cmd_commit = -10;
@@ -305,8 +313,9 @@ module tb_lnc_node_snoop;
     check(events.bank_read == (expect_bank_read.exists(n) && expect_bank_read[n]), $sformatf(
           "bank_read event %0b", events.bank_read));
 
-    // Ownership messages inserted or coming round
-    if (sent_valid && window_live(sent_line, n)) begin
+    // Ownership messages inserted or coming round. A data reply without
+    // update_home carries no ownership and leaves the window alone.
+    if (sent_valid && sent_owner && window_live(sent_line, n)) begin
       window_held[sent_line]  = 1'b0;
       window_until[sent_line] = n + WindowCycles;
     end
@@ -506,7 +515,8 @@ module tb_lnc_node_snoop;
             window_until[dir_update.line] = n + WindowCycles;
             window_held[dir_update.line]  = 1'b1;
             sent_queue.push_back('{n + 2 + $urandom_range(0, 40), dir_update.line,
-                                 dir_update.state == LineM ? MsgWriteBack : MsgEvictNotice});
+                                 dir_update.state == LineM ? MsgWriteBack : MsgEvictNotice,
+                                 1'b1});
           end
           ref_state.delete(dir_update.line);
           count_update(dir_update.line, -1, n + 2);
@@ -519,7 +529,8 @@ module tb_lnc_node_snoop;
             ref_dirty[dir_update.line] = 1'b0;
             window_until[dir_update.line] = n + WindowCycles;
             window_held[dir_update.line] = 1'b1;
-            sent_queue.push_back('{n + 2 + $urandom_range(0, 40), dir_update.line, MsgWriteBack});
+            sent_queue.push_back('{n + 2 + $urandom_range(0, 40), dir_update.line, MsgWriteBack,
+                                 1'b1});
           end
         end
       endcase
@@ -603,9 +614,10 @@ module tb_lnc_node_snoop;
         if (msg != MsgEvictNotice) check(block_send_data == data_of(block.line), "reply data");
         reply_used--;
         covered_blocks++;
-        if (window_until.exists(block.line) && window_held[block.line]) begin
-          sent_queue.push_back('{n + 1 + $urandom_range(0, 30), block.line, msg});
-        end
+        check(!stage_valid, "block sent while the node stages another");
+        stage = '{n + 1 + (insert_delay >= 0 ? insert_delay : $urandom_range(0, 30)), block.line,
+                  msg, msg != MsgDataReply || block.update_home};
+        stage_valid = 1'b1;
       end
     end
 
@@ -636,6 +648,7 @@ module tb_lnc_node_snoop;
 
   // Stimulus for cycle n+1
   task automatic drive_next();
+    bit stage_busy;
     int next;
     int phase;
     stop_view_t slot;
@@ -674,7 +687,7 @@ module tb_lnc_node_snoop;
         slot.hdr.msg = pass.msg;
         slot.hdr.line = pass.line;
         slot.hdr.source = StopId;
-        slot.hdr.update_home = pass.msg == MsgDataReply;
+        slot.hdr.update_home = pass.msg == MsgDataReply && pass.owner;
       end
       if ($urandom_range(0, 199) == 0) slot.valid = 1'b0;
     end else begin
@@ -693,21 +706,37 @@ module tb_lnc_node_snoop;
     view <= slot;
 
     // Inserts reported by the node's ring port
+    // A block is taken only from the cycle after the staged one is inserted
+    stage_busy = stage_valid;
     sent_valid <= 1'b0;
-    if (sent_queue.size() != 0 && sent_queue[0].at <= next) begin
+    sent_owner <= 1'b0;
+    begin
       sent_t sent;
-      sent = sent_queue.pop_front();
-      sent_valid <= 1'b1;
-      sent_line  <= sent.line;
-      if (sent.msg != MsgEvictNotice && $urandom_range(0, 1)) begin
-        pass_queue.push_back('{next + 24, sent.line, sent.msg});
+      bit insert;
+      insert = 1'b0;
+      if (stage_valid && stage.at <= next) begin
+        sent = stage;
+        stage_valid = 1'b0;
+        insert = 1'b1;
+      end else if (sent_queue.size() != 0 && sent_queue[0].at <= next &&
+                   !(stage_valid && stage.line == sent_queue[0].line)) begin
+        sent = sent_queue.pop_front();
+        insert = 1'b1;
+      end
+      if (insert) begin
+        sent_valid <= 1'b1;
+        sent_line  <= sent.line;
+        sent_owner <= sent.owner;
+        if (sent.msg != MsgEvictNotice && $urandom_range(0, 1)) begin
+          pass_queue.push_back('{next + 24, sent.line, sent.msg, sent.owner});
+        end
       end
     end
 
     // L2 side
     snoop_cmd_ready  <= 1'b1;
     if (random_traffic && $urandom_range(0, 15) == 0) reply_room <= $urandom_range(0, 2) != 0;
-    block_send_ready <= random_traffic ? $urandom_range(0, 99) < 60 : 1'b1;
+    block_send_ready <= !stage_busy && (random_traffic ? $urandom_range(0, 99) < 60 : 1'b1);
     snoop_data_valid <= 1'b0;
     if (data_returns.size() != 0 && data_returns[0].at <= next) begin
       snoop_data_valid <= 1'b1;
@@ -807,7 +836,7 @@ module tb_lnc_node_snoop;
       seen_protocol_error[n] = events.bad_response;
       seen_closed[n] = windows_closed;
       seen_hold[n] = mshr_window[3];
-      if (sent_valid) sent_cycle = n;
+      if (sent_valid && sent_owner) sent_cycle = n;
       seen_resv_nack[n] = events.resv_nack;
       if (invalidation_valid) begin
         hold_cycle = n;
@@ -1228,6 +1257,28 @@ module tb_lnc_node_snoop;
         named(seen_write[t+6] && seen_resp[t+6] == AckData, "escalated probe acked with data");
         named(cmd_cycle(SnoopShare, a) == t + 7, "share offered at t+7");
       end
+      "read_once_ahead_of_owner_reply": begin
+        // A ReadOnce reply leaves ahead of the ReadShared reply that carries
+        // ownership, and each waits 40 cycles for its slot. The window stays
+        // held until the second one is inserted, so a ReadUnique that comes
+        // a loop after the first insert is still nacked.
+        install(a, 2, LineE);
+        insert_delay = 40;
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadOnce, a, 4'd6);
+        put_probe(t + 3, MsgReadShared, a, 4'd7);
+        put_probe(t + 81, MsgReadUnique, a, 4'd8);
+        wait_until(t + 88);
+        named(seen_write[t+3] && seen_resp[t+3] == AckData, "ReadOnce acked with data");
+        named(seen_write[t+6] && seen_resp[t+6] == AckData, "ReadShared acked with data");
+        named(seen_write[t+84] && seen_resp[t+84] == Nack,
+              "ReadUnique nacked while the owner reply waits");
+        wait_until(t + 170);
+        named(sent_cycle > t + 84, "owner reply inserted after the ReadUnique passed");
+        named(!seen_closed[sent_cycle+WindowCycles-2], "window open a loop after the insert");
+        named(seen_closed[sent_cycle+WindowCycles+2], "window closed after that loop");
+        named(ref_state[a] == LineS, "A kept in S");
+      end
       default: $fatal(1, "unknown case %s", case_name);
     endcase
   endtask
@@ -1264,6 +1315,7 @@ module tb_lnc_node_snoop;
     block_send_ready = 1'b1;
     sent_valid = 1'b0;
     sent_line = '0;
+    sent_owner = 1'b0;
     for (int half = 0; half < 2; half++) begin
       for (int index = 0; index < 6; index++) begin
         // Four lines share set 3 and two hashes, two sit in set 12

@@ -3,7 +3,8 @@
 // apart, so their commits never share a cycle. Each half offers its
 // core-side command to the L2 the cycle after its commit, and the L2 takes
 // it at once. Owner replies wait in a small in-order buffer until the L2
-// returns their data, then leave through the block send channel.
+// returns their data, then leave through the block send channel. Only the
+// node's inserts of ownership messages reach the halves' transfer windows.
 module lnc_node_snoop #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -121,6 +122,7 @@ module lnc_node_snoop #(
   logic [NumHalves-1:0] protocol_error;
   logic reply_free;
   logic reply_free_escalated;
+  logic sent_owner;
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_halves
     // The L2 shows a command in reply_room_i from the cycle after it takes
@@ -163,7 +165,7 @@ module lnc_node_snoop #(
         .dir_update_valid_i    (dir_update_valid[half]),
         .dir_update_ready_o    (dir_update_ready[half]),
         .dir_update_i          (dir_update_i),
-        .sent_valid_i          (sent_valid_i),
+        .sent_valid_i          (sent_owner),
         .sent_line_i           (sent_line_i),
         .cmd_valid_o           (cmd_valid[half]),
         .cmd_o                 (cmd[half]),
@@ -281,6 +283,37 @@ module lnc_node_snoop #(
 
   assign block_send_data_o = snoop_data_i.data;
 
+  // Replies that carry no ownership
+  // The node reports every insert by line only. A data reply without
+  // update_home (ReadOnce, ReadUnique) must not restart or release the
+  // line's window, so we remember the one we handed over and skip its
+  // insert. The node stages one block at a time, so the next insert of that
+  // line is this reply or, if a notice of the line overtakes it, an earlier
+  // ownership message, which only makes the window longer.
+  logic plain_valid_q;
+  line_addr_t plain_line_q;
+  logic plain_out;
+  logic plain_sent;
+
+  assign plain_out = reply_out && block_send_o.hdr.msg == MsgDataReply &&
+      !block_send_o.hdr.update_home;
+  assign plain_sent = sent_valid_i && plain_valid_q && sent_line_i == plain_line_q;
+  assign sent_owner = sent_valid_i && !plain_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plain_valid_q <= 1'b0;
+    end else if (plain_out) begin
+      plain_valid_q <= 1'b1;
+    end else if (plain_sent) begin
+      plain_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (plain_out) plain_line_q <= reply_head.line;
+  end
+
   // Events
   always_comb begin
     events_o = '0;
@@ -344,6 +377,13 @@ module lnc_node_snoop #(
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_data_valid_i |-> reply_out_valid)
   else $error("lnc_node_snoop: reply data without a waiting reply");
+
+  // The node takes a new block only once the last one is inserted
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plain_out |-> !plain_valid_q)
+  else
+    $error(
+        "lnc_node_snoop: reply for line %h handed over before the last one left", reply_head.line
+    );
 
   // Handshakes hold their payload
   assert property (@(posedge clk_i) disable iff (!rst_ni)
