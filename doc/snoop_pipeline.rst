@@ -217,7 +217,19 @@ An escalated probe is never nacked for lack of room, as the protocol
 specification requires. The L2 keeps a place of each parity for its
 parked reply, so the decision ignores ``reply_room_i`` for it, and the
 reply buffer has one entry per half beyond ``ReplyEntries`` that only
-escalated probes may take. Only the two probe slots of the reserved frame
+escalated probes may take.
+
+On the L2 side the owner replies still leave in command order from one
+ring of four slots, and the reservation is kept by counting places. Two
+are normal places, and ``reply_room`` is high only while more of them are
+free than there are data commands on their way through the L2 pipeline.
+The other two are reserved, one for each line parity. A reply that finds
+both normal places taken when it is allocated can only be escalated,
+because every earlier command was counted against the normal places when
+its room was checked, so it takes the reserved place of its line's parity.
+An escalated reply that finds a normal place free takes that one, which
+leaves the reserved place for a later escalated reply. An assertion in
+the L2 checks that a reply sent to a reserved place always finds it free. Only the two probe slots of the reserved frame
 carry escalated probes, so one of each parity passes per loop. An
 escalated reply that still waits for a block slot when the next one of
 its parity arrives leaves that one nothing, and the owner nacks it, so
@@ -255,6 +267,21 @@ window on it is open, because nobody would answer the probe (rule 10).
 For example, a node that gives A to a reader keeps its window held until
 its data reply to the home is inserted, and an ``Upgrade`` that its core
 raises meanwhile waits in the MSHR until a loop after that insert.
+
+Only the insert of a message that carries ownership releases a held window
+or restarts its count. The node reports every insert with its line only,
+and a data reply without ``update_home`` (to a ``ReadOnce`` or a
+``ReadUnique``) carries no ownership. The snoop unit therefore remembers
+the line of the last such reply that it handed to the node and does not
+pass the next insert of that line to the windows. The node stages one
+block at a time, so that insert is the reply itself, unless a notice of the
+line overtook it. The window then runs from the reply's insert instead of
+the notice's, which only makes it longer. For example, node 1 holds A in
+E and acks a ``ReadOnce`` from the bridge and then a ``ReadShared`` from
+node 4. The ``ReadOnce`` reply is inserted first, and the window that the
+``ReadShared`` opened stays held until the reply with ``update_home``
+follows it, so a ``ReadUnique`` from node 6 that comes in between is
+nacked.
 
 The reservation of the atomics unit is a ``reservation_t`` level. While
 ``window`` is high the owner nacks every probe to ``line`` that is not
@@ -421,6 +448,11 @@ These rules were settled while the pipeline model was built.
   offer, and the L2 admits the command ahead of core requests of that cycle.
 - ``reply_room_i`` counts commands taken before the current cycle, and the
   decision also counts the other half's data command that is not in it yet.
+- ``reply_room_i`` covers the L2's two normal reply places, and an
+  escalated reply that finds them taken uses the reserved place of its
+  parity.
+- The insert of a data reply without ``update_home`` neither releases nor
+  restarts a transfer window.
 - The MSHR stays owning until ``fill_done``, which comes only when the core
   has taken the fill or grant.
 - The dual-tag state M covers an E line whose L1 copy is writable, so
