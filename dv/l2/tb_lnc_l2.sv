@@ -61,8 +61,11 @@ module tb_lnc_l2;
   logic [Mshrs-1:0] mshr_stale;
   snoop_lock_t [1:0] snoop_lock;
   logic reply_room;
-  logic resv_clear_valid;
-  line_addr_t resv_clear_line;
+  reservation_t reservation;
+  logic amo_done;
+  logic sc_success;
+  logic sc_failure;
+  rt_cfg_t rt_cfg;
   node_power_ctrl_t power;
   logic flushed;
   logic cold_done;
@@ -102,8 +105,11 @@ module tb_lnc_l2;
     .block_send_ready_i  (send_ready),
     .block_send_o        (send),
     .block_send_data_o   (send_data),
-    .resv_clear_valid_o  (resv_clear_valid),
-    .resv_clear_line_o   (resv_clear_line),
+    .reservation_o       (reservation),
+    .amo_done_o          (amo_done),
+    .sc_success_o        (sc_success),
+    .sc_failure_o        (sc_failure),
+    .rt_cfg_i            (rt_cfg),
     .power_i             (power),
     .flushed_o           (flushed),
     .cold_done_o         (cold_done),
@@ -113,6 +119,8 @@ module tb_lnc_l2;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  assign rt_cfg = '{retry_limit: 8, fill_timeout: 16'd4096, resv_window: 8'd8, filter_enable: 1'b1};
+
   // Settings
   int unsigned cycles_limit = 60000;
   int unsigned requests_target = 1500;
@@ -121,6 +129,8 @@ module tb_lnc_l2;
   int unsigned stale_rate = 0;
   int unsigned resets = 0;
   int unsigned rcl_stall = 0;
+  int unsigned amo_rate = 14;
+  bit amo_cover_check;
   int unsigned snoop_peak = 0;
   int unsigned lock_cycles = 0;
   int unsigned min_cycles = 0;
@@ -200,6 +210,33 @@ module tb_lnc_l2;
   longint unsigned cycle;
   longint unsigned last_progress;
 
+  // Atomics reference. The reservation is None, Valid, or Unknown when a
+  // probe took the line while the LR was outstanding. Only one LR or SC is
+  // outstanding at a time, so their order is the order of the responses.
+  typedef enum int {
+    ResvNone,
+    ResvValid,
+    ResvUnknown
+  } resv_model_e;
+  resv_model_e resv_model;
+  int resv_line;
+  logic lrsc_busy;
+  int lrsc_id;
+  logic lrsc_taken;
+  resv_model_e sc_resv_at_issue;
+  int sc_resv_line_at_issue;
+  logic resv_was_taken;
+  logic id_bad[Ids];
+  logic amo_pending[Lines];
+  line_data_t evicted_value[Lines];
+  line_data_t evicted_alternative[Lines];
+  line_data_t amo_pending_value[Lines];
+  int unsigned amo_cover[2][9][3];
+  int unsigned atomics_out;
+  int unsigned amo_count, lr_count, sc_ok_count, sc_fail_count, sc_fail_taken_count, bad_count;
+  int unsigned other_under_amo;
+  int unsigned amo_done_events, sc_success_events, sc_failure_events;
+
   function automatic line_data_t random_line();
     line_data_t value;
     for (int word = 0; word < LineWidth / 32; word++) value[word*32+:32] = $urandom;
@@ -209,6 +246,87 @@ module tb_lnc_l2;
   function automatic int index_of(line_addr_t line);
     return int'(line);
   endfunction
+
+  function automatic int amo_index(amo_op_e op);
+    unique case (op)
+      AmoAdd: return 0;
+      AmoSwap: return 1;
+      AmoXor: return 2;
+      AmoOr: return 3;
+      AmoAnd: return 4;
+      AmoMin: return 5;
+      AmoMax: return 6;
+      AmoMinu: return 7;
+      default: return 8;
+    endcase
+  endfunction
+
+  function automatic amo_op_e amo_of(int index);
+    amo_op_e ops[9] = '{AmoAdd, AmoSwap, AmoXor, AmoOr, AmoAnd, AmoMin, AmoMax, AmoMinu, AmoMaxu};
+    return ops[index];
+  endfunction
+
+  // RISC-V A semantics on the reference line; returns the value the core gets
+  function automatic logic [63:0] atomic_ref(core_request_t request, ref line_data_t line,
+                                             input logic store);
+    int position;
+    logic [63:0] loaded;
+    position = int'(request.addr[5:0]) * 8;
+    if (request.double_word) begin
+      longint a, b, n;
+      longint unsigned ua, ub;
+      a = line[position+:64];
+      b = request.data;
+      ua = a;
+      ub = b;
+      loaded = a;
+      unique case (request.amo)
+        AmoAdd: n = a + b;
+        AmoSwap: n = b;
+        AmoXor: n = a ^ b;
+        AmoOr: n = a | b;
+        AmoAnd: n = a & b;
+        AmoMin: n = (a < b) ? a : b;
+        AmoMax: n = (a > b) ? a : b;
+        AmoMinu: n = (ua < ub) ? a : b;
+        default: n = (ua > ub) ? a : b;
+      endcase
+      if (request.op == CoreStoreConditional) n = b;
+      if (store) line[position+:64] = n;
+    end else begin
+      int a, b, n;
+      int unsigned ua, ub;
+      a = line[position+:32];
+      b = request.data[31:0];
+      ua = a;
+      ub = b;
+      loaded = {{32{a[31]}}, a};
+      unique case (request.amo)
+        AmoAdd: n = a + b;
+        AmoSwap: n = b;
+        AmoXor: n = a ^ b;
+        AmoOr: n = a | b;
+        AmoAnd: n = a & b;
+        AmoMin: n = (a < b) ? a : b;
+        AmoMax: n = (a > b) ? a : b;
+        AmoMinu: n = (ua < ub) ? a : b;
+        default: n = (ua > ub) ? a : b;
+      endcase
+      if (request.op == CoreStoreConditional) n = b;
+      if (store) line[position+:32] = n;
+    end
+    return loaded;
+  endfunction
+
+  // A probe, eviction or loss of write permission took a line
+  task automatic line_taken(int line);
+    if (line != resv_line) return;
+    if (lrsc_busy) lrsc_taken = 1'b1;
+    if (resv_model != ResvNone && !(lrsc_busy && id_req[lrsc_id].op == CoreLoadReserved)) begin
+      resv_model = ResvNone;
+      resv_was_taken = 1'b1;
+    end
+  endtask
 
   task automatic fail(string message);
     errors++;
@@ -240,6 +358,14 @@ module tb_lnc_l2;
       dropped_at[line] = 0;
     end
     for (int id = 0; id < Ids; id++) id_busy[id] = 1'b0;
+    for (int id = 0; id < Ids; id++) id_bad[id] = 1'b0;
+    for (int line = 0; line < Lines; line++) amo_pending[line] = 1'b0;
+    resv_model = ResvNone;
+    resv_line = -1;
+    lrsc_busy = 1'b0;
+    lrsc_taken = 1'b0;
+    resv_was_taken = 1'b0;
+    atomics_out = 0;
     for (int id = 0; id < Ids; id++) id_mshr[id] = -1;
     for (int m = 0; m < Mshrs; m++) mshrs[m].valid = 1'b0;
     for (int m = 0; m < Mshrs; m++) fill_seen[m] = 1'b0;
@@ -285,24 +411,11 @@ module tb_lnc_l2;
     request.addr = addr_t'(line) << LineOffsetWidth;
     request.addr[5:3] = 3'($urandom);
     pick = $urandom_range(99);
-    if (pick < 45) begin
-      if (l1_state[line] != LineI) return;
-      request.op = CoreReadShared;
-      reads_out[line]++;
+    if (pick >= 100 - int'(amo_rate)) begin
+      if (!atomic_request(request, line)) return;
     end else begin
-      if (reads_out[line] != 0) return;
-      if (pick < 70) begin
-        if (l1_state[line] == LineM) return;
-        request.op = (l1_state[line] == LineS) ? CoreUpgrade : CoreReadUnique;
-      end else if (pick < 78) begin
-        request.op = CoreCleanLine;
-      end else if (pick < 86) begin
-        if (l1_state[line] != LineI) return;
-        request.op = CoreFlushLine;
-      end else begin
-        request.op = CoreAmo;
-      end
-      write_out[line] = 1'b1;
+      pick = pick * 86 / (100 - int'(amo_rate));
+      if (!plain_request(request, line, pick)) return;
     end
     id_busy[id] = 1'b1;
     id_req[id] = request;
@@ -310,6 +423,93 @@ module tb_lnc_l2;
     core_req.req <= request;
     issued++;
   endtask
+
+  function automatic logic plain_request(ref core_request_t request, input int line, int pick);
+    if (pick < 45) begin
+      if (l1_state[line] != LineI) return 1'b0;
+      request.op = CoreReadShared;
+      reads_out[line]++;
+    end else begin
+      if (reads_out[line] != 0) return 1'b0;
+      if (pick < 70) begin
+        if (l1_state[line] == LineM) return 1'b0;
+        request.op = (l1_state[line] == LineS) ? CoreUpgrade : CoreReadUnique;
+      end else if (pick < 78) begin
+        request.op = CoreCleanLine;
+      end else begin
+        if (l1_state[line] != LineI) return 1'b0;
+        request.op = CoreFlushLine;
+      end
+      write_out[line] = 1'b1;
+    end
+    id_bad[request.id] = 1'b0;
+    return 1'b1;
+  endfunction
+
+  // AMO, LR or SC, now and then with a misaligned or bad address
+  function automatic logic atomic_request(ref core_request_t request, input int line);
+    int kind;
+    int category;
+    kind = $urandom_range(99);
+    request.amo = amo_of($urandom_range(8));
+    request.double_word = $urandom_range(1);
+    request.data = {$urandom, $urandom};
+    request.addr[2] = request.double_word ? 1'b0 : 1'($urandom);
+    if (kind < 4) begin
+      request.op = core_op_e'($urandom_range(2) == 0 ? CoreAmo :
+                              ($urandom_range(1) ? CoreLoadReserved : CoreStoreConditional));
+      if (request.double_word) request.addr[2:0] = 3'($urandom_range(7, 1));
+      else request.addr[1:0] = 2'($urandom_range(3, 1));
+      id_bad[request.id] = 1'b1;
+      return 1'b1;
+    end
+    if (kind < 8) begin
+      request.op = CoreAmo;
+      // Outside memory, or in a home's state region
+      if (kind < 6) request.addr = addr_t'(64'h1_0000_0000 + 64'(line) * 64);
+      else request.addr = addr_t'(64'hFF00_0000 + 64'(line) * 64);
+      id_bad[request.id] = 1'b1;
+      return 1'b1;
+    end
+    if (kind < 65) begin
+      request.op = CoreAmo;
+    end else begin
+      if (lrsc_busy) return 1'b0;
+      if (kind < 82) begin
+        request.op = CoreLoadReserved;
+      end else begin
+        request.op = CoreStoreConditional;
+        // Mostly the reserved line, at any offset in it
+        if (resv_line >= 0 && $urandom_range(99) < 75) begin
+          line = resv_line;
+          request.addr[AddrWidth-1:LineOffsetWidth] = line_addr_t'(line);
+        end
+      end
+    end
+    if (write_out[line] || reads_out[line] != 0) return 1'b0;
+    write_out[line] = 1'b1;
+    id_bad[request.id] = 1'b0;
+    atomics_out++;
+    category = (dual_state[line] == LineI) ? 0 : (dual_state[line] == LineS) ? 1 : 2;
+    if (request.op == CoreAmo) begin
+      amo_cover[request.double_word][amo_index(request.amo)][category]++;
+      amo_pending[line] = 1'b1;
+      amo_pending_value[line] = latest[line];
+      void'(atomic_ref(request, amo_pending_value[line], 1'b1));
+    end else begin
+      lrsc_busy = 1'b1;
+      lrsc_id = int'(request.id);
+      lrsc_taken = 1'b0;
+      if (request.op == CoreStoreConditional) begin
+        sc_resv_at_issue = resv_model;
+        sc_resv_line_at_issue = resv_line;
+        amo_pending[line] = 1'b1;
+        amo_pending_value[line] = latest[line];
+        void'(atomic_ref(request, amo_pending_value[line], 1'b1));
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // Core response checks against the reference
   task automatic take_response(core_response_t rsp);
@@ -321,6 +521,18 @@ module tb_lnc_l2;
       fail($sformatf("response for idle id %0d", rsp.id));
       return;
     end
+    if (id_bad[rsp.id]) begin
+      id_busy[rsp.id] = 1'b0;
+      id_bad[rsp.id] = 1'b0;
+      responses++;
+      bad_count++;
+      last_progress = cycle;
+      if (rsp.kind != RspError)
+        fail($sformatf("atomic at bad address %h answered kind %0d", request.addr, rsp.kind));
+      return;
+    end
+    if (atomics_out != 0 && !(request.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}))
+      other_under_amo++;
     if (rcl_open[line] && rsp.kind inside {RspFill, RspGrant})
       fail($sformatf("response for line %0d delivered while its recall waits for an answer", line));
     if (lock_active && lock_line == line && cycle > lock_start + 5 &&
@@ -361,8 +573,56 @@ module tb_lnc_l2;
         if (rsp.kind != RspDone) fail($sformatf("maintenance of line %0d answered %0d", line, rsp.kind));
       end
       default: begin
+        logic [63:0] expected;
+        logic may_succeed;
+        logic may_fail;
         write_out[line] = 1'b0;
-        if (rsp.kind != RspError) fail("atomic not answered with an error");
+        amo_pending[line] = 1'b0;
+        atomics_out--;
+        if (rsp.kind != RspDone || rsp.state != LineI)
+          fail($sformatf("atomic %0d of line %0d answered kind %0d state %0d", request.op, line,
+                         rsp.kind, rsp.state));
+        unique case (request.op)
+          CoreAmo: begin
+            amo_count++;
+            expected = atomic_ref(request, latest[line], 1'b1);
+            if (rsp.data[63:0] != expected || rsp.sc_fail)
+              fail($sformatf("AMO %0d.%s on line %0d offset %0d returned %h, expected %h", request.amo,
+                             request.double_word ? "D" : "W", line, request.addr[5:0], rsp.data[63:0],
+                             expected));
+          end
+          CoreLoadReserved: begin
+            lr_count++;
+            expected = atomic_ref(request, latest[line], 1'b0);
+            if (rsp.data[63:0] != expected)
+              fail($sformatf("LR of line %0d returned %h, expected %h", line, rsp.data[63:0], expected));
+            resv_line = line;
+            resv_model = lrsc_taken ? ResvUnknown : ResvValid;
+            resv_was_taken = 1'b0;
+            lrsc_busy = 1'b0;
+          end
+          default: begin
+            // Succeeds with a live reservation on its line, fails without one,
+            // and may go either way when a probe took the line meanwhile
+            may_succeed = sc_resv_at_issue != ResvNone && sc_resv_line_at_issue == line;
+            may_fail = !(sc_resv_at_issue == ResvValid && sc_resv_line_at_issue == line) ||
+                lrsc_taken;
+            if (rsp.sc_fail) begin
+              sc_fail_count++;
+              if (resv_was_taken && sc_resv_line_at_issue == line) sc_fail_taken_count++;
+              if (!may_fail) fail($sformatf("SC of line %0d failed with a live reservation", line));
+              if (rsp.data[63:0] != 64'd1) fail("failed SC returned a value other than 1");
+            end else begin
+              sc_ok_count++;
+              if (!may_succeed) fail($sformatf("SC of line %0d succeeded without a reservation", line));
+              if (rsp.data[63:0] != 64'd0) fail("successful SC returned a value other than 0");
+              void'(atomic_ref(request, latest[line], 1'b1));
+            end
+            resv_model = ResvNone;
+            resv_was_taken = 1'b0;
+            lrsc_busy = 1'b0;
+          end
+        endcase
       end
     endcase
   endtask
@@ -533,6 +793,13 @@ module tb_lnc_l2;
       dir_update_t dir;
       dir = hs_dir_data;
       line = index_of(dir.line);
+      if (dir.op == DirEvict || dir.state inside {LineS, LineI}) begin
+        line_taken(line);
+        // A write-back may wait in the send queue while the line is fetched
+        // and stored to again, so it carries the value of its eviction
+        evicted_value[line] = latest[line];
+        evicted_alternative[line] = amo_pending[line] ? amo_pending_value[line] : latest[line];
+      end
       unique case (dir.op)
         DirFill: begin
           if (dual_state[line] != LineI) fail($sformatf("install of line %0d held already", line));
@@ -594,6 +861,7 @@ module tb_lnc_l2;
       value.need_data = 1'b1;
       snoop_waiting = 1'b1;
       if (lock_cycles != 0) begin
+        if (value.action != SnoopFetch) line_taken(line);
         lock_active = 1'b1;
         lock_line = line;
         lock_left = $urandom_range(lock_cycles);
@@ -611,6 +879,7 @@ module tb_lnc_l2;
   task automatic issue_snoop(snoop_cmd_t value);
     int line;
     line = index_of(value.line);
+    if (value.action != SnoopFetch) line_taken(line);
     if (value.need_data) snoop_old_state = dual_state[line];
     unique case (value.action)
       SnoopShare: dual_state[line] = LineS;
@@ -647,13 +916,17 @@ module tb_lnc_l2;
     if (!snoop_waiting) fail("snoop data nobody asked for");
     if (snoop_data.line != snoop_data_cmd.line) fail("snoop data for another line");
     // A store ordered after the command may reach the core before the data leaves
-    if (snoop_data.data != latest[line] && snoop_data.data != snoop_issue_data)
+    if (snoop_data.data != latest[line] && snoop_data.data != snoop_issue_data &&
+        !(amo_pending[line] && snoop_data.data == amo_pending_value[line]))
       fail($sformatf("snoop data of line %0d stale", line));
     if (snoop_old_state == LineE && snoop_data.dirty) fail("clean E line replied dirty");
     if (snoop_data.data != memory[line] && !snoop_data.dirty)
       fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line,
                      snoop_old_state, snoop_data_cmd.action, l1_state[line]));
-    if (snoop_data_cmd.action != SnoopFetch) memory[line] = latest[line];
+    if (snoop_data_cmd.action != SnoopFetch) begin
+      memory[line] = (amo_pending[line] && snoop_data.data == amo_pending_value[line]) ?
+          amo_pending_value[line] : latest[line];
+    end
     snoop_waiting = 1'b0;
     last_progress = cycle;
   endtask
@@ -667,8 +940,13 @@ module tb_lnc_l2;
     line = index_of(send.hdr.line);
     if (send.hdr.msg == MsgWriteBack) begin
       writebacks++;
-      if (send_data != latest[line]) fail($sformatf("write-back of line %0d stale", line));
-      memory[line] = latest[line];
+      if ((amo_pending[line] && send_data == amo_pending_value[line]) ||
+          send_data == evicted_value[line] || send_data == evicted_alternative[line]) begin
+        memory[line] = send_data;
+      end else begin
+        if (send_data != latest[line]) fail($sformatf("write-back of line %0d stale", line));
+        memory[line] = latest[line];
+      end
     end else if (send.hdr.msg == MsgEvictNotice) begin
       notices++;
       if (latest[line] != memory[line]) fail($sformatf("notice for modified line %0d", line));
@@ -693,6 +971,15 @@ module tb_lnc_l2;
       end
     end
   endtask
+
+  // Counter events of the atomics
+  always @(posedge clk) begin
+    if (rst_n) begin
+      amo_done_events += int'(amo_done);
+      sc_success_events += int'(sc_success);
+      sc_failure_events += int'(sc_failure);
+    end
+  end
 
   int unsigned reset_points[$];
 
@@ -748,6 +1035,8 @@ module tb_lnc_l2;
     void'($value$plusargs("rcl_stall=%d", rcl_stall));
     void'($value$plusargs("lock_cycles=%d", lock_cycles));
     void'($value$plusargs("min_cycles=%d", min_cycles));
+    void'($value$plusargs("amo_rate=%d", amo_rate));
+    amo_cover_check = $test$plusargs("amo_cover");
     flush_end = $test$plusargs("flush_end");
     flushing = 1'b0;
     trace = $test$plusargs("trace_cycles");
@@ -924,6 +1213,27 @@ module tb_lnc_l2;
         if (memory[line] != latest[line]) fail($sformatf("line %0d not written back by the flush", line));
       end
     end
+    // Atomics: counter events match the responses, and the coverage asked for was reached
+    if (resets == 0 && (amo_done_events != amo_count || sc_success_events != sc_ok_count ||
+                        sc_failure_events != sc_fail_count))
+      fail($sformatf("atomics events %0d/%0d/%0d for %0d AMOs, %0d SC successes, %0d SC failures",
+                     amo_done_events, sc_success_events, sc_failure_events, amo_count, sc_ok_count,
+                     sc_fail_count));
+    if (amo_cover_check) begin
+      for (int size = 0; size < 2; size++)
+        for (int op = 0; op < 9; op++)
+          for (int category = 0; category < 3; category++)
+            if (amo_cover[size][op][category] == 0)
+              fail($sformatf("no AMO %0d.%s to a %s line", amo_of(op), size ? "D" : "W",
+                             category == 0 ? "missing" : category == 1 ? "shared" : "owned"));
+      if (lr_count == 0 || sc_ok_count == 0 || sc_fail_taken_count == 0 || bad_count == 0 ||
+          other_under_amo == 0)
+        fail($sformatf("atomics coverage: %0d LR, %0d SC successes, %0d SC failures after a take, %0d bad addresses, %0d other responses under atomics",
+                       lr_count, sc_ok_count, sc_fail_taken_count, bad_count, other_under_amo));
+    end
+    $display("atomics: %0d AMOs, %0d LR, %0d SC ok, %0d SC failed (%0d after a take), %0d bad, %0d other responses under atomics",
+             amo_count, lr_count, sc_ok_count, sc_fail_count, sc_fail_taken_count, bad_count,
+             other_under_amo);
     if (rcl_stall != 0 && stall_responses == 0)
       fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)

@@ -57,9 +57,15 @@ module lnc_l2 #(
     input  logic                                  block_send_ready_i,
     output lnc_node_pkg::block_send_t             block_send_o,
     output lnc_pkg::line_data_t                   block_send_data_o,
-    // Reservation clear for the atomics unit
-    output logic                                  resv_clear_valid_o,
-    output lnc_pkg::line_addr_t                   resv_clear_line_o,
+    // Atomics: the reservation for the snoop unit, and counter events
+    output lnc_node_pkg::reservation_t            reservation_o,
+    output logic                                  amo_done_o,
+    output logic                                  sc_success_o,
+    output logic                                  sc_failure_o,
+    // Only the window length is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  lnc_pkg::rt_cfg_t                      rt_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     // Power hooks, of which drain, flush and cold_init are read here
     // verilator lint_off UNUSEDSIGNAL
     input  lnc_pkg::node_power_ctrl_t             power_i,
@@ -122,7 +128,10 @@ module lnc_l2 #(
   op_e a_op;
   line_addr_t a_line;
   late_t d_late_q;
+  // The forward marks are used in the data stage
+  // verilator lint_off UNUSEDSIGNAL
   late_t r_late_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic b_valid_q;
   logic c_valid_q;
   op_e b_op_q;
@@ -406,15 +415,20 @@ module lnc_l2 #(
   assign release_inflight = (b_valid_q && b_op_q == OpRelease) || (c_valid_q && c_op_q == OpRelease);
   assign fill_inflight = (b_valid_q && b_op_q == OpFill) || (c_valid_q && c_op_q == OpFill);
 
-  assign source_request[SourceRelease] = core_req_i.rel_valid && !release_inflight;
+  // Only snoop commands go in while an atomic result may need the data port
+  // two cycles later, because the result is written through the compare
+  // stage's port in a cycle that its own operation leaves free.
+  logic amo_hold;
+
+  assign source_request[SourceRelease] = core_req_i.rel_valid && !release_inflight && !amo_hold;
   assign source_request[SourceFill] = fill_valid_i && !fill_inflight && !fill_sleep_q &&
       !fill_answering_q && handover_last_q[line_parity(
       fill_i.line
-  )];
-  assign source_request[SourceCore] = pick_valid;
+  )] && !amo_hold;
+  assign source_request[SourceCore] = pick_valid && !amo_hold;
   assign source_request[SourceScan] = scan_valid && !(b_valid_q && b_op_q == OpScan) &&
-      !(c_valid_q && c_op_q == OpScan);
-  assign source_request[SourceWalk] = walk_valid;
+      !(c_valid_q && c_op_q == OpScan) && !amo_hold;
+  assign source_request[SourceWalk] = walk_valid && !amo_hold;
 
   lnc_rr_arbiter #(
       .NumRequesters(NumSources)
@@ -565,7 +579,36 @@ module lnc_l2 #(
   logic [$clog2(RspDepth+1)-1:0] rsp_count;
   logic rsp_room;
 
-  assign rsp_room = 32'(rsp_count) + 32'(d_resp) + 32'(r_resp) < RspDepth;
+  // Atomics in flight, declared here for the compare stage
+  typedef struct packed {
+    line_addr_t line;
+    l2_way_t    way;
+    core_id_t   id;
+    core_op_e   op;
+  } amo_track_t;
+
+  logic d_valid_q;
+  logic r_valid_q;
+  logic resv_clear_valid;
+  logic d_amo;
+  logic r_amo;
+  logic amo_calc_valid_q;
+  logic amo_result_valid_q;
+  amo_track_t amo_calc_q;
+  amo_track_t amo_result_q;
+  amo_busy_t amo_busy;
+  logic amo_write_want;
+  logic amo_write_go;
+  line_addr_t amo_write_line;
+  l2_way_t amo_write_way;
+  line_data_t amo_write_data;
+  line_data_t amo_line_data_q;
+  logic r_forward;
+
+  assign d_amo = d_valid_q && d_late_q.amo;
+  assign r_amo = r_valid_q && r_late_q.amo;
+  assign rsp_room = 32'(rsp_count) + 32'(d_resp) + 32'(r_resp) + 32'(d_amo) + 32'(r_amo) +
+      32'(amo_calc_valid_q) + 32'(amo_result_valid_q) < RspDepth;
 
   // Compare stage
   logic c_core;
@@ -642,6 +685,11 @@ module lnc_l2 #(
       .release_kind      (core_rel.kind),
       .release_dirty     (core_rel.dirty),
       .dir_update_ready_i(dir_update_ready_i),
+      .amo_busy          (amo_busy),
+      .amo_calc_valid    (amo_calc_valid_q),
+      .amo_calc_line     (amo_calc_q.line),
+      .amo_result_valid  (amo_write_want),
+      .amo_result_line   (amo_write_line),
       .hit_way           (hit_way),
       .hit_state         (hit_state),
       .victim_line       (victim_line),
@@ -703,7 +751,19 @@ module lnc_l2 #(
   line_data_t data_rdata;
   line_data_t data_wdata;
 
-  assign data_wdata = (data_wsel == DataFill) ? fill_i.data : core_rel.data;
+  logic array_valid;
+  logic array_write;
+  set_t array_set;
+  l2_way_t array_way;
+
+  // An atomic result takes the port in a cycle the compare stage leaves free
+  assign amo_write_go = amo_write_want && !data_valid;
+  assign array_valid = data_valid || amo_write_go;
+  assign array_write = data_valid ? data_write : 1'b1;
+  assign array_set = data_valid ? c_line_q[SetWidth-1:0] : amo_write_line[SetWidth-1:0];
+  assign array_way = data_valid ? data_way : amo_write_way;
+  assign data_wdata = !data_valid ? amo_write_data :
+      (data_wsel == DataFill) ? fill_i.data : core_rel.data;
 
   // The snoop port and word writes are not used by the pipeline
   // verilator lint_off PINCONNECTEMPTY
@@ -712,12 +772,12 @@ module lnc_l2 #(
   ) u_data (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .core_valid_i      (data_valid),
+      .core_valid_i      (array_valid),
       .core_ready_o      (data_ready),
-      .core_write_i      (data_write),
+      .core_write_i      (array_write),
       .core_word_i       (1'b0),
-      .core_set_i        (c_line_q[SetWidth-1:0]),
-      .core_way_i        (data_way),
+      .core_set_i        (array_set),
+      .core_way_i        (array_way),
       .core_wdata_i      (data_wdata),
       .core_word_index_i ('0),
       .core_word_data_i  ('0),
@@ -734,8 +794,6 @@ module lnc_l2 #(
   // verilator lint_on PINCONNECTEMPTY
 
   // Data and response stages
-  logic d_valid_q;
-  logic r_valid_q;
   line_data_t d_rel_data_q;
   line_data_t r_rel_data_q;
 
@@ -746,7 +804,7 @@ module lnc_l2 #(
       d_late_q  <= '0;
       r_late_q  <= '0;
     end else begin
-      d_valid_q <= c_valid_q && (c_late.resp || c_late.reply || c_late.evict);
+      d_valid_q <= c_valid_q && (c_late.resp || c_late.reply || c_late.evict || c_late.amo);
       r_valid_q <= d_valid_q;
       d_late_q  <= c_late;
       r_late_q  <= d_late_q;
@@ -765,12 +823,115 @@ module lnc_l2 #(
     unique case (r_late_q.data_sel)
       DataRelease: late_data = r_rel_data_q;
       DataFill: late_data = fill_i.data;
-      DataArray: late_data = data_rdata;
+      DataArray: late_data = r_forward ? amo_line_data_q : data_rdata;
       default: late_data = '0;
     endcase
   end
 
   assign reply_fill = r_valid_q && r_late_q.reply;
+
+  // Atomics unit, fed from the response stage with the line just read
+  amo_rsp_t amo_rsp;
+  logic amo_rsp_valid;
+  logic amo_rsp_push;
+  core_response_t amo_rsp_data;
+  logic amo_result_write;
+  logic amo_pending_q;
+  line_addr_t amo_pending_line_q;
+  l2_way_t amo_pending_way_q;
+  logic d_forward;
+  logic r_forward_q;
+
+  lnc_node_amo #(
+      .Cfg(Cfg)
+  ) u_amo (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .op_valid_i   (r_amo),
+      .op_i         (r_late_q.amo_req),
+      .op_data_i    (data_rdata),
+      .rsp_valid_o  (amo_rsp_valid),
+      .rsp_o        (amo_rsp),
+      .clear_valid_i(resv_clear_valid),
+      .clear_line_i (resv_line),
+      .reservation_o(reservation_o),
+      .rt_cfg_i     (rt_cfg_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_calc_valid_q <= 1'b0;
+      amo_result_valid_q <= 1'b0;
+      amo_pending_q <= 1'b0;
+      r_forward_q <= 1'b0;
+    end else begin
+      amo_calc_valid_q <= r_amo;
+      amo_result_valid_q <= amo_calc_valid_q;
+      amo_pending_q <= amo_write_want && !amo_write_go;
+      r_forward_q <= d_forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_amo) begin
+      amo_calc_q <= '{
+          line: r_late_q.amo_req.line,
+          way: l2_way_t'(r_late_q.amo_way),
+          id: r_late_q.rsp.id,
+          op: r_late_q.amo_req.op
+      };
+    end
+    if (amo_calc_valid_q) amo_result_q <= amo_calc_q;
+    if (amo_result_write) begin
+      amo_line_data_q <= amo_rsp.data;
+      amo_pending_line_q <= amo_result_q.line;
+      amo_pending_way_q <= amo_result_q.way;
+    end
+  end
+
+  // A result waits in the line register until the port is free, and a later
+  // result of the same line replaces it, because it was computed on it
+  assign amo_result_write = amo_result_valid_q && amo_rsp.write;
+  assign amo_write_want = amo_result_write || amo_pending_q;
+  assign amo_write_line = amo_result_write ? amo_result_q.line : amo_pending_line_q;
+  assign amo_write_way = amo_result_write ? amo_result_q.way : amo_pending_way_q;
+  assign amo_write_data = amo_result_write ? amo_rsp.data : amo_line_data_q;
+
+  // Every atomic in flight is on one line. An SC that fails for want of
+  // ownership carries no line data, so nothing may join behind it.
+  always_comb begin
+    amo_busy.valid = d_amo || r_amo || amo_calc_valid_q || amo_result_valid_q || amo_pending_q;
+    amo_busy.joinable = !(amo_calc_valid_q || amo_result_valid_q || amo_pending_q) &&
+        !(d_amo && d_late_q.data_sel == DataNone) && !(r_amo && r_late_q.data_sel == DataNone);
+    if (d_amo) amo_busy.line = d_late_q.amo_req.line;
+    else if (r_amo) amo_busy.line = r_late_q.amo_req.line;
+    else if (amo_calc_valid_q) amo_busy.line = amo_calc_q.line;
+    else if (amo_result_valid_q) amo_busy.line = amo_result_q.line;
+    else amo_busy.line = amo_pending_line_q;
+  end
+
+  assign amo_hold = r_amo || amo_calc_valid_q || amo_result_valid_q || amo_pending_q;
+
+  // A snoop read that passed the compare stage before the result was written
+  // takes the line register instead of the array
+  assign d_forward = d_valid_q && (d_late_q.forward_now || (d_late_q.forward_calc &&
+      amo_result_write && amo_result_q.line == d_late_q.rsp_line));
+  assign r_forward = r_forward_q && r_valid_q;
+
+  // Response and counter events
+  assign amo_rsp_push = amo_result_valid_q;
+  assign amo_rsp_data = '{
+          id: amo_result_q.id,
+          kind: RspDone,
+          state: LineI,
+          sc_fail: amo_rsp.sc_fail,
+          data: line_data_t'(amo_rsp.old)
+      };
+  assign amo_done_o = amo_result_valid_q && amo_result_q.op == CoreAmo;
+  assign sc_success_o = amo_result_valid_q && amo_result_q.op == CoreStoreConditional &&
+      !amo_rsp.sc_fail;
+  assign sc_failure_o = amo_result_valid_q && amo_result_q.op == CoreStoreConditional &&
+      amo_rsp.sc_fail;
 
   // Evictions
   logic evict_idle;
@@ -818,8 +979,14 @@ module lnc_l2 #(
   logic rsp_push;
   core_response_t rsp_push_data;
   logic rsp_valid;
+  logic [1:0] rsp_pushes;
+  logic [$clog2(RspDepth)-1:0] rsp_push_slot;
 
+  // An atomic's response and a later operation's can arrive together, and
+  // the atomic, being older, goes first
   assign rsp_push = r_resp;
+  assign rsp_pushes = 2'(rsp_push) + 2'(amo_rsp_push);
+  assign rsp_push_slot = rsp_tail_q + $bits(rsp_tail_q)'(amo_rsp_push);
   always_comb begin
     rsp_push_data = r_late_q.rsp;
     rsp_push_data.data = late_data;
@@ -835,16 +1002,20 @@ module lnc_l2 #(
       rsp_tail_q <= '0;
       rsp_count  <= '0;
     end else begin
-      if (rsp_push) rsp_tail_q <= rsp_tail_q + 1'b1;
+      rsp_tail_q <= rsp_tail_q + $bits(rsp_tail_q)'(rsp_pushes);
       if (rsp_pop) rsp_head_q <= rsp_head_q + 1'b1;
-      rsp_count <= rsp_count + $bits(rsp_count)'(rsp_push) - $bits(rsp_count)'(rsp_pop);
+      rsp_count <= rsp_count + $bits(rsp_count)'(rsp_pushes) - $bits(rsp_count)'(rsp_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (amo_rsp_push) begin
+      rsp_q[rsp_tail_q] <= amo_rsp_data;
+      rsp_line_q[rsp_tail_q] <= amo_result_q.line;
+    end
     if (rsp_push) begin
-      rsp_q[rsp_tail_q] <= rsp_push_data;
-      rsp_line_q[rsp_tail_q] <= r_late_q.rsp_line;
+      rsp_q[rsp_push_slot] <= rsp_push_data;
+      rsp_line_q[rsp_push_slot] <= r_late_q.rsp_line;
     end
   end
 
@@ -856,7 +1027,8 @@ module lnc_l2 #(
       rsp_used_q <= '0;
     end else begin
       for (int entry = 0; entry < RspDepth; entry++) begin
-        if (rsp_push && rsp_tail_q == 2'(entry)) begin
+        if ((amo_rsp_push && rsp_tail_q == 2'(entry)) ||
+            (rsp_push && rsp_push_slot == 2'(entry))) begin
           rsp_used_q[entry] <= 1'b1;
         end else if (rsp_pop && rsp_head_q == 2'(entry)) begin
           rsp_used_q[entry] <= 1'b0;
@@ -867,7 +1039,8 @@ module lnc_l2 #(
 
   always_comb begin
     send_block = (c_core && c_line_q == send_line) ||
-        (d_resp && d_late_q.rsp_line == send_line) || (r_resp && r_late_q.rsp_line == send_line);
+        (d_resp && d_late_q.rsp_line == send_line) || (r_resp && r_late_q.rsp_line == send_line) ||
+        (amo_busy.valid && amo_busy.line == send_line);
     for (int entry = 0; entry < RspDepth; entry++) begin
       if (rsp_used_q[entry] && rsp_line_q[entry] == send_line) send_block = 1'b1;
     end
@@ -910,8 +1083,7 @@ module lnc_l2 #(
   end
 
   // Reservation clear
-  assign resv_clear_valid_o = c_valid_q && resv_clear && (tag_write || reply_park);
-  assign resv_clear_line_o  = resv_line;
+  assign resv_clear_valid = c_valid_q && resv_clear && (tag_write || reply_park || slot_invalidate);
 
   // Ports
   always_comb begin
@@ -922,7 +1094,7 @@ module lnc_l2 #(
   end
 
   assign idle_o = table_empty && recall_idle && evict_idle && !fill_answering_q &&
-      !b_valid_q && !c_valid_q && !d_valid_q && !r_valid_q && rsp_count == '0;
+      !b_valid_q && !c_valid_q && !d_valid_q && !r_valid_q && rsp_count == '0 && !amo_hold;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -947,7 +1119,7 @@ module lnc_l2 #(
 
   // The compare stage always has its tags, and the data array never refuses
   assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q |-> result_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_valid |-> data_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) array_valid |-> data_ready)
   else $error("lnc_l2: data array refused an access");
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q && r_late_q.data_sel ==
                    DataArray && (r_late_q.resp || r_late_q.reply || (r_late_q.evict &&
@@ -956,9 +1128,24 @@ module lnc_l2 #(
 
   // Room for responses was reserved at the compare stage
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rsp_push |-> rsp_count < 3'(RspDepth) || rsp_pop)
+                   32'(rsp_count) + 32'(rsp_pushes) <= RspDepth + 32'(rsp_pop))
   else $error("lnc_l2: response queue overflow");
 
+
+  // Atomics: the unit keeps pace with the tracking registers, a result
+  // written waits at most while snoop reads hold the port, and a successful
+  // SC was on a line the node owns
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_rsp_valid == amo_result_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amo_pending_q |-> !(c_valid_q && c_op_q != OpSnoop))
+  else $error("lnc_l2: atomic result waits behind a non-snoop operation");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   amo_pending_q && amo_result_write |-> amo_result_q.line == amo_pending_line_q)
+  else $error("lnc_l2: two lines of atomic results wait for the port");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_amo && r_late_q.amo_req.op == CoreStoreConditional && r_late_q.data_sel == DataNone
+                   |-> !(reservation_o.valid && reservation_o.line == r_late_q.amo_req.line))
+  else $error("lnc_l2: reservation on line %h that the node does not own", r_late_q.amo_req.line);
 
   // A fill in the pipeline is still offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,7 +19,7 @@ module lnc_l2_decide #(
     input lnc_l2_pkg::op_e c_op_q,
     input lnc_pkg::line_addr_t c_line_q,
     input lnc_pkg::core_id_t c_id_q,
-    // Only the operation is read
+    // The ordering bits are not read
     // verilator lint_off UNUSEDSIGNAL
     input lnc_pkg::core_request_t c_req_q,
     input lnc_node_pkg::snoop_cmd_t c_snoop_q,
@@ -79,6 +79,12 @@ module lnc_l2_decide #(
     input lnc_pkg::release_kind_e release_kind,
     input logic release_dirty,
     input logic dir_update_ready_i,
+    // Atomics whose results are not written yet
+    input lnc_l2_pkg::amo_busy_t amo_busy,
+    input logic amo_calc_valid,
+    input lnc_pkg::line_addr_t amo_calc_line,
+    input logic amo_result_valid,
+    input lnc_pkg::line_addr_t amo_result_line,
     // Decisions
     output logic [L2WayWidth-1:0] hit_way,
     output lnc_pkg::line_state_e hit_state,
@@ -249,6 +255,16 @@ module lnc_l2_decide #(
 
   assign c_core = c_valid_q && c_op_q == OpCore;
 
+  // Atomics
+  logic c_atomic;
+  logic atomic_bad;
+  logic owned;
+
+  assign c_atomic = c_req_q.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
+  assign atomic_bad = amo_misaligned(c_req_q.addr, c_req_q.double_word) ||
+      !in_memory(Cfg, c_req_q.addr) || in_state_region(Cfg, c_req_q.addr);
+  assign owned = result_hit && hit_state inside {LineE, LineM};
+
   // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
   // that crossed it, is answered with data
   assign upgrade_lost = c_lost_q || !result_hit || !hit_l1;
@@ -277,6 +293,15 @@ module lnc_l2_decide #(
     c_late.rsp_line = c_line_q;
     c_late.reply_slot = reply_tail;
     c_late.evict_line = c_line_q;
+    c_late.amo_req = '{
+        op: c_req_q.op,
+        amo: c_req_q.amo,
+        double_word: c_req_q.double_word,
+        offset: c_req_q.addr[LineOffsetWidth-1:0],
+        operand: c_req_q.data,
+        line: c_line_q
+    };
+    c_late.amo_way = way_t'(hit_way);
     outcome_valid = c_core;
     outcome = OutcomeRetry;
     outcome_msg = MsgReadShared;
@@ -340,6 +365,7 @@ module lnc_l2_decide #(
             endcase
             if (result_hit && hit_l1 && hit_l1_dirty) begin
               reply_park = 1'b1;
+              resv_clear = c_snoop_q.action != SnoopFetch;
             end else begin
               data_valid = result_hit;
               c_late.reply = 1'b1;
@@ -349,6 +375,7 @@ module lnc_l2_decide #(
                 SnoopShare: begin
                   tag_write = result_hit;
                   tag_write_state = LineS;
+                  resv_clear = 1'b1;
                 end
                 SnoopFetch: ;
                 default: begin
@@ -465,6 +492,9 @@ module lnc_l2_decide #(
             fill_mark_answer = 1'b1;
           end else if (!handover_ok || snoop_hazard || zombie_match) begin
             fill_sleep = 1'b1;
+          end else if (amo_busy.valid && amo_busy.line == victim_line && !result_hit &&
+                       victim_valid && !victim_free[victim_way]) begin
+            fill_sleep = 1'b1;
           end else if (result_hit) begin
             c_dir_want = fill_state != hit_state;
             dir_update_o.state = fill_state;
@@ -551,8 +581,7 @@ module lnc_l2_decide #(
           if (c_answer_q) begin
             c_late.data_sel = DataFill;
             outcome = OutcomeRespond;
-            if (fill_i.error || c_req_q.op inside {CoreAmo, CoreLoadReserved,
-                                                  CoreStoreConditional}) begin
+            if (fill_i.error) begin
               c_late.rsp.kind = RspError;
             end else if (c_req_q.op inside {CoreCleanLine, CoreFlushLine}) begin
               c_late.rsp.kind = RspDone;
@@ -564,6 +593,58 @@ module lnc_l2_decide #(
             if (outcome == OutcomeRespond && !rsp_room) outcome = OutcomePark;
             c_late.resp   = outcome == OutcomeRespond;
             c_late.answer = 1'b1;
+          end else if (c_atomic) begin
+            c_late.rsp.kind = RspDone;
+            outcome_msg = MsgReadUnique;
+            if (atomic_bad) begin
+              c_late.rsp.kind = RspError;
+              outcome = rsp_room ? OutcomeRespond : OutcomePark;
+            end else if (snoop_hazard || line_locked) begin
+              outcome = OutcomePark;
+            end else if (amo_busy.valid && !(amo_busy.joinable && amo_busy.line == c_line_q)) begin
+              // One line at a time in the atomics unit, and a line only
+              // while its earlier operation is still ahead of the unit
+              outcome = OutcomeRetry;
+            end else if (c_req_q.op == CoreStoreConditional && !owned) begin
+              // No reservation lives on a line the node does not own, so the
+              // unit fails the SC, and clears the reservation on its way
+              if (rsp_room) begin
+                outcome = OutcomeRespond;
+                c_late.amo = 1'b1;
+              end else begin
+                outcome = OutcomePark;
+              end
+            end else if (!result_hit) begin
+              outcome = OutcomeMiss;
+            end else if (hit_state == LineS) begin
+              outcome = OutcomeMiss;
+              outcome_msg = MsgUpgrade;
+            end else if (hit_l1) begin
+              recall_valid = recall_room;
+              outcome = OutcomePark;
+            end else if (!rsp_room) begin
+              outcome = OutcomePark;
+            end else if (hit_state == LineE && c_req_q.op != CoreLoadReserved) begin
+              // E to M is a state change that probes must see
+              if (handover_ok) begin
+                c_dir_want = 1'b1;
+                if (dir_update_ready_i) outcome = OutcomeRespond;
+              end
+            end else begin
+              outcome = OutcomeRespond;
+            end
+            if (outcome == OutcomeRespond && !atomic_bad && owned && !hit_l1) begin
+              tag_write = hit_state == LineE && c_req_q.op != CoreLoadReserved;
+              tag_write_state = LineM;
+              data_valid = 1'b1;
+              c_late.data_sel = DataArray;
+              c_late.amo = 1'b1;
+              plru_touch = 1'b1;
+            end
+            c_late.resp = outcome == OutcomeRespond && atomic_bad;
+          end else if (amo_busy.valid && amo_busy.line == c_line_q) begin
+            // The line's atomic result is not in the array yet
+            outcome = OutcomeRetry;
           end else if (snoop_hazard || line_locked || (result_hit && hit_l1_dirty)) begin
             // A request for a line the L1 may hold modified follows an L1
             // write-back that has not reached the L2 yet, so it waits for it
@@ -623,6 +704,7 @@ module lnc_l2_decide #(
                 if (outcome == OutcomeRespond && hit_state == LineM) begin
                   tag_write = 1'b1;
                   tag_write_state = LineS;
+                  resv_clear = 1'b1;
                   data_valid = 1'b1;
                   c_late.evict = 1'b1;
                   c_late.evict_keep_shared = 1'b1;
@@ -709,6 +791,7 @@ module lnc_l2_decide #(
             recall_line  = {result_tags[walk_way_q], c_set};
             recall_way   = walk_way_q;
           end else if (handover_ok && !walk_hazard &&
+                       !(amo_busy.valid && amo_busy.line == {result_tags[walk_way_q], c_set}) &&
                        (result_states[walk_way_q] != LineM || room_wb) &&
                        (result_states[walk_way_q] == LineS || room_send)) begin
             c_dir_want = 1'b1;
@@ -752,8 +835,13 @@ module lnc_l2_decide #(
       data_valid = 1'b0;
       c_late.evict = 1'b0;
       c_late.resp = 1'b0;
+      c_late.amo = 1'b0;
       resv_clear = 1'b0;
     end
+
+    // Snoop reads of a line whose atomic result is still on its way
+    c_late.forward_now = amo_result_valid && amo_result_line == c_line_q;
+    c_late.forward_calc = amo_calc_valid && amo_calc_line == c_line_q;
   end
 
   assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(

@@ -44,6 +44,18 @@ package lnc_l2_pkg;
     logic                      evict_notice;
     logic                      evict_keep_shared;
     data_sel_e                 data_sel;
+    logic                      amo;
+    lnc_node_pkg::amo_req_t    amo_req;
+    lnc_node_pkg::way_t        amo_way;
+    logic                      forward_now;
+    logic                      forward_calc;
   } late_t;
+
+  // Atomic in flight whose result is not in the data array yet
+  typedef struct packed {
+    logic                valid;
+    logic                joinable;
+    lnc_pkg::line_addr_t line;
+  } amo_busy_t;
 
 endpackage

@@ -142,20 +142,16 @@ module lnc_node #(
   // Snoop lock, reply room and reservation
   snoop_lock_t [1:0] snoop_lock;
   logic reply_room;
-  logic resv_clear_valid;
-  line_addr_t resv_clear_line;
   reservation_t reservation;
+  logic amo_done;
+  logic sc_success;
+  logic sc_failure;
 
-  // The atomics unit is not joined yet, so the reservation clear has no user
-  // and the request engine alone reads the invalidation hold
+  // The request engine alone reads the invalidation hold
   // verilator lint_off UNUSEDSIGNAL
-  logic resv_clear_unused;
   logic invalidation_valid;
   line_addr_t invalidation_line;
   // verilator lint_on UNUSEDSIGNAL
-
-  assign resv_clear_unused = resv_clear_valid ^ ^resv_clear_line;
-  assign reservation = '0;
 
   lnc_l2 #(
       .Cfg       (Cfg),
@@ -194,8 +190,11 @@ module lnc_node #(
       .block_send_ready_i(source_ready[SourceL2]),
       .block_send_o      (source_item[SourceL2]),
       .block_send_data_o (source_data[SourceL2]),
-      .resv_clear_valid_o(resv_clear_valid),
-      .resv_clear_line_o (resv_clear_line),
+      .reservation_o     (reservation),
+      .amo_done_o        (amo_done),
+      .sc_success_o      (sc_success),
+      .sc_failure_o      (sc_failure),
+      .rt_cfg_i          (rt_cfg_i),
       .power_i           (power_i),
       .flushed_o         (l2_flushed),
       .cold_done_o       (l2_cold_done),
@@ -464,7 +463,12 @@ module lnc_node #(
       cold_done: l2_cold_done && !snoop_clear_busy && cold_q
   };
 
-  assign events_o = request_events | snoop_events;
+  always_comb begin
+    events_o = request_events | snoop_events;
+    events_o.amo_done = amo_done;
+    events_o.sc_success = sc_success;
+    events_o.sc_failure = sc_failure;
+  end
 
 `ifndef SYNTHESIS
   // Assertions
