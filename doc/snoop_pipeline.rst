@@ -223,13 +223,24 @@ On the L2 side the owner replies still leave in command order from one
 ring of four slots, and the reservation is kept by counting places. Two
 are normal places, and ``reply_room`` is high only while more of them are
 free than there are data commands on their way through the L2 pipeline.
-The other two are reserved, one for each line parity. A reply that finds
-both normal places taken when it is allocated can only be escalated,
-because every earlier command was counted against the normal places when
-its room was checked, so it takes the reserved place of its line's parity.
-An escalated reply that finds a normal place free takes that one, which
-leaves the reserved place for a later escalated reply. An assertion in
-the L2 checks that a reply sent to a reserved place always finds it free. Only the two probe slots of the reserved frame
+The other two are reserved for escalated replies. A reply that finds both
+normal places taken when it is allocated can only be escalated, because
+every earlier command was counted against the normal places when its room
+was checked, so it takes a reserved place. An escalated reply that finds a
+normal place free takes that one and leaves the reserved places for later
+escalated replies.
+
+The protocol specification gives the L2 one reserved place of each
+parity, on the grounds that an escalated reply leaves within a loop. In
+the L2 a reply keeps its place until it leaves for the send queue, in
+command order, so it can wait longer behind older replies. In the cluster
+testbench (random traffic, seed 11) a second escalated reply of the odd
+parity arrived 27 cycles after the first while the first still waited, and
+a strict place per parity had nothing for it. We therefore let either
+reserved place serve either parity. The snoop unit's reply buffer shares
+its two spare entries in the same way, so the L2 has a place for every
+reply that the snoop unit accepts, and the L2 asserts that an owner reply
+always finds a slot. Only the two probe slots of the reserved frame
 carry escalated probes, so one of each parity passes per loop. An
 escalated reply that still waits for a block slot when the next one of
 its parity arrives leaves that one nothing, and the owner nacks it, so
@@ -449,8 +460,8 @@ These rules were settled while the pipeline model was built.
 - ``reply_room_i`` counts commands taken before the current cycle, and the
   decision also counts the other half's data command that is not in it yet.
 - ``reply_room_i`` covers the L2's two normal reply places, and an
-  escalated reply that finds them taken uses the reserved place of its
-  parity.
+  escalated reply that finds them taken uses one of the two reserved
+  places, whatever its parity.
 - The insert of a data reply without ``update_home`` neither releases nor
   restarts a transfer window.
 - The MSHR stays owning until ``fill_done``, which comes only when the core

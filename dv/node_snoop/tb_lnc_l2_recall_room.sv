@@ -1,5 +1,5 @@
 // Unit testbench of the L2's owner-reply places: reply room counts the
-// normal places only, and escalated replies of each parity still find a place
+// normal places only, and escalated replies still find a place
 module tb_lnc_l2_recall_room;
 
   import lnc_pkg::*;
@@ -252,12 +252,12 @@ module tb_lnc_l2_recall_room;
     take_one();
     check(reply_room, "room lost while a reserved place drains");
 
-    // The freed even reserved place serves the next escalated reply of that
-    // parity while the normal places are taken again
+    // With the normal places taken again, a second escalated reply of the
+    // odd parity takes the reserved place that the even one left
     allocate(later);
     allocate(make_line(26'h106, 1'b1));
     check(!reply_room, "room promised with the normal places full again");
-    allocate(make_line(26'h107, 1'b0));
+    allocate(make_line(26'h107, 1'b1));
     check(!reply_room, "room promised from the reserved places");
     // The odd escalated reply got its data above
     foreach (order[index]) begin

@@ -3,8 +3,8 @@
 // no free entry leaves only its mark in the tags and a bit per set, from
 // which a scan pass fetches it later. Owner replies take a slot in command
 // order and leave in that order once their data is in. Two of the reply
-// places are held back, one per line parity, for escalated probes, which the
-// snoop unit never nacks for lack of room. Marks made by probes
+// places are held back for escalated probes, which the snoop unit never
+// nacks for lack of room. Marks made by probes
 // are counted per epoch, and a fill passes only once every mark older than it
 // is answered.
 module lnc_l2_recall #(
@@ -279,20 +279,15 @@ module lnc_l2_recall #(
   // Owner-reply places
   logic [$clog2(ReplyEntries+1)-1:0] slot_count;
   logic [$clog2(ReplyEntries+1)-1:0] normal_count;
-  logic [1:0] reserved_used;
   logic reply_out;
 
   always_comb begin
-    slot_count = '0;
+    slot_count   = '0;
     normal_count = '0;
-    reserved_used = '0;
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       slot_count = slot_count + $bits(slot_count)'(slot_valid_q[slot]);
       if (slot_valid_q[slot] && !slot_reserved_q[slot]) begin
         normal_count = normal_count + $bits(normal_count)'(1);
-      end
-      if (slot_valid_q[slot] && slot_reserved_q[slot]) begin
-        reserved_used[line_parity(slot_line_q[slot])] = 1'b1;
       end
     end
   end
@@ -301,15 +296,16 @@ module lnc_l2_recall #(
 
   // The room promised covers the normal places only, and counts every
   // command on its way as taking one. A reply that finds them full can only
-  // be escalated, so it takes the reserved place of its line's parity.
+  // be escalated, so it takes a reserved place. Either reserved place serves
+  // either parity: a reply keeps its place until it leaves in command
+  // order, so a second escalated reply of one parity can come while the
+  // first still waits, and the snoop unit shares its spare entries the same way.
   logic [$clog2(ReplyEntries+1)-1:0] normal_free;
   logic slot_next;
   logic take_reserved;
-  logic reply_parity;
 
   assign normal_free = $bits(normal_free)'(NormalEntries) - normal_count;
   assign slot_next = !slot_valid_q[slot_tail_q];
-  assign reply_parity = line_parity(reply_line_i);
   assign take_reserved = normal_free == '0;
   assign reply_room_o = 32'(normal_free) > 32'(reply_coming_i[0]) + 32'(reply_coming_i[1]);
   assign snoop_data_valid_o = slot_valid_q[slot_head_q] && slot_ready_q[slot_head_q];
@@ -649,8 +645,7 @@ module lnc_l2_recall #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (recall_valid_i || found_valid_i) |-> free_any)
   else $error("lnc_l2_recall: recall entry allocated with none free");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reply_alloc_i |-> slot_next && !(take_reserved && reserved_used[reply_parity]))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_alloc_i |-> slot_next)
   else $error("lnc_l2_recall: owner reply with no slot");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_fill_valid_i |-> slot_valid_q[reply_fill_slot_i] &&
