@@ -19,8 +19,8 @@ unit                job
                     cycle) and the block send queue
 ==================  =====================================================
 
-The atomics unit (``lnc_node_amo``) sits beside the L2 pipeline. It
-computes every read-modify-write on a line that the node owns and keeps
+The atomics unit (``lnc_node_amo``) sits beside the L2 pipeline, inside
+``lnc_l2``. It computes every read-modify-write on a line that the node owns and keeps
 the LR reservation.
 
 Ports of ``lnc_node``
@@ -307,5 +307,56 @@ its ``clear_i``, the snoop unit's dual tags and filter.
 ``cold_done``       ``cold_init`` is high and both tag walks have finished
 ==================  ==========================================================
 
-AMO, LR and SC requests are answered with an error response, because the
-pipeline does not yet hand them to the atomics unit.
+Atomics
+~~~~~~~
+
+``lnc_l2`` holds the atomics unit and runs AMO, LR and SC through the
+pipeline like any core request. At stage C an atomic needs its line E or
+M with no L1 copy. A missing line goes to the request engine as
+``ReadUnique`` and an S line as ``Upgrade``, and the request comes back
+to the pipeline after the fill and hits. Where the L1 holds the line, a
+recall is started and the request parks. An AMO or an SC on an E line
+changes it to M in its hand-over cycle, as a store would, and an LR
+leaves it E. An atomic to an owned line therefore uses no ring traffic.
+
+The atomic reads the line at stage C and hands it to the unit at stage
+R. Two cycles later (``AmoLatency``) the unit returns the new line, the
+old word and the SC outcome. The response is pushed then, and the new
+line is written through the stage C data port in a cycle that the
+operation in stage C does not use. While a result may need the port,
+only snoop commands are admitted, so the write waits at most behind snoop
+reads. The result stays in a line register until it is written. A snoop
+read of the line that passed stage C before the write takes its data
+from that register at stage R. Hits to other lines go on throughout,
+with a gap of three admissions for each atomic.
+
+Atomics in flight are always on one line. An atomic to that line may
+follow while the earlier one is still in stage D or R, because the unit
+forwards its own results. Any other core request to the line, an atomic
+to another line and an atomic that comes later go back to the table and
+retry. Fills do not evict the line and the flush walk skips it
+meanwhile, so no other data is written to the line while an operation on
+it is in the unit.
+
+The unit checks the reservation. An SC to a line that the node does not
+own is handed to the unit without data and fails there, because no
+reservation lives on such a line, so it needs no ring request and still
+clears the reservation. The reservation is cleared by every eviction,
+every snoop command that invalidates or shares the line (a parked owner
+reply included), and by a ``CleanLine`` that writes the line back. A
+``Fetch`` (``ReadOnce``) leaves it.
+
+An atomic whose address is misaligned, outside memory or in a home's
+state region is answered with ``Error`` at stage C. Its line is neither
+fetched nor written, and the reservation stays as it was.
+
+============================  =================================================
+response                      ``data[63:0]``
+============================  =================================================
+AMO                           old value, sign-extended for ``.W``
+LR                            loaded value, sign-extended for ``.W``
+SC                            0 when it stored, 1 when it failed (``sc_fail``)
+============================  =================================================
+
+``amo_done``, ``sc_success`` and ``sc_failure`` pulse when the result
+leaves the unit.
