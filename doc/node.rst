@@ -117,8 +117,11 @@ block send              any unit              ``lnc_node``                      
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
 sent                    ``lnc_node``          ``lnc_node_snoop``                A line address and a pulse when the node inserts a
-                                                                                block or notice. It restarts the transfer window
-                                                                                of the line.
+                                                                                block or notice. The snoop unit restarts the
+                                                                                transfer window of the line only for a message
+                                                                                that carries ownership, and leaves out a data
+                                                                                reply without ``update_home`` that it handed over
+                                                                                itself.
 atomic operation        ``lnc_l2``            ``lnc_node_amo``                  ``amo_req_t`` and the line's data, a pulse from the
                                                                                 L2 pipeline's data stage for an AMO, LR or SC on
                                                                                 a line that the node owns.

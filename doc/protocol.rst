@@ -291,13 +291,16 @@ has no room left to park a reply that waits for the recall answer (the
 L2's ``reply room`` is low). Rule 1 allows these nacks because an owner
 acts only on an empty response field, and the requester reissues.
 
-An escalated probe is never nacked for lack of room. The L2 keeps room to
-park one reply of each parity for escalated probes. That is enough
-because only the two probe slots of the reserved frame carry escalated
-probes, so at most one of each parity passes per loop, and a parked reply
-leaves as soon as the core answers its recall, which the core does within
-a loop. Without this rule the protocol model finds an escalated request
-that needs one reissue more than the bound given under `Reissue bound`_.
+An escalated probe is never nacked for lack of room. The L2 keeps two
+reply places, shared by both parities, for escalated probes, and the
+snoop unit keeps two spare reply-buffer entries to match. Only the two
+probe slots of the reserved frame carry escalated probes, so at most two
+pass per loop. A reply keeps its place until it leaves, in order behind
+older replies, so it can outlive one loop. With one place per parity a
+second escalated reply of one parity found no place in ``random_mixed``,
+and sharing the places between the parities covers that case. Without
+the rule itself the protocol model finds an escalated request that needs
+one reissue more than the bound given under `Reissue bound`_.
 
 The work a probe gives a sharer is different. A sharer's invalidation
 under rule 2 is forced: the probe may already carry an ack from upstream,
