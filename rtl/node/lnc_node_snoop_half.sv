@@ -245,6 +245,7 @@ module lnc_node_snoop_half #(
   // Transfer windows and escalation records
   logic window_open;
   logic window_room;
+  logic window_room_escalated;
   window_index_t window_index;
   logic record_other;
   logic handover_room;
@@ -272,6 +273,7 @@ module lnc_node_snoop_half #(
       .probe_source_i  (s2_probe_q.source),
       .window_open_o   (window_open),
       .window_room_o   (window_room),
+      .escalated_room_o(window_room_escalated),
       .window_index_o  (window_index),
       .record_other_o  (record_other),
       .commit_open_i   (commit_window),
@@ -374,6 +376,7 @@ module lnc_node_snoop_half #(
   logic mshr_upgrade;
   logic reserved_line;
   logic reply_room;
+  logic window_fit;
   logic busy_nack;
 
   always_comb begin
@@ -407,9 +410,11 @@ module lnc_node_snoop_half #(
     end
   end
 
-  // An escalated probe finds room in the L2 and in the reply buffer that
-  // only escalated probes use, so it is never nacked for lack of room
+  // An escalated probe finds room in the L2, in the reply buffer and in the
+  // transfer windows that only escalated probes use, so it is never nacked
+  // for lack of room
   assign reply_room = s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i && reply_room_i;
+  assign window_fit = s2_probe_q.escalated ? window_room_escalated : window_room;
 
   assign reserved_line = reservation_i.window && reservation_i.line == s2_probe_q.line &&
       !s2_probe_q.escalated;
@@ -503,7 +508,7 @@ module lnc_node_snoop_half #(
     // Rows 1 to 3 turn any answer into a bare nack
     busy_nack = decision.owner && (reserved_line || record_other ||
                                    (decision.need_data && !reply_room) ||
-                                   (decision.window && !window_room) ||
+                                   (decision.window && !window_fit) ||
                                    s2_probe_q.msg == MsgUpgrade);
     if (window_open || mshr_owner || busy_nack) begin
       decision.resp = '{ack: 1'b0, nack: 1'b1, exclusive: 1'b0, data_follows: 1'b0};

@@ -20,6 +20,7 @@ module lnc_node_snoop_windows #(
     input  lnc_pkg::stop_id_t                          probe_source_i,
     output logic                                       window_open_o,
     output logic                                       window_room_o,
+    output logic                                       escalated_room_o,
     output logic                [WindowIndexWidth-1:0] window_index_o,
     output logic                                       record_other_o,
     // Commit
@@ -107,10 +108,20 @@ module lnc_node_snoop_windows #(
     end
   end
 
+  // The last free entry is kept for escalated probes, so that they are never
+  // nacked for lack of room. Two free entries or more leave a bit of the free
+  // vector set after its lowest set bit is cleared.
+  logic [WindowEntries-1:0] window_free;
+  logic spare_free;
+
+  assign window_free = ~window_live;
+  assign spare_free = (window_free & (window_free - 1'b1)) != '0;
+
   assign window_open_o = |probe_match;
-  assign window_room_o = !(&window_live) || window_open_o;
+  assign window_room_o = spare_free || window_open_o;
+  assign escalated_room_o = !(&window_live) || window_open_o;
   assign window_index_o = probe_index;
-  assign handover_room_o = !(&window_live) || |handover_match;
+  assign handover_room_o = spare_free || |handover_match;
   assign windows_closed_o = !(|window_live);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
