@@ -321,8 +321,10 @@ field                     set when
 A failing slot counts as a slot but not as busy.
 
 Each stop also reports the slot that leaves it, after its agent's command,
-on ``events_o`` (``stop_events_t``). The output is registered, so it
-describes the slot on ``slot_o`` in the same cycle. Counting these over
+on ``events_o`` (``stop_events_t``). The output is decoded from the
+stop's outgoing header register, so it describes the slot on ``slot_o`` in
+the same cycle, and the agent's command reaches it only through that
+register. Counting these over
 all stops gives the probe-slot utilization of the whole ring, and the
 events of a home's stop give the occupancy of the link leaving that home.
 

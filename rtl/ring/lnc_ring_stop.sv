@@ -247,28 +247,33 @@ module lnc_ring_stop #(
   assign slot_o.data = data2_q;
 
   // Occupancy of the leaving slot
-  // A header that arrived with bad parity leaves with bad parity, so the flag
-  // of the first stage stands for the leaving header too.
-  stop_events_t events_d;
-  logic         counted;
-
-  assign counted = hdr1_q.ring_ready && parity_ok_q;
-
-  always_comb begin
-    events_d             = '0;
-    events_d.probe_slot  = hdr1_q.ring_ready && is_probe;
-    events_d.block_slot  = hdr1_q.ring_ready && is_block;
-    events_d.probe_busy  = counted && is_probe && hdr2_d.valid && (hdr2_d.msg != MsgEvictNotice);
-    events_d.notice_busy = counted && is_probe && hdr2_d.valid && (hdr2_d.msg == MsgEvictNotice);
-    events_d.block_busy  = counted && is_block && hdr2_d.valid;
-  end
+  // The events are decoded from the outgoing header register, so no path runs
+  // from the agent's command to them. A header that arrived with bad parity
+  // leaves with bad parity, so the delayed flag of the first stage stands for
+  // the leaving header too.
+  logic counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      events_o <= '0;
+      counted_q <= 1'b0;
     end else begin
-      events_o <= events_d;
+      counted_q <= hdr1_q.ring_ready && parity_ok_q;
     end
+  end
+
+  logic leaving_probe_slot;
+  logic leaving_busy;
+
+  assign leaving_probe_slot = is_probe_kind(hdr2_q.kind);
+  assign leaving_busy = counted_q && hdr2_q.valid;
+
+  always_comb begin
+    events_o             = '0;
+    events_o.probe_slot  = hdr2_q.ring_ready && leaving_probe_slot;
+    events_o.block_slot  = hdr2_q.ring_ready && hdr2_q.kind == SlotBlock;
+    events_o.probe_busy  = leaving_busy && leaving_probe_slot && hdr2_q.msg != MsgEvictNotice;
+    events_o.notice_busy = leaving_busy && leaving_probe_slot && hdr2_q.msg == MsgEvictNotice;
+    events_o.block_busy  = leaving_busy && hdr2_q.kind == SlotBlock;
   end
 
 `ifndef SYNTHESIS
@@ -412,11 +417,10 @@ module lnc_ring_stop #(
   assign leaving_block = slot_o.hdr.ring_ready && slot_o.hdr.kind == SlotBlock;
 
   stop_events_slot :
-  assert property (##1 events_o.probe_slot == leaving_probe &&
-                   events_o.block_slot == leaving_block);
+  assert property (events_o.probe_slot == leaving_probe && events_o.block_slot == leaving_block);
 
   stop_events_busy :
-  assert property (##1 (events_o.probe_busy || events_o.notice_busy || events_o.block_busy) |->
+  assert property ((events_o.probe_busy || events_o.notice_busy || events_o.block_busy) |->
                    slot_o.hdr.valid && hdr_parity_ok(slot_o.hdr));
 
   // Parity is regenerated on a good header and a bad one stays bad
