@@ -111,6 +111,32 @@ module lnc_regs #(
   assign decode_error = !(in_window && Mapped[word]) || (write_q && ReadOnly[word]);
   assign commit = access_q && write_q && !decode_error;
 
+  // Counter targets, decoded from PADDR at capture
+  // The counter bank sees only registered flags and the slot number, which
+  // keeps the address decode off the paths into its many counters.
+  word_index_t start_word;
+  logic        start_writable;
+  logic        counter_hit_q;
+  logic        control_hit_q;
+  slot_index_t counter_slot_q;
+
+  assign start_word = apb_req_i.paddr[WordOffsetWidth+:WordIndexWidth];
+  assign start_writable =
+      apb_req_i.paddr[AddrWidth-1:WordOffsetWidth+WordIndexWidth] == '0 &&
+      apb_req_i.paddr[WordOffsetWidth-1:0] == '0 && Mapped[start_word] && !ReadOnly[start_word];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_hit_q  <= 1'b0;
+      control_hit_q  <= 1'b0;
+      counter_slot_q <= '0;
+    end else if (start) begin
+      counter_hit_q  <= start_writable && start_word >= word_index_t'(CounterBaseWord);
+      control_hit_q  <= start_writable && start_word == word_index_t'(CounterControlWord);
+      counter_slot_q <= slot_index_t'(start_word - word_index_t'(CounterBaseWord));
+    end
+  end
+
   // Write strobes
   logic config_write;
   logic fill_timeout_write;
@@ -124,13 +150,13 @@ module lnc_regs #(
 
   assign config_write = commit && word == word_index_t'(ConfigWord);
   assign fill_timeout_write = commit && word == word_index_t'(FillTimeoutWord);
-  assign counter_control_write = commit && word == word_index_t'(CounterControlWord) && strb_q[0];
+  assign counter_control_write = access_q && write_q && control_hit_q && strb_q[0];
   assign error_status_write = commit && word == word_index_t'(ErrorStatusWord);
   assign irq_enable_write = commit && word == word_index_t'(ErrorIrqEnableWord);
   assign power_write = commit && word == word_index_t'(PowerRequestWord);
   assign power_event_write = commit && word == word_index_t'(PowerEventWord);
   assign power_irq_enable_write = commit && word == word_index_t'(PowerIrqEnableWord);
-  assign counter_write = commit && word >= word_index_t'(CounterBaseWord) && strb_q != '0;
+  assign counter_write = access_q && write_q && counter_hit_q && strb_q != '0;
 
   // Configuration
   logic  [      RetryWidth-1:0] retry_limit_q;
@@ -385,7 +411,7 @@ module lnc_regs #(
       .enable_i       (count_enable_q),
       .clear_i        (counter_clear),
       .write_i        (counter_write),
-      .write_slot_i   (slot_index_t'(word - word_index_t'(CounterBaseWord))),
+      .write_slot_i   (counter_slot_q),
       .write_data_i   (wdata_q),
       .write_strb_i   (strb_q),
       .value_o        (counter_value)
@@ -497,6 +523,14 @@ module lnc_regs #(
     ($past(home_init_q) & ~home_init_q) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ($past(power_event_word) & ~$past(power_event_clear) & ~power_event_word) == '0);
+
+  // The early counter decode agrees with the full one
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    counter_write == (commit && word >= word_index_t'(CounterBaseWord) && strb_q != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    counter_control_write == (commit && word == word_index_t'(CounterControlWord) && strb_q[0]));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    counter_write |-> counter_slot_q == slot_index_t'(word - word_index_t'(CounterBaseWord)));
 
   // A reset request is a single-cycle pulse
   assert property (@(posedge clk_i) disable iff (!rst_ni) node_reset_o != '0 |=> node_reset_o == '0);
