@@ -128,9 +128,11 @@ memory under its own tag, and filled buffers move in completion order into
 one staging register that drives the stop's insert header and data. The
 reply goes into the next empty block slot that is not reserved for another
 stop, or into a block slot that we empty in the same cycle. The tracker is
-freed when the reply is inserted. While a tracker lives, its line is busy in
-the ordering table, so a second read of the line is nacked until the first
-reply has left.
+freed when the reply is inserted. The next free tracker is kept in a
+register that is searched a cycle ahead, so a freed tracker counts as free,
+and can be allocated again, two cycles after its release. While a tracker
+lives, its line is busy in the ordering table, so a second read of the line
+is nacked until the first reply has left.
 
 A reply that has waited one loop for a block slot (24 cycles in the
 product) sets our bit in the block-starvation mask until it is inserted.

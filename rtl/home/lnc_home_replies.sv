@@ -59,21 +59,41 @@ module lnc_home_replies #(
   } tracker_t;
 
   // Trackers
+  // The next free tracker is kept in a register. It is searched among the
+  // trackers that are free now, less the one being allocated, so a release
+  // becomes visible a cycle later. The free count follows the same view,
+  // which keeps it equal to the number of candidates of the search.
   logic [Trackers-1:0] tracker_valid_q;
   tracker_t tracker_q[Trackers];
   logic [CountWidth-1:0] free_count_q;
-  tracker_index_t free_index;
-  logic free_found;
+  tracker_index_t free_index_q;
+  logic free_found_q;
   logic tracker_release;
+  logic release_q;
   tracker_index_t release_index;
 
+  // Lowest free tracker, with and without the one being allocated
+  logic [Trackers-1:0] taken_after_alloc;
+  tracker_index_t next_free_index;
+  tracker_index_t next_free_index_after;
+  logic next_free_found;
+  logic next_free_found_after;
+
+  assign taken_after_alloc = tracker_valid_q | (Trackers'(1) << free_index_q);
+
   always_comb begin
-    free_found = 1'b0;
-    free_index = '0;
+    next_free_found = 1'b0;
+    next_free_index = '0;
+    next_free_found_after = 1'b0;
+    next_free_index_after = '0;
     for (int i = Trackers - 1; i >= 0; i--) begin
       if (!tracker_valid_q[i]) begin
-        free_found = 1'b1;
-        free_index = tracker_index_t'(i);
+        next_free_found = 1'b1;
+        next_free_index = tracker_index_t'(i);
+      end
+      if (!taken_after_alloc[i]) begin
+        next_free_found_after = 1'b1;
+        next_free_index_after = tracker_index_t'(i);
       end
     end
   end
@@ -82,20 +102,29 @@ module lnc_home_replies #(
     if (!rst_ni) begin
       tracker_valid_q <= '0;
       free_count_q    <= CountWidth'(Trackers);
+      free_index_q    <= '0;
+      free_found_q    <= 1'b1;
+      release_q       <= 1'b0;
     end else begin
       if (alloc_valid_i) begin
-        tracker_valid_q[free_index] <= 1'b1;
+        tracker_valid_q[free_index_q] <= 1'b1;
+        free_index_q <= next_free_index_after;
+        free_found_q <= next_free_found_after;
+      end else begin
+        free_index_q <= next_free_index;
+        free_found_q <= next_free_found;
       end
       if (tracker_release) begin
         tracker_valid_q[release_index] <= 1'b0;
       end
-      free_count_q <= free_count_q - CountWidth'(alloc_valid_i) + CountWidth'(tracker_release);
+      release_q    <= tracker_release;
+      free_count_q <= free_count_q - CountWidth'(alloc_valid_i) + CountWidth'(release_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      tracker_q[free_index] <= '{
+      tracker_q[free_index_q] <= '{
           line: alloc_line_i,
           source: alloc_source_i,
           tag: alloc_tag_i,
@@ -136,7 +165,7 @@ module lnc_home_replies #(
       .rst_ni     (rst_ni),
       .in_valid_i (alloc_valid_i),
       .in_ready_o (waiting_push_ready),
-      .in_data_i  (free_index),
+      .in_data_i  (free_index_q),
       .out_valid_o(waiting_valid),
       .out_ready_i(waiting_pop),
       .out_data_o (waiting_index),
@@ -306,7 +335,10 @@ module lnc_home_replies #(
     else $fatal(1, "lnc_home_replies: bad buffer, tag or tracker count");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_found_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   free_found_q |-> !tracker_valid_q[free_index_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_found_q == (free_count_q != '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> waiting_push_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_mine |-> ready_push_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -316,7 +348,7 @@ module lnc_home_replies #(
                    tracker_release |-> tracker_valid_q[release_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q <= CountWidth'(Trackers));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   free_count_q == CountWidth'(Trackers - $countones(
+                   free_count_q + CountWidth'(release_q) == CountWidth'(Trackers - $countones(
       tracker_valid_q
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
