@@ -505,7 +505,7 @@ module lnc_home_state #(
       .alloc_ready_o       (alloc_ready),
       .alloc_entry_i       (s1_entry),
       .alloc_way_i         (victim_way),
-      .alloc_writeback_i   (evict && modified_q[victim_way][s1_set]),
+      .alloc_writeback_i   (way_valid[victim_way] && modified_q[victim_way][s1_set]),
       .alloc_victim_entry_i(way_entry[victim_way]),
       .alloc_victim_row_i  (data_row[victim_way]),
       .install_valid_o     (install_valid),

@@ -27,6 +27,8 @@ module lnc_home_state_fill #(
     output logic                            alloc_ready_o,
     input  logic           [EntryWidth-1:0] alloc_entry_i,
     input  logic                            alloc_way_i,
+    // The victim fields are read only with alloc_valid_i, which keeps them
+    // off its path
     input  logic                            alloc_writeback_i,
     input  logic           [EntryWidth-1:0] alloc_victim_entry_i,
     input  logic           [  RowWidth-1:0] alloc_victim_row_i,
@@ -112,21 +114,16 @@ module lnc_home_state_fill #(
 
   // Free slot
   slot_mask_t slot_free;
-  slot_t alloc_slot;
   logic alloc_fire;
 
   assign slot_free = ~(fill_active_q | writeback_busy_q);
   assign alloc_ready_o = (slot_free != '0) && !init_active_q;
   assign alloc_fire = alloc_valid_i && alloc_ready_o;
 
-  always_comb begin
-    alloc_slot = '0;
-    for (int i = NumFills - 1; i >= 0; i--) begin
-      if (slot_free[i]) begin
-        alloc_slot = slot_t'(i);
-      end
-    end
-  end
+  // Lowest free slot, one-hot
+  slot_mask_t alloc_pick;
+
+  assign alloc_pick = alloc_fire ? slot_free & (~slot_free + 1'b1) : '0;
 
   // Install request
   slot_t install_slot;
@@ -282,7 +279,7 @@ module lnc_home_state_fill #(
       fill_way_q <= '0;
     end else begin
       for (int i = 0; i < NumFills; i++) begin
-        if (alloc_fire && alloc_slot == slot_t'(i)) begin
+        if (alloc_pick[i]) begin
           fill_active_q[i] <= 1'b1;
           fill_way_q[i] <= alloc_way_i;
           read_request_q[i] <= 1'b1;
@@ -329,7 +326,7 @@ module lnc_home_state_fill #(
   // taken, and the fill data from its completion until install.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumFills; i++) begin
-      if (alloc_fire && alloc_slot == slot_t'(i)) begin
+      if (alloc_pick[i]) begin
         fill_entry_q[i] <= alloc_entry_i;
         writeback_entry_q[i] <= alloc_victim_entry_i;
         buffer_q[i] <= alloc_victim_row_i;
@@ -417,6 +414,9 @@ module lnc_home_state_fill #(
                    alloc_fire |-> query_entry_i == alloc_entry_i && !query_busy_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_fire && alloc_writeback_i |-> alloc_victim_entry_i != alloc_entry_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> alloc_pick != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (alloc_pick & (alloc_pick - 1'b1)) == '0 && (alloc_pick & ~slot_free) == '0);
 
   // No two fills for one entry, and no fill of an entry still being written back
   for (genvar i = 0; i < NumFills; i++) begin : g_slot_checks
