@@ -273,10 +273,7 @@ module lnc_io_axi_slots #(
 
   // Issue
   vector_t issue_ok;
-  // The index alone selects the slot
-  // verilator lint_off UNUSEDSIGNAL
   vector_t issue_grant;
-  // verilator lint_on UNUSEDSIGNAL
   logic [IndexWidth-1:0] issue_index;
   logic issue_any;
   logic op_valid_q;
@@ -310,13 +307,26 @@ module lnc_io_axi_slots #(
     end
   end
 
+  // The operation is picked with the one-hot grant rather than the index,
+  // which keeps the index encoder off the wide data path
+  line_op_t issue_op;
+
+  always_comb begin
+    issue_op = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (issue_grant[s]) begin
+        issue_op.slot |= slot_index_t'(s);
+        issue_op.write |= write_q[s];
+        issue_op.line |= line_q[s];
+        issue_op.mask |= write_q[s] ? write_mask_i[s] : '0;
+        issue_op.id |= id_q[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      op_q.slot  <= slot_index_t'(issue_slot);
-      op_q.write <= write_q[issue_slot];
-      op_q.line  <= line_q[issue_slot];
-      op_q.mask  <= write_q[issue_slot] ? write_mask_i[issue_slot] : '0;
-      op_q.id    <= id_q[issue_slot];
+      op_q <= issue_op;
     end
   end
 

@@ -305,9 +305,28 @@ module lnc_io_axi_write #(
     end
   end
 
-  for (genvar s = 0; s < NumSlots; s++) begin : g_allowed
-    assign allowed_o[s] = front_q[slot_entry_q[s]];
+  // Write slots allowed to issue
+  // The flag of a slot is registered from the front bits of its entry, so it
+  // rises a cycle after the entry reaches the front. That only delays issue,
+  // because an entry leaves the front only when it retires, after all of
+  // its slots have completed.
+  logic [NumSlots-1:0] allowed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (alloc_take_o && slot_number_t'(alloc_slot_i) == slot_number_t'(s)) begin
+          allowed_q[s] <= front_q[cur_entry_q];
+        end else begin
+          allowed_q[s] <= front_q[slot_entry_q[s]];
+        end
+      end
+    end
   end
+
+  assign allowed_o = allowed_q;
 
   // Line counts and errors per entry
   entry_t done_entry;
@@ -415,6 +434,12 @@ module lnc_io_axi_write #(
   // WLAST marks the beat that the burst length says is last
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_take |-> w_i.last == last_beat)
   else $error("lnc_io_axi_write: WLAST %0b on a beat with %0d left", w_i.last, cur_beats_q);
+
+  // A slot's registered flag never outlives the front bit of its live entry
+  for (genvar s = 0; s < NumSlots; s++) begin : g_allowed_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     allowed_q[s] && valid_q[slot_entry_q[s]] |-> front_q[slot_entry_q[s]]);
+  end
 
   // Entries: intake into a free one, completions of counted lines
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !valid_q[new_entry]);
