@@ -78,6 +78,12 @@ bursts, which is more than AXI asks (it orders only overlapping bytes). With
 one ID and a 30-cycle ring the write rate falls from 0.82 to 0.50 beats a
 cycle.
 
+A write slot's permission to issue is registered, a cycle behind its
+burst's place in the ID order, to keep that lookup off the issue path. The
+first line of the next burst of an ID therefore reaches the ring side one
+cycle later than the lookup alone would allow. The rates above were
+measured before that cycle was added.
+
 AXI4 leaves a read and a write on different channels unordered, even with
 the same ID. The front end orders them only where they share a line, by
 when they took their slots. A read waits for every earlier write to the line
