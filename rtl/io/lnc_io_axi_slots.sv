@@ -127,7 +127,8 @@ module lnc_io_axi_slots #(
   end
 
   assign any_free = free != '0;
-  assign one_free = lowest_free == highest_free;
+  // At most one free slot, without waiting for the two encoders
+  assign one_free = (free & (free - 1'b1)) == '0;
   assign read_room = read_count_q < CountWidth'(ReadLimit);
   assign read_want = read_alloc_req_i && read_room &&
                      !(SingleHolder && read_start_i && write_hold_i);
@@ -368,6 +369,7 @@ module lnc_io_axi_slots #(
                    read_alloc && write_alloc |-> read_slot != write_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    read_alloc_grant_o || write_alloc_grant_o |-> any_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) one_free == ($countones(free) <= 1));
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_count_q <= CountWidth'(ReadLimit));
   if (SingleHolder) begin : g_single_holder
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_hold_i && write_hold_i));
