@@ -29,6 +29,7 @@ module lnc_regs_counters #(
 
   localparam int unsigned RetryWidth = lnc_pkg::RetryCountWidth;
   localparam int unsigned NumStops = lnc_pkg::num_stops(Cfg);
+  localparam int unsigned LowWidth = 8;
 
   // Fields that only the error status and records use
   logic unused_fields;
@@ -112,13 +113,24 @@ module lnc_regs_counters #(
     localparam slot_kind_e Kind = slot_kind(Cfg, slot);
 
     if (Kind == SlotCount) begin : gen_count
-      logic                slot_write;
-      word_t               count_q;
-      logic  [DataWidth:0] sum;
+      logic                           slot_write;
+      word_t                          count_q;
+      logic  [            LowWidth:0] low_sum;
+      logic  [DataWidth-LowWidth-1:0] high_next;
+      logic                           high_full;
+      logic  [           DataWidth:0] sum;
 
       assign slot_write = write_i && write_slot_i == slot_index_t'(slot);
 
-      assign sum = {1'b0, count_q} + (DataWidth + 1)'(step[slot]);
+      // Carry select: the upper bits and their increment come from the
+      // register alone, so only the low byte waits for the event sum
+      assign low_sum = {1'b0, count_q[LowWidth-1:0]} + (LowWidth + 1)'(step[slot]);
+      assign high_next = count_q[DataWidth-1:LowWidth] + 1'b1;
+      assign high_full = &count_q[DataWidth-1:LowWidth];
+      assign sum[LowWidth-1:0] = low_sum[LowWidth-1:0];
+      assign sum[DataWidth-1:LowWidth] =
+          low_sum[LowWidth] ? high_next : count_q[DataWidth-1:LowWidth];
+      assign sum[DataWidth] = low_sum[LowWidth] && high_full;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -189,6 +201,8 @@ module lnc_regs_counters #(
     if (slot_kind(Cfg, slot) == SlotCount) begin : gen_saturate
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         values[slot] == AllOnes && untouched[slot] |=> values[slot] == AllOnes);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        gen_slot[slot].gen_count.sum == {1'b0, values[slot]} + (DataWidth + 1)'(step[slot]));
     end
   end
   // verilog_format: on
