@@ -73,30 +73,47 @@ module lnc_home_replies #(
   tracker_index_t release_index;
 
   // Lowest free tracker, with and without the one being allocated
-  logic [Trackers-1:0] taken_after_alloc;
-  tracker_index_t next_free_index;
-  tracker_index_t next_free_index_after;
-  logic next_free_found;
-  logic next_free_found_after;
+  // The search runs in groups of eight in parallel, and then over the groups,
+  // to keep the priority chain short.
+  localparam int unsigned GroupSize = 8;
+  localparam int unsigned Groups = (Trackers + GroupSize - 1) / GroupSize;
 
-  assign taken_after_alloc = tracker_valid_q | (Trackers'(1) << free_index_q);
+  typedef struct packed {
+    logic           found;
+    tracker_index_t index;
+  } search_t;
 
-  always_comb begin
-    next_free_found = 1'b0;
-    next_free_index = '0;
-    next_free_found_after = 1'b0;
-    next_free_index_after = '0;
-    for (int i = Trackers - 1; i >= 0; i--) begin
-      if (!tracker_valid_q[i]) begin
-        next_free_found = 1'b1;
-        next_free_index = tracker_index_t'(i);
-      end
-      if (!taken_after_alloc[i]) begin
-        next_free_found_after = 1'b1;
-        next_free_index_after = tracker_index_t'(i);
+  function automatic search_t lowest_free(logic [Trackers-1:0] taken);
+    logic [Groups-1:0] group_found;
+    int unsigned group_index[Groups];
+    search_t result;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      group_found[group] = 1'b0;
+      group_index[group] = 0;
+      for (int offset = GroupSize - 1; offset >= 0; offset--) begin
+        if (group * GroupSize + offset < Trackers && !taken[group*GroupSize+offset]) begin
+          group_found[group] = 1'b1;
+          group_index[group] = offset;
+        end
       end
     end
-  end
+    result = '0;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (group_found[group]) begin
+        result.found = 1'b1;
+        result.index = tracker_index_t'(group * GroupSize + group_index[group]);
+      end
+    end
+    return result;
+  endfunction
+
+  logic [Trackers-1:0] taken_after_alloc;
+  search_t next_free;
+  search_t next_free_after;
+
+  assign taken_after_alloc = tracker_valid_q | (Trackers'(1) << free_index_q);
+  assign next_free = lowest_free(tracker_valid_q);
+  assign next_free_after = lowest_free(taken_after_alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,11 +125,11 @@ module lnc_home_replies #(
     end else begin
       if (alloc_valid_i) begin
         tracker_valid_q[free_index_q] <= 1'b1;
-        free_index_q <= next_free_index_after;
-        free_found_q <= next_free_found_after;
+        free_index_q <= next_free_after.index;
+        free_found_q <= next_free_after.found;
       end else begin
-        free_index_q <= next_free_index;
-        free_found_q <= next_free_found;
+        free_index_q <= next_free.index;
+        free_found_q <= next_free.found;
       end
       if (tracker_release) begin
         tracker_valid_q[release_index] <= 1'b0;
