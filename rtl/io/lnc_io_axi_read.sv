@@ -135,9 +135,7 @@ module lnc_io_axi_read #(
   entry_vector_t revisit_ready;
   entry_vector_t eligible;
   // The index alone selects the entry
-  // verilator lint_off UNUSEDSIGNAL
   entry_vector_t pick_grant;
-  // verilator lint_on UNUSEDSIGNAL
   entry_t pick_index;
   logic pick_any;
   logic run_room;
@@ -176,19 +174,59 @@ module lnc_io_axi_read #(
   // The picked entry's fields are copied here, so that the run computation
   // starts from registers. No write reaches them before the run: the entry
   // of the run in flight cannot be picked, and intake only fills free entries.
+  // The fields are selected with the one-hot grant rather than the index,
+  // which keeps the index encoder off these paths
+  logic picked_revisit;
+  slot_index_t picked_slot;
+  logic [1:0] picked_resp;
+  beat_count_t picked_beats;
+  logic [2:0] picked_size;
+  line_offset_t picked_offset;
+  line_offset_t picked_wrap_mask;
+  axi_id_t picked_id;
+  logic picked_single_run;
+  logic picked_keep_slot;
+
+  always_comb begin
+    picked_revisit = 1'b0;
+    picked_slot = '0;
+    picked_resp = '0;
+    picked_beats = '0;
+    picked_size = '0;
+    picked_offset = '0;
+    picked_wrap_mask = '0;
+    picked_id = '0;
+    picked_single_run = 1'b0;
+    picked_keep_slot = 1'b0;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (pick_grant[e]) begin
+        picked_revisit |= revisit_ready[e];
+        picked_slot |= revisit_ready[e] ? first_slot_q[e] : head_q[e];
+        picked_resp |= resp_q[e];
+        picked_beats |= beats_q[e];
+        picked_size |= size_q[e];
+        picked_offset |= offset_q[e];
+        picked_wrap_mask |= wrap_mask_q[e];
+        picked_id |= id_q[e];
+        picked_single_run |= single_run_q[e];
+        picked_keep_slot |= revisit_q[e] && offset_q[e] != '0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (pick_any) begin
       pick_entry_q <= pick_index;
-      pick_revisit_q <= revisit_ready[pick_index];
-      pick_slot_q <= revisit_ready[pick_index] ? first_slot_q[pick_index] : head_q[pick_index];
-      pick_resp_q <= resp_q[pick_index];
-      pick_beats_q <= beats_q[pick_index];
-      pick_size_q <= size_q[pick_index];
-      pick_offset_q <= offset_q[pick_index];
-      pick_wrap_mask_q <= wrap_mask_q[pick_index];
-      pick_id_q <= id_q[pick_index];
-      pick_single_run_q <= single_run_q[pick_index];
-      pick_keep_slot_q <= revisit_q[pick_index] && offset_q[pick_index] != '0;
+      pick_revisit_q <= picked_revisit;
+      pick_slot_q <= picked_slot;
+      pick_resp_q <= picked_resp;
+      pick_beats_q <= picked_beats;
+      pick_size_q <= picked_size;
+      pick_offset_q <= picked_offset;
+      pick_wrap_mask_q <= picked_wrap_mask;
+      pick_id_q <= picked_id;
+      pick_single_run_q <= picked_single_run;
+      pick_keep_slot_q <= picked_keep_slot;
     end
   end
 
