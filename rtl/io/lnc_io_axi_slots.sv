@@ -127,7 +127,8 @@ module lnc_io_axi_slots #(
   end
 
   assign any_free = free != '0;
-  assign one_free = lowest_free == highest_free;
+  // At most one free slot, without waiting for the two encoders
+  assign one_free = (free & (free - 1'b1)) == '0;
   assign read_room = read_count_q < CountWidth'(ReadLimit);
   assign read_want = read_alloc_req_i && read_room &&
                      !(SingleHolder && read_start_i && write_hold_i);
@@ -273,10 +274,7 @@ module lnc_io_axi_slots #(
 
   // Issue
   vector_t issue_ok;
-  // The index alone selects the slot
-  // verilator lint_off UNUSEDSIGNAL
   vector_t issue_grant;
-  // verilator lint_on UNUSEDSIGNAL
   logic [IndexWidth-1:0] issue_index;
   logic issue_any;
   logic op_valid_q;
@@ -310,13 +308,26 @@ module lnc_io_axi_slots #(
     end
   end
 
+  // The operation is picked with the one-hot grant rather than the index,
+  // which keeps the index encoder off the wide data path
+  line_op_t issue_op;
+
+  always_comb begin
+    issue_op = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (issue_grant[s]) begin
+        issue_op.slot |= slot_index_t'(s);
+        issue_op.write |= write_q[s];
+        issue_op.line |= line_q[s];
+        issue_op.mask |= write_q[s] ? write_mask_i[s] : '0;
+        issue_op.id |= id_q[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      op_q.slot  <= slot_index_t'(issue_slot);
-      op_q.write <= write_q[issue_slot];
-      op_q.line  <= line_q[issue_slot];
-      op_q.mask  <= write_q[issue_slot] ? write_mask_i[issue_slot] : '0;
-      op_q.id    <= id_q[issue_slot];
+      op_q <= issue_op;
     end
   end
 
@@ -358,6 +369,7 @@ module lnc_io_axi_slots #(
                    read_alloc && write_alloc |-> read_slot != write_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    read_alloc_grant_o || write_alloc_grant_o |-> any_free);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) one_free == ($countones(free) <= 1));
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_count_q <= CountWidth'(ReadLimit));
   if (SingleHolder) begin : g_single_holder
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_hold_i && write_hold_i));
