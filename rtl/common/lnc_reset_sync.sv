@@ -28,8 +28,14 @@ module lnc_reset_sync #(
     else $fatal(1, "lnc_reset_sync: at least two stages are needed");
   end
 
-  // Output low while the input is low
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
+  // Output low while the input is low. From a random start the input can be
+  // low without ever falling, so the stages take their reset only at the
+  // first clock edge, and we skip that one edge of the simulation.
+  logic sim_started_q;
+  initial sim_started_q = 1'b0;
+  always @(posedge clk_i) sim_started_q <= 1'b1;
+
+  assert property (@(posedge clk_i) !rst_ni && sim_started_q |-> !rst_no);
 
   // Deassert exactly Stages edges after the input rises
   int unsigned high_samples_q;
