@@ -266,10 +266,14 @@ package lnc_cluster_env_pkg;
       end
     endtask
 
+    // A flush completes at its ack, and its WriteBack can still be on the
+    // ring then, so the quiet time counts only from the call on: memory that
+    // was idle before a WriteBack reaches it does not end the wait.
     task wait_memory_idle(int unsigned quiet_cycles, int unsigned limit);
       int unsigned waited;
       bit idle;
-      waited = 0;
+      repeat (quiet_cycles) @(posedge clock_vif.clk_i);
+      waited = quiet_cycles;
       do begin
         @(posedge clock_vif.clk_i);
         waited++;
