@@ -51,16 +51,20 @@ Known issues.
 
 ## Measured results
 
-The first four figures come from the top-level tests named, run by `make
-test` in the simulator. The synthesis figure comes from `make synth`.
+The first four figures come from the top-level tests named, run in the
+simulator. `make test` stops a listed known failure after 60 seconds, so
+the figures of `tb/snoop_filter` and `tb/throughput` come from runs of the
+same tests to their end (`python3 dv/run_tests.py --only tb/throughput
+--known-timeout 600`). The synthesis figure comes from `make synth` on
+the RTL of this release, and `syn/README.rst` describes the flow.
 
 | target (requirements) | test | result |
 |---|---|---|
-| cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | C2C_RESULT |
-| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | FILTER_RESULT |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | THROUGHPUT_RESULT |
-| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | TTS_RESULT |
-| 450 MHz on ASAP7 | `make synth` | SYNTH_RESULT |
+| cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
+| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.1% to 18.8% of the probes passing each node: met (the test fails on its reissue check, see Known issues) |
+| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.0% utilization (61.4% probes alone) and 1.9% nacks: utilization missed, nacks met |
+| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues, read from `NODE_MAX_REISSUES` and counted on the ring: met |
+| 450 MHz on ASAP7 | `make synth` | 8 of 13 units miss, worst slack −1,827 ps in the node: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -141,4 +145,69 @@ outside CI).
 
 ## Known issues
 
-KNOWN_ISSUES
+Failing tests. Each is listed in `dv/known_failures.list` and runs in CI
+without failing it.
+
+| test | reason |
+|---|---|
+| `tb/dir_r7_starving_stops_hold` | the line's last store is lost: memory ends with an older value than the last store in the reference model's order; not diagnosed |
+| `tb/snoop_filter` | two requests of the final flush are reissued 18 times against the bound of 16 (see the forward-progress gap below) |
+| `tb/throughput` | probe-slot utilization misses the target (below) |
+| `tb/random_mixed_formal` | the cluster checks' data property fails on a fill that the reference model accepts; not diagnosed |
+| `tb/amo_add_counter`, `tb/amo_modified_and_dma` | the reference model gives up with more than 512 possible values from six to eight unresolved AMO writes of one line |
+| `formal/cluster/random_1`, `formal/cluster/random_dma` | an L2 assertion reports an L1 release of a line that the L2 does not hold; not diagnosed |
+
+Missed targets:
+
+- Probe-slot utilization is 70.0% against 80% (`tb/throughput`). The
+  block slots leaving both homes are about 90% occupied and bind first, as
+  the architecture's budget of 74 to 75% predicts.
+- Forward progress: in the snoop-filter workload's final flush an
+  escalated request is nacked by an owner whose reply buffer waits behind
+  an eviction notice that finds no free probe slot. The reissue bound of
+  the protocol specification counts neither that wait nor a full reply
+  buffer, and notices have no grant of their own.
+- 450 MHz: `make synth` finds 8 of 13 units short of the clock. The worst
+  paths are in the node, from the request engine's fill selection into
+  the L2 tag compare and the snoop unit's transfer windows (−1,827 ps), and
+  from the snoop unit's decision through the node's stop command into the
+  ring stop (−1,218 ps). The I/O bridge's DMA port misses by 513 ps, the
+  memory port by 246 ps, the state cache by 106 ps and the node glue by
+  54 ps. The same RTL moves by about 200 ps between runs, because
+  synthesis stops pushing once the clock is out of reach.
+
+Not built or not run:
+
+- None of the cluster proofs has finished (`make formal-full`). The
+  bounded runs so far reach initialization and the first probes only.
+- The coverage target (90% of lines and branches, `coverage`), place and
+  route (`make pnr`), the equivalence check of the routed netlist and the
+  netlist simulations have not been run.
+- The cluster benches run in Verilator only outside CI. From random state
+  they last stopped at the first clock edge on the reset checks of the
+  memory port, the DMA port and the reset synchronizer, which now skip that
+  edge. They have not been run in Verilator since.
+
+Known weaknesses:
+
+- The lost store of `tb/dir_r7_starving_stops_hold` is data corruption,
+  and a release must not ship with it.
+- The L2 runs atomics to one line at a time, and each atomic holds the
+  admission of other core requests for about three cycles. Parked core
+  requests and fills wake on broad events and retry often.
+- A core request for a line that the L1 may hold modified waits for the
+  L1's write-back, so a core that sent two requests for one line at once
+  could deadlock. The core models never do.
+- The snoop unit restarts a transfer window only for messages that carry
+  ownership, by remembering the line of the last data reply it handed to
+  the node. This relies on the node staging one block at a time, which an
+  assertion checks.
+- An escalated owner reply that finds a normal reply place free takes it,
+  which costs ordinary probes some nacks. The cost was not measured.
+- The block-slot grant's bound of 1,344 cycles is measured by the ring
+  testbench, not proved, and leaves out blocks that a home keeps on the
+  ring while its buffers are full.
+- `lnc_l2.sv` and `lnc_l2_decide.sv` are about 800 and 660 lines with
+  their port lists, and `lnc_node_req.sv` has about 630 lines of logic.
+- The write rates quoted in `doc/io_bridge.rst` were measured before the
+  DMA port's same-ID write issue gained a cycle.
