@@ -62,7 +62,7 @@ the RTL of this release, and `syn/README.rst` describes the flow.
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
 | bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.1% to 18.8% of the probes passing each node: met (the test fails on its reissue check, see Known issues) |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.0% utilization (61.4% probes alone) and 1.9% nacks: utilization missed, nacks met |
+| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.3% utilization (61.6% probes alone) and 2.1% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues, read from `NODE_MAX_REISSUES` and counted on the ring: met |
 | 450 MHz on ASAP7 | `make synth` | 8 of 13 units miss, worst slack −1,827 ps in the node: missed (see Known issues) |
 
@@ -159,7 +159,7 @@ without failing it.
 
 Missed targets:
 
-- Probe-slot utilization is 70.0% against 80% (`tb/throughput`). The
+- Probe-slot utilization is 70.3% against 80% (`tb/throughput`). The
   block slots leaving both homes are about 90% occupied and bind first, as
   the architecture's budget of 74 to 75% predicts.
 - Forward progress: in the snoop-filter workload's final flush an
