@@ -190,6 +190,11 @@ Not built or not run:
 
 Known weaknesses:
 
+- `make ci` took 21.6 minutes on a clean clone on an 8-core machine,
+  against the ten-minute aim for the per-landing checks. The top-level list
+  in the simulator takes most of it (65 cluster tests of 30 seconds to 5
+  minutes each).
+
 - The lost store of `tb/dir_r7_starving_stops_hold` is data corruption,
   and a release must not ship with it.
 - The L2 runs atomics to one line at a time, and each atomic holds the
