@@ -366,7 +366,7 @@ package lnc_core_model_pkg;
           else store_bytes(op);
         end
         CoreAmo, CoreLoadReserved: begin
-          op.result = response_word(response.data, op.addr, op.size == 8);
+          op.result = response_word(response.data, op.size == 8);
         end
         CoreStoreConditional: op.sc_fail = response.sc_fail;
         default: ;
@@ -400,18 +400,13 @@ package lnc_core_model_pkg;
       return 1'b1;
     endfunction
 
-    function bit release_queued(line_addr_t line);
-      foreach (release_queue[i]) if (release_queue[i].release_item.line == line) return 1'b1;
-      return 1'b0;
-    endfunction
-
     // Try one operation; returns 1 once it has completed or been sent
     function bit try_issue(lnc_core_op op);
       line_addr_t line;
       line = line_of(op.addr);
       if (busy.exists(line)) return 1'b0;
       // The core port takes no request for a line whose release is still queued
-      if (release_queued(line)) return 1'b0;
+      if (releasing.exists(line)) return 1'b0;
       case (op.kind)
         OpLoad: begin
           if (holds(line)) begin
@@ -446,7 +441,6 @@ package lnc_core_model_pkg;
             evict(line);
             return 1'b0;
           end
-          if (releasing.exists(line)) return 1'b0;
           case (op.kind)
             OpAmo: return send(op, CoreAmo);
             OpLoadReserved: return send(op, CoreLoadReserved);

@@ -774,7 +774,7 @@ package lnc_ref_model_pkg;
         end
         CoreAmo: begin
           logic [63:0] old;
-          old = response_word(response.data, ticket.request.addr, ticket.request.double_word);
+          old = response_word(response.data, ticket.request.double_word);
           if (!response_sign_ok(response.data, ticket.request.double_word))
             violation({ticket.what, " returned a word that is not sign-extended"});
           loads_checked++;

@@ -131,22 +131,22 @@ package lnc_tb_pkg;
     return result;
   endfunction
 
+  function automatic logic [63:0] request_word(logic [63:0] data, bit double_word);
+    return double_word ? data : {32'h0, data[31:0]};
+  endfunction
+
   // AMO old values, LR values and SC results travel in data[63:0], sign-extended
   // for word operations; a word is compared on its low half and the upper
   // half is checked separately by response_sign_ok
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [63:0] response_word(line_data_t data, addr_t addr, bit double_word);
-    return double_word ? data[63:0] : {32'h0, data[31:0]};
+  function automatic logic [63:0] response_word(line_data_t data, bit double_word);
+    return request_word(data[63:0], double_word);
   endfunction
 
   function automatic bit response_sign_ok(line_data_t data, bit double_word);
     return double_word || data[63:32] == {32{data[31]}};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  function automatic logic [63:0] request_word(logic [63:0] data, bit double_word);
-    return double_word ? data : {32'h0, data[31:0]};
-  endfunction
 
   // Port-level names for reports
   function automatic string core_op_name(core_op_e op);
