@@ -150,7 +150,6 @@ without failing it.
 
 | test | reason |
 |---|---|
-| `tb/dir_r7_starving_stops_hold` | the line's last store is lost: memory ends with an older value than the last store in the reference model's order; not diagnosed |
 | `tb/snoop_filter` | two requests of the final flush are reissued 18 times against the bound of 16 (see the forward-progress gap below) |
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/random_mixed_formal` | the cluster checks' data property fails on a fill that the reference model accepts; not diagnosed |
@@ -195,8 +194,6 @@ Known weaknesses:
   in the simulator takes most of it (65 cluster tests of 30 seconds to 5
   minutes each).
 
-- The lost store of `tb/dir_r7_starving_stops_hold` is data corruption,
-  and a release must not ship with it.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
