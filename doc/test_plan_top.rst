@@ -63,28 +63,42 @@ the block is in reset.
 Reference model
 ---------------
 
-For every line the model keeps the set of values the line may hold now.
-The set has one member except while a DMA write, an AMO or an SC is in
-flight, because those are ordered somewhere between acceptance and
-response, and the set then holds every value that applying them in any
-order can give. A load is checked against every value the set held between
-its acceptance and its completion. A Read-Write grant, an AMO old value, an
-SC result and the final memory image remove the members they rule out.
+For every line the model keeps the set of states the line may be in now.
+A state is a value of the line, the writes in flight that it already
+contains and, for each AMO among them, the old value the AMO read. The set
+has one member except while a DMA write, an AMO or an SC is in flight,
+because those are ordered somewhere between acceptance and response, and
+the set then holds every state that applying them in any order can give.
+A load is checked against every value the set held between its acceptance
+and its completion. A Read-Write grant, an AMO old value, an SC result and
+the final memory image remove the states they rule out.
 
-Atomics follow the RISC-V A extension until the interface specification
-gives their encoding. An AMO is a read and a store at one place of the
-line's store order, somewhere between its request and its response, and
-the model computes the stored value with its own AMO arithmetic (32-bit
-operations sign-extend for the comparisons and write four bytes). An SC
+An AMO is a read and a store at one place of the line's store order,
+somewhere between its request and its response, and the model computes
+the stored value with its own AMO arithmetic from the RISC-V A extension
+(32-bit operations sign-extend for the comparisons and write four bytes).
+An AMO's response keeps only the states in which it read the returned old
+value, so two AMOs can never both be placed where one of them was. An SC
 that succeeds is a store at one place in the same interval, and a failed
-SC writes nothing. Orders that reach the same value and the same set of
-applied writes are merged, and each applied AMO keeps the set of old
-values it may have returned, so eight AMOs to one word give 256 members
-rather than 40,320. An AMO, LR or SC that is misaligned, outside memory
-or in a home's state region must end in ``Error``, and the model opens no
-write for it. Any other ``Error`` on an atomic is a violation unless the
-test injects memory errors. Until the interface gives the response kind
-of a successful atomic, ``Fill`` or ``Done`` with state I is accepted.
+SC writes nothing. Orders that reach the same state are merged.
+
+Concurrent AMOADDs of many cores would still give one state per order.
+We call two AMOs twins when they do the same operation with the same
+operand on the same bytes. Twins change the line alike, so the model
+applies them in slot order only, and a twin's response may take the place
+of an applied twin that read its old value. That trade is allowed only if
+each of the two was already in flight at the other's place. Eight
+AMOADDs of one value in flight together then give 9 states instead of
+109,601. AMOs of different operations or operands get no such help, which
+is why ``amo_add_counter`` runs its mixed operations four at a time.
+
+An AMO, LR or SC that is misaligned, outside memory or in a home's state
+region must end in ``Error``, and the model opens no write for it. Any
+other ``Error`` is a violation unless the test injects memory errors. A
+request that ends in ``Error`` read and wrote nothing, and the line is
+checked on as before. The line may also go back to the value memory last
+took, because a fill timeout returns the line to the home with that data.
+A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in
 the core models, the memory models and the reference model, and each line
@@ -488,7 +502,7 @@ reported by the reference model or by a test's own checks.
 =====================================  ===========================================================================
 test                                   checks
 =====================================  ===========================================================================
-``ref_model_histories``                40 hand-written histories, 14 legal and 26 illegal, each judged as the
+``ref_model_histories``                50 hand-written histories, 19 legal and 31 illegal, each judged as the
                                        specification says, illegal ones by the expected check
 ``loopback``                           2,000 random DMA bursts straight into the memory model, data checked by the
                                        reference model, memory image compared at the end

@@ -1,18 +1,20 @@
 // Transaction-level model of the per-line store order
 //
-// Each line keeps the set of values it may hold now. Core stores are
+// Each line keeps the set of states it may be in now. Core stores are
 // points in time, because only a core holding the line E or M performs
 // them. DMA writes, AMOs and SC successes are ordered somewhere between
 // their acceptance and their response, so until they respond the set holds
-// every value reachable by applying them in any order. Loads are checked
+// every state reachable by applying them in any order. Loads are checked
 // against every value the set took while they were in flight.
 package lnc_ref_model_pkg;
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
 
   localparam int unsigned MaxPending = 16;
-  localparam int unsigned MaxCandidates = 512;
+  localparam int unsigned MaxCandidates = 4096;
   localparam int unsigned MaxWriteRecords = 64;
+
+  typedef line_data_t line_values_t[$];
 
   typedef enum int {
     PendDmaWrite,
@@ -25,61 +27,76 @@ package lnc_ref_model_pkg;
     int agent;
     string what;
     longint start;
+    longint arrival;
     line_data_t data;
     line_mask_t mask;
     amo_op_e amo;
     int unsigned offset;
     bit double_word;
     logic [63:0] operand;
+
+    // Two AMOs with the same effect on the same bytes
+    function bit twin_of(lnc_ref_pending other);
+      return other != null && kind == PendAmo && other.kind == PendAmo && amo == other.amo &&
+             double_word == other.double_word && offset == other.offset && operand === other.operand;
+    endfunction
   endclass
 
-  // A candidate is one value the line may hold and the set of pending
-  // writes already in it. Orders that reach the same value merge, and each
-  // applied AMO keeps the set of old values it may have returned, so that
-  // eight AMOs to one word make 256 candidates rather than 40,320.
+  // A candidate is one state of the line: its value, the pending writes
+  // already in it and the old value that each applied AMO read there.
+  // placed is the last settle of the line at which the write could still
+  // have been applied, which decides whether two twin AMOs may trade places.
   class lnc_ref_candidate;
     line_data_t value;
     logic [MaxPending-1:0] applied;
-    logic [63:0] amo_old[MaxPending][$];
+    logic [63:0] old[MaxPending];
+    longint placed[MaxPending];
     bit owner_live;
+
+    function new();
+      applied = '0;
+      owner_live = 1'b0;
+      for (int s = 0; s < MaxPending; s++) begin
+        old[s] = '0;
+        placed[s] = 0;
+      end
+    endfunction
 
     function lnc_ref_candidate clone();
       lnc_ref_candidate copy;
       copy = new();
       copy.value = value;
       copy.applied = applied;
-      copy.amo_old = amo_old;
+      copy.old = old;
+      copy.placed = placed;
       copy.owner_live = owner_live;
       return copy;
     endfunction
 
-    function bit same_as(lnc_ref_candidate other);
-      return value === other.value && applied === other.applied && owner_live == other.owner_live;
+    function string key();
+      string text;
+      text = $sformatf("%h/%h/%0d", value, applied, owner_live);
+      for (int s = 0; s < MaxPending; s++) if (applied[s]) text = {text, $sformatf("/%h", old[s])};
+      return text;
     endfunction
 
-    // Take the other's old values; returns whether any was new
-    function bit merge(lnc_ref_candidate other);
+    // The same state reached along another path keeps the later places
+    function bit absorb(lnc_ref_candidate other);
       bit grew;
       grew = 1'b0;
       for (int s = 0; s < MaxPending; s++) begin
-        for (int i = 0; i < other.amo_old[s].size(); i++) begin
-          bit found;
-          found = 1'b0;
-          for (int k = 0; k < amo_old[s].size(); k++) if (amo_old[s][k] === other.amo_old[s][i]) found = 1'b1;
-          if (!found) begin
-            amo_old[s].push_back(other.amo_old[s][i]);
-            grew = 1'b1;
-          end
+        if (applied[s] && other.placed[s] > placed[s]) begin
+          placed[s] = other.placed[s];
+          grew = 1'b1;
         end
       end
       return grew;
     endfunction
 
-    function bit may_have_returned(int slot, logic [63:0] old, int unsigned size);
-      for (int i = 0; i < amo_old[slot].size(); i++) begin
-        if (size == 8 ? amo_old[slot][i] === old : amo_old[slot][i][31:0] === old[31:0]) return 1'b1;
-      end
-      return 1'b0;
+    function void forget(int slot);
+      applied[slot] = 1'b0;
+      old[slot] = '0;
+      placed[slot] = 0;
     endfunction
   endclass
 
@@ -111,7 +128,7 @@ package lnc_ref_model_pkg;
     lnc_ref_candidate candidates[$];
     lnc_ref_pending pending[MaxPending];
     lnc_ref_observer observers[$];
-    line_data_t history[$];
+    bit history[string];
     lnc_ref_write_record writes[$];
     int owner;
     line_state_e state[MaxNodes];
@@ -119,19 +136,19 @@ package lnc_ref_model_pkg;
     bit condemned[MaxNodes];
     longint recall_due[MaxNodes];
     string due_reason[MaxNodes];
-    bit unknown;
+    line_data_t memory;
+    longint settles;
 
     function new(line_addr_t line, line_data_t value);
       lnc_ref_candidate first;
       this.line = line;
       first = new();
       first.value = value;
-      first.applied = '0;
-      first.owner_live = 1'b0;
       candidates.push_back(first);
-      history.push_back(value);
-      owner   = -1;
-      unknown = 1'b0;
+      history[$sformatf("%h", value)] = 1'b1;
+      memory = value;
+      settles = 0;
+      owner = -1;
       for (int c = 0; c < MaxNodes; c++) begin
         state[c] = LineI;
         copy[c] = '0;
@@ -194,6 +211,7 @@ package lnc_ref_model_pkg;
     int unsigned stale_hits;
     int unsigned condemned_stores;
     int unsigned memory_writes_checked;
+    int unsigned most_states;
 
     lnc_ref_line lines[line_addr_t];
     lnc_ref_ticket open_requests[int];
@@ -218,6 +236,7 @@ package lnc_ref_model_pkg;
       stale_hits = 0;
       condemned_stores = 0;
       memory_writes_checked = 0;
+      most_states = 0;
       next_dma_key = 0;
       for (int c = 0; c < MaxNodes; c++) begin
         reserved[c] = 1'b0;
@@ -271,26 +290,25 @@ package lnc_ref_model_pkg;
       return 1'b1;
     endfunction
 
-    function lnc_ref_candidate apply(lnc_ref_pending op, int slot, lnc_ref_candidate cand);
+    function lnc_ref_candidate apply(lnc_ref_line entry, int slot, lnc_ref_candidate cand);
       lnc_ref_candidate result;
+      lnc_ref_pending op;
       logic [63:0] old;
       int unsigned size;
+      op = entry.pending[slot];
       result = cand.clone();
       result.applied[slot] = 1'b1;
+      result.placed[slot] = entry.settles;
       result.owner_live = 1'b0;
       case (op.kind)
         PendAmo: begin
           size = op.double_word ? 8 : 4;
           old = take_word(cand.value, op.offset, size);
-          result.amo_old[slot].delete();
-          result.amo_old[slot].push_back(old);
+          result.old[slot] = old;
           result.value = merge_bytes(
               cand.value,
-              place_word(
-                  op.offset, size, amo_result(op.amo, old, op.operand, op.double_word)
-              ),
-              size_mask(
-                  op.offset, size)
+              place_word(op.offset, size, amo_result(op.amo, old, op.operand, op.double_word)),
+              size_mask(op.offset, size)
           );
         end
         default: result.value = merge_bytes(cand.value, op.data, op.mask);
@@ -302,69 +320,82 @@ package lnc_ref_model_pkg;
       return (size == 8) ? (a === b) : (a[31:0] === b[31:0]);
     endfunction
 
-    // Index of the candidate with the same value and writes, or -1
-    function int find(lnc_ref_line entry, lnc_ref_candidate cand);
-      foreach (entry.candidates[i]) if (entry.candidates[i].same_as(cand)) return i;
-      return -1;
+    // Twin AMOs change the value alike, so the set keeps only the orders
+    // that apply the lower slot first. A response then may take the place
+    // of an applied twin (see resolve).
+    function bit twin_waits(lnc_ref_line entry, lnc_ref_candidate cand, int slot);
+      for (int t = 0; t < slot; t++) begin
+        if (!cand.applied[t] && entry.pending[slot].twin_of(entry.pending[t])) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void dedupe(lnc_ref_line entry);
       lnc_ref_candidate kept[$];
+      int index[string];
       foreach (entry.candidates[i]) begin
-        bit found;
-        found = 1'b0;
-        foreach (kept[k]) begin
-          if (kept[k].same_as(entry.candidates[i])) begin
-            void'(kept[k].merge(entry.candidates[i]));
-            found = 1'b1;
-          end
+        string key;
+        key = entry.candidates[i].key();
+        if (index.exists(key)) void'(kept[index[key]].absorb(entry.candidates[i]));
+        else begin
+          index[key] = kept.size();
+          kept.push_back(entry.candidates[i]);
         end
-        if (!found) kept.push_back(entry.candidates[i]);
       end
       entry.candidates = kept;
     endfunction
 
-    // Add every order in which the pending operations may have been applied.
-    // A merge that gives a candidate new old values is passed on to what
-    // follows from it, so the loop runs until nothing grows.
+    // Add every order in which the pending writes may have been applied.
+    // A state reached again takes the later places, and the loop runs until
+    // no place moves, so that the states derived from it move as well.
     function void close(lnc_ref_line entry);
+      int index[string];
       bit grew;
       if (entry.pending_count() == 0) return;
+      foreach (entry.candidates[i]) index[entry.candidates[i].key()] = i;
       do begin
         grew = 1'b0;
-        for (int index = 0; index < entry.candidates.size(); index++) begin
+        for (int position = 0; position < entry.candidates.size(); position++) begin
           lnc_ref_candidate cand;
-          cand = entry.candidates[index];
+          cand = entry.candidates[position];
           for (int s = 0; s < MaxPending; s++) begin
-            if (entry.pending[s] != null && !cand.applied[s] && can_apply(entry.pending[s], cand)) begin
-              lnc_ref_candidate next;
-              int found;
-              next = apply(entry.pending[s], s, cand);
-              found = find(entry, next);
-              if (found >= 0) begin
-                if (entry.candidates[found].merge(next)) grew = 1'b1;
-              end else if (entry.candidates.size() >= MaxCandidates) begin
-                violation($sformatf("%s: more than %0d possible values from %0d unresolved writes",
-                                    line_text(entry.line), MaxCandidates, entry.pending_count()));
-                return;
-              end else begin
-                entry.candidates.push_back(next);
-              end
+            lnc_ref_candidate next;
+            string key;
+            if (entry.pending[s] == null || cand.applied[s]) continue;
+            if (!can_apply(entry.pending[s], cand) || twin_waits(entry, cand, s)) continue;
+            next = apply(entry, s, cand);
+            key  = next.key();
+            if (index.exists(key)) begin
+              if (entry.candidates[index[key]].absorb(next)) grew = 1'b1;
+            end else if (entry.candidates.size() >= MaxCandidates) begin
+              violation($sformatf("%s: more than %0d possible states from %0d unresolved writes",
+                                  line_text(entry.line), MaxCandidates, entry.pending_count()));
+              return;
+            end else begin
+              index[key] = entry.candidates.size();
+              entry.candidates.push_back(next);
             end
           end
         end
       end while (grew);
     endfunction
 
-    function void record_history(lnc_ref_line entry);
+    function line_values_t distinct_values(lnc_ref_line entry);
+      line_values_t values;
+      bit seen[string];
       foreach (entry.candidates[i]) begin
-        bit found;
-        found = 1'b0;
-        for (int h = entry.history.size() - 1; h >= 0 && h >= entry.history.size() - 8; h--) begin
-          if (entry.history[h] === entry.candidates[i].value) found = 1'b1;
+        string key;
+        key = $sformatf("%h", entry.candidates[i].value);
+        if (!seen.exists(key)) begin
+          seen[key] = 1'b1;
+          values.push_back(entry.candidates[i].value);
         end
-        if (!found) entry.history.push_back(entry.candidates[i].value);
       end
+      return values;
+    endfunction
+
+    function void record_history(lnc_ref_line entry);
+      foreach (entry.candidates[i]) entry.history[$sformatf("%h", entry.candidates[i].value)] = 1'b1;
     endfunction
 
     function void set_due(lnc_ref_line entry, int core, string reason);
@@ -376,14 +407,18 @@ package lnc_ref_model_pkg;
 
     // Run after every change of a line's set
     function void settle(lnc_ref_line entry);
-      close(entry);
+      entry.settles++;
       dedupe(entry);
+      close(entry);
+      if (entry.candidates.size() > most_states) most_states = entry.candidates.size();
       record_history(entry);
-      foreach (entry.observers[i]) begin
-        foreach (entry.candidates[k]) entry.observers[i].add(entry.candidates[k].value);
+      if (entry.observers.size() > 0) begin
+        line_data_t values[$];
+        values = distinct_values(entry);
+        foreach (entry.observers[i]) foreach (values[k]) entry.observers[i].add(values[k]);
       end
       for (int c = 0; c < MaxNodes; c++) begin
-        if (!entry.unknown && entry.state[c] == LineS && !entry.has_value(entry.copy[c])) begin
+        if (entry.state[c] == LineS && !entry.has_value(entry.copy[c])) begin
           set_due(entry, c, "its S copy was superseded by a later write");
         end
         if (entry.owner == c && !entry.condemned[c] && !entry.owner_alive()) begin
@@ -411,7 +446,8 @@ package lnc_ref_model_pkg;
     endfunction
 
     // Resolve a pending write. It must now be applied (must_apply), or must
-    // never have been (neither flag), and check_old filters AMO branches.
+    // never have been, and check_old keeps only the states in which an AMO
+    // read the old value of its response.
     function void resolve(lnc_ref_line entry, int slot, bit must_apply, bit check_old,
                           logic [63:0] old, string what);
       lnc_ref_candidate kept[$];
@@ -421,19 +457,46 @@ package lnc_ref_model_pkg;
       size = op.double_word ? 8 : 4;
       foreach (entry.candidates[i]) begin
         lnc_ref_candidate cand;
+        lnc_ref_candidate next;
         cand = entry.candidates[i];
-        if (cand.applied[slot]) begin
-          if (!must_apply) continue;
-        end else if (must_apply) begin
-          if (!can_apply(op, cand)) continue;
-          cand = apply(op, slot, cand);
+        if (!must_apply) begin
+          if (!cand.applied[slot]) kept.push_back(cand);
+          continue;
         end
-        if (check_old && !cand.may_have_returned(slot, old, size)) continue;
-        cand = cand.clone();
-        cand.applied[slot] = 1'b0;
-        cand.amo_old[slot].delete();
-        kept.push_back(cand);
+
+        if (cand.applied[slot]) begin
+          if (!check_old || same_word(cand.old[slot], old, size)) begin
+            next = cand.clone();
+            next.forget(slot);
+            kept.push_back(next);
+          end
+        end else if (can_apply(op, cand)) begin
+          next = apply(entry, slot, cand);
+          if (!check_old || same_word(next.old[slot], old, size)) begin
+            next.forget(slot);
+            kept.push_back(next);
+          end
+        end
+        if (!check_old) continue;
+
+        // An applied twin that read this old value may have been this AMO.
+        // The two trade places where each was pending at the other's place.
+        for (int t = 0; t < MaxPending; t++) begin
+          if (t == slot || !cand.applied[t] || !op.twin_of(entry.pending[t])) continue;
+          if (!same_word(cand.old[t], old, size) || op.arrival > cand.placed[t]) continue;
+          next = cand.clone();
+          if (cand.applied[slot]) begin
+            if (entry.pending[t].arrival > cand.placed[slot]) continue;
+            next.old[t] = cand.old[slot];
+            next.placed[t] = cand.placed[slot];
+          end else begin
+            next.forget(t);
+          end
+          next.forget(slot);
+          kept.push_back(next);
+        end
       end
+
       if (kept.size() == 0) begin
         lnc_ref_candidate fallback;
         violation($sformatf(
@@ -446,9 +509,10 @@ package lnc_ref_model_pkg;
                       entry
                   )
                   ));
-        fallback = entry.candidates[0].clone();
-        if (must_apply && !fallback.applied[slot]) fallback = apply(op, slot, fallback);
-        fallback.applied[slot] = 1'b0;
+        fallback = entry.candidates[0];
+        if (must_apply && !fallback.applied[slot]) fallback = apply(entry, slot, fallback);
+        fallback = fallback.clone();
+        fallback.forget(slot);
         fallback.owner_live = 1'b0;
         kept.push_back(fallback);
       end
@@ -482,7 +546,6 @@ package lnc_ref_model_pkg;
     function void check_load(lnc_ref_line entry, lnc_ref_observer observer, line_data_t data,
                              line_mask_t mask, string what);
       loads_checked++;
-      if (entry.unknown) return;
       if (!observer.saw(data, mask)) begin
         violation($sformatf(
                   "%s: %s returned %0h..%0h (mask %h), which was never the latest value between cycle %0d and now; values now:%s",
@@ -506,34 +569,31 @@ package lnc_ref_model_pkg;
     function void grant_exclusive(lnc_ref_line entry, int core, line_state_e state,
                                   line_data_t data, string what);
       lnc_ref_candidate kept[$];
-      if (!entry.unknown) begin
-        foreach (entry.candidates[i])
-        if (entry.candidates[i].value === data) kept.push_back(entry.candidates[i]);
-        if (kept.size() == 0) begin
-          lnc_ref_candidate fresh;
-          violation($sformatf(
-                    "%s: %s granted %s to core%0d with %0h..%0h, not the latest value; values now:%s",
-                    line_text(
-                        entry.line
-                    ),
-                    what,
-                    state_name(
-                        state
-                    ),
-                    core,
-                    data[511:448],
-                    data[63:0],
-                    values_text(
-                        entry
-                    )
-                    ));
-          fresh = new();
-          fresh.value = data;
-          fresh.applied = '0;
-          kept.push_back(fresh);
-        end
-        entry.candidates = kept;
+      foreach (entry.candidates[i])
+      if (entry.candidates[i].value === data) kept.push_back(entry.candidates[i]);
+      if (kept.size() == 0) begin
+        lnc_ref_candidate fresh;
+        violation($sformatf(
+                  "%s: %s granted %s to core%0d with %0h..%0h, not the latest value; values now:%s",
+                  line_text(
+                      entry.line
+                  ),
+                  what,
+                  state_name(
+                      state
+                  ),
+                  core,
+                  data[511:448],
+                  data[63:0],
+                  values_text(
+                      entry
+                  )
+                  ));
+        fresh = new();
+        fresh.value = data;
+        kept.push_back(fresh);
       end
+      entry.candidates = kept;
       for (int c = 0; c < MaxNodes; c++) begin
         if (c == core || entry.state[c] == LineI) continue;
         if (entry.state[c] inside {LineE, LineM} && !entry.condemned[c]) begin
@@ -592,10 +652,7 @@ package lnc_ref_model_pkg;
         CoreReadShared: return kind == RspFill && state inside {LineI, LineS};
         CoreReadUnique: return kind == RspFill && state == LineM;
         CoreUpgrade:    return kind inside {RspFill, RspGrant} && state == LineM;
-        // The interface gives no response kind for atomics yet, so a Fill or
-        // a Done that leaves the L1 without the line is taken
-        CoreAmo, CoreLoadReserved, CoreStoreConditional:
-        return kind inside {RspFill, RspDone} && state == LineI;
+        CoreAmo, CoreLoadReserved, CoreStoreConditional: return kind == RspDone && state == LineI;
         default:        return kind == RspDone;
       endcase
     endfunction
@@ -658,6 +715,7 @@ package lnc_ref_model_pkg;
           op.agent = core;
           op.what = ticket.what;
           op.start = cycle;
+          op.arrival = entry.settles + 1;
           op.amo = request.amo;
           op.offset = offset_of(request.addr);
           op.double_word = request.double_word;
@@ -703,7 +761,7 @@ package lnc_ref_model_pkg;
         if (op == CoreStoreConditional) reserved[core] = 1'b0;
         if (ticket.observer != null) unwatch(entry, ticket.observer);
         if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
-        entry.unknown = 1'b1;
+        restore_memory(entry);
         return;
       end
 
@@ -722,10 +780,7 @@ package lnc_ref_model_pkg;
         CoreReadShared, CoreReadUnique, CoreUpgrade: begin
           line_data_t data;
           data = (response.kind == RspGrant) ? held_copy : response.data;
-          // The model stops following the fills and stores of an unknown
-          // line, and with them its holders
-          if (op == CoreUpgrade && response.kind == RspGrant && !entry.unknown &&
-              entry.state[core] != LineS) begin
+          if (op == CoreUpgrade && response.kind == RspGrant && entry.state[core] != LineS) begin
             violation($sformatf(
                       "%s granted without data while the core holds the line %s",
                       ticket.what,
@@ -736,28 +791,26 @@ package lnc_ref_model_pkg;
           end
           check_load(entry, ticket.observer, data, '1, ticket.what);
           unwatch(entry, ticket.observer);
-          if (!entry.unknown) begin
-            if (response.state inside {LineE, LineM}) begin
-              grant_exclusive(entry, core, response.state, data, ticket.what);
-            end else if (response.state == LineS) begin
-              if (entry.owner >= 0 && entry.owner != core && !entry.condemned[entry.owner]) begin
-                violation($sformatf(
-                          "%s: core%0d filled S while core%0d holds the line %s",
-                          line_text(
-                              entry.line
-                          ),
-                          core,
-                          entry.owner,
-                          state_name(
-                              entry.state[entry.owner]
-                          )
-                          ));
-              end
-              entry.state[core] = LineS;
-              entry.copy[core] = data;
-              entry.recall_due[core] = 0;
-              settle(entry);
+          if (response.state inside {LineE, LineM}) begin
+            grant_exclusive(entry, core, response.state, data, ticket.what);
+          end else if (response.state == LineS) begin
+            if (entry.owner >= 0 && entry.owner != core && !entry.condemned[entry.owner]) begin
+              violation($sformatf(
+                        "%s: core%0d filled S while core%0d holds the line %s",
+                        line_text(
+                            entry.line
+                        ),
+                        core,
+                        entry.owner,
+                        state_name(
+                            entry.state[entry.owner]
+                        )
+                        ));
             end
+            entry.state[core] = LineS;
+            entry.copy[core] = data;
+            entry.recall_due[core] = 0;
+            settle(entry);
           end
         end
         CoreLoadReserved: begin
@@ -829,7 +882,6 @@ package lnc_ref_model_pkg;
       line_mask_t  mask;
       line_data_t  bytes;
       entry = get_line(line_of(addr));
-      if (entry.unknown) return;
       if (!(entry.state[core] inside {LineE, LineM})) begin
         violation($sformatf(
                   "%s: core%0d stored while holding the line %s",
@@ -865,7 +917,6 @@ package lnc_ref_model_pkg;
       line_mask_t  mask;
       entry = get_line(line_of(addr));
       loads_checked++;
-      if (entry.unknown) return;
       mask = size_mask(offset_of(addr), size);
       if (entry.state[core] == LineI) begin
         violation($sformatf(
@@ -928,6 +979,7 @@ package lnc_ref_model_pkg;
       op.agent = DmaAgent;
       op.what = ticket.what;
       op.start = cycle;
+      op.arrival = entry.settles + 1;
       op.data = data;
       op.mask = mask;
       ticket.slot = alloc_slot(entry);
@@ -979,9 +1031,9 @@ package lnc_ref_model_pkg;
       if (in_state_region(cfg, addr_of(line))) return;
       entry = get_line(line);
       memory_writes_checked++;
-      if (entry.unknown) return;
-      foreach (entry.history[h]) if (entry.history[h] === value) return;
-      foreach (entry.candidates[i]) if (entry.candidates[i].value === value) return;
+      entry.memory = value;
+      if (entry.history.exists($sformatf("%h", value))) return;
+      if (entry.has_value(value)) return;
       violation($sformatf(
                 "%s: memory was written with %0h..%0h, which the line never held",
                 line_text(
@@ -1005,10 +1057,17 @@ package lnc_ref_model_pkg;
       for (int c = 0; c < MaxNodes; c++) reserved[c] = 1'b0;
     endfunction
 
-    function void mark_unknown(line_addr_t line);
-      lnc_ref_line entry;
-      entry = get_line(line);
-      entry.unknown = 1'b1;
+    // After a fill timeout the home owns the line again with the data that
+    // memory last took, which can be older than the latest store when the
+    // lost fill came from a Read-Write owner. A failed request therefore
+    // leaves the line as it was or as memory holds it.
+    function void restore_memory(lnc_ref_line entry);
+      lnc_ref_candidate restored;
+      if (entry.has_value(entry.memory)) return;
+      restored = new();
+      restored.value = entry.memory;
+      entry.candidates.push_back(restored);
+      settle(entry);
     endfunction
 
     // Time and bounds
@@ -1071,7 +1130,6 @@ package lnc_ref_model_pkg;
     function void compare_memory(line_addr_t line, line_data_t memory);
       lnc_ref_line entry;
       entry = get_line(line);
-      if (entry.unknown) return;
       if (entry.pending_count() != 0) begin
         violation($sformatf(
                   "%s: %0d writes still unresolved at the end of the test",
@@ -1125,9 +1183,9 @@ package lnc_ref_model_pkg;
 
     function void summary();
       $display(
-          "lnc_ref_model: %0d lines, %0d loads checked, %0d stores ordered, %0d stale S hits, %0d stores dropped by a DMA write, %0d memory writes checked, %0d violations",
+          "lnc_ref_model: %0d lines, %0d loads checked, %0d stores ordered, %0d stale S hits, %0d stores dropped by a DMA write, %0d memory writes checked, at most %0d states of one line, %0d violations",
           lines.size(), loads_checked, stores_ordered, stale_hits, condemned_stores,
-          memory_writes_checked, violation_count);
+          memory_writes_checked, most_states, violation_count);
     endfunction
   endclass
 

@@ -76,8 +76,8 @@ package lnc_system_tests_pkg;
 
       // Every other operation on one word from four cores at a time; the
       // reference model places each and checks its old value
-      ops.delete();
       for (int i = 0; i < 12; i++) begin
+        ops.delete();
         for (int n = (i % 2) * 4; n < (i % 2) * 4 + 4 && n < int'(nodes); n++) begin
           amo_op_e kinds[9] = '{AmoAdd, AmoSwap, AmoXor, AmoOr, AmoAnd, AmoMin, AmoMax, AmoMinu, AmoMaxu};
           lnc_core_op mixed;
@@ -85,10 +85,7 @@ package lnc_system_tests_pkg;
           ops.push_back(mixed);
           env.cores[n].push(mixed);
         end
-        if (i % 2 == 1) begin
-          wait_all(ops);
-          ops.delete();
-        end
+        wait_all(ops);
       end
     endtask
 

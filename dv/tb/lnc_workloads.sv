@@ -667,7 +667,6 @@ package lnc_workloads_pkg;
         addr = line_addr(env.plan.directed(5), i);
         env.memories[line_home(cfg, line_of(addr))].inject_error(addr, addr + 40'd63, 1'b0,
                                                                  (i % 2 == 0) ? AxiRespSlverr : AxiRespDecerr, 1);
-        env.ref_model.mark_unknown(line_of(addr));
         load(i % nodes, addr, op);
         if (!op.error) env.fail($sformatf("mem_error: load of 0x%010h completed without an error", addr));
       end
@@ -676,7 +675,6 @@ package lnc_workloads_pkg;
         addr_t addr;
         addr = line_addr(env.plan.directed(5), 16);
         env.memories[line_home(cfg, line_of(addr))].inject_error(addr, addr + 40'd63, 1'b0, AxiRespSlverr, 1);
-        env.ref_model.mark_unknown(line_of(addr));
         txn = env.dma.make(1'b0, 4'd1, addr, 1, 5, AxiBurstIncr);
         txn.accept_error = 1'b1;
         txn.expect_resp = AxiRespSlverr;

@@ -63,11 +63,20 @@ module tb_selftest_ref_model;
   // Scenarios; each returns the text its violation must contain, or ""
   // when the history is legal
 
+  // Cores in the order of their AMO responses, and the rank of each
+  // response's old value in the store order
+  localparam int AnswerOrder[8] = '{3, 0, 7, 1, 6, 2, 5, 4};
+  localparam int OldRank[8] = '{2, 0, 5, 1, 7, 3, 6, 4};
+
   function automatic string scenario(int index, output string name);
+    int answer_order[8];
+    int old_rank[8];
     line_data_t after_x;
     line_data_t dma_data;
     lnc_ref_ticket ticket;
     lnc_ref_ticket reader;
+    answer_order = AnswerOrder;
+    old_rank = OldRank;
     after_x = with_word(initial_a, 0, 64'h1111_2222_3333_4444);
     dma_data = random_line();
     case (index)
@@ -401,7 +410,7 @@ module tb_selftest_ref_model;
         return "";
       end
       40: begin
-        name = "a sharer's Upgrade is granted after an error made the line unknown";
+        name = "a sharer's Upgrade is granted after an AMO on the line failed";
         model.allow_error_responses = 1'b1;
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(5);
@@ -413,7 +422,7 @@ module tb_selftest_ref_model;
         return "";
       end
       41: begin
-        name = "an owner of an unknown line keeps its own stores through a RecallShare";
+        name = "an owner keeps its own stores through a RecallShare after an AMO on the line failed";
         model.allow_error_responses = 1'b1;
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(5);
@@ -422,6 +431,99 @@ module tb_selftest_ref_model;
         store(0, 0, 64'h1111_2222_3333_4444);
         model.core_lose(0, line_a, LineS, after_x);
         wait_cycles(model.recall_grace + 200);
+        return "";
+      end
+      42: begin
+        name = "eight AMOADDs in flight at once, answered out of order";
+        for (int c = 0; c < 8; c++) model.core_request(c, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        if (model.lines[line_a].candidates.size() > 2 * 8)
+          model.violation($sformatf("%0d states for eight twin AMOs", model.lines[line_a].candidates.size()));
+        for (int k = 0; k < 8; k++) begin
+          model.core_response(answer_order[k], response(1, RspDone, LineI, with_word(
+                              initial_a, 0, initial_a[63:0] + 64'(old_rank[k]))), '0);
+          wait_cycles(2);
+        end
+        model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd8));
+        return "";
+      end
+      43: begin
+        name = "two AMOADDs answered with the same old value";
+        model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
+        model.core_response(1, response(1, RspDone, LineI, initial_a), '0);
+        return "no legal place";
+      end
+      44: begin
+        name = "eight AMOADDs, the last answered with an old value another already returned";
+        for (int c = 0; c < 8; c++) model.core_request(c, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        for (int k = 0; k < 8; k++) begin
+          model.core_response(answer_order[k], response(1, RspDone, LineI, with_word(
+                              initial_a, 0, initial_a[63:0] + 64'(k == 7 ? old_rank[2] : old_rank[k]))), '0);
+          wait_cycles(2);
+        end
+        return "no legal place";
+      end
+      45: begin
+        name = "AMOADDs and an AMOSWAP beside a partial DMA write";
+        model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'h55, AmoSwap));
+        model.core_request(2, request(CoreAmo, 1, LineBase + 40'd8, 64'd1));
+        ticket = model.dma_write_begin("dma", line_a, place_word(8, 8, 64'hd0d0), size_mask(8, 8));
+        model.core_request(3, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        model.core_response(2, response(1, RspDone, LineI, with_word(initial_a, 0, 64'hd0d0)), '0);
+        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
+        model.dma_write_end(ticket, 1'b1);
+        model.core_response(3, response(1, RspDone, LineI, with_word(initial_a, 0, 64'h55)), '0);
+        model.compare_memory(line_a, with_word(with_word(initial_a, 0, 64'h56), 8, 64'hd0d1));
+        return "";
+      end
+      46: begin
+        name = "an AMOADD issued after a twin's place was fixed claims that place";
+        model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_request(2, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(10);
+        model.core_response(2, response(1, RspDone, LineI, initial_a), '0);
+        return "no legal place";
+      end
+      47: begin
+        name = "a line stays checked after an AMO on it failed";
+        model.allow_error_responses = 1'b1;
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(5);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        fill(0, 1, CoreReadShared, LineS, random_line());
+        return "never the latest";
+      end
+      48: begin
+        name = "an AMO answered with an error whose result still reaches memory";
+        model.allow_error_responses = 1'b1;
+        model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
+        wait_cycles(5);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd1));
+        return "memory holds";
+      end
+      49: begin
+        name = "a fill that timed out gives the line back as memory holds it";
+        model.allow_error_responses = 1'b1;
+        fill(0, 1, CoreReadUnique, LineM, initial_a);
+        store(0, 0, 64'h1111_2222_3333_4444);
+        model.core_lose(0, line_a, LineI, '0);
+        model.core_request(1, request(CoreReadUnique, 1, LineBase));
+        wait_cycles(20);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        fill(2, 1, CoreReadShared, LineS, initial_a);
+        model.core_lose(2, line_a, LineI, '0);
+        model.compare_memory(line_a, initial_a);
         return "";
       end
       default: begin
