@@ -26,7 +26,10 @@ rises.
 Every test ends the same way. The cores give back their L1 lines, one core
 after another issues a FlushLine for every line the test touched, the
 memory ports go quiet, and then the memory image is compared with the
-reference model line by line. ``ERROR_STATUS`` and the error counters are
+reference model line by line. A flush completes before its WriteBack
+reaches memory, and the WriteBack may wait for a block slot up to the
+block grant's bound, so the memory ports must stay idle for that bound plus
+one loop (1,368 cycles in the product) before the comparison. ``ERROR_STATUS`` and the error counters are
 read last. A test passes when none of this, no reference model check and
 no protocol assertion has failed, and it then prints ``TEST PASSED``.
 

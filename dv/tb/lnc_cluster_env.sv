@@ -266,9 +266,20 @@ package lnc_cluster_env_pkg;
       end
     endtask
 
-    // A flush completes at its ack, and its WriteBack can still be on the
-    // ring then, so the quiet time counts only from the call on: memory that
-    // was idle before a WriteBack reaches it does not end the wait.
+    // A flush completes at its ack, and its WriteBack may then wait for a
+    // block slot for up to the block grant's bound of (6 + 5R) loops, R
+    // being the other stops that may ask, and travel one more loop to its
+    // home. Memory must stay idle that long before it is compared.
+    function int unsigned write_back_bound();
+      int unsigned stops;
+      int unsigned loop;
+      stops = cfg.num_nodes + cfg.num_homes + (cfg.io_present ? 1 : 0);
+      loop = 3 * cfg.num_frames;
+      return (6 + 5 * (stops - 1)) * loop + loop;
+    endfunction
+
+    // The quiet time counts only from the call on: memory that was idle
+    // before a late WriteBack reaches it does not end the wait.
     task wait_memory_idle(int unsigned quiet_cycles, int unsigned limit);
       int unsigned waited;
       bit idle;
@@ -386,7 +397,7 @@ package lnc_cluster_env_pkg;
         end
       end
       wait_quiet({test, " final flush"}, 400000);
-      wait_memory_idle(200, 100000);
+      wait_memory_idle(write_back_bound(), 100000);
 
       ref_model.report_outstanding();
       ref_model.check_no_holders();
