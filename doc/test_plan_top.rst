@@ -469,6 +469,14 @@ Atomics, power and resets
      - an AMO to a line another node holds M; AMOs beside full and partial
        DMA writes to one line
      - the old value is the owner's store and the owner reads the sum
+   * - ``amo_escalated_probe_breaks_reservation``
+     - retry limit 1 and ``RESV_WINDOW`` 255; a node stores to a line, takes
+       it with LR, and another node stores to the line at once; then the LR
+       node's SC. Nodes 2 and 6 on a home-0 line, nodes 5 and 1 on home 1
+     - the store is nacked by the window once, escalates, and completes
+       before the LR's request handshake plus 255 cycles; the SC fails and
+       the line keeps the stored word; ``NODE_RESV_NACKS`` reads 1 and
+       ``NODE_SC_FAILURES`` 1
    * - ``amo_errors``
      - misaligned AMO, LR and SC, and AMO, LR and SC outside memory and in
        the state region

@@ -228,6 +228,87 @@ package lnc_system_tests_pkg;
       while (env.dma.pending() != 0) env.cycles(1);
     endtask
 
+    // An escalated probe is never nacked for a reservation. One node holds a
+    // line under LR with the longest window, another node's store is nacked
+    // by the window and escalates after one nack. Its escalated probe takes
+    // the line, so the store completes before the window could have ended,
+    // and the LR node's SC then fails and writes nothing.
+    task amo_escalated_probe_breaks_reservation();
+      int unsigned window;
+      int unsigned retry_limit;
+      int holders[2] = '{2, 5};
+      int requesters[2] = '{6, 1};
+      int unsigned escalations;
+      // RESV_WINDOW at the top of its eight bits, and escalation after one nack
+      window = 255;
+      retry_limit = 1;
+      env.write_reg(lnc_reg_map::Config, 32'(retry_limit) | (32'(window) << 8) | 32'h1_0000);
+      env.set_bounds(retry_limit, cfg.fill_timeout_reset);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      escalations = 0;
+      for (int pair = 0; pair < 2; pair++) begin
+        int holder;
+        int other;
+        addr_t addr;
+        logic [63:0] kept;
+        logic [63:0] stored;
+        longint escalated_before;
+        longint window_end;
+        logic [31:0] window_nacks;
+        logic [31:0] sc_failures;
+        lnc_core_op lr;
+        lnc_core_op write;
+        lnc_core_op sc;
+        holder = holders[pair] % int'(nodes);
+        other = requesters[pair] % int'(nodes);
+        addr = fresh(pair, pair);
+        kept = 64'h3300_0000 + 64'(pair);
+        stored = 64'h3400_0000 + 64'(pair);
+        store(holder, addr, kept);
+        env.cycles(100);
+        escalated_before = lnc_ring_stats::escalated[other];
+        env.clear_counters();
+
+        lr = make_op(OpLoadReserved, addr);
+        run_op(holder, lr);
+        if (refused(lr, "amo_escalated_probe_breaks_reservation")) return;
+        write = make_op(OpStore, addr + 40'd8, 8, stored);
+        run_op(other, write);
+        sc = make_op(OpStoreConditional, addr, 8, lr.result + 1);
+        run_op(holder, sc);
+        if (refused(sc, "amo_escalated_probe_breaks_reservation")) return;
+        env.freeze_counters();
+        env.read_reg('h300 + 16 * holder + 12, window_nacks);
+        env.read_reg('h300 + 16 * holder + 8, sc_failures);
+
+        // The window opens when the LR is performed, at or after its request
+        // handshake, so a store that waited for the window to close could
+        // not complete before window_end
+        window_end = lr.accepted + longint'(window);
+        $display("amo_escalated_probe_breaks_reservation: core%0d LR accepted at %0d, core%0d store accepted at %0d and done at %0d, window ends at %0d or later; %0d window nacks",
+                 holder, lr.accepted, other, write.accepted, write.finished, window_end, window_nacks);
+        if (lnc_ring_stats::escalated[other] != escalated_before) escalations++;
+        require(window_nacks >= 1, "the store was never nacked by the reservation window");
+        if (window_nacks > retry_limit)
+          env.fail($sformatf("amo_escalated_probe_breaks_reservation: %0d window nacks, but only %0d probe may go out unescalated",
+                             window_nacks, retry_limit));
+        if (write.finished >= window_end)
+          env.fail($sformatf("amo_escalated_probe_breaks_reservation: the escalated store completed at cycle %0d, not before the window's end at %0d",
+                             write.finished, window_end));
+        if (!sc.sc_fail) env.fail("amo_escalated_probe_breaks_reservation: the SC succeeded after the line was taken");
+        if (sc_failures != 1)
+          env.fail($sformatf("amo_escalated_probe_breaks_reservation: NODE_SC_FAILURES of node %0d reads %0d", holder,
+                             sc_failures));
+        expect_value((other + 1) % nodes, addr, kept, "amo_escalated_probe_breaks_reservation");
+        expect_value((other + 1) % nodes, addr + 40'd8, stored, "amo_escalated_probe_breaks_reservation");
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+      env.set_retry_limit(cfg.retry_limit_reset);
+      require(escalations == 2, "a store took the line without an escalated probe");
+    endtask
+
     // Misaligned and out-of-range atomics end in Error and change nothing
     task amo_errors();
       addr_t addr;
@@ -388,6 +469,7 @@ package lnc_system_tests_pkg;
         "resv_window_expires": resv_window_expires();
         "amo_modified_and_dma": amo_modified_and_dma();
         "amo_errors": amo_errors();
+        "amo_escalated_probe_breaks_reservation": amo_escalated_probe_breaks_reservation();
         "amo_reset_in_flight": amo_reset_in_flight();
         "power_sequence": power_sequence(size);
         "power_down_grant_holder": power_down_grant_holder();
