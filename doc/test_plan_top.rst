@@ -28,9 +28,9 @@ after another issues a FlushLine for every line the test touched, the
 memory ports go quiet, and then the memory image is compared with the
 reference model line by line. A flush completes before its WriteBack
 reaches memory, and the WriteBack may wait for a block slot up to the
-block grant's bound, so the memory ports must stay idle for that bound plus
-one loop (1,368 cycles in the product) before the comparison. ``ERROR_STATUS`` and the error counters are
-read last. A test passes when none of this, no reference model check and
+block grant's bound, so the memory ports must stay idle for that bound
+plus one loop (1,368 cycles in the product) before the comparison.
+``ERROR_STATUS`` and the error counters are read last. A test passes when none of this, no reference model check and
 no protocol assertion has failed, and it then prints ``TEST PASSED``.
 
 Models
@@ -474,9 +474,9 @@ Atomics, power and resets
        it with LR, and another node stores to the line at once; then the LR
        node's SC. Nodes 2 and 6 on a home-0 line, nodes 5 and 1 on home 1
      - the store is nacked by the window once, escalates, and completes
-       before the LR's request handshake plus 255 cycles; the SC fails and
-       the line keeps the stored word; ``NODE_RESV_NACKS`` reads 1 and
-       ``NODE_SC_FAILURES`` 1
+       before the LR's request handshake plus 255 cycles; the SC fails, and
+       the line holds both stores but not the SC's value;
+       ``NODE_RESV_NACKS`` reads 1 and ``NODE_SC_FAILURES`` 1
    * - ``amo_errors``
      - misaligned AMO, LR and SC, and AMO, LR and SC outside memory and in
        the state region
