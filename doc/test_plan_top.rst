@@ -30,8 +30,9 @@ reference model line by line. A flush completes before its WriteBack
 reaches memory, and the WriteBack may wait for a block slot up to the
 block grant's bound, so the memory ports must stay idle for that bound
 plus one loop (1,368 cycles in the product) before the comparison.
-``ERROR_STATUS`` and the error counters are read last. A test passes when none of this, no reference model check and
-no protocol assertion has failed, and it then prints ``TEST PASSED``.
+``ERROR_STATUS`` and the error counters are read last. A test passes when
+none of this, no reference model check and no protocol assertion has
+failed, and it then prints ``TEST PASSED``.
 
 Models
 ------
