@@ -15,7 +15,7 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal formal-full mutants mutants-prove mutants-draw synth clean
+.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth clean
 
 all: lint test elab
 
@@ -78,6 +78,11 @@ mutants-prove:
 
 mutants-draw:
 	bash dv/mutants/draw.sh $(UNITS)
+
+# Each fix of the design review taken out of a copy of the RTL, with its
+# covering test run on the copy. About an hour of cluster runs, so not in CI.
+fix-removals:
+	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --table dv/review/fix_removals.tsv --build $(BUILD)/fix_removals --jobs $(JOBS) --timeout 1200
 
 # Full-size cluster at the slow corner, with the per-unit table in $(BUILD)/synth/table.rst
 SYNTH_DIR = $(BUILD)/synth

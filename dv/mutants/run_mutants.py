@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply each row of mutants.tsv to a copy of the tree and run its test."""
+"""Apply each row of mutants.tsv, or of another table in its format, to a copy of the tree and run its test."""
 import argparse
 import concurrent.futures
 import csv
@@ -8,13 +8,16 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import ROOT, read_tests, verdict  # noqa: E402
+from run_tests import FAIL_LINE, ROOT, read_tests, verdict  # noqa: E402
+
+MUTANTS = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 
 
-def rows():
-    with open(os.path.join(ROOT, "dv", "mutants", "mutants.tsv")) as handle:
+def rows(path):
+    with open(path) as handle:
         return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
 
 
@@ -36,6 +39,14 @@ def test_named(name):
         if test["name"] == name:
             return test
     raise SystemExit(f"test {name} is in no tests.list")
+
+
+def first_error(log):
+    found = FAIL_LINE.search(open(log, errors="replace").read())
+    if not found:
+        return ""
+    line = found.string[found.start():].split("\n", 1)[0].strip()
+    return line[:160]
 
 
 def one(row, args):
@@ -73,11 +84,22 @@ def one(row, args):
                                   stdin=subprocess.DEVNULL, timeout=args.timeout).returncode
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (no kill)"
-    return row, "survived" if verdict(code, log) is None else "killed"
+    if verdict(code, log) is None:
+        return row, "survived"
+    seen = first_error(log)
+    return row, "killed" + (f" ({seen})" if seen else "")
+
+
+def timed(row, args):
+    start = time.time()
+    row, outcome = one(row, args)
+    return row, outcome, time.time() - start
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=MUTANTS,
+                        help="rows to apply; kind 'none' marks a row with no change, its reason last")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
@@ -86,30 +108,39 @@ def main():
     args = parser.parse_args()
     if not args.sim_cmd or not args.sim_build:
         sys.exit("no simulator command: set SIM_RUN and SIM_BUILD")
-    table = rows()
+    table = rows(args.table)
     if not table:
-        sys.exit("the mutant table has no rows")
-    waived = listed("waivers.tsv")
-    equivalent = listed("equivalent.tsv")
+        sys.exit(f"{args.table} has no rows")
+    # Waivers and proofs name rows of the mutant table only
+    own_table = os.path.abspath(args.table) == MUTANTS
+    waived = listed("waivers.tsv") if own_table else {}
+    equivalent = listed("equivalent.tsv") if own_table else {}
+    label = "mutant" if own_table else "row"
+    for row in table:
+        if row["kind"] == "none":
+            print(f"{label} {row['id']:>3} no one-line change: {row.get('reason') or 'no reason given'}")
+    table = [row for row in table if row["kind"] != "none"]
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
 
     killed = bad = 0
+    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: one(row, args), table):
-            note = ""
-            if outcome == "killed":
+        for row, outcome, seconds in pool.map(lambda row: timed(row, args), table):
+            note = f" [{seconds:.0f} s]"
+            if outcome.startswith("killed"):
                 killed += 1
             elif outcome == "survived" and row["id"] in waived:
-                note = f" (waived: {waived[row['id']]})"
+                note += f" (waived: {waived[row['id']]})"
             elif outcome == "survived" and row["id"] in equivalent:
-                note = " (listed as proved equivalent: make mutants-prove)"
+                note += " (listed as proved equivalent: make mutants-prove)"
             else:
                 bad += 1
-            print(f"mutant {row['id']:>3} {row['unit']:12s} {row['file']}:{row['line']:<5} {outcome}{note}", flush=True)
-    print(f"{killed} killed, {bad} not killed or not run, {len(table) - killed - bad} waived or proved equivalent")
+            print(f"{label} {row['id']:>3} {row['unit']:12s} {row['file']}:{row['line']:<5} {outcome}{note}", flush=True)
+    print(f"{killed} killed, {bad} not killed or not run, {len(table) - killed - bad} waived or proved equivalent"
+          f" ({time.time() - start:.0f} s)")
     sys.exit(1 if bad else 0)
 
 
