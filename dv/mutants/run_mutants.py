@@ -87,6 +87,9 @@ def one(row, args):
     if verdict(code, log) is None:
         return row, "survived"
     seen = first_error(log)
+    # A design assertion can stop the run after the test's own checks passed
+    if "TEST PASSED" in open(log, errors="replace").read():
+        seen = (seen + "; " if seen else "") + "the test's own checks passed"
     return row, "killed" + (f" ({seen})" if seen else "")
 
 
