@@ -6,6 +6,7 @@ import csv
 import os
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -78,12 +79,21 @@ def one(row, args):
         return row, "does not build"
     command = shlex.split(args.sim_cmd) + ["-F", test["filelist"], "--top", test["top"],
                                            "--seed", test["seed"]] + test["args"]
-    try:
-        with open(log, "w") as out:
-            code = subprocess.run(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=args.timeout).returncode
-    except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out (no kill)"
+    # The first error line decides the verdict, so the run stops there rather
+    # than waiting for a hung cluster to reach the testbench's watchdog
+    start = time.time()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        while process.poll() is None:
+            time.sleep(5)
+            stop = FAIL_LINE.search(open(log, errors="replace").read()) is not None
+            if stop or time.time() - start > args.timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                if not stop:
+                    return row, "wall-clock time-out (no kill)"
+        code = process.returncode
     if verdict(code, log) is None:
         return row, "survived"
     seen = first_error(log)
@@ -103,6 +113,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=MUTANTS,
                         help="rows to apply; kind 'none' marks a row with no change, its reason last")
+    parser.add_argument("--only", nargs="*", help="run these row ids only")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
@@ -122,7 +133,7 @@ def main():
     for row in table:
         if row["kind"] == "none":
             print(f"{label} {row['id']:>3} no one-line change: {row.get('reason') or 'no reason given'}")
-    table = [row for row in table if row["kind"] != "none"]
+    table = [row for row in table if row["kind"] != "none" and (not args.only or row["id"] in args.only)]
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     args.build = os.path.abspath(args.build)
