@@ -80,7 +80,8 @@ mutants-draw:
 	bash dv/mutants/draw.sh $(UNITS)
 
 # Each fix of the design review taken out of a copy of the RTL, with its
-# covering test run on the copy. About an hour of cluster runs, so not in CI.
+# covering test run on the copy. About 13 minutes of cluster runs with two
+# jobs, so not in CI.
 fix-removals:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --table dv/review/fix_removals.tsv --build $(BUILD)/fix_removals --jobs $(JOBS) --timeout 1200
 

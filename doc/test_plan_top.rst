@@ -433,8 +433,10 @@ spans several lines, the change disables its key condition. A run fails
 when the test or a design assertion reports an error or the testbench's
 cycle watchdog expires, and the runner stops a run at its first error
 line. A build error or a wall-clock time-out would not count as a failure,
-and neither happened. Rows E and P are left out because unit tests and
-the protocol model cover them.
+and neither happened. The target ends with an error while any row does not
+fail. The whole table took 13 minutes with two simulator jobs on the
+shared machine. Rows E and P are left out because unit tests and the
+protocol model cover them.
 
 .. list-table::
    :header-rows: 1
