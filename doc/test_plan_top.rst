@@ -447,75 +447,75 @@ protocol model cover them.
      - change in the copy
      - outcome
    * - R1
-     - ``dir_r1``
+     - ``dir_r1_sharer_downstream_of_home``
      - a sharer invalidates only when it writes the empty response field
        itself (``invalidate_taken`` built from ``take``)
      - fails, core 1 still holds the written line in its L1
    * - R2
-     - ``dir_r2``
+     - ``dir_r2_read_fill_passed_by_write``
      - a passing invalidating probe never marks a ``ReadShared`` MSHR stale
      - does not fail
    * - R3
-     - ``dir_r3``
+     - ``dir_r3_clean_keeps_shared``
      - the home ignores ``keep_shared`` and leaves ``cached`` clear
      - fails, core 2 reads its own old value after another node's store
    * - R4
-     - ``dir_r4``
+     - ``dir_r4_partial_write_sharers_and_e``
      - the ``WritePartial`` branch of an M owner is disabled, so the owner
        acks and invalidates
      - fails, the reference model sees memory written with a value the
        line never held
    * - R5
-     - ``dir_r5``
+     - ``dir_r5_notice_under_grant``
      - the probe grant reserves the probe slots of every frame
      - fails only by the master's assertion ``mst_reserve_probe``
    * - R6
-     - ``dir_r6``
+     - ``dir_r6_upgrade_against_escalation``
      - a nacked ``Upgrade`` is reissued as ``Upgrade``
      - fails, the ring monitor sees the nacked ``Upgrade`` come back
        unchanged
    * - R7
-     - ``dir_r7``
+     - ``dir_r7_starving_stops_hold``
      - a held request may also leave unescalated in any free slot
-     - fails, the request engine's assertion fires first and the ring
-       monitor counts 550 reissues past the retry limit
+     - fails, the request engine's assertion fires first, and run to the
+       end the ring monitor counts 550 reissues past the retry limit
    * - R8
-     - ``dir_r8``
+     - ``dir_r8_reset_then_first_access``
      - the home's memory port gets no command before initialization ends
      - fails, ``HOME_INIT`` still reads 0 after 9,216 cycles
    * - R9
-     - ``dir_r9``
+     - ``dir_r9_lost_fill_times_out``
      - the fill timeout never fires
      - fails, a fill 120 cycles late completes without error under an
        8-cycle timeout
    * - R10
-     - ``dir_r10``
+     - ``dir_r10_filter_gates_bank_read``
      - the bank is read for every probe whatever the filter says
      - fails, node 7 reads its banks for lines it never held
    * - R11
-     - ``dir_r11``
+     - ``dir_r11_block_slots_from_home0``
      - ``stop_at_position`` places home 1 after all eight nodes
      - does not fail
    * - D1
-     - ``dir_d1``
+     - ``dir_d1_partial_write_to_exclusive_l1``
      - a core write that hits an E line in the L2 is answered without the
        dual-tag change to M
      - fails, memory is written with a value the line never held
    * - D3
-     - ``dir_d3``
+     - ``dir_d3_recall_before_fill``
      - a fill no longer waits for ``fill_clear``
      - fails, core 5 sees the flag set and then the old data
    * - D4
-     - ``dir_d4``
+     - ``dir_d4_block_slot_starvation``
      - the block grant reserves no block slot
      - fails only by the master's assertion ``mst_reserve_block``
    * - D5
-     - ``dir_d5``
+     - ``dir_d5_escalated_probe_state_cache``
      - escalation records pin no state-cache entry
      - fails, a ``ReadUnique`` of core 0 is still open after 27,062 cycles,
        past the reference model's wait bound
    * - D6
-     - ``dir_d6``
+     - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
      - does not fail
    * - M1
@@ -544,20 +544,20 @@ protocol model cover them.
      - the retry limit resets to 8
      - does not fail
    * - A2
-     - ``dir_a2``
+     - ``dir_a2_core_store_during_owner_reply``
      - the L2 sees no snoop lock
      - does not fail
    * - A3
-     - ``dir_a3``
+     - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
      - does not fail
    * - A4
-     - ``dir_a4``
+     - ``dir_a4_forced_invalidations_recall_blocked``
      - a mark that finds no free recall entry sets no bit for the scan
      - fails, core 3 still holds the line S 2,000 cycles after core 6 was
        granted M
    * - A5
-     - ``dir_a5``
+     - ``dir_a5_owner_reply_behind_home_stream``
      - a node never asks for the block grant
      - does not fail
 
@@ -575,38 +575,42 @@ Twelve covering tests did not fail with their fix removed, and two more
 failed only by a design assertion that restates the fix. Every one of them
 passes on the unchanged design.
 
-- ``dir_r2`` returned no use-once fill, on the copy as on the design. All
-  14 fills were E or M, so node 4's write never passed node 0 between the
-  insertion of node 0's read and its fill at the offsets swept.
-- ``dir_r11`` measured 79.17% block-slot occupancy leaving home 0 against
-  79.33% on the design, still the busiest link. The test reads home-0
-  lines only, so where home 1 sits does not matter to it.
-- ``dir_d6`` saw 256 probes and no nack at a home or on the ring. Memory
-  had at most six reads outstanding per home, so 16 trackers never ran
-  out.
-- ``model_notice_returns_at_window_end``, ``model_request_inside_own_window``,
-  ``model_upgrade_after_acked_flush``,
-  ``model_drain_with_circulating_writeback``, ``dir_a2``, ``dir_a3`` and
-  ``dir_a5`` ended with the same counts as on the design (fills, loads,
-  stores and the most reissues of one request), which suggests that the
-  collision of their row never arose. The M1, M2 and M5 tests neither fill
-  home 0's block buffers nor hold its write channel, so an ownership
-  message is probably taken on its first pass and never comes round at
-  the end of a window. In the M4 test node 4's ``Upgrade`` was answered
-  with data at all 25 offsets, so node 4 had lost its copy before the
-  ``Upgrade`` reached home 0. The A2, A3 and A5 tests give no sign that a
-  core store met an owner reply between decision and command, that a
-  probe reached node 3 between the L2 taking its fill and the core taking
-  it, or that an owner reply waited a loop for a block slot.
+- ``dir_r2_read_fill_passed_by_write`` returned no use-once fill, on the
+  copy as on the design. All 14 fills were E or M, so node 4's write never
+  passed node 0 between the insertion of node 0's read and its fill at the
+  offsets swept.
+- ``dir_r11_block_slots_from_home0`` measured 79.17% block-slot occupancy
+  leaving home 0 against 79.33% on the design, still the busiest link. The
+  test reads home-0 lines only, so where home 1 sits does not matter to it.
+- ``dir_d6_home_nacks_only_by_rule`` saw 256 probes and no nack at a home
+  or on the ring. Memory had at most six reads outstanding per home, so 16
+  trackers never ran out.
+- ``model_notice_returns_at_window_end``,
+  ``model_request_inside_own_window``, ``model_upgrade_after_acked_flush``,
+  ``model_drain_with_circulating_writeback``,
+  ``dir_a2_core_store_during_owner_reply``,
+  ``dir_a3_fill_held_behind_recall`` and
+  ``dir_a5_owner_reply_behind_home_stream`` ended with the same counts as
+  on the design (fills, loads, stores and the most reissues of one
+  request), which suggests that the collision of their row never arose.
+  The M1, M2 and M5 tests neither fill home 0's block buffers nor hold its
+  write channel, so an ownership message is probably taken on its first
+  pass and never comes round at the end of a window. In the M4 test node
+  4's ``Upgrade`` was answered with data at all 25 offsets, so node 4 had
+  lost its copy before the ``Upgrade`` reached home 0. The A2, A3 and A5
+  tests give no sign that a core store met an owner reply between decision
+  and command, that a probe reached node 3 between the L2 taking its fill
+  and the core taking it, or that an owner reply waited a loop for a block
+  slot.
 - ``model_record_outlives_reissue`` sent 91 escalated probes against 101
   on the design, with at most one reissue, and checks only the reissue
   bound.
 - ``tts_lock`` saw at most 10 to 13 reissues per node against 8 or 9 on
   the design, inside the bound of 16.
-- ``dir_r5`` and ``dir_d4`` pass their own checks when run to the end on
-  the copy. ``dir_r5`` counted 62 grant changes and 16 notices from each of
-  nodes 6 and 7, and in ``dir_d4`` node 4 took 16 fills from node 0 with no
-  fill timeout.
+- ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
+  their own checks when run to the end on the copy. The first counted 62
+  grant changes and 16 notices from each of nodes 6 and 7, and in the
+  second node 4 took 16 fills from node 0 with no fill timeout.
 
 Atomics, power and resets
 -------------------------
