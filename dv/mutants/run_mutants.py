@@ -89,7 +89,10 @@ def one(row, args):
             time.sleep(5)
             stop = FAIL_LINE.search(open(log, errors="replace").read()) is not None
             if stop or time.time() - start > args.timeout:
-                os.killpg(process.pid, signal.SIGKILL)
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
                 process.wait()
                 if not stop:
                     return row, "wall-clock time-out (no kill)"
