@@ -39,6 +39,7 @@ module lnc_mem_port #(
   localparam int unsigned BeatOffsetWidth = $clog2(BeatBytes);
   localparam logic [2:0] BeatSize = 3'(BeatOffsetWidth);
   localparam logic [3:0] CacheNormal = 4'b0011;
+  localparam int unsigned CmdDepth = 2;
 
   typedef struct packed {
     logic [BeatWidth-1:0] data;
@@ -61,7 +62,6 @@ module lnc_mem_port #(
 
   // Queue fill levels are not needed here
   // verilator lint_off UNUSEDSIGNAL
-  logic [1:0] cmd_queue_count;
   logic [1:0] ar_queue_count;
   logic [1:0] aw_queue_count;
   logic [1:0] w_queue_count;
@@ -69,29 +69,7 @@ module lnc_mem_port #(
   logic [1:0] r_queue_count;
   // verilator lint_on UNUSEDSIGNAL
 
-  // Command queue
-  logic queue_valid;
-  logic queue_ready;
-  mem_cmd_t queue_cmd;
   logic active_q;
-  logic queue_in_ready;
-
-  lnc_fifo #(
-      .Depth (2),
-      .data_t(mem_cmd_t)
-  ) u_cmd_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i && active_q),
-      .in_ready_o (queue_in_ready),
-      .in_data_i  (cmd_i),
-      .out_valid_o(queue_valid),
-      .out_ready_i(queue_ready),
-      .out_data_o (queue_cmd),
-      .count_o    (cmd_queue_count)
-  );
-
-  assign cmd_ready_o = queue_in_ready && active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,25 +82,130 @@ module lnc_mem_port #(
   // Outstanding transactions by tag
   tracker_t [NumTags-1:0] tracker_q;
   logic [CountWidth-1:0] outstanding_q;
-  logic [NumTags-1:0] conflict;
-  logic hazard;
-  logic tag_busy;
   logic issue;
   logic issue_read;
   logic issue_write;
   logic retire;
   tag_t retire_tag;
-  line_addr_t queue_line;
+  logic [NumTags-1:0] retired;
 
-  assign queue_line = queue_cmd.addr[AddrWidth-1:LineOffsetWidth];
+  assign retired = retire ? NumTags'(1) << retire_tag : '0;
 
-  for (genvar t = 0; t < NumTags; t++) begin : g_conflict
-    assign conflict[t] = tracker_q[t].valid && tracker_q[t].line == queue_line &&
-                         (tracker_q[t].write || queue_cmd.write);
+  // Command queue. The head is slot 0, and every entry carries its own
+  // conflict and busy bits: they are set when the command arrives or when a
+  // command ahead of it issues, and cleared by completions. Keeping them in
+  // flops takes the line compare off the issue path.
+  logic [CmdDepth-1:0] entry_valid_q;
+  logic [CmdDepth-1:0][NumTags-1:0] entry_conflict_q;
+  logic [CmdDepth-1:0] entry_busy_q;
+  mem_cmd_t entry_cmd_q[CmdDepth];
+  mem_cmd_t head;
+  line_addr_t head_line;
+  logic push;
+
+  assign head = entry_cmd_q[0];
+  assign head_line = head.addr[AddrWidth-1:LineOffsetWidth];
+  assign cmd_ready_o = !entry_valid_q[CmdDepth-1] && active_q;
+  assign push = cmd_valid_i && cmd_ready_o;
+
+  // Bits of the arriving command: the transactions in flight that it
+  // conflicts with, and the head if it issues in the same cycle
+  line_addr_t cmd_line;
+  logic [NumTags-1:0] cmd_conflict;
+  logic cmd_busy;
+
+  assign cmd_line = cmd_i.addr[AddrWidth-1:LineOffsetWidth];
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      cmd_conflict[t] = tracker_q[t].valid && !retired[t] && tracker_q[t].line == cmd_line &&
+                        (tracker_q[t].write || cmd_i.write);
+    end
+    if (issue && head_line == cmd_line && (head.write || cmd_i.write)) begin
+      cmd_conflict[head.tag] = 1'b1;
+    end
   end
 
-  assign hazard   = |conflict;
-  assign tag_busy = tracker_q[queue_cmd.tag].valid;
+  assign cmd_busy = (tracker_q[cmd_i.tag].valid && !retired[cmd_i.tag]) ||
+                    (issue && head.tag == cmd_i.tag);
+
+  // Entries behind the head pick up the head's tag when it issues
+  logic [CmdDepth-1:0][NumTags-1:0] aged_conflict;
+  logic [CmdDepth-1:0] aged_busy;
+
+  always_comb begin
+    for (int i = 0; i < CmdDepth; i++) begin
+      aged_conflict[i] = entry_conflict_q[i] & ~retired;
+      aged_busy[i] = entry_busy_q[i] && !retired[entry_cmd_q[i].tag];
+      if (issue && head_line == entry_cmd_q[i].addr[AddrWidth-1:LineOffsetWidth] &&
+          (head.write || entry_cmd_q[i].write)) begin
+        aged_conflict[i][head.tag] = 1'b1;
+      end
+      if (issue && head.tag == entry_cmd_q[i].tag) begin
+        aged_busy[i] = 1'b1;
+      end
+    end
+  end
+
+  // Shift on issue, then append behind the last valid entry
+  logic [CmdDepth-1:0] valid_d;
+  logic [CmdDepth-1:0][NumTags-1:0] conflict_d;
+  logic [CmdDepth-1:0] busy_d;
+  logic [CmdDepth-1:0] load_new;
+  logic [CmdDepth-1:0] load_next;
+
+  always_comb begin
+    logic placed;
+    valid_d = entry_valid_q;
+    conflict_d = aged_conflict;
+    busy_d = aged_busy;
+    load_next = '0;
+    if (issue) begin
+      valid_d = entry_valid_q >> 1;
+      for (int i = 0; i + 1 < CmdDepth; i++) begin
+        conflict_d[i] = aged_conflict[i+1];
+        busy_d[i] = aged_busy[i+1];
+        load_next[i] = 1'b1;
+      end
+    end
+    load_new = '0;
+    placed   = 1'b0;
+    for (int i = 0; i < CmdDepth; i++) begin
+      if (push && !placed && !valid_d[i]) begin
+        valid_d[i] = 1'b1;
+        conflict_d[i] = cmd_conflict;
+        busy_d[i] = cmd_busy;
+        load_new[i] = 1'b1;
+        load_next[i] = 1'b0;
+        placed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      entry_conflict_q <= '0;
+      entry_busy_q <= '0;
+    end else begin
+      entry_valid_q <= valid_d;
+      entry_conflict_q <= conflict_d;
+      entry_busy_q <= busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < CmdDepth; i++) begin
+      if (load_new[i]) begin
+        entry_cmd_q[i] <= cmd_i;
+      end
+    end
+    for (int i = 0; i + 1 < CmdDepth; i++) begin
+      if (load_next[i]) begin
+        entry_cmd_q[i] <= entry_cmd_q[i+1];
+      end
+    end
+  end
 
   // Issue path
   logic ar_in_ready;
@@ -133,27 +216,27 @@ module lnc_mem_port #(
 
   always_comb begin
     issue_ax = '0;
-    issue_ax.id = axi_id_t'(queue_cmd.tag);
-    issue_ax.len = queue_cmd.state_entry ? 8'd0 : 8'd1;
+    issue_ax.id = axi_id_t'(head.tag);
+    issue_ax.len = head.state_entry ? 8'd0 : 8'd1;
     issue_ax.size = BeatSize;
     issue_ax.burst = AxiBurstIncr;
     issue_ax.cache = CacheNormal;
-    if (queue_cmd.state_entry) begin
-      issue_ax.addr = {queue_cmd.addr[AddrWidth-1:BeatOffsetWidth], BeatOffsetWidth'(0)};
+    if (head.state_entry) begin
+      issue_ax.addr = {head.addr[AddrWidth-1:BeatOffsetWidth], BeatOffsetWidth'(0)};
     end else begin
-      issue_ax.addr = {queue_line, LineOffsetWidth'(0)};
+      issue_ax.addr = {head_line, LineOffsetWidth'(0)};
     end
   end
 
-  assign issue_data.single_beat = queue_cmd.state_entry;
-  assign issue_data.data = queue_cmd.data;
-  assign issue_data.strb = queue_cmd.mask;
+  assign issue_data.single_beat = head.state_entry;
+  assign issue_data.data = head.data;
+  assign issue_data.strb = head.mask;
 
-  assign issue = queue_valid && !hazard && !tag_busy && outstanding_q < MaxOutstanding &&
-                 (queue_cmd.write ? (aw_in_ready && w_in_ready) : ar_in_ready);
-  assign issue_read = issue && !queue_cmd.write;
-  assign issue_write = issue && queue_cmd.write;
-  assign queue_ready = issue;
+  assign issue = entry_valid_q[0] && entry_conflict_q[0] == '0 && !entry_busy_q[0] &&
+                 outstanding_q < MaxOutstanding &&
+                 (head.write ? (aw_in_ready && w_in_ready) : ar_in_ready);
+  assign issue_read = issue && !head.write;
+  assign issue_write = issue && head.write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -164,11 +247,11 @@ module lnc_mem_port #(
         tracker_q[retire_tag].valid <= 1'b0;
       end
       if (issue) begin
-        tracker_q[queue_cmd.tag] <= '{
+        tracker_q[head.tag] <= '{
             valid: 1'b1,
-            write: queue_cmd.write,
-            single_beat: queue_cmd.state_entry,
-            line: queue_line
+            write: head.write,
+            single_beat: head.state_entry,
+            line: head_line
         };
       end
       if (issue && !retire) begin
@@ -395,6 +478,29 @@ module lnc_mem_port #(
   ))
   else $error("lnc_mem_port: command dropped or changed under backpressure");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !active_q |-> !cmd_ready_o);
+
+  // Queued bits match the table: every transaction in flight is older
+  logic [CmdDepth-1:0][NumTags-1:0] table_conflict;
+
+  always_comb begin
+    for (int i = 0; i < CmdDepth; i++) begin
+      for (int t = 0; t < NumTags; t++) begin
+        table_conflict[i][t] = tracker_q[t].valid &&
+                               tracker_q[t].line == entry_cmd_q[i].addr[AddrWidth-1:LineOffsetWidth] &&
+                               (tracker_q[t].write || entry_cmd_q[i].write);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < CmdDepth; i++) begin : g_entry_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     entry_valid_q[i] |-> entry_conflict_q[i] == table_conflict[i] &&
+                     entry_busy_q[i] == tracker_q[entry_cmd_q[i].tag].valid)
+    else $error("lnc_mem_port: queue entry %0d disagrees with the transaction table", i);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ((entry_valid_q + 1'b1) & entry_valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> entry_valid_q[0]);
 
   // Initialization carries only writes
   assert property (@(posedge clk_i) disable iff (!rst_ni) init_i && cmd_valid_i |-> cmd_i.write)
