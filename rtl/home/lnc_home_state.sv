@@ -56,6 +56,7 @@ module lnc_home_state #(
   localparam int unsigned LocalLineWidth = EntryWidth + OffsetWidth;
   localparam int unsigned RowWidth = lnc_home_state_pkg::EntryRowWidth;
   localparam int unsigned MemLineWidth = Cfg.mem_bytes_log2 - lnc_pkg::LineOffsetWidth;
+  localparam int unsigned QueueIndexWidth = (UpdateQueueDepth > 1) ? $clog2(UpdateQueueDepth) : 1;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -63,6 +64,7 @@ module lnc_home_state #(
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [LocalLineWidth-1:0] local_line_t;
   typedef logic [RowWidth-1:0] row_t;
+  typedef logic [QueueIndexWidth-1:0] queue_index_t;
 
   // Two bits per line, dirty above cached
   typedef struct packed {
@@ -105,6 +107,12 @@ module lnc_home_state #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic queue_index_t queue_step(queue_index_t index, int unsigned distance);
+    int unsigned sum;
+    sum = int'(index) + distance;
+    return queue_index_t'((sum >= UpdateQueueDepth) ? sum - UpdateQueueDepth : sum);
+  endfunction
+
   logic init_done;
 
   // Lookup inputs
@@ -114,9 +122,12 @@ module lnc_home_state #(
   assign lookup_local = local_of(lookup_line_i);
   assign lookup_set   = set_of(entry_of(lookup_local));
 
-  // Update queue, oldest first
+  // Update queue, a ring read from queue_read_q. Entries stay where they
+  // were written, so the late head write decision moves only the pointers.
   pending_update_t queue_q[UpdateQueueDepth];
   logic [UpdateQueueDepth-1:0] queue_valid_q;
+  queue_index_t queue_read_q;
+  queue_index_t queue_write_q;
   pending_update_t head;
   set_t head_set;
   logic queue_full;
@@ -131,9 +142,9 @@ module lnc_home_state #(
     end
   end
 
-  assign head = queue_q[0];
-  assign head_set = queue_set[0];
-  assign queue_full = queue_valid_q[UpdateQueueDepth-1];
+  assign head = queue_q[queue_read_q];
+  assign head_set = queue_set[queue_read_q];
+  assign queue_full = &queue_valid_q;
 
   // Install from the fill unit
   logic   install_valid;
@@ -280,9 +291,11 @@ module lnc_home_state #(
 
   always_comb begin
     hit_bits = ram_bits;
-    for (int i = 0; i < UpdateQueueDepth; i++) begin
-      if (queue_valid_q[i] && queue_q[i].line == s1_line_q) begin
-        hit_bits = queue_q[i].bits;
+    for (int k = 0; k < UpdateQueueDepth; k++) begin
+      queue_index_t index;
+      index = queue_step(queue_read_q, k);
+      if (queue_valid_q[index] && queue_q[index].line == s1_line_q) begin
+        hit_bits = queue_q[index].bits;
       end
     end
   end
@@ -420,44 +433,32 @@ module lnc_home_state #(
 
   assign enqueue = update_valid_i && update_known;
 
-  // Queue shift and append
-  pending_update_t queue_d[UpdateQueueDepth];
-  logic [UpdateQueueDepth-1:0] queue_valid_d;
-
-  always_comb begin
-    logic placed;
-    queue_d = queue_q;
-    queue_valid_d = queue_valid_q;
-    if (head_write) begin
-      queue_valid_d = queue_valid_q >> 1;
-      for (int i = 0; i + 1 < UpdateQueueDepth; i++) begin
-        queue_d[i] = queue_q[i+1];
-      end
-    end
-    placed = 1'b0;
-    for (int i = 0; i < UpdateQueueDepth; i++) begin
-      if (enqueue && !placed && !queue_valid_d[i]) begin
-        queue_valid_d[i] = 1'b1;
-        queue_d[i] = '{
-            line: update_local,
-            way: update_way,
-            bits: '{dirty: update_dirty_i, cached: update_cached_i}
-        };
-        placed = 1'b1;
-      end
-    end
-  end
-
+  // Queue pointers and entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_valid_q <= '0;
+      queue_read_q  <= '0;
+      queue_write_q <= '0;
     end else begin
-      queue_valid_q <= queue_valid_d;
+      if (head_write) begin
+        queue_valid_q[queue_read_q] <= 1'b0;
+        queue_read_q <= queue_step(queue_read_q, 1);
+      end
+      if (enqueue) begin
+        queue_valid_q[queue_write_q] <= 1'b1;
+        queue_write_q <= queue_step(queue_write_q, 1);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    queue_q <= queue_d;
+    if (enqueue) begin
+      queue_q[queue_write_q] <= '{
+          line: update_local,
+          way: update_way,
+          bits: '{dirty: update_dirty_i, cached: update_cached_i}
+      };
+    end
   end
 
   // Valid, modified and replacement bits
@@ -579,7 +580,9 @@ module lnc_home_state #(
   // Queue never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue && queue_full |-> head_write);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ((queue_valid_q + 1'b1) & queue_valid_q) == '0);
+                   queue_valid_q != '0 |-> queue_valid_q[queue_read_q]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !queue_full |-> !queue_valid_q[queue_write_q]);
 
   // Victims: never pinned, recently hit, queued or half-written
   for (genvar k = 0; k < MaxPins; k++) begin : g_pin_victim_checks
