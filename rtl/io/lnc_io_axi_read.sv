@@ -131,7 +131,7 @@ module lnc_io_axi_read #(
   axi_id_t pick_id_q;
   logic pick_single_run_q;
   logic pick_keep_slot_q;
-  entry_vector_t head_ready;
+  entry_vector_t head_ready_q;
   entry_vector_t revisit_ready;
   entry_vector_t eligible;
   // The index alone selects the entry
@@ -143,10 +143,9 @@ module lnc_io_axi_read #(
   assign run_room = 32'(run_count) + 32'(pick_valid_q) < RunDepth;
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_eligible
-    assign head_ready[e] = count_q[e] != '0 && slot_ready_i[slot_number_t'(head_q[e])];
     assign revisit_ready[e] = revisit_q[e] && split_done_q[e] && count_q[e] == '0;
     assign eligible[e] = front_q[e] && run_room &&
-                         (resp_q[e] != AxiRespOkay || head_ready[e] || revisit_ready[e]) &&
+                         (resp_q[e] != AxiRespOkay || head_ready_q[e] || revisit_ready[e]) &&
                          !(pick_valid_q && pick_entry_q == entry_t'(e));
   end
 
@@ -483,6 +482,40 @@ module lnc_io_axi_read #(
   assign free_o = free_q;
   assign free_slot_o = free_slot_q;
 
+  // Whether each list's head slot has its line, registered. It is worked
+  // out from the head and the slot states of the next cycle, which keeps the
+  // slot lookup off the pick path. Only read slots are ever in a list, so a
+  // completion of a head slot always makes it ready.
+  logic [NumSlots-1:0] ready_next;
+  entry_vector_t head_ready_d;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      ready_next[s] = (slot_ready_i[s] && !(free_q && free_slot_q == slot_index_t'(s))) ||
+                      (done_valid_i && done_i.slot == slot_index_t'(s));
+    end
+    for (int e = 0; e < NumEntries; e++) begin
+      if (count_q[e] + count_t'(appending[e]) - count_t'(popping[e]) == '0 ||
+          (take && new_entry == entry_t'(e))) begin
+        head_ready_d[e] = 1'b0;
+      end else if (popping[e] && count_q[e] != count_t'(1)) begin
+        head_ready_d[e] = ready_next[slot_number_t'(next_slot_q[slot_number_t'(head_q[e])])];
+      end else if (appending[e] && count_q[e] == count_t'(popping[e])) begin
+        head_ready_d[e] = 1'b0;
+      end else begin
+        head_ready_d[e] = ready_next[slot_number_t'(head_q[e])];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_ready_q <= '0;
+    end else begin
+      head_ready_q <= head_ready_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_run_q <= 1'b0;
@@ -585,6 +618,13 @@ module lnc_io_axi_read #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid_q |-> valid_q[pick_entry_q]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q[pick_entry_q] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !valid_q[new_entry]);
+
+  // The registered head state matches the slot pool
+  for (genvar e = 0; e < NumEntries; e++) begin : g_head_ready_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     head_ready_q[e] == (count_q[e] != '0 && slot_ready_i[slot_number_t'(head_q[e])]))
+    else $error("lnc_io_axi_read: head state of entry %0d disagrees with its slot", e);
+  end
 
   // An entry retires with its last beat scheduled and its line walk finished
   assert property (@(posedge clk_i) disable iff (!rst_ni)
