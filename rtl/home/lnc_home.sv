@@ -304,9 +304,12 @@ module lnc_home #(
   line_addr_t block_update_line;
   logic block_update_cached;
 
-  // Probes use the lookup in probe-slot cycles and the buffers in block-slot cycles
+  // Probes use the lookup in probe-slot cycles and the buffers in block-slot
+  // cycles. The line is chosen by the slot kind alone, which arrives well
+  // before the probe checks, to shorten the path to the state cache's write
+  // enables.
   assign state_lookup_valid = probe_here || block_lookup_valid;
-  assign state_lookup_line  = probe_here ? hdr.line : block_lookup_line;
+  assign state_lookup_line  = block_slot ? block_lookup_line : hdr.line;
 
   for (genvar i = 0; i < EscalationRecords; i++) begin : g_pins
     assign pin_valid[i] = record_live[i];
@@ -756,6 +759,9 @@ module lnc_home #(
                    acked && decide3_q.allocate |-> free_count != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    window_open |-> window_timer_q[window_next_q] == '0);
+  // The slot kind tells the two lookup sources apart
+  assert property (@(posedge clk_i) disable iff (!rst_ni) probe_here |-> !block_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_lookup_valid |-> block_slot);
   // Taken blocks always find an entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o || block_alloc) |-> block_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(notice_take && block_here));
