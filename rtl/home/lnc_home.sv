@@ -433,7 +433,9 @@ module lnc_home #(
   logic commit;
   logic acked;
 
-  assign field_empty = view_i.valid && probe_slot && !hdr.resp.ack && !hdr.resp.nack;
+  // A decided probe's trailing slot is always a probe slot (checked below), so
+  // the slot kind is left out of the commit to keep its decode off this path
+  assign field_empty = view_i.valid && !hdr.resp.ack && !hdr.resp.nack;
   assign commit = decide3_q.valid && decide3_q.answer && field_empty;
   assign acked = commit && decide3_q.resp.ack;
   assign window_open = acked && decide3_q.window;
