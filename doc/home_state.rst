@@ -152,6 +152,12 @@ that cycle reports no hit if it hit the written way. Lookups compare their
 line against every queued update, newest last, which keeps the bypass
 window above.
 
+The queue is a ring of ``UpdateQueueDepth`` entries with a read and a write
+pointer. An update stays in the entry it was written to until it leaves, so
+the decision whether the head may write, which depends on the set of the
+lookup arriving in the same cycle, moves only the read pointer and a valid
+bit.
+
 Misses and fills
 ----------------
 

@@ -70,10 +70,17 @@ issued after a write to 0x1000 stays in the queue until the write's B
 response arrives, and then returns the written data whatever order the memory
 controller serves the two in. Reads of one line do not wait for each other.
 
-The check compares the head's line against a table of 16 entries indexed by
-tag, one comparator per entry, so it needs no search. Because the head waits,
-a conflicting command also holds back the commands behind it. The home orders
-requests per line before they get here, so this is rare.
+The port keeps a table of 16 entries indexed by tag, one per transaction in
+flight. A command is compared against it when it enters the queue, one
+comparator per entry, so it needs no search. The result is kept with the
+command as one conflict bit per tag and one bit for its own tag being in
+flight. A completion clears its tag's bit in every queued command, and a
+command that issues sets its bits in the commands behind it, so the bits
+always match what a compare against the table would give. The issue decision
+then reads only registered bits, which keeps the wide line compare out of
+the path from the queue into the address and write-data queues. Because the
+head waits, a conflicting command also holds back the commands behind it.
+The home orders requests per line before they get here, so this is rare.
 
 A tag is reused only after its completion. A command whose tag is still in
 flight waits, which keeps at most one transaction per AXI ID and lets the
@@ -116,7 +123,9 @@ beats, returns DECERR above the 512 GiB boundary and injects SLVERR. Writes
 take effect in the slave when their B response is taken, and reads sample
 memory at their first beat, so a broken hazard check shows up as wrong data.
 A scoreboard keeps its own copy of memory in command order and checks every
-completion's data, error flag and type.
+completion's data, error flag and type. An assertion in the RTL compares the
+conflict and busy bits of every queued command with the table in every
+cycle.
 
 =====================  ====================================================
 Test                   What it covers
