@@ -164,7 +164,7 @@ module lnc_home_state #(
   assign forced_write = queue_full;
   assign read_collides_head = lookup_valid_i && head_set == lookup_set;
   assign install_fire = install_valid && !(forced_write && head.way == install_way);
-  assign head_write = queue_valid_q[0] &&
+  assign head_write = queue_valid_q[queue_read_q] &&
                       (forced_write ||
                        (!read_collides_head && !(install_fire && install_way == head.way)));
 
@@ -576,6 +576,10 @@ module lnc_home_state #(
   // Head write and install never share a way
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    head_write && install_fire |-> head.way != install_way);
+
+  // The head waits only for a lookup of its set or an install into its way
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queue_valid_q != '0 && !lookup_valid_i && !install_fire |-> head_write);
 
   // Queue never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) enqueue && queue_full |-> head_write);
