@@ -73,10 +73,12 @@ module lnc_home_replies #(
   tracker_index_t release_index;
 
   // Lowest free tracker, with and without the one being allocated
-  // The search runs in groups of eight in parallel, and then over the groups,
-  // to keep the priority chain short.
+  // The search runs in groups of eight in parallel, and then over the groups
+  // as a binary tree, to keep the priority chain short.
   localparam int unsigned GroupSize = 8;
   localparam int unsigned Groups = (Trackers + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupLevels = (Groups > 1) ? $clog2(Groups) : 0;
+  localparam int unsigned TreeWidth = 1 << GroupLevels;
 
   typedef struct packed {
     logic           found;
@@ -86,7 +88,7 @@ module lnc_home_replies #(
   function automatic search_t lowest_free(logic [Trackers-1:0] taken);
     logic [Groups-1:0] group_found;
     int unsigned group_index[Groups];
-    search_t result;
+    search_t tree[TreeWidth];
     for (int unsigned group = 0; group < Groups; group++) begin
       group_found[group] = 1'b0;
       group_index[group] = 0;
@@ -97,14 +99,21 @@ module lnc_home_replies #(
         end
       end
     end
-    result = '0;
-    for (int group = Groups - 1; group >= 0; group--) begin
+    for (int unsigned node = 0; node < TreeWidth; node++) begin
+      tree[node] = '0;
+    end
+    for (int unsigned group = 0; group < Groups; group++) begin
       if (group_found[group]) begin
-        result.found = 1'b1;
-        result.index = tracker_index_t'(group * GroupSize + group_index[group]);
+        tree[group].found = 1'b1;
+        tree[group].index = tracker_index_t'(group * GroupSize + group_index[group]);
       end
     end
-    return result;
+    for (int unsigned level = 0; level < GroupLevels; level++) begin
+      for (int unsigned node = 0; node < (TreeWidth >> (level + 1)); node++) begin
+        tree[node] = tree[2*node].found ? tree[2*node] : tree[2*node+1];
+      end
+    end
+    return tree[0];
   endfunction
 
   logic [Trackers-1:0] taken_after_alloc;
