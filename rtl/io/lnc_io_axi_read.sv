@@ -484,8 +484,7 @@ module lnc_io_axi_read #(
 
   // Whether each list's head slot has its line, registered. It is worked
   // out from the head and the slot states of the next cycle, which keeps the
-  // slot lookup off the pick path. Only read slots are ever in a list, so a
-  // completion of a head slot always makes it ready.
+  // slot lookup off the pick path.
   logic [NumSlots-1:0] ready_next;
   entry_vector_t head_ready_d;
 
