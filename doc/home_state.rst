@@ -246,6 +246,13 @@ latest path runs from the compare-stage line register through the miss and
 victim logic into the fill slot state. Place and route has not been run on
 this unit.
 
+In a later synthesis of the whole home (``lnc_home``) with the block's
+synthesis script and constraints, this unit's latest path ran from the
+stop's view through the set compare of the lookup and the head write
+decision into the write enable of a bit array, with 435 ps of slack. The
+queued updates themselves do not depend on that decision, because it moves
+only the ring's read pointer.
+
 Verification
 ------------
 

@@ -113,6 +113,15 @@ While ``init_i`` is high the port carries the home's zeroing writes to the
 state region. It treats them as ordinary writes. An assertion checks that no
 read arrives while ``init_i`` is high.
 
+Timing
+------
+
+In a synthesis of the whole home (``lnc_home``) at the slow ASAP7 corner
+with the block's synthesis script and constraints (450 MHz, 600 ps port
+delays), the port's worst endpoint had 859 ps of slack, and the path from
+the queue head into the address queues 1,187 ps. Place and route has not
+been run on this unit.
+
 Verification
 ------------
 
