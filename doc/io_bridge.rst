@@ -75,14 +75,14 @@ before the earlier ones complete would need the ring side to promise that
 they take effect in order, and a nacked probe is reissued, so a later
 operation can overtake an earlier one on the ring. The rule serializes whole
 bursts, which is more than AXI asks (it orders only overlapping bytes). With
-one ID and a 30-cycle ring the write rate falls from 0.82 to 0.50 beats a
-cycle.
+one ID and a 30-cycle ring the write rate falls from 0.82 to 0.48 beats a
+cycle (the rates are given under Structure and timing).
 
 A write slot's permission to issue is registered, a cycle behind its
 burst's place in the ID order, to keep that lookup off the issue path. The
 first line of the next burst of an ID therefore reaches the ring side one
-cycle later than the lookup alone would allow. The rates above were
-measured before that cycle was added.
+cycle later than the lookup alone would allow. The rates given below include
+that cycle.
 
 AXI4 leaves a read and a write on different channels unordered, even with
 the same ID. The front end orders them only where they share a line, by
@@ -348,7 +348,10 @@ Reads and writes take slots from opposite ends of the free list, so both can
 take one in the same cycle. When only one slot is free they take turns. The
 scheduler picks a burst in one cycle and works out its run in the next, so
 one burst gets at most one run every other cycle. Other bursts fill the
-cycle between.
+cycle between. Whether the next line of each burst has arrived is kept in a
+register per entry. It is worked out a cycle ahead from the burst's next
+head slot and the slot states of the next cycle, so the pick reads no slot
+state.
 
 =========================================================  ======
 measured latency (ready master, ring completing at once)   cycles
@@ -359,16 +362,47 @@ completion of a burst's last write line to its B           3
 AW handshake to the first W beat accepted                  3
 =========================================================  ======
 
-With long full-width INCR bursts, a master that is always ready and a ring
-side that completes in one cycle, R carries 0.99 and W 0.98 beats a cycle.
-With a 30-cycle ring and 16 IDs the rates are 0.70 on R and 0.82 on W, since
-reads are limited to 14 slots.
+No test or make target measures the latencies above, so they have not been
+checked against the current RTL.
+
+The rates below come from the rate tests of ``dv/io_axi``, one seed each.
+Every test sends 1,000 full-width, aligned INCR bursts of random length up
+to the 4 KiB boundary, all but the first in one direction, from a master
+that is always ready to a ring side that accepts every operation at once
+and completes it after a fixed latency. A write also waits for the ring
+side's read of its buffer, which the ring model makes in 60% of cycles. A
+rate is the number of beats on R or W divided by all cycles of the run. The
+tests check the data as every other test does, but they only print the
+rates, since no target is set for them.
+
+================================  =========  ============  ===  ================
+test                              channel    ring latency  IDs  beats a cycle
+================================  =========  ============  ===  ================
+``rate_read_ring_1``              R          1 cycle       16   0.99
+``rate_write_ring_1``             W          1 cycle       16   0.99
+``rate_read_ring_30``             R          30 cycles     16   0.67
+``rate_write_ring_30``            W          30 cycles     16   0.82
+``rate_write_ring_30_one_id``     W          30 cycles     1    0.48
+================================  =========  ============  ===  ================
+
+With a 30-cycle ring, reads are held back by their limit of 14 slots, and
+the writes of a single ID by the same-ID rule above. The figures are from
+the simulator. In the Verilator build, whose random streams differ, every
+rate came within 0.01 of them.
 
 A trial synthesis of the default configuration at the slow ASAP7 corner
 gave about 26,400 cells, 6,100 of them registers, and met the 2.22 ns clock
 by the layout estimate. Built for speed, its worst path (the completion
 register to the read buffer's write enables) had about 150 ps of slack. It
 was a one-off run and is not part of the build.
+
+A later synthesis of ``lnc_io_bridge`` alone, with the block's synthesis
+script and constraints (slow corner, 450 MHz, 600 ps port delays), met the
+clock on the netlist as written. The front end's latest path, from the
+completion register through the slot pool into the registered head state
+of the read lists, had 236 ps of slack, and the ring side's 319 ps. The
+block's ``make synth`` times the front end inside the whole cluster, where
+the results differ (see Synthesis and timing).
 
 Verification
 ------------
@@ -423,12 +457,15 @@ test                     top                       what it covers
 ``small_reset``          ``tb_lnc_io_axi_small``   four slots, four resets
 ``formal_cfg``           ``tb_lnc_io_axi_formal``  ``FormalCfg``: two slots, 64 KiB of memory
 ``formal_cfg_reset``     ``tb_lnc_io_axi_formal``  ``FormalCfg`` with resets and poisoned lines
+``rate_*``               ``tb_lnc_io_axi``         five runs of long bursts in one direction at full rate, which
+                                                   print the rates given under Structure and timing
 =======================  ========================  ==============================================================
 
-All 20 tests pass in the simulator and in Verilator. The RTL carries
+All 25 tests pass in the simulator and in Verilator. The RTL carries
 assertions on every AXI channel (stable payloads, RLAST against the burst
 length, B and R only for outstanding IDs, no EXOKAY), on the slot states and
-dependencies, on the entry lists and on the line-operation interface.
-Over the 20 tests, Verilator's line coverage (which counts each branch arm)
-reached all 415 points in the five RTL files. Toggle coverage was not
-measured.
+dependencies, on the entry lists and on the line-operation interface. Over
+the first 20 tests, Verilator's line coverage (which counts each branch arm)
+reached all 415 points in the five RTL files. That was measured before the
+head state of the read lists was registered and has not been measured
+since. Toggle coverage was not measured.
