@@ -126,9 +126,12 @@ module lnc_io_axi_slots #(
     end
   end
 
-  assign any_free = free != '0;
-  // At most one free slot, without waiting for the two encoders
-  assign one_free = (free & (free - 1'b1)) == '0;
+  // The free slots are also counted in a register, so that the grants do
+  // not wait for a reduction over the slot states
+  logic [CountWidth-1:0] free_count_q;
+
+  assign any_free = free_count_q != '0;
+  assign one_free = free_count_q <= CountWidth'(1);
   assign read_room = read_count_q < CountWidth'(ReadLimit);
   assign read_want = read_alloc_req_i && read_room &&
                      !(SingleHolder && read_start_i && write_hold_i);
@@ -210,6 +213,7 @@ module lnc_io_axi_slots #(
       error_q <= '0;
       depends_q <= '0;
       read_count_q <= '0;
+      free_count_q <= CountWidth'(NumSlots);
     end else begin
       for (int s = 0; s < NumSlots; s++) begin
         depends_q[s] <= depends_q[s] & ~done_vector;
@@ -258,6 +262,9 @@ module lnc_io_axi_slots #(
       end else if (read_free_i && !read_alloc) begin
         read_count_q <= read_count_q - 1'b1;
       end
+
+      free_count_q <= free_count_q - CountWidth'(read_alloc) - CountWidth'(write_alloc) +
+                      CountWidth'(done_valid_i && done_write) + CountWidth'(read_free_i);
     end
   end
 
@@ -369,7 +376,7 @@ module lnc_io_axi_slots #(
                    read_alloc && write_alloc |-> read_slot != write_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    read_alloc_grant_o || write_alloc_grant_o |-> any_free);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) one_free == ($countones(free) <= 1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_count_q) == $countones(free));
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_count_q <= CountWidth'(ReadLimit));
   if (SingleHolder) begin : g_single_holder
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(read_hold_i && write_hold_i));
