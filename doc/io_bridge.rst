@@ -346,12 +346,13 @@ bytes. Slot masks, line addresses and entries are in flops.
 
 Reads and writes take slots from opposite ends of the free list, so both can
 take one in the same cycle. When only one slot is free they take turns. The
-scheduler picks a burst in one cycle and works out its run in the next, so
-one burst gets at most one run every other cycle. Other bursts fill the
-cycle between. Whether the next line of each burst has arrived is kept in a
-register per entry. It is worked out a cycle ahead from the burst's next
-head slot and the slot states of the next cycle, so the pick reads no slot
-state.
+number of free slots is kept in a register, so the grants need no count over
+the slot states. The scheduler picks a burst in one cycle and works out its
+run in the next, so one burst gets at most one run every other cycle. Other
+bursts fill the cycle between. Whether the next line of each burst has
+arrived is kept in a register per entry. It is worked out a cycle ahead from
+the burst's next head slot and the slot states of the next cycle, so the
+pick reads no slot state.
 
 =========================================================  ======
 measured latency (ready master, ring completing at once)   cycles
@@ -398,11 +399,11 @@ was a one-off run and is not part of the build.
 
 A later synthesis of ``lnc_io_bridge`` alone, with the block's synthesis
 script and constraints (slow corner, 450 MHz, 600 ps port delays), met the
-clock on the netlist as written. The front end's latest path, from the
-completion register through the slot pool into the registered head state
-of the read lists, had 236 ps of slack, and the ring side's 319 ps. The
-block's ``make synth`` times the front end inside the whole cluster, where
-the results differ (see Synthesis and timing).
+clock on the netlist as written. The front end's latest path, from the W
+channel's valid input through the gatherer into the order bits of the write
+entries, had 122 ps of slack, and the ring side's 289 ps. The block's
+``make synth`` times the front end inside the whole cluster, where the
+results differ (see Synthesis and timing).
 
 Verification
 ------------
