@@ -289,6 +289,17 @@ module lnc_io_axi_write #(
     end
   end
 
+  // The front bits are worked out for both outcomes of the intake, which
+  // arrives late from the W channel, and chosen by it last
+  logic front_new;
+  entry_vector_t front_kept;
+
+  assign front_new = (same_id & ~retire_vector) == '0;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_front
+    assign front_kept[e] = valid_q[e] && !retire_vector[e] && (older_q[e] & ~retire_vector) == '0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -300,7 +311,7 @@ module lnc_io_axi_write #(
       valid_q <= valid_d;
       for (int e = 0; e < NumEntries; e++) begin
         older_q[e] <= older_d[e];
-        front_q[e] <= valid_d[e] && older_d[e] == '0;
+        front_q[e] <= (take && new_entry == entry_t'(e)) ? front_new : front_kept[e];
       end
     end
   end
@@ -421,6 +432,12 @@ module lnc_io_axi_write #(
   );
 
 `ifndef SYNTHESIS
+  // Front bits follow the order bits
+  for (genvar e = 0; e < NumEntries; e++) begin : g_front_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     front_q[e] == (valid_q[e] && older_q[e] == '0));
+  end
+
   // Handshakes and controls
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {burst_valid_i, w_valid_i, alloc_grant_i, done_valid_i, buffer_read_i, b_ready_i}
