@@ -400,10 +400,11 @@ was a one-off run and is not part of the build.
 A later synthesis of ``lnc_io_bridge`` alone, with the block's synthesis
 script and constraints (slow corner, 450 MHz, 600 ps port delays), met the
 clock on the netlist as written. The front end's latest path, from the W
-channel's valid input through the gatherer into the order bits of the write
-entries, had 122 ps of slack, and the ring side's 289 ps. The block's
-``make synth`` times the front end inside the whole cluster, where the
-results differ (see Synthesis and timing).
+channel's valid input through the write allocation into a slot state, had
+106 ps of slack, and the ring side's 225 ps. Both paths start at a port
+with 600 ps of input delay, and the fan-out of the W handshake takes most
+of the rest. The block's ``make synth`` times the front end inside the
+whole cluster, where the results differ (see Synthesis and timing).
 
 Verification
 ------------
