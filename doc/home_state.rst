@@ -152,6 +152,12 @@ that cycle reports no hit if it hit the written way. Lookups compare their
 line against every queued update, newest last, which keeps the bypass
 window above.
 
+The queue is a ring of ``UpdateQueueDepth`` entries with a read and a write
+pointer. An update stays in the entry it was written to until it leaves, so
+the decision whether the head may write, which depends on the set of the
+lookup arriving in the same cycle, moves only the read pointer and a valid
+bit.
+
 Misses and fills
 ----------------
 
@@ -239,6 +245,13 @@ macros, met timing with 17,630 cells of which 3,062 are registers. The
 latest path runs from the compare-stage line register through the miss and
 victim logic into the fill slot state. Place and route has not been run on
 this unit.
+
+In a later synthesis of the whole home (``lnc_home``) with the block's
+synthesis script and constraints, this unit's latest path ran from the
+stop's view through the set compare of the lookup and the head write
+decision into the write enable of a bit array, with 435 ps of slack. The
+queued updates themselves do not depend on that decision, because it moves
+only the ring's read pointer.
 
 Verification
 ------------
