@@ -588,8 +588,7 @@ module tb_lnc_node_snoop;
         dirty = expected_block_dirty.pop_front();
         case (block.kind)
           ReplyData: msg = MsgDataReply;
-          ReplyClean: msg = MsgWriteBack;
-          default: msg = dirty ? MsgWriteBack : MsgEvictNotice;
+          default: msg = MsgWriteBack;
         endcase
         check(
             block_send.hdr.valid && block_send.hdr.msg == msg &&
@@ -608,10 +607,13 @@ module tb_lnc_node_snoop;
                 block_send.hdr.dirty == dirty,
               "data reply fields");
         end
+        // An owner's give-up is a write-back even when the line is clean, so
+        // that no owner reply waits for a probe slot
         if (msg == MsgWriteBack) begin
-          check(block_send.hdr.keep_shared == (block.kind == ReplyClean), "keep_shared");
+          check(block_send.hdr.kind == SlotBlock && block_send.hdr.dirty == dirty &&
+                  block_send.hdr.keep_shared == (block.kind == ReplyClean), "write-back fields");
         end
-        if (msg != MsgEvictNotice) check(block_send_data == data_of(block.line), "reply data");
+        check(block_send_data == data_of(block.line), "reply data");
         reply_used--;
         covered_blocks++;
         check(!stage_valid, "block sent while the node stages another");

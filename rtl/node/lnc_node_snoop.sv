@@ -258,7 +258,11 @@ module lnc_node_snoop #(
     end
   end
 
-  // Block header: a clean give-up becomes a notice
+  // Block header
+  // An owner that gives a clean line up still sends a write-back rather than
+  // a notice. Replies leave in command order, and a notice at the head would
+  // hold every block reply behind it until a probe slot came free, which the
+  // block-slot grant does not bound.
   always_comb begin
     block_send_o = '0;
     block_send_o.hdr.kind = SlotBlock;
@@ -271,13 +275,9 @@ module lnc_node_snoop #(
       block_send_o.hdr.tag = reply_head.tag;
       block_send_o.hdr.dest = reply_head.dest;
       block_send_o.hdr.update_home = reply_head.update_home;
-    end else if (reply_head.keep_shared || snoop_data_i.dirty) begin
+    end else begin
       block_send_o.hdr.msg = MsgWriteBack;
       block_send_o.hdr.keep_shared = reply_head.keep_shared;
-    end else begin
-      block_send_o.hdr.kind  = line_parity(reply_head.line) ? SlotProbeOdd : SlotProbeEven;
-      block_send_o.hdr.msg   = MsgEvictNotice;
-      block_send_o.hdr.dirty = 1'b0;
     end
   end
 
