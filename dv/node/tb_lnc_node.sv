@@ -10,6 +10,7 @@ module tb_lnc_node;
   localparam stop_id_t HomeId = home_stop_id(0);
   localparam stop_id_t RemoteId = stop_id_t'(2);
   localparam int unsigned Lines = 1 << (Cfg.mem_bytes_log2 - LineOffsetWidth);
+  localparam int DutPosition = 2;
 
   logic clk;
   logic rst_n;
@@ -45,8 +46,9 @@ module tb_lnc_node;
 
   for (genvar position = 0; position < Stops; position++) begin : g_stops
     lnc_ring_stop #(
-        .Cfg   (Cfg),
-        .StopId(stop_at_position(Cfg, position))
+        .Cfg      (Cfg),
+        .StopId   (stop_at_position(Cfg, position)),
+        .EarlyView(position == DutPosition)
     ) u_stop (
         .clk_i        (clk),
         .rst_ni       (rst_n),
@@ -68,7 +70,6 @@ module tb_lnc_node;
     return -1;
   endfunction
 
-  localparam int DutPosition = 2;
   localparam int HomePosition = 1;
   localparam int RemotePosition = 4;
 

@@ -1,9 +1,10 @@
 // Node agent of one ring stop. It joins the L2, the request engine and the
 // snoop unit, and builds the one stop command of each cycle from the request
-// engine's command, the snoop unit's response write and the send queue.
-// Blocks and notices from the three units are staged in one block register
-// and one notice register per parity, so every insert header comes from a
-// flop, and each waits there for an empty slot of its kind.
+// engine's command, the snoop unit's response write and the send queue. The
+// stop shows the slot on its incoming link, and the command for that slot
+// leaves from a register in the next cycle, when the slot is in the stop's
+// first register. Blocks and notices are staged in one block register and
+// one notice register per parity, and each waits there for an empty slot.
 module lnc_node #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -425,26 +426,44 @@ module lnc_node #(
     end
   end
 
-  // Stop command
+  // Stop command, registered
+  stop_cmd_t cmd_d;
+  stop_cmd_t cmd_q;
+  logic take_q;
+
   always_comb begin
-    cmd_o = request_cmd;
-    cmd_o.starving = request_cmd.starving || send_starving_q;
-    cmd_o.block_starving = block_starving_q;
+    cmd_d = request_cmd;
+    cmd_d.starving = request_cmd.starving || send_starving_q;
+    cmd_d.block_starving = block_starving_q;
     if (snoop_resp_write) begin
-      cmd_o.resp_write = 1'b1;
-      cmd_o.resp = snoop_resp;
+      cmd_d.resp_write = 1'b1;
+      cmd_d.resp = snoop_resp;
     end
     if (block_insert) begin
-      cmd_o.insert = 1'b1;
-      cmd_o.insert_hdr = block_hdr_q;
+      cmd_d.insert = 1'b1;
+      cmd_d.insert_hdr = block_hdr_q;
     end else if (notice_insert) begin
-      cmd_o.insert = 1'b1;
-      cmd_o.insert_hdr = notice_hdr_q[notice_parity];
+      cmd_d.insert = 1'b1;
+      cmd_d.insert_hdr = notice_hdr_q[notice_parity];
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q  <= StopCmdIdle;
+      take_q <= 1'b0;
+    end else begin
+      cmd_q  <= cmd_d;
+      take_q <= request_take;
+    end
+  end
+
+  // The staging register takes no new block until the cycle after its insert,
+  // so it still holds the block's data when the registered command reaches
+  // the stop
+  assign cmd_o = cmd_q;
   assign insert_data_o = block_data_q;
-  assign take_o = request_take;
+  assign take_o = take_q;
 
   // Power status
   logic mshrs_idle;
@@ -508,6 +527,10 @@ module lnc_node #(
                    stage_load |-> (load_hdr.msg == MsgEvictNotice ?
                    notice_stage_free[line_parity(load_hdr.line)] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
+
+  // The inserted block's data stays put for the registered command
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_insert |=> $stable(block_data_q))
+  else $error("lnc_node: block data changed before the stop took it");
 
   // Hand-over strobes never overlap
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&handover_q))

@@ -206,8 +206,27 @@ module lnc_node_snoop #(
   assign resp_o = resp_write[1] ? resp[1] : resp[0];
   assign probe_seen_valid_o = |probe_seen_valid;
   assign probe_seen_o = probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
-  assign invalidation_valid_o = |invalidation_valid;
-  assign invalidation_line_o = invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+
+  // Upgrade hold for the commit cycle, from one register for both halves
+  logic invalidation_valid_q;
+  line_addr_t invalidation_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalidation_valid_q <= 1'b0;
+    end else begin
+      invalidation_valid_q <= |invalidation_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|invalidation_valid) begin
+      invalidation_line_q <= invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+    end
+  end
+
+  assign invalidation_valid_o = invalidation_valid_q;
+  assign invalidation_line_o = invalidation_line_q;
 
   // Core-side commands, at most one a cycle
   assign snoop_cmd_valid_o = |cmd_valid;

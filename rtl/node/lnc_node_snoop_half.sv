@@ -619,20 +619,23 @@ module lnc_node_snoop_half #(
     probe_seen_o.nacked = left_nacked;
   end
 
-  assign invalidation_valid_o = s3_valid_q && s3_decision_q.sharer_invalidate;
-  assign invalidation_line_o  = s3_probe_q.line;
+  // Taken from the decision, so that the snoop unit can register the hold
+  // for the commit cycle in one place for both halves
+  assign invalidation_valid_o = s2_valid_q && decision.sharer_invalidate;
+  assign invalidation_line_o  = s2_probe_q.line;
 
-  // Bank writes: the commit's in its own cycle, a hand-over's in the read cycle
+  // Bank writes: the commit's in its own cycle, a hand-over's from its
+  // registers in the cycle after the read, when the decision's bypass covers it
   always_comb begin
     bank_write_valid = 1'b0;
     bank_write_line  = s3_probe_q.line;
     bank_write_way   = s3_decision_q.way;
     bank_write_state = LineI;
-    if (handover) begin
+    if (handover_valid_q) begin
       bank_write_valid = 1'b1;
-      bank_write_line  = dir_update_i.line;
-      bank_write_way   = dir_update_i.way;
-      bank_write_state = handover_new_state;
+      bank_write_line  = handover_line_q;
+      bank_write_way   = handover_way_q;
+      bank_write_state = handover_state_q;
     end else if (act_taken && s3_decision_q.new_state != s3_decision_q.state) begin
       bank_write_valid = 1'b1;
       bank_write_state = s3_decision_q.new_state;
@@ -702,9 +705,9 @@ module lnc_node_snoop_half #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write_valid |-> bank_write_ready)
   else $error("lnc_node_snoop_half: dual-tag write buffer full");
 
-  // The commit's write and a hand-over never meet
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handover |-> !s3_valid_q)
-  else $error("lnc_node_snoop_half: hand-over in a commit cycle");
+  // The commit's write and a hand-over's never meet
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handover_valid_q |-> !s3_valid_q)
+  else $error("lnc_node_snoop_half: hand-over write in a commit cycle");
 
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,8 +1,10 @@
 // Transfer windows and escalation records of one snoop half. A window entry
 // holds a line whose ownership the node gave away and counts down one loop
 // plus a cycle after the ownership message last passed, or stays held while
-// that message is still queued. A record holds the line and source of an
-// escalated probe for three loops. The decision reads both as flops.
+// that message is still queued. A hand-over's window is written a cycle
+// after the hand-over from registers of its own, and lookups count it as
+// open meanwhile. A record holds the line and source of an escalated probe
+// for three loops. The decision reads both as flops.
 module lnc_node_snoop_windows #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned WindowEntries = 8,
@@ -68,6 +70,12 @@ module lnc_node_snoop_windows #(
   logic [WindowEntries-1:0] window_live;
   logic [WindowEntries-1:0] probe_match;
   logic [WindowEntries-1:0] handover_match;
+  logic [WindowEntries-1:0] pending_entry;
+  logic pending_q;
+  line_addr_t pending_line_q;
+  window_index_t pending_index_q;
+
+  assign pending_entry = pending_q ? WindowEntries'(1) << pending_index_q : '0;
 
   for (genvar entry = 0; entry < WindowEntries; entry++) begin : g_window_live
     assign window_live[entry] = window_held_q[entry] || window_count_q[entry] != '0;
@@ -85,7 +93,7 @@ module lnc_node_snoop_windows #(
     probe_index = '0;
     handover_index = '0;
     for (int entry = WindowEntries - 1; entry >= 0; entry--) begin
-      if (!window_live[entry]) free_index = window_index_t'(entry);
+      if (!window_live[entry] && !pending_entry[entry]) free_index = window_index_t'(entry);
     end
     probe_index = free_index;
     handover_index = free_index;
@@ -99,7 +107,7 @@ module lnc_node_snoop_windows #(
   // because nobody else would answer the probe
   always_comb begin
     for (int index = 0; index < Mshrs; index++) begin
-      mshr_window_o[index] = 1'b0;
+      mshr_window_o[index] = pending_q && pending_line_q == mshr_line_i[index];
       for (int entry = 0; entry < WindowEntries; entry++) begin
         if (window_live[entry] && window_line_q[entry] == mshr_line_i[index]) begin
           mshr_window_o[index] = 1'b1;
@@ -110,19 +118,42 @@ module lnc_node_snoop_windows #(
 
   // The last free entry is kept for escalated probes, so that they are never
   // nacked for lack of room. Two free entries or more leave a bit of the free
-  // vector set after its lowest set bit is cleared.
+  // vector set after its lowest set bit is cleared. The entry of a pending
+  // hand-over is not free.
   logic [WindowEntries-1:0] window_free;
   logic spare_free;
+  logic pending_probe;
 
-  assign window_free = ~window_live;
+  assign window_free = ~window_live & ~pending_entry;
   assign spare_free = (window_free & (window_free - 1'b1)) != '0;
+  assign pending_probe = pending_q && pending_line_q == probe_line_i;
 
-  assign window_open_o = |probe_match;
+  assign window_open_o = |probe_match || pending_probe;
   assign window_room_o = spare_free || window_open_o;
-  assign escalated_room_o = !(&window_live) || window_open_o;
+  assign escalated_room_o = window_free != '0 || window_open_o;
   assign window_index_o = probe_index;
   assign handover_room_o = spare_free || |handover_match;
-  assign windows_closed_o = !(|window_live);
+  assign windows_closed_o = !(|window_live) && !pending_q;
+
+  // Pending hand-over
+  logic pending_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= handover_open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handover_open_i) begin
+      pending_line_q  <= handover_line_i;
+      pending_index_q <= handover_index;
+    end
+  end
+
+  assign pending_sent = sent_valid_i && sent_line_i == pending_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,16 +176,16 @@ module lnc_node_snoop_windows #(
         window_count_q[commit_index_i] <= WindowFull;
         window_held_q[commit_index_i]  <= commit_held_i;
       end
-      if (handover_open_i) begin
-        window_count_q[handover_index] <= WindowFull;
-        window_held_q[handover_index]  <= 1'b1;
+      if (pending_q) begin
+        window_count_q[pending_index_q] <= WindowFull;
+        window_held_q[pending_index_q]  <= !pending_sent;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (commit_open_i) window_line_q[commit_index_i] <= commit_line_i;
-    if (handover_open_i) window_line_q[handover_index] <= handover_line_i;
+    if (pending_q) window_line_q[pending_index_q] <= pending_line_q;
   end
 
   // Escalation records
@@ -241,8 +272,15 @@ module lnc_node_snoop_windows #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) handover_open_i |-> handover_room_o)
   else $error("lnc_node_snoop_windows: eviction window opened without room");
 
-  // The commit and the hand-over never open a window in one cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_open_i && handover_open_i));
+  // The commit and the hand-over never open a window in one cycle, and a
+  // pending entry is still free when it is written
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(commit_open_i && pending_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_q |-> !window_live[pending_index_q] ||
+                   window_line_q[pending_index_q] == pending_line_q)
+  else $error("lnc_node_snoop_windows: hand-over window over another line");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> !handover_open_i)
+  else $error("lnc_node_snoop_windows: two hand-overs in a row");
 `endif
 
 endmodule

@@ -112,8 +112,9 @@ module lnc_cluster #(
     localparam stop_id_t StopId = stop_at_position(Cfg, position);
 
     lnc_ring_stop #(
-        .Cfg   (Cfg),
-        .StopId(StopId)
+        .Cfg      (Cfg),
+        .StopId   (StopId),
+        .EarlyView(int'(StopId) < Cfg.num_nodes)
     ) i_stop (
         .clk_i        (clk_i),
         .rst_ni       (rst_sync_n),
