@@ -10,7 +10,6 @@ module tb_lnc_node;
   localparam stop_id_t HomeId = home_stop_id(0);
   localparam stop_id_t RemoteId = stop_id_t'(2);
   localparam int unsigned Lines = 1 << (Cfg.mem_bytes_log2 - LineOffsetWidth);
-  localparam int DutPosition = 2;
 
   logic clk;
   logic rst_n;
@@ -24,6 +23,8 @@ module tb_lnc_node;
   logic ring_ready;
   stop_view_t [Stops-1:0] view;
   line_data_t [Stops-1:0] view_data;
+  stop_view_t [Stops-1:0] link_view;
+  line_data_t [Stops-1:0] link_view_data;
   stop_cmd_t [Stops-1:0] cmd;
   line_data_t [Stops-1:0] insert_data;
   logic [Stops-1:0] take;
@@ -46,20 +47,21 @@ module tb_lnc_node;
 
   for (genvar position = 0; position < Stops; position++) begin : g_stops
     lnc_ring_stop #(
-        .Cfg      (Cfg),
-        .StopId   (stop_at_position(Cfg, position)),
-        .EarlyView(position == DutPosition)
+        .Cfg   (Cfg),
+        .StopId(stop_at_position(Cfg, position))
     ) u_stop (
-        .clk_i        (clk),
-        .rst_ni       (rst_n),
-        .slot_i       ((position == 0) ? master_out : link[(position+Stops-1)%Stops]),
-        .slot_o       (link[position]),
-        .bypass_i     (1'b0),
-        .view_o       (view[position]),
-        .view_data_o  (view_data[position]),
-        .cmd_i        (cmd[position]),
-        .insert_data_i(insert_data[position]),
-        .take_i       (take[position])
+        .clk_i           (clk),
+        .rst_ni          (rst_n),
+        .slot_i          ((position == 0) ? master_out : link[(position+Stops-1)%Stops]),
+        .slot_o          (link[position]),
+        .bypass_i        (1'b0),
+        .view_o          (view[position]),
+        .view_data_o     (view_data[position]),
+        .link_view_o     (link_view[position]),
+        .link_view_data_o(link_view_data[position]),
+        .cmd_i           (cmd[position]),
+        .insert_data_i   (insert_data[position]),
+        .take_i          (take[position])
     );
   end
 
@@ -70,6 +72,7 @@ module tb_lnc_node;
     return -1;
   endfunction
 
+  localparam int DutPosition = 2;
   localparam int HomePosition = 1;
   localparam int RemotePosition = 4;
 
@@ -95,8 +98,8 @@ module tb_lnc_node;
       .rst_ni       (rst_n),
       .core_req_i   (core_req),
       .core_rsp_o   (core_rsp),
-      .view_i       (view[DutPosition]),
-      .view_data_i  (view_data[DutPosition]),
+      .view_i       (link_view[DutPosition]),
+      .view_data_i  (link_view_data[DutPosition]),
       .cmd_o        (cmd[DutPosition]),
       .insert_data_o(insert_data[DutPosition]),
       .take_o       (take[DutPosition]),

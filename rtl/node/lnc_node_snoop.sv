@@ -111,6 +111,7 @@ module lnc_node_snoop #(
   reply_t [NumHalves-1:0] reply;
   logic [NumHalves-1:0] probe_seen_valid;
   probe_seen_t [NumHalves-1:0] probe_seen;
+  logic [NumHalves-1:0] seen_nacked;
   logic [NumHalves-1:0] invalidation_valid;
   line_addr_t [NumHalves-1:0] invalidation_line;
   logic [NumHalves-1:0] windows_closed;
@@ -179,6 +180,7 @@ module lnc_node_snoop #(
         .reply_keep_shared_o   (reply[half].keep_shared),
         .probe_seen_valid_o    (probe_seen_valid[half]),
         .probe_seen_o          (probe_seen[half]),
+        .seen_nacked_o         (seen_nacked[half]),
         .invalidation_valid_o  (invalidation_valid[half]),
         .invalidation_line_o   (invalidation_line[half]),
         .windows_closed_o      (windows_closed[half]),
@@ -200,16 +202,38 @@ module lnc_node_snoop #(
   logic commit_odd;
   logic commit_even;
 
-  assign commit_odd = resp_write[1] || probe_seen_valid[1] || reply_push[1];
-  assign commit_even = resp_write[0] || probe_seen_valid[0] || reply_push[0];
+  assign commit_odd = resp_write[1] || reply_push[1];
+  assign commit_even = resp_write[0] || reply_push[0];
   assign resp_write_o = |resp_write;
   assign resp_o = resp_write[1] ? resp[1] : resp[0];
-  assign probe_seen_valid_o = |probe_seen_valid;
-  assign probe_seen_o = probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
 
-  // Upgrade hold for the commit cycle, from one register for both halves
+  // Upgrade hold and probe seen for the commit cycle, each from one register
+  // for both halves. Only the nacked bit is left to the committing half.
   logic invalidation_valid_q;
   line_addr_t invalidation_line_q;
+  logic seen_valid_q;
+  logic seen_odd_q;
+  probe_seen_t seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_valid_q <= 1'b0;
+      seen_odd_q   <= 1'b0;
+    end else begin
+      seen_valid_q <= |probe_seen_valid;
+      seen_odd_q   <= probe_seen_valid[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|probe_seen_valid) seen_q <= probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
+  end
+
+  assign probe_seen_valid_o = seen_valid_q;
+  always_comb begin
+    probe_seen_o = seen_q;
+    probe_seen_o.nacked = seen_nacked[seen_odd_q];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

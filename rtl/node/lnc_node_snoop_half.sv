@@ -3,9 +3,8 @@
 // decided at t+2 against the MSHR view and the half's windows and records,
 // and commits at t+3 into the trailing slot, where the first response wins.
 // The commit's command reaches the L2 at t+4, and an owner's line stays
-// locked in the L2 from t+2 until then. Core-side hand-overs are taken only in
-// the half's bank-read cycle so that nothing a decision reads changes before
-// its commit.
+// locked in the L2 from t+2 until then. Core-side hand-overs are taken only
+// in the bank-read cycle, so nothing a decision reads changes before it.
 module lnc_node_snoop_half #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -70,6 +69,7 @@ module lnc_node_snoop_half #(
     output logic                             reply_keep_shared_o,
     output logic                             probe_seen_valid_o,
     output probe_seen_t                      probe_seen_o,
+    output logic                             seen_nacked_o,
     output logic                             invalidation_valid_o,
     output lnc_pkg::line_addr_t              invalidation_line_o,
     output logic                             windows_closed_o,
@@ -610,13 +610,15 @@ module lnc_node_snoop_half #(
 
   assign commit_filter = (act_taken && s3_decision_q.new_state == LineI) || invalidate_taken;
 
-  assign probe_seen_valid_o = s3_valid_q && is_invalidating(s3_probe_q.msg);
+  // The probe seen is taken from the decision like the Upgrade hold, and
+  // only its nacked bit from the commit
+  assign probe_seen_valid_o = s2_valid_q && is_invalidating(s2_probe_q.msg);
+  assign seen_nacked_o = left_nacked;
   always_comb begin
     probe_seen_o = '0;
-    probe_seen_o.line = s3_probe_q.line;
-    probe_seen_o.msg = s3_probe_q.msg;
-    probe_seen_o.source = s3_probe_q.source;
-    probe_seen_o.nacked = left_nacked;
+    probe_seen_o.line = s2_probe_q.line;
+    probe_seen_o.msg = s2_probe_q.msg;
+    probe_seen_o.source = s2_probe_q.source;
   end
 
   // Taken from the decision, so that the snoop unit can register the hold
@@ -762,6 +764,13 @@ module lnc_node_snoop_half #(
         dir_update_i.line,
         dir_update_i.way
     );
+
+  // The probe seen and the Upgrade hold, taken at the decision, belong to
+  // the probe that commits in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_q |=> s3_valid_q && $past(probe_seen_valid_o) == is_invalidating(
+      s3_probe_q.msg
+  ) && $past(invalidation_valid_o) == s3_decision_q.sharer_invalidate);
 
   // Hand-overs come in the half's own parity
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_i |-> line_parity(

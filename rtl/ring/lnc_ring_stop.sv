@@ -1,17 +1,16 @@
 // Ring stop. A slot spends one cycle in each of two registers, and the
 // agent's command shapes the slot on its way from the first into the second.
-// A late agent sees the first register and answers in the same cycle. An
-// early agent (EarlyView) sees the slot on the incoming link instead and
-// answers from a register one cycle later, when the slot has reached the
-// first register, so none of its decision is on the stop's path. In bypass
-// the same registers carry every slot unchanged and the agent is ignored.
-// After the stop sends a block into a slot reserved for it, or while asking
-// for the block grant, it keeps its block-starvation bit down for two loops,
-// so the master sees a whole window without it and passes the block grant on.
+// The agent may look at the first register and answer in the same cycle, or
+// look at the incoming link and answer from a register of its own one cycle
+// later, when the slot has reached the first register. The link view keeps
+// the agent's decision off the stop's path. In bypass the same registers
+// carry every slot unchanged and the agent is ignored. After the stop sends
+// a block into a slot reserved for it, or while asking for the block grant,
+// it keeps its block-starvation bit down for two loops, so the master sees a
+// whole window without it and passes the block grant on.
 module lnc_ring_stop #(
-    parameter lnc_pkg::cfg_t     Cfg       = lnc_pkg::DefaultCfg,
-    parameter lnc_pkg::stop_id_t StopId    = lnc_pkg::stop_id_t'(0),
-    parameter bit                EarlyView = 1'b0
+    parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
+    parameter lnc_pkg::stop_id_t StopId = lnc_pkg::stop_id_t'(0)
 ) (
     input  logic                  clk_i,
     // Assertions sample the reset in disable iff
@@ -23,6 +22,8 @@ module lnc_ring_stop #(
     input  logic                  bypass_i,
     output lnc_pkg::stop_view_t   view_o,
     output lnc_pkg::line_data_t   view_data_o,
+    output lnc_pkg::stop_view_t   link_view_o,
+    output lnc_pkg::line_data_t   link_view_data_o,
     // The stop keeps the slot's own stamps, response field and mask, so those
     // fields of the insert header are not read.
     // verilator lint_off UNUSEDSIGNAL
@@ -103,21 +104,26 @@ module lnc_ring_stop #(
   end
 
   // Agent view
-  // The early view checks parity on the link. Its valid bit is what act will
-  // be in the next cycle, when the agent's registered command arrives.
   logic act;
-  logic link_parity_ok;
-  logic link_act;
-
-  assign link_parity_ok   = hdr_parity_ok(slot_i.hdr);
-  assign link_act         = !bypass_i && slot_i.hdr.ring_ready && link_parity_ok;
 
   assign act              = active_q && hdr1_q.ring_ready && parity_ok_q;
 
-  assign view_o.valid     = EarlyView ? link_act : act;
-  assign view_o.parity_ok = EarlyView ? link_parity_ok : parity_ok_q;
-  assign view_o.hdr       = EarlyView ? slot_i.hdr : hdr1_q;
-  assign view_data_o      = EarlyView ? slot_i.data : data1_q;
+  assign view_o.valid     = act;
+  assign view_o.parity_ok = parity_ok_q;
+  assign view_o.hdr       = hdr1_q;
+  assign view_data_o      = data1_q;
+
+  // Link view
+  // Its valid bit is what act will be in the next cycle, when a command
+  // registered by the agent arrives for the same slot.
+  logic link_parity_ok;
+
+  assign link_parity_ok = hdr_parity_ok(slot_i.hdr);
+
+  assign link_view_o.valid = !bypass_i && slot_i.hdr.ring_ready && link_parity_ok;
+  assign link_view_o.parity_ok = link_parity_ok;
+  assign link_view_o.hdr = slot_i.hdr;
+  assign link_view_data_o = slot_i.data;
 
   // Command qualification
   logic is_block;
@@ -352,13 +358,12 @@ module lnc_ring_stop #(
   stop_parity_flag :
   assert property (parity_ok_q == hdr_parity_ok(hdr1_q));
 
-  if (EarlyView) begin : g_early_view_checks
-    stop_view :
-    assert property (##1 act == $past(view_o.valid) && hdr1_q == $past(view_o.hdr));
-  end else begin : g_late_view_checks
-    stop_view :
-    assert property (view_o.valid == (active_q && hdr1_q.ring_ready && hdr_parity_ok(hdr1_q)));
-  end
+  stop_view :
+  assert property (view_o.valid == (active_q && hdr1_q.ring_ready && hdr_parity_ok(hdr1_q)));
+
+  stop_link_view :
+  assert property (##1 view_o.valid == $past(link_view_o.valid) &&
+                   hdr1_q == $past(link_view_o.hdr));
 
   // Stamps and reservations pass every stop untouched
   stop_stamps_kept :

@@ -46,6 +46,8 @@ module lnc_cluster #(
   slot_t      link[NumStops+1];
   stop_view_t view[NumStops];
   line_data_t view_data[NumStops];
+  stop_view_t link_view[NumStops];
+  line_data_t link_view_data[NumStops];
   stop_cmd_t  cmd[NumStops];
   line_data_t insert_data[NumStops];
   logic       take[NumStops];
@@ -112,21 +114,22 @@ module lnc_cluster #(
     localparam stop_id_t StopId = stop_at_position(Cfg, position);
 
     lnc_ring_stop #(
-        .Cfg      (Cfg),
-        .StopId   (StopId),
-        .EarlyView(int'(StopId) < Cfg.num_nodes)
+        .Cfg   (Cfg),
+        .StopId(StopId)
     ) i_stop (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_sync_n),
-        .slot_i       (link[position]),
-        .slot_o       (link[position+1]),
-        .bypass_i     (stop_bypass[position]),
-        .view_o       (view[position]),
-        .view_data_o  (view_data[position]),
-        .cmd_i        (cmd[position]),
-        .insert_data_i(insert_data[position]),
-        .take_i       (take[position]),
-        .events_o     (stop_events[position])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_sync_n),
+        .slot_i          (link[position]),
+        .slot_o          (link[position+1]),
+        .bypass_i        (stop_bypass[position]),
+        .view_o          (view[position]),
+        .view_data_o     (view_data[position]),
+        .link_view_o     (link_view[position]),
+        .link_view_data_o(link_view_data[position]),
+        .cmd_i           (cmd[position]),
+        .insert_data_i   (insert_data[position]),
+        .take_i          (take[position]),
+        .events_o        (stop_events[position])
     );
   end
 
@@ -168,8 +171,8 @@ module lnc_cluster #(
           .rst_ni       (node_rst_n[Id]),
           .core_req_i   (core_req_i[Id]),
           .core_rsp_o   (core_rsp_o[Id]),
-          .view_i       (view[position]),
-          .view_data_i  (view_data[position]),
+          .view_i       (link_view[position]),
+          .view_data_i  (link_view_data[position]),
           .cmd_o        (cmd[position]),
           .insert_data_o(insert_data[position]),
           .take_o       (take[position]),
