@@ -24,6 +24,8 @@ module tb_lnc_node_snoop;
   logic resp_write;
   probe_resp_t resp;
   mshr_view_t [Mshrs-1:0] mshr_view;
+  logic miss_taken;
+  line_addr_t miss_line;
   logic probe_seen_valid;
   probe_seen_t probe_seen;
   logic invalidation_valid;
@@ -70,6 +72,8 @@ module tb_lnc_node_snoop;
       .invalidation_valid_o(invalidation_valid),
       .invalidation_line_o (invalidation_line),
       .mshr_window_o       (mshr_window),
+      .miss_taken_i        (miss_taken),
+      .miss_line_i         (miss_line),
       .reservation_i       (reservation),
       .snoop_cmd_valid_o   (snoop_cmd_valid),
       .snoop_cmd_ready_i   (snoop_cmd_ready),
@@ -117,6 +121,7 @@ module tb_lnc_node_snoop;
   int ref_way[line_addr_t];
   bit ref_dirty[line_addr_t];
   int window_until[line_addr_t];
+  logic [Mshrs-1:0] window_hold;
   bit window_held[line_addr_t];
   int record_until[line_addr_t];
   stop_id_t record_source[line_addr_t];
@@ -225,6 +230,7 @@ module tb_lnc_node_snoop;
     ref_way.delete();
     ref_dirty.delete();
     window_until.delete();
+    window_hold = '0;
     window_held.delete();
     record_until.delete();
     record_source.delete();
@@ -271,10 +277,15 @@ module tb_lnc_node_snoop;
       any_live = 1'b0;
       foreach (window_until[line]) if (window_live(line, n)) any_live = 1'b1;
       check(windows_closed == !any_live, $sformatf("windows_closed %0b", windows_closed));
-      // Rule 10: the request engine holds a request while its own window is open
+      // Rule 10: the request engine holds a request while its own window is
+      // open. The hold is registered, and a miss taken in a cycle holds every
+      // free MSHR in the next one if its line is in a window, because the
+      // request engine puts it into one of them.
       for (int index = 0; index < Mshrs; index++) begin
-        check(mshr_window[index] == window_live(mshr_view[index].line, n), $sformatf(
+        check(mshr_window[index] == window_hold[index], $sformatf(
               "MSHR %0d window %0b for line %h", index, mshr_window[index], mshr_view[index].line));
+        window_hold[index] = window_live(mshr_view[index].line, n) ||
+            (miss_taken && window_live(miss_line, n) && !mshr_view[index].valid);
       end
     end
 
@@ -785,6 +796,10 @@ module tb_lnc_node_snoop;
       end
     end
 
+    if (random_traffic) begin
+      miss_taken <= $urandom_range(0, 7) == 0;
+      miss_line  <= pool[$urandom_range(0, 1)][$urandom_range(0, 5)];
+    end
     if (random_traffic && $urandom_range(0, 15) == 0) begin
       int index;
       mshr_view_t entry;
@@ -939,6 +954,7 @@ module tb_lnc_node_snoop;
   task automatic run_case();
     line_addr_t a, b, c;
     int t;
+    int first;
     a = make_line(26'h00011, 7'h05, 1'b0);
     b = make_line(26'h00001, 7'h09, 1'b0);
     c = make_line(26'h00040, 7'h09, 1'b0);
@@ -1231,7 +1247,15 @@ module tb_lnc_node_snoop;
         install(a, 2, LineE);
         t = even_slot(n + 6);
         put_probe(t, MsgReadShared, a);
+        // The miss is taken one cycle before its MSHR shows, as in the
+        // request engine
         wait_until(t + 6);
+        miss_taken <= 1'b1;
+        miss_line  <= a;
+        @(posedge clk);
+        #0.1;
+        miss_taken <= 1'b0;
+        first = n + 1;
         mshr_view[3] <= '{
             valid: 1'b1,
             line: a,
@@ -1243,7 +1267,8 @@ module tb_lnc_node_snoop;
         wait_until(t + 80);
         named(seen_write[t+3] && seen_resp[t+3] == AckData, "ReadShared acked with data");
         named(sent_cycle > t + 3, "data reply inserted");
-        named(seen_hold[t+7] && seen_hold[sent_cycle+WindowCycles-2], "request held in the window");
+        named(seen_hold[first] && seen_hold[first+1] && seen_hold[sent_cycle+WindowCycles-2],
+              "request held in the window from the MSHR's first cycle");
         named(!seen_hold[sent_cycle+WindowCycles+2], "request free a loop after the reply left");
       end
       "reply_room_escalated": begin
@@ -1290,6 +1315,7 @@ module tb_lnc_node_snoop;
     repeat (hold) @(posedge clk);
     reset_model();
     mshr_view <= '0;
+    miss_taken <= 1'b0;
     reservation <= '0;
     reply_room <= 1'b1;
     offer_valid = 1'b0;
@@ -1307,6 +1333,8 @@ module tb_lnc_node_snoop;
     clear = 1'b0;
     view = '0;
     mshr_view = '0;
+    miss_taken = 1'b0;
+    miss_line = '0;
     reservation = '0;
     reply_room = 1'b1;
     snoop_cmd_ready = 1'b1;

@@ -250,6 +250,8 @@ module lnc_node #(
       .resp_o              (snoop_resp),
       .mshr_view_i         (mshr_view),
       .mshr_window_o       (mshr_window),
+      .miss_taken_i        (miss_valid && miss_ready),
+      .miss_line_i         (miss.line),
       .probe_seen_valid_o  (probe_seen_valid),
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),

@@ -46,6 +46,8 @@ module lnc_node_snoop #(
     output logic                              invalidation_valid_o,
     output lnc_pkg::line_addr_t               invalidation_line_o,
     output logic                  [Mshrs-1:0] mshr_window_o,
+    input  logic                              miss_taken_i,
+    input  lnc_pkg::line_addr_t               miss_line_i,
     // LR reservation
     input  reservation_t                      reservation_i,
     // L2
@@ -115,7 +117,7 @@ module lnc_node_snoop #(
   logic [NumHalves-1:0] invalidation_valid;
   line_addr_t [NumHalves-1:0] invalidation_line;
   logic [NumHalves-1:0] windows_closed;
-  logic [NumHalves-1:0][Mshrs-1:0] mshr_window;
+  logic [NumHalves-1:0][Mshrs:0] mshr_window;
   logic [NumHalves-1:0] lookup;
   logic [NumHalves-1:0] bank_read;
   logic [NumHalves-1:0] nack_sent;
@@ -124,6 +126,26 @@ module lnc_node_snoop #(
   logic reply_free;
   logic reply_free_escalated;
   logic sent_owner;
+
+  // The halves look up one more line beside the MSHRs: the miss that the
+  // request engine takes in this cycle, as an entry without valid, so that a
+  // new MSHR's registered window hold is right from its first cycle
+  function automatic cfg_t lookup_cfg(cfg_t cfg);
+    cfg_t wider;
+    wider = cfg;
+    wider.num_mshrs = cfg.num_mshrs + 1;
+    return wider;
+  endfunction
+
+  localparam cfg_t LookupCfg = lookup_cfg(Cfg);
+
+  mshr_view_t [Mshrs:0] lookup_view;
+
+  always_comb begin
+    lookup_view = '0;
+    lookup_view[Mshrs-1:0] = mshr_view_i;
+    lookup_view[Mshrs].line = miss_line_i;
+  end
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_halves
     // The L2 shows a command in reply_room_i from the cycle after it takes
@@ -137,7 +159,7 @@ module lnc_node_snoop #(
     ) == 1'(half);
 
     lnc_node_snoop_half #(
-        .Cfg          (Cfg),
+        .Cfg          (LookupCfg),
         .StopId       (StopId),
         .Parity       (1'(half)),
         .mshr_view_t  (mshr_view_t),
@@ -155,7 +177,7 @@ module lnc_node_snoop #(
         .filter_enable_i       (rt_cfg_i.filter_enable),
         .resp_write_o          (resp_write[half]),
         .resp_o                (resp[half]),
-        .mshr_view_i           (mshr_view_i),
+        .mshr_view_i           (lookup_view),
         .reservation_i         (reservation_i),
         .reply_free_i          (reply_free),
         .reply_free_escalated_i(reply_free_escalated),
@@ -196,7 +218,32 @@ module lnc_node_snoop #(
   assign clear_busy_o = |clear_busy;
   assign dir_update_ready_o = dir_update_ready[line_parity(dir_update_i.line)];
   assign windows_closed_o = &windows_closed;
-  assign mshr_window_o = mshr_window[0] | mshr_window[1];
+
+  // Window hold, registered
+  // The request engine reads it in the next cycle. A window opens at a commit
+  // or a hand-over several cycles before a miss of its line can reach an
+  // MSHR, and a miss taken now is looked up now for the free MSHR that it
+  // will occupy, so the register never lets a request through a window.
+  logic [Mshrs-1:0] mshr_window_q;
+  logic [Mshrs-1:0] mshr_free;
+  logic miss_window;
+
+  for (genvar index = 0; index < Mshrs; index++) begin : g_mshr_free
+    assign mshr_free[index] = !mshr_view_i[index].valid;
+  end
+
+  assign miss_window = miss_taken_i && (mshr_window[0][Mshrs] || mshr_window[1][Mshrs]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_window_q <= '0;
+    end else begin
+      mshr_window_q <= mshr_window[0][Mshrs-1:0] | mshr_window[1][Mshrs-1:0] |
+          (miss_window ? mshr_free : '0);
+    end
+  end
+
+  assign mshr_window_o = mshr_window_q;
 
   // Commits of the two halves never share a cycle, so outputs are merged by OR
   logic commit_odd;
