@@ -345,6 +345,20 @@ changes.
      - low
      - The checks skip the first clock edge of a simulation.
      - ``smoke`` in Verilator from random state (outside CI)
+   * - E10
+     - Owner replies leave the snoop unit in command order. An owner that
+       gave a clean E line up for a ``FlushLine`` sent an ``EvictNotice``,
+       and while that notice waited for a probe slot of its parity (the
+       requester held the escalation grant on a busy ring), every reply
+       behind it waited too. The reply buffer filled, and the owner nacked
+       the escalated ``FlushLine`` for lack of room, which the reissue bound
+       does not count. Two flushes were reissued 18 times against the bound
+       of 16.
+     - medium
+     - An owner's give-up is always a ``WriteBack`` (clean when the line
+       was not modified), so every owner reply rides a block slot under the
+       block-slot grant and none waits behind a probe slot.
+     - ``snoop_filter``
    * - P1
      - A core that never takes its E fill keeps its node nacking under rule
        5, and another requester passes the reissue bound.

@@ -36,9 +36,9 @@ port                direction  type                       description
 ``rst_ni``          in         ``logic``                  node reset, active low (cluster or node-local)
 ``core_req_i``      in         ``core_req_t``             request and release channels from the core
 ``core_rsp_o``      out        ``core_rsp_t``             response and recall channels to the core
-``view_i``          in         ``stop_view_t``            slot in the stop's first stage
+``view_i``          in         ``stop_view_t``            slot on the link into the stop
 ``view_data_i``     in         ``line_data_t``            data of that slot
-``cmd_o``           out        ``stop_cmd_t``             command for that slot
+``cmd_o``           out        ``stop_cmd_t``             command for that slot, a cycle later
 ``insert_data_o``   out        ``line_data_t``            data of an inserted block
 ``take_o``          out        ``logic``                  copy the passing block and set the delivery bit
 ``ready_i``         in         ``logic``                  ring stamped and every home initialized
@@ -79,13 +79,19 @@ fill done               ``lnc_l2``            ``lnc_node_req``                  
                                                                                 response channel still belongs to the core.
 MSHR view               ``lnc_node_req``      ``lnc_node_snoop``                ``mshr_view_t [MSHRs]``, a level. Read at the
                                                                                 decision stage of every probe.
+window hold             ``lnc_node_snoop``    ``lnc_node_req``                  One bit per MSHR, a level from a register: the
+                                                                                node's own transfer window covers the MSHR's line,
+                                                                                so the request is not inserted (rule 10). The
+                                                                                snoop unit also sees each miss the request engine
+                                                                                takes, so a new MSHR is held from its first cycle.
 probe seen              ``lnc_node_snoop``    ``lnc_node_req``, ``lnc_l2``      ``probe_seen_t`` with a valid strobe, a pulse at
                                                                                 commit time for every invalidating probe from
                                                                                 another stop, with whether the probe left the node
                                                                                 nacked. Drives Upgrade conversion and stale fills.
 invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  The line of a sharer invalidation decided at t+2,
-                                                                                a level for one cycle at the commit. A queued
-                                                                                Upgrade of that line waits one frame.
+                                                                                a level for one cycle at the commit, from one
+                                                                                register for both halves. A queued Upgrade of
+                                                                                that line waits one frame.
 snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
                                                                                 (invalidate, share, give up) or fetch data. The L2
                                                                                 takes a command in the cycle it is offered, ahead
@@ -109,10 +115,11 @@ hand-over               ``lnc_node``          ``lnc_l2``                        
                                                                                 a probe can see happen only then.
 directory update        ``lnc_l2``            ``lnc_node_snoop``                ``dir_update_t``, offered only in the hand-over
                                                                                 cycle of the line's parity, where the snoop unit
-                                                                                holds ready high. For ``DirEvict`` the state is
-                                                                                the one left. Every install, eviction and core-
-                                                                                side state change, for the dual tags and the
-                                                                                presence filter.
+                                                                                holds ready high and takes it into registers.
+                                                                                For ``DirEvict`` the state is the one left.
+                                                                                Every install, eviction and core-side state
+                                                                                change, for the dual tags and the presence
+                                                                                filter.
 block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
@@ -142,14 +149,23 @@ power                   ``lnc_node``          ``lnc_l2``, ``lnc_node_snoop``    
 The ring port
 -------------
 
-The stop shows one slot a cycle. ``lnc_node`` builds the one stop command
-for that slot from three sources: the request engine (removal of its own
+The stop shows one slot a cycle, on its incoming link, and ``lnc_node``
+returns the command for that slot from a register in the next cycle, when
+the slot has reached the stop's first register. The view therefore starts
+the node's paths with a register of the ring and the command ends them with
+a register of the node, and no path runs from the snoop pipeline or the
+request engine into the stop. ``lnc_node`` builds the one stop command
+for each slot from three sources: the request engine (removal of its own
 returning probe, reading and clearing its response three cycles later,
 probe insertion, removal or take of a block addressed to the node), the
 snoop unit (the response write into the trailing slot) and the send
 queue (insertion of a block or a notice). Insertion follows the stop's
 rules: an empty slot of the right kind that is not reserved for another
-stop, and never a slot that the node emptied in the same pass.
+stop, and never a slot that the node emptied in the same pass. The node
+decides an insert on the view, so it knows at once whether the insert will
+go in, and the block staging register cannot reload until the cycle after
+its insert, so the stop reads the inserted data from that register
+without a copy.
 
 The L2 pipeline
 ---------------

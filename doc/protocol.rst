@@ -29,10 +29,13 @@ therefore pass a stop at least one frame (three cycles) apart.
 
 The response to a probe is written into the ``resp`` field of the next
 slot of the same parity, one frame behind the probe. We call that slot the
-trailing slot. A stop sees a probe in its first stage at cycle t and sees
-the trailing slot at t+3, and that is where it commits its answer. The
-sender removes its probe when the probe comes back and reads and clears
-the response three cycles later.
+trailing slot. A stop sees a probe at cycle t and sees the trailing slot at
+t+3, and that is where it commits its answer. A node sees each slot one
+cycle before it enters its stop's first stage and sends its answer from a
+register one cycle after the commit, so the answer reaches the trailing
+slot in the stop all the same (see the Ring document). The sender removes
+its probe when the probe comes back and reads and clears the response
+three cycles later.
 
 Notices ride probe slots of their line's parity but are addressed to the
 home, which removes them. Blocks ride block slots, are addressed, and are
@@ -97,7 +100,8 @@ message                  slot   sent by                           meaning
 ``MsgFlushLine``         probe  node                              make memory current, drop all copies
 ``MsgEvictNotice``       probe  node                              an E line was dropped clean
 ``MsgDataReply``         block  owner or home                     line data for a requester
-``MsgWriteBack``         block  node                              dirty line returned to the home
+``MsgWriteBack``         block  node                              line returned to the home, dirty or given
+                                                                  up by an owner
 ``MsgDmaWrite``          block  bridge                            DMA data, merged by ``byte_mask``
 =======================  =====  ================================  ====================================
 
@@ -275,18 +279,25 @@ probe                 home (``dirty`` clear)                          node in E 
 ``ReadOnce``          ack; ``DataReply`` to the bridge                ack; ``DataReply`` to the bridge; state kept
 ``WriteFull``         ack                                             ack; go to I, data dropped
 ``WritePartial``      ack                                             M, or E with the line in its L1: nack,
-                                                                      recall, ``WriteBack`` if modified else
-                                                                      ``EvictNotice``, go to I.
+                                                                      recall, ``WriteBack`` (clean if not
+                                                                      modified), go to I.
                                                                       E without the line in its L1: ack, go to I
 ``CleanLine``         ack                                             M: ack, ``WriteBack`` with ``keep_shared``,
                                                                       go to S. E: ack, recall, and a modified L1
                                                                       line is written back in the same way
-``FlushLine``         ack                                             ack; ``WriteBack`` if modified, else
-                                                                      ``EvictNotice``; go to I
+``FlushLine``         ack                                             ack; ``WriteBack`` (clean if not
+                                                                      modified); go to I
 ====================  ==============================================  ==============================================
 
-A node owner that needs a block buffer or notice buffer that is busy nacks
-and takes no action. So does an owner whose L1 holds the line when the L2
+A node owner gives a line up with a ``WriteBack`` even when the line is
+clean, so every owner reply rides a block slot. Replies leave the owner in
+command order, and a notice among them would hold the block replies behind
+it until a probe slot of its parity came free, which no grant bounds. The
+home takes a clean ``WriteBack`` like any other, so the cost is one block
+slot and one memory write where a notice would have done.
+
+A node owner that needs a reply buffer that is busy nacks and takes no
+action. So does an owner whose L1 holds the line when the L2
 has no room left to park a reply that waits for the recall answer (the
 L2's ``reply room`` is low). Rule 1 allows these nacks because an owner
 acts only on an empty response field, and the requester reissues.
@@ -561,7 +572,9 @@ After the grant, an escalated request can still be nacked by:
   node, since the nacked ``Upgrade`` returns as ``ReadUnique`` and the
   record keeps that from winning;
 - a line busy in the home's ordering table or an owner's full reply
-  buffer, while a block waits for a block slot.
+  buffer, while a block waits for a block slot. An owner's replies all
+  ride block slots (see `Owner actions`_), so this wait ends within the
+  block-slot grant's bound and never depends on a probe slot coming free.
 
 The protocol model, with three nodes and a retry limit of 2, finds a
 request that needs 4 escalated reissues: one for a transfer under way, one

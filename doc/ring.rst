@@ -19,32 +19,47 @@ Ring stop
 ---------
 
 A stop (``lnc_ring_stop``) is a two-stage pass-through. Its first register
-holds the slot that the agent is looking at, and its second register drives
-the link to the next stop. The agent's whole decision happens between the
-two registers: it sees the first stage and, in the same cycle, returns a
-command that shapes the slot as it moves into the second. Nothing else
-adds a register, so the stop is two cycles deep in every mode, bypass
-included.
+holds the slot that the agent's command applies to, and its second register
+drives the link to the next stop. The command shapes the slot as it moves
+from the first register into the second. Nothing else adds a register, so
+the stop is two cycles deep in every mode, bypass included.
 
-The agent sees ``view_o`` and ``view_data_o``:
+A stop offers its agent two views of the ring, and the agent uses one:
+
+- A late agent (the homes and the I/O bridge) looks at the first register
+  (``view_o``) and returns its command in the same cycle, so its whole
+  decision runs between the two registers.
+- An early agent (the nodes) looks at the incoming link (``link_view_o``),
+  one cycle before the slot reaches the first register, and returns the
+  command for that slot from a register of its own in the next cycle. None
+  of the agent's decision is then on the stop's path, which matters for the
+  nodes because their response write and inserts depend on the snoop
+  pipeline and the request engine.
+
+Both views are ``stop_view_t``, and each comes with the slot's data
+(``view_data_o``, ``link_view_data_o``):
 
 ==============  =============================================================
 field           meaning
 ==============  =============================================================
 ``valid``       the agent may act on this slot: the stop is out of bypass,
                 the header carries ``ring_ready`` and its parity checked good
-``parity_ok``   header parity of the slot, checked on the link before the
-                first register
-``hdr``         the header in the first stage
+``parity_ok``   header parity of the slot, checked on the incoming link
+``hdr``         the header in the first stage, or on the link
 ==============  =============================================================
 
 Note that ``valid`` is not the message's valid bit (``hdr.valid``). A slot
 is empty when ``hdr.valid`` is clear. The parity check is done on the
 incoming link and registered beside the header, so a slot with a flipped
-header bit is never shown as actionable.
+header bit is never shown as actionable. The link view takes the check
+straight from the link and ``bypass_i`` in place of its registered copy,
+so its ``valid`` equals the first-stage ``valid`` of the next cycle. Since
+the first-stage view shows the slot that the command applies to in every
+case, it is also what the cluster's checks watch.
 
 The agent answers with ``cmd_i`` (``stop_cmd_t``), ``insert_data_i`` and
-``take_i``, all for the slot in the first stage:
+``take_i``. Each is for the slot in the first stage, which an early agent
+saw on the link one cycle before:
 
 ====================  ==========================================================
 command               effect on the slot as it enters the second stage
@@ -103,8 +118,8 @@ Slot port timing
 The response to a probe rides in the trailing slot of the same parity, one
 frame (three cycles) behind the probe. The agent issues ``resp_write`` when
 that trailing slot is in its first stage, and the stop writes the field of
-whatever slot passes. For example, a responder sees a probe at cycle ``t``
-and answers it at ``t+3``:
+whatever slot passes. For example, a late responder sees a probe at cycle
+``t`` and answers it at ``t+3``:
 
 =====  ==========================  ===============================  ==========================
 cycle  first stage (view)          command                          second stage, next cycle
@@ -114,6 +129,13 @@ t+1    odd probe slot              anything for that slot
 t+2    block slot                  anything for that slot           
 t+3    even slot behind P          ``resp_write``, ``resp = ack``   slot with ``resp = ack``
 =====  ==========================  ===============================  ==========================
+
+An early responder sees the probe on the link at ``t-1`` and the trailing
+slot at ``t+2``, decides its answer in that cycle and registers it, and the
+stop writes it at ``t+3``, into the same slot in the same cycle as for a
+late responder. The response therefore leaves the agent one cycle after
+it has read the trailing field, and still reaches the slot before the slot
+leaves the stop.
 
 Along the ring, a slot that leaves stop ``p`` at cycle ``t+1`` is in the
 first stage of the next stop at ``t+2``. A message inserted at stop ``p`` in
@@ -149,17 +171,23 @@ is low.
 Timing
 ~~~~~~
 
-The agent's decision is the long path of the ring. The stop's own logic on
-that path is a few gates: the qualification of ``insert`` and ``remove``,
-the select of the outgoing header and data, and the enable of the 512
-second-stage data flops. The outgoing parity is built from pieces that are
-ready early: the parity of the old message fields comes from the first
-register, and the parity of ``insert_hdr`` is a tree of its own that runs
-beside the agent's decision when the agent drives ``insert_hdr`` from a
-register. A trial synthesis of the stop for ASAP7 at the slow corner gave
-about 0.34 ns from ``cmd_i.insert`` to the second-stage registers and
-0.57 ns from an ``insert_hdr`` bit, against the 2.22 ns cycle. Agents should
-not compute ``insert_hdr`` from the slot they are looking at.
+For a late agent the agent's decision is the long path of the ring. The
+stop's own logic on that path is the qualification of ``insert`` and
+``remove``, the select of the outgoing header and data, the enable of the
+512 second-stage data flops and the rest counter. The outgoing parity is
+built from pieces that are ready early: the parity of the old message
+fields comes from the first register, and the parity of ``insert_hdr`` is a
+tree of its own that runs beside the agent's decision when the agent drives
+``insert_hdr`` from a register. Synthesis of the stop alone for ASAP7 at the
+slow corner, with the command arriving 600 ps into the cycle, leaves
+647 ps of slack at the second-stage data registers, so the stop's part is
+about 0.9 ns of the 2.22 ns cycle. Agents should not compute ``insert_hdr``
+from the slot they are looking at.
+
+An early agent's command comes from its own register, so the stop's logic
+is all that lies between two registers. The link view adds the parity
+tree of the incoming link to the start of the agent's paths, in place of
+the stop's logic at their end.
 
 Ring master
 -----------
@@ -349,23 +377,26 @@ Ports
 ``HomeStopBase`` or above and below ``IoStopId`` is built as a home, and an
 id that the configuration does not have stops elaboration.
 
-===================  =========  ==========================  ===============================
-port                 direction  type                        description
-===================  =========  ==========================  ===============================
-``clk_i``            in         ``logic``                   cluster clock
-``rst_ni``           in         ``logic``                   cluster reset, active low
-``slot_i``           in         ``slot_t``                  link from the previous stage
-``slot_o``           out        ``slot_t``                  second stage, link to the next
-``bypass_i``         in         ``logic``                   pass slots unchanged, ignore
-                                                            the agent
-``view_o``           out        ``stop_view_t``             first stage for the agent
-``view_data_o``      out        ``line_data_t``             first-stage data register
-``cmd_i``            in         ``stop_cmd_t``              agent command for the first
-                                                            stage
-``insert_data_i``    in         ``line_data_t``             data of an inserted block
-``take_i``           in         ``logic``                   set this stop's delivery bit
-``events_o``         out        ``stop_events_t``           occupancy of the leaving slot
-===================  =========  ==========================  ===============================
+=====================  =========  ==========================  ===============================
+port                   direction  type                        description
+=====================  =========  ==========================  ===============================
+``clk_i``              in         ``logic``                   cluster clock
+``rst_ni``             in         ``logic``                   cluster reset, active low
+``slot_i``             in         ``slot_t``                  link from the previous stage
+``slot_o``             out        ``slot_t``                  second stage, link to the next
+``bypass_i``           in         ``logic``                   pass slots unchanged, ignore
+                                                              the agent
+``view_o``             out        ``stop_view_t``             first stage for a late agent
+``view_data_o``        out        ``line_data_t``             first-stage data register
+``link_view_o``        out        ``stop_view_t``             incoming link for an early
+                                                              agent
+``link_view_data_o``   out        ``line_data_t``             data on the incoming link
+``cmd_i``              in         ``stop_cmd_t``              agent command for the first
+                                                              stage
+``insert_data_i``      in         ``line_data_t``             data of an inserted block
+``take_i``             in         ``logic``                   set this stop's delivery bit
+``events_o``           out        ``stop_events_t``           occupancy of the leaving slot
+=====================  =========  ==========================  ===============================
 
 ``lnc_ring_master`` takes ``Cfg``.
 
@@ -446,6 +477,9 @@ In every cycle the testbench also checks the reservation stamps of the
 loop: the two probe slots of the probe grant's frame and the block slot of
 frame 0 while the block grant lives, each for its holder, and nothing else.
 Every test in ``dv/ring/tests.list`` runs at both sizes and passes in the
-simulator and in the Verilator build. Starvation through a real request
+simulator and in the Verilator build. The agent models of this testbench
+are late agents, so the link view is covered by the node testbench and
+the cluster tests, and by the stop's own assertion that the link view's
+valid bit and header are what the first stage shows one cycle later. Starvation through a real request
 engine, the fill timeout and the reaction of real agents to a lost probe are
 left to the units that own them.

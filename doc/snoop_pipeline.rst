@@ -2,16 +2,27 @@ Snoop pipeline
 ==============
 
 Every probe that passes a node is looked up and answered by the node's
-snoop unit (``lnc_node_snoop``) in four cycles. The probe is in the stop's
-first stage at cycle ``t``. We read the presence filter at ``t``, read the
-dual-tag bank of the probe's parity at ``t+1`` if the filter says the line
-may be present, decide at ``t+2`` and commit at ``t+3``, when the trailing
-slot of the same parity is in the first stage and carries the probe's
-response field. Probes of one parity come at most once a frame, so each
-bank has exactly one probe in flight, and its commit falls in the same
-cycle as the next probe's filter read. The command that the commit owes
-the L2 is offered at ``t+4`` from a register of the half, and the L2 takes
-it in that cycle.
+snoop unit (``lnc_node_snoop``) in four cycles. The node's stop shows it
+each slot on the incoming link, one cycle before the slot enters the stop's
+first register, and we call the cycle in which the probe is shown ``t``. We
+read the presence filter at ``t``, read the dual-tag bank of the probe's
+parity at ``t+1`` if the filter says the line may be present, decide at
+``t+2`` and commit at ``t+3``, when the trailing slot of the same parity is
+shown and carries the probe's response field. The response leaves the node
+from its command register at ``t+4``, when the trailing slot is in the
+stop's first register, and the stop writes it there. Probes of one parity
+come at most once a frame, so each bank has exactly one probe in flight,
+and its commit falls in the same cycle as the next probe's filter read.
+The command that the commit owes the L2 is offered at ``t+4`` from a
+register of the half, and the L2 takes it in that cycle.
+
+Moving the response write into the cycle after the commit keeps rule 1.
+The trailing field is still read at the commit, and the answer still goes
+into that same slot, the one a frame behind the probe, before the slot
+leaves the stop. The slot leaves the stop at ``t+5`` with the answer in it,
+exactly as when the stop wrote it in the commit cycle. What moved is
+only the register that the command leaves from, which takes the snoop
+pipeline and the request engine off the stop's path.
 
 The even and odd halves are two copies of the same pipeline. The even
 probe slot leads the frame, so the odd pipeline runs one cycle behind the
@@ -49,18 +60,21 @@ frame repeat, so ``t+3`` is also cycle ``t`` of the next probe.
 =====  ==========================  ==========================  ===============================
 cycle  presence filter             dual-tag bank               decision, tables and ring
 =====  ==========================  ==========================  ===============================
-t      read P's counter (present   buffer drains one write     P in the first stage
+t      read P's counter (present   buffer drains one write     P shown on the link
        bit), answer at ``t+1``
 t+1    update of the previous      read P's set if the         hand-over from the core side
-       commit fires                counter is nonzero,         accepted, L2 tags written
-                                   otherwise the buffer
+       commit fires                counter is nonzero,         accepted and registered, L2
+                                   otherwise the buffer        tags written
                                    drains
-t+2    update of the hand-over     buffer drains one write     tag compare over read data and
-       fires                                                   the hand-over write, tables
-                                                               read, decision registered
+t+2    update of the hand-over     buffer drains one write,    tag compare over read data and
+       fires                       the hand-over's write       the hand-over write, tables
+                                   joins it                    read, hand-over window written,
+                                                               decision registered
 t+3    read of the next probe      buffer drains one write,    trailing field read, response
-                                   then the commit's write     written (``resp_write``),
+                                   then the commit's write     registered (``resp_write``),
                                    joins it                    owner action and table writes
+t+4                                                            stop writes the response into
+                                                               the trailing slot
 =====  ==========================  ==========================  ===============================
 
 At ``t`` the snoop unit presents ``hdr.line`` of the slot to the filter when
@@ -86,7 +100,7 @@ Bank port schedule
 Each bank is read at most once a frame, at ``t+1``. The write buffer drains
 its oldest write into the way RAM in every cycle without a read, which is
 at least two cycles a frame. At most two writes can join the buffer in a
-frame, the commit's write at ``t+3`` and one hand-over at ``t+1``. The buffer
+frame, one hand-over at ``t+2`` and the commit's write at ``t+3``. The buffer
 therefore never holds more than two writes, and a commit never finds it
 full. The model checks this with a buffer of two entries, and the RTL
 buffer of four has room to spare.
@@ -95,9 +109,9 @@ buffer of four has room to spare.
 phase  cycle     bank RAM                      write buffer
 =====  ========  ============================  ===========================
 0      t, t+3    free, oldest write drains     the commit's write joins
-1      t+1       probe read, or a drain if     the hand-over's write joins
+1      t+1       probe read, or a drain if
                  the filter said absent
-2      t+2       free, oldest write drains
+2      t+2       free, oldest write drains     the hand-over's write joins
 =====  ========  ============================  ===========================
 
 Decision
@@ -142,8 +156,10 @@ the owner. A node owner that sees one nacks it under row 3 and pulses
 count as a protocol error. It is not an error when row 1 or 2 explains the
 owner state, for example a line whose fill the core has not taken yet. Every action except the one for
 ``ReadOnce`` opens the transfer window. ``CleanLine`` and ``FlushLine`` are
-answered on the same path, with a write-back or notice as the action and S
-or I as the new state, as the protocol specification gives them.
+answered on the same path, with a write-back as the action and S or I as
+the new state, as the protocol specification gives them. The write-back is
+sent even for a clean line, so that every owner reply rides a block slot
+and none waits in the in-order reply buffer behind a notice.
 
 The two marks are independent of the rows:
 
@@ -279,6 +295,17 @@ For example, a node that gives A to a reader keeps its window held until
 its data reply to the home is inserted, and an ``Upgrade`` that its core
 raises meanwhile waits in the MSHR until a loop after that insert.
 
+The hold leaves the snoop unit from a register, so it follows the table
+by one cycle. Two cases need care. A window opens at a commit or a
+hand-over, when the node gives up a line it owned, and a miss of that line
+reaches an MSHR only after the L2 has taken the snoop command or finished
+the eviction, several cycles later. A new MSHR can be inserted in its
+first cycle, so the halves also look up the line of the miss that the
+request engine takes (``miss_taken_i``, ``miss_line_i``). If that line has
+a window, every MSHR that is free in that cycle is held in the next one,
+since the miss will occupy one of them. A window that closes releases the
+hold one cycle late.
+
 Only the insert of a message that carries ownership releases a held window
 or restarts its count. The node reports every insert with its line only,
 and a data reply without ``update_home`` (to a ``ReadOnce`` or a
@@ -302,8 +329,9 @@ is never nacked for a reservation, which keeps the escalation grant's bound.
 Bypasses
 --------
 
-A probe of the same parity and line can follow every frame, so three paths
-carry state that has not reached the RAMs.
+A probe of the same parity and line can follow every frame, and a
+hand-over reaches the bank and the window table a cycle after it is taken,
+so four paths carry state that has not reached the RAMs or the tables.
 
 ============================  ===============================================
 bypass                        why
@@ -314,23 +342,32 @@ write buffer                  write buffer at ``t+3``, and the bank lays every
                               buffered write of the set over the RAM data of
                               a read, newest last.
 hand-over to the decision,    The bank's override covers only writes accepted
-way by way at ``t+2``         before the read cycle. A hand-over accepted at
-                              ``t+1`` is compared by set and way at ``t+2``
-                              and replaces that way of the read data, also
-                              when the read was skipped.
+way by way at ``t+2``         before the read cycle, and a hand-over accepted
+                              at ``t+1`` joins the buffer only at ``t+2``. It
+                              is compared by set and way at ``t+2`` and
+                              replaces that way of the read data, also when
+                              the read was skipped.
+hand-over window to the       A hand-over that gives ownership away writes
+decision at ``t+2``           its window at the end of ``t+2``. Meanwhile the
+                              window table counts it open for its line and
+                              keeps its entry out of the free entries, so the
+                              decision nacks a probe of that line and never
+                              picks the same entry for its commit.
 counter update to the next    The filter's own bypass returns the counter
 filter read                   being written and the one written last, so an
                               update that fired by ``t-1`` is seen at ``t``.
 ============================  ===============================================
 
 There is no other bypass and no stall of the probe pipeline. The tables
-are flops that the decision reads directly, and nothing writes them between
-a decision and its commit (see the hand-over rules).
+are flops that the decision reads directly, and nothing but the pending
+hand-over window writes them between a decision and its commit (see the
+hand-over rules).
 
-The commit's write must join the buffer in the commit cycle. If it waits
-until ``t+5``, a hand-over at ``t+4`` that reuses the way the commit just
-freed gets ahead of it in the buffer, the older invalidation then lands on
-top of the new line, and later probes miss a line that the L2 holds.
+The commit's write must join the buffer in the commit cycle. If it waited
+until ``t+5``, it would meet the write of a hand-over taken at ``t+4``,
+which may reuse the way the commit just freed. The older invalidation
+could then land on top of the new line, and later probes would miss a line
+that the L2 holds.
 
 Hand-over with the core side
 ----------------------------
@@ -339,9 +376,14 @@ The L2 and the request engine change a line's state on the core side, and
 those changes race the probes. We keep them apart with one rule: every
 core-side change that a probe decision can see is taken in the bank-read
 cycle of the line's parity (``t+1`` of the even half), at most one per half
-and frame. In that cycle the L2 writes its tags and the ``dir_update_t``
-write joins the bank's write buffer. The counter update of the hand-over fires one
-cycle later, so the next filter read already counts an installed line.
+and frame. In that cycle the L2 writes its tags and the snoop unit takes
+the ``dir_update_t`` into registers of the half. The dual-tag write joins
+the bank's write buffer and a window that the hand-over opens is written
+one cycle later, both from those registers, so nothing from the core side
+reaches the bank or the window table in the cycle it arrives from the L2.
+The bypasses above cover that cycle. The counter update of the hand-over
+fires in the same cycle as its bank write, so the next filter read already
+counts an installed line.
 
 ==========================  =================================================
 core-side change            what is handed over
@@ -398,12 +440,14 @@ cache-to-cache budget of 42 cycles absorbs.
 Other core-side events need no slot:
 
 - MSHR allocation and probe insertion are seen through the MSHR view,
-  which changes only at the stop's first-stage cycles (insertion at ``t``,
-  response read at ``t+3``), at a fill's arrival and at ``fill_done``.
+  which changes only in the cycles that show the node its own slots
+  (insertion at ``t``, response read at ``t+3``), at a fill's arrival and
+  at ``fill_done``.
 - A queued ``Upgrade`` is not inserted into the slot whose arrival commits
   a decision with sharer invalidation for its line. It waits one frame and
   is then converted to ``ReadUnique`` if the probe invalidated the copy. The
-  request engine takes the hold from the registered decision, so no path
+  request engine takes the hold from a register of the snoop unit, loaded
+  from the decision at ``t+2``, so no path
   runs from the trailing field to the insert.
 - Window expiry, the end of a reservation and the end of an escalation
   record take effect at the next decision. The model places them in the
@@ -563,3 +607,8 @@ The model leaves out:
   expire in any frame
 - the response rules themselves, which the message model checks
 - power-down, the filter's zeroing walk, parity errors and resets
+- the register stage between the L2's hand-over and the bank write and
+  window table, which the model treats as written in the bank-read cycle.
+  The bypasses above make the two alike for every decision, and the unit
+  testbench checks the RTL against a reference that keeps the model's
+  timing
