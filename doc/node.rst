@@ -101,10 +101,12 @@ snoop command           ``lnc_node_snoop``    ``lnc_l2``                        
                                                                                 Only a command that needs data from the L1 waits,
                                                                                 in room that ``reply room`` promised.
 snoop lock              ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_lock_t [2]``, a level per half. Valid from
-                                                                                the owner decision at t+2 until the probe's command
-                                                                                has entered the L2 pipeline, or until the commit
-                                                                                cycle when the probe leaves no command. Core
-                                                                                requests to a locked line park.
+                                                                                every decision at t+2 that may find an owner (the
+                                                                                set was read or met a hand-over) and, for an
+                                                                                owner, until its command has entered the L2
+                                                                                pipeline, or until the commit cycle when the
+                                                                                probe leaves no command. Core requests to a
+                                                                                locked line park.
 reply room              ``lnc_l2``            ``lnc_node_snoop``                A level. The L2 has room to park one more owner
                                                                                 reply that waits for an L1 recall. Without it the
                                                                                 owner nacks any probe that needs data.

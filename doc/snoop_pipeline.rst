@@ -269,7 +269,8 @@ gives away, so each half drives ``snoop_lock_o`` with the line:
 ===========  ==============================================================
 cycle        lock of the half
 ===========  ==============================================================
-``t+2``      the decision finds the line in E or M
+``t+2``      the probe's set was read at ``t+1`` or met a hand-over there,
+             which covers every decision that finds the line in E or M
 ``t+3``      the same decision, whatever the trailing field holds
 ``t+4``      the commit took an owner action, and its command is offered
 ===========  ==============================================================
@@ -277,8 +278,11 @@ cycle        lock of the half
 So the lock ends with the commit when the probe was nacked (by this node or
 upstream) or leaves no command, and with the offer otherwise. The L2
 parks core requests to a locked line. The lock at ``t+2`` is driven from
-the tag compare in the same cycle. A sharer's invalidation takes no lock,
-because a core store never hits an S line.
+registers rather than from the tag compare, so the decision does not run
+into the L2's hazard check in the same cycle. It therefore also covers
+probes that find no owner, most of them filtered out already, and a core
+access to such a line parks for that one cycle. A sharer's invalidation
+takes no lock at ``t+3``, because a core store never hits an S line.
 
 Example: node 1 holds A in M and its L1 does not hold A. A ``ReadUnique``
 to A passes at ``t``. At ``t+2`` the decision finds A in M and the lock

@@ -148,6 +148,7 @@ module tb_lnc_node_snoop;
   // Expected owner lock of each half by cycle, and the cycle of the last
   // commit whose command needs data
   line_addr_t expected_lock[2][int];
+  line_addr_t allowed_lock[2][int];
   int data_cmd_commit = -10;
   expected_cmd_t expected_cmds[$];
 
@@ -250,6 +251,8 @@ module tb_lnc_node_snoop;
     stage_valid = 1'b0;
     expected_lock[0].delete();
     expected_lock[1].delete();
+    allowed_lock[0].delete();
+    allowed_lock[1].delete();
     data_cmd_commit = -10;
   endtask
 
@@ -376,6 +379,9 @@ module tb_lnc_node_snoop;
       decision = decide(probe, in);
       decided[n-2] = decision;
       if (decision.reply != ReplyNone) reply_used++;
+      // The decision's lock comes from registers, so it may also cover a
+      // probe that finds no owner, but only that probe's line
+      allowed_lock[probe.line[0]][n] = probe.line;
       if (decision.owner) begin
         expected_lock[probe.line[0]][n]   = probe.line;
         expected_lock[probe.line[0]][n+1] = probe.line;
@@ -486,15 +492,27 @@ module tb_lnc_node_snoop;
     // Owner locks, one per half
     for (int lock_half = 0; lock_half < 2; lock_half++) begin
       bit want;
+      bit allowed;
       want = expected_lock[lock_half].exists(n);
-      check(snoop_lock[lock_half].valid == want && (!want ||
-            snoop_lock[lock_half].line == expected_lock[lock_half][n]), $sformatf(
-            "half %0d lock %0b line %h, expected %0b", lock_half, snoop_lock[lock_half].valid,
-            snoop_lock[lock_half].line, want));
+      allowed = allowed_lock[lock_half].exists(n);
       if (want) begin
+        check(snoop_lock[lock_half].valid &&
+              snoop_lock[lock_half].line == expected_lock[lock_half][n], $sformatf(
+              "half %0d lock %0b line %h, expected line %h", lock_half,
+              snoop_lock[lock_half].valid, snoop_lock[lock_half].line,
+              expected_lock[lock_half][n]));
         covered_locks++;
         expected_lock[lock_half].delete(n);
+      end else if (allowed) begin
+        check(!snoop_lock[lock_half].valid ||
+              snoop_lock[lock_half].line == allowed_lock[lock_half][n], $sformatf(
+              "half %0d lock of line %h while deciding %h", lock_half,
+              snoop_lock[lock_half].line, allowed_lock[lock_half][n]));
+      end else begin
+        check(!snoop_lock[lock_half].valid, $sformatf(
+              "half %0d lock of line %h, expected none", lock_half, snoop_lock[lock_half].line));
       end
+      if (allowed) allowed_lock[lock_half].delete(n);
     end
     check(events.nack_sent == (resp_write && resp.nack), "nack_sent event");
     check(probe_seen_valid == exp_seen, "probe_seen valid");

@@ -594,9 +594,17 @@ module lnc_node_snoop_half #(
   assign cmd_o = cmd_q;
 
   // Owner lock: the decision, the commit, and the cycle the command is offered
+  // The lock at the decision is taken from registers and covers every probe
+  // that can hit, that is one whose set was read or that meets a hand-over.
+  // Driving it from the tag compare would put the decision in front of the
+  // L2's hazard check in the same cycle.
+  logic decision_lock;
+
+  assign decision_lock = s2_valid_q && (bank_read_q || handover_valid_q);
+
   always_comb begin
     lock_o = '0;
-    if (s2_valid_q && decision.owner) begin
+    if (decision_lock) begin
       lock_o.valid = 1'b1;
       lock_o.line  = s2_probe_q.line;
     end else if (s3_valid_q && s3_decision_q.owner) begin
@@ -714,6 +722,11 @@ module lnc_node_snoop_half #(
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_reserve_o |-> s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i);
+
+  // The lock at the decision covers every owner the decision finds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && decision.owner |->
+                   lock_o.valid && lock_o.line == s2_probe_q.line)
+  else $error("lnc_node_snoop_half: owner decision without its lock");
 
   // The lock covers every owner action until its command is offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)
