@@ -187,7 +187,9 @@ from the slot they are looking at.
 An early agent's command comes from its own register, so the stop's logic
 is all that lies between two registers. The link view adds the parity
 tree of the incoming link to the start of the agent's paths, in place of
-the stop's logic at their end.
+the stop's logic at their end. In the same synthesis, with 600 ps of delay
+both before the link and after the view, the link view's ``valid`` has
+438 ps of slack, so the tree takes about 0.5 ns.
 
 Ring master
 -----------
