@@ -295,8 +295,11 @@ module lnc_node #(
   logic stage_load;
   slot_hdr_t load_hdr;
 
+  // The snoop unit sends its owner replies as blocks only, so its reply
+  // buffer never reaches the notice registers
   for (genvar source = 0; source < NumSources; source++) begin : g_sources
-    assign source_notice[source] = source_item[source].hdr.msg == MsgEvictNotice;
+    assign source_notice[source] = source != SourceSnoop &&
+        source_item[source].hdr.msg == MsgEvictNotice;
     assign source_request[source] = source_valid[source] && (source_notice[source] ?
         !notice_valid_q[line_parity(source_item[source].hdr.line)] : !block_valid_q);
   end
@@ -318,17 +321,25 @@ module lnc_node #(
 
   // The grant is one-hot, so the load is an AND-OR of the sources
   line_data_t load_data;
+  slot_hdr_t notice_load_hdr;
+  logic notice_load;
 
   always_comb begin
     load_hdr  = '0;
     load_data = '0;
+    notice_load_hdr = '0;
     for (int source = 0; source < NumSources; source++) begin
       if (source_grant[source]) begin
         load_hdr  = load_hdr | source_item[source].hdr;
         load_data = load_data | source_data[source];
       end
+      if (source != SourceSnoop && source_grant[source]) begin
+        notice_load_hdr = notice_load_hdr | source_item[source].hdr;
+      end
     end
   end
+
+  assign notice_load = |(source_grant & source_notice);
 
   assign source_ready = source_grant;
   assign stage_load = grant_valid;
@@ -359,8 +370,8 @@ module lnc_node #(
       if (block_insert) block_valid_q <= 1'b0;
       if (notice_insert) notice_valid_q[notice_parity] <= 1'b0;
       if (stage_load) begin
-        if (load_hdr.msg == MsgEvictNotice) begin
-          notice_valid_q[line_parity(load_hdr.line)] <= 1'b1;
+        if (notice_load) begin
+          notice_valid_q[line_parity(notice_load_hdr.line)] <= 1'b1;
         end else begin
           block_valid_q <= 1'b1;
         end
@@ -370,8 +381,8 @@ module lnc_node #(
 
   always_ff @(posedge clk_i) begin
     if (stage_load) begin
-      if (load_hdr.msg == MsgEvictNotice) begin
-        notice_hdr_q[line_parity(load_hdr.line)] <= load_hdr;
+      if (notice_load) begin
+        notice_hdr_q[line_parity(notice_load_hdr.line)] <= notice_load_hdr;
       end else begin
         block_hdr_q  <= load_hdr;
         block_data_q <= load_data;
@@ -526,13 +537,18 @@ module lnc_node #(
 
   // A source is taken only into a free staging register
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stage_load |-> (load_hdr.msg == MsgEvictNotice ?
-                   notice_stage_free[line_parity(load_hdr.line)] : block_stage_free))
+                   stage_load |-> (notice_load ?
+                   notice_stage_free[line_parity(notice_load_hdr.line)] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
 
   // The inserted block's data stays put for the registered command
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_insert |=> $stable(block_data_q))
   else $error("lnc_node: block data changed before the stop took it");
+
+  // The snoop unit offers no notice
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   source_valid[SourceSnoop] |-> source_item[SourceSnoop].hdr.msg != MsgEvictNotice)
+  else $error("lnc_node: notice from the snoop unit");
 
   // Hand-over strobes never overlap
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&handover_q))
