@@ -169,6 +169,13 @@ go in, and the block staging register cannot reload until the cycle after
 its insert, so the stop reads the inserted data from that register
 without a copy.
 
+The send queue takes one message a cycle from the L2, the request engine
+and the snoop unit, round robin, into a free staging register: the block
+register or the notice register of the line's parity. The snoop unit's
+owner replies are always blocks (see the Ring protocol document), so only
+the L2 and the request engine can fill a notice register, and the snoop
+unit's reply buffer has no path into them.
+
 The L2 pipeline
 ---------------
 
