@@ -36,9 +36,9 @@ port                direction  type                       description
 ``rst_ni``          in         ``logic``                  node reset, active low (cluster or node-local)
 ``core_req_i``      in         ``core_req_t``             request and release channels from the core
 ``core_rsp_o``      out        ``core_rsp_t``             response and recall channels to the core
-``view_i``          in         ``stop_view_t``            slot in the stop's first stage
+``view_i``          in         ``stop_view_t``            slot on the link into the stop
 ``view_data_i``     in         ``line_data_t``            data of that slot
-``cmd_o``           out        ``stop_cmd_t``             command for that slot
+``cmd_o``           out        ``stop_cmd_t``             command for that slot, a cycle later
 ``insert_data_o``   out        ``line_data_t``            data of an inserted block
 ``take_o``          out        ``logic``                  copy the passing block and set the delivery bit
 ``ready_i``         in         ``logic``                  ring stamped and every home initialized
@@ -79,13 +79,19 @@ fill done               ``lnc_l2``            ``lnc_node_req``                  
                                                                                 response channel still belongs to the core.
 MSHR view               ``lnc_node_req``      ``lnc_node_snoop``                ``mshr_view_t [MSHRs]``, a level. Read at the
                                                                                 decision stage of every probe.
+window hold             ``lnc_node_snoop``    ``lnc_node_req``                  One bit per MSHR, a level from a register: the
+                                                                                node's own transfer window covers the MSHR's line,
+                                                                                so the request is not inserted (rule 10). The
+                                                                                snoop unit also sees each miss the request engine
+                                                                                takes, so a new MSHR is held from its first cycle.
 probe seen              ``lnc_node_snoop``    ``lnc_node_req``, ``lnc_l2``      ``probe_seen_t`` with a valid strobe, a pulse at
                                                                                 commit time for every invalidating probe from
                                                                                 another stop, with whether the probe left the node
                                                                                 nacked. Drives Upgrade conversion and stale fills.
 invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  The line of a sharer invalidation decided at t+2,
-                                                                                a level for one cycle at the commit. A queued
-                                                                                Upgrade of that line waits one frame.
+                                                                                a level for one cycle at the commit, from one
+                                                                                register for both halves. A queued Upgrade of
+                                                                                that line waits one frame.
 snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
                                                                                 (invalidate, share, give up) or fetch data. The L2
                                                                                 takes a command in the cycle it is offered, ahead
@@ -95,10 +101,12 @@ snoop command           ``lnc_node_snoop``    ``lnc_l2``                        
                                                                                 Only a command that needs data from the L1 waits,
                                                                                 in room that ``reply room`` promised.
 snoop lock              ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_lock_t [2]``, a level per half. Valid from
-                                                                                the owner decision at t+2 until the probe's command
-                                                                                has entered the L2 pipeline, or until the commit
-                                                                                cycle when the probe leaves no command. Core
-                                                                                requests to a locked line park.
+                                                                                every decision at t+2 that may find an owner (the
+                                                                                set was read or met a hand-over) and, for an
+                                                                                owner, until its command has entered the L2
+                                                                                pipeline, or until the commit cycle when the
+                                                                                probe leaves no command. Core requests to a
+                                                                                locked line park.
 reply room              ``lnc_l2``            ``lnc_node_snoop``                A level. The L2 has room to park one more owner
                                                                                 reply that waits for an L1 recall. Without it the
                                                                                 owner nacks any probe that needs data.
@@ -109,10 +117,11 @@ hand-over               ``lnc_node``          ``lnc_l2``                        
                                                                                 a probe can see happen only then.
 directory update        ``lnc_l2``            ``lnc_node_snoop``                ``dir_update_t``, offered only in the hand-over
                                                                                 cycle of the line's parity, where the snoop unit
-                                                                                holds ready high. For ``DirEvict`` the state is
-                                                                                the one left. Every install, eviction and core-
-                                                                                side state change, for the dual tags and the
-                                                                                presence filter.
+                                                                                holds ready high and takes it into registers.
+                                                                                For ``DirEvict`` the state is the one left.
+                                                                                Every install, eviction and core-side state
+                                                                                change, for the dual tags and the presence
+                                                                                filter.
 block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
@@ -142,14 +151,30 @@ power                   ``lnc_node``          ``lnc_l2``, ``lnc_node_snoop``    
 The ring port
 -------------
 
-The stop shows one slot a cycle. ``lnc_node`` builds the one stop command
-for that slot from three sources: the request engine (removal of its own
+The stop shows one slot a cycle, on its incoming link, and ``lnc_node``
+returns the command for that slot from a register in the next cycle, when
+the slot has reached the stop's first register. The view therefore starts
+the node's paths with a register of the ring and the command ends them with
+a register of the node, and no path runs from the snoop pipeline or the
+request engine into the stop. ``lnc_node`` builds the one stop command
+for each slot from three sources: the request engine (removal of its own
 returning probe, reading and clearing its response three cycles later,
 probe insertion, removal or take of a block addressed to the node), the
 snoop unit (the response write into the trailing slot) and the send
 queue (insertion of a block or a notice). Insertion follows the stop's
 rules: an empty slot of the right kind that is not reserved for another
-stop, and never a slot that the node emptied in the same pass.
+stop, and never a slot that the node emptied in the same pass. The node
+decides an insert on the view, so it knows at once whether the insert will
+go in, and the block staging register cannot reload until the cycle after
+its insert, so the stop reads the inserted data from that register
+without a copy.
+
+The send queue takes one message a cycle from the L2, the request engine
+and the snoop unit, round robin, into a free staging register: the block
+register or the notice register of the line's parity. The snoop unit's
+owner replies are always blocks (see the Ring protocol document), so only
+the L2 and the request engine can fill a notice register, and the snoop
+unit's reply buffer has no path into them.
 
 The L2 pipeline
 ---------------

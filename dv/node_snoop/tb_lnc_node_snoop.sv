@@ -24,6 +24,8 @@ module tb_lnc_node_snoop;
   logic resp_write;
   probe_resp_t resp;
   mshr_view_t [Mshrs-1:0] mshr_view;
+  logic miss_taken;
+  line_addr_t miss_line;
   logic probe_seen_valid;
   probe_seen_t probe_seen;
   logic invalidation_valid;
@@ -70,6 +72,8 @@ module tb_lnc_node_snoop;
       .invalidation_valid_o(invalidation_valid),
       .invalidation_line_o (invalidation_line),
       .mshr_window_o       (mshr_window),
+      .miss_taken_i        (miss_taken),
+      .miss_line_i         (miss_line),
       .reservation_i       (reservation),
       .snoop_cmd_valid_o   (snoop_cmd_valid),
       .snoop_cmd_ready_i   (snoop_cmd_ready),
@@ -117,6 +121,7 @@ module tb_lnc_node_snoop;
   int ref_way[line_addr_t];
   bit ref_dirty[line_addr_t];
   int window_until[line_addr_t];
+  logic [Mshrs-1:0] window_hold;
   bit window_held[line_addr_t];
   int record_until[line_addr_t];
   stop_id_t record_source[line_addr_t];
@@ -143,6 +148,7 @@ module tb_lnc_node_snoop;
   // Expected owner lock of each half by cycle, and the cycle of the last
   // commit whose command needs data
   line_addr_t expected_lock[2][int];
+  line_addr_t allowed_lock[2][int];
   int data_cmd_commit = -10;
   expected_cmd_t expected_cmds[$];
 
@@ -225,6 +231,7 @@ module tb_lnc_node_snoop;
     ref_way.delete();
     ref_dirty.delete();
     window_until.delete();
+    window_hold = '0;
     window_held.delete();
     record_until.delete();
     record_source.delete();
@@ -244,6 +251,8 @@ module tb_lnc_node_snoop;
     stage_valid = 1'b0;
     expected_lock[0].delete();
     expected_lock[1].delete();
+    allowed_lock[0].delete();
+    allowed_lock[1].delete();
     data_cmd_commit = -10;
   endtask
 
@@ -271,10 +280,15 @@ module tb_lnc_node_snoop;
       any_live = 1'b0;
       foreach (window_until[line]) if (window_live(line, n)) any_live = 1'b1;
       check(windows_closed == !any_live, $sformatf("windows_closed %0b", windows_closed));
-      // Rule 10: the request engine holds a request while its own window is open
+      // Rule 10: the request engine holds a request while its own window is
+      // open. The hold is registered, and a miss taken in a cycle holds every
+      // free MSHR in the next one if its line is in a window, because the
+      // request engine puts it into one of them.
       for (int index = 0; index < Mshrs; index++) begin
-        check(mshr_window[index] == window_live(mshr_view[index].line, n), $sformatf(
+        check(mshr_window[index] == window_hold[index], $sformatf(
               "MSHR %0d window %0b for line %h", index, mshr_window[index], mshr_view[index].line));
+        window_hold[index] = window_live(mshr_view[index].line, n) ||
+            (miss_taken && window_live(miss_line, n) && !mshr_view[index].valid);
       end
     end
 
@@ -365,6 +379,9 @@ module tb_lnc_node_snoop;
       decision = decide(probe, in);
       decided[n-2] = decision;
       if (decision.reply != ReplyNone) reply_used++;
+      // The decision's lock comes from registers, so it may also cover a
+      // probe that finds no owner, but only that probe's line
+      allowed_lock[probe.line[0]][n] = probe.line;
       if (decision.owner) begin
         expected_lock[probe.line[0]][n]   = probe.line;
         expected_lock[probe.line[0]][n+1] = probe.line;
@@ -475,15 +492,27 @@ module tb_lnc_node_snoop;
     // Owner locks, one per half
     for (int lock_half = 0; lock_half < 2; lock_half++) begin
       bit want;
+      bit allowed;
       want = expected_lock[lock_half].exists(n);
-      check(snoop_lock[lock_half].valid == want && (!want ||
-            snoop_lock[lock_half].line == expected_lock[lock_half][n]), $sformatf(
-            "half %0d lock %0b line %h, expected %0b", lock_half, snoop_lock[lock_half].valid,
-            snoop_lock[lock_half].line, want));
+      allowed = allowed_lock[lock_half].exists(n);
       if (want) begin
+        check(snoop_lock[lock_half].valid &&
+              snoop_lock[lock_half].line == expected_lock[lock_half][n], $sformatf(
+              "half %0d lock %0b line %h, expected line %h", lock_half,
+              snoop_lock[lock_half].valid, snoop_lock[lock_half].line,
+              expected_lock[lock_half][n]));
         covered_locks++;
         expected_lock[lock_half].delete(n);
+      end else if (allowed) begin
+        check(!snoop_lock[lock_half].valid ||
+              snoop_lock[lock_half].line == allowed_lock[lock_half][n], $sformatf(
+              "half %0d lock of line %h while deciding %h", lock_half,
+              snoop_lock[lock_half].line, allowed_lock[lock_half][n]));
+      end else begin
+        check(!snoop_lock[lock_half].valid, $sformatf(
+              "half %0d lock of line %h, expected none", lock_half, snoop_lock[lock_half].line));
       end
+      if (allowed) allowed_lock[lock_half].delete(n);
     end
     check(events.nack_sent == (resp_write && resp.nack), "nack_sent event");
     check(probe_seen_valid == exp_seen, "probe_seen valid");
@@ -588,8 +617,7 @@ module tb_lnc_node_snoop;
         dirty = expected_block_dirty.pop_front();
         case (block.kind)
           ReplyData: msg = MsgDataReply;
-          ReplyClean: msg = MsgWriteBack;
-          default: msg = dirty ? MsgWriteBack : MsgEvictNotice;
+          default: msg = MsgWriteBack;
         endcase
         check(
             block_send.hdr.valid && block_send.hdr.msg == msg &&
@@ -608,10 +636,13 @@ module tb_lnc_node_snoop;
                 block_send.hdr.dirty == dirty,
               "data reply fields");
         end
+        // An owner's give-up is a write-back even when the line is clean, so
+        // that no owner reply waits for a probe slot
         if (msg == MsgWriteBack) begin
-          check(block_send.hdr.keep_shared == (block.kind == ReplyClean), "keep_shared");
+          check(block_send.hdr.kind == SlotBlock && block_send.hdr.dirty == dirty &&
+                  block_send.hdr.keep_shared == (block.kind == ReplyClean), "write-back fields");
         end
-        if (msg != MsgEvictNotice) check(block_send_data == data_of(block.line), "reply data");
+        check(block_send_data == data_of(block.line), "reply data");
         reply_used--;
         covered_blocks++;
         check(!stage_valid, "block sent while the node stages another");
@@ -783,6 +814,10 @@ module tb_lnc_node_snoop;
       end
     end
 
+    if (random_traffic) begin
+      miss_taken <= $urandom_range(0, 7) == 0;
+      miss_line  <= pool[$urandom_range(0, 1)][$urandom_range(0, 5)];
+    end
     if (random_traffic && $urandom_range(0, 15) == 0) begin
       int index;
       mshr_view_t entry;
@@ -937,6 +972,7 @@ module tb_lnc_node_snoop;
   task automatic run_case();
     line_addr_t a, b, c;
     int t;
+    int first;
     a = make_line(26'h00011, 7'h05, 1'b0);
     b = make_line(26'h00001, 7'h09, 1'b0);
     c = make_line(26'h00040, 7'h09, 1'b0);
@@ -1229,7 +1265,15 @@ module tb_lnc_node_snoop;
         install(a, 2, LineE);
         t = even_slot(n + 6);
         put_probe(t, MsgReadShared, a);
+        // The miss is taken one cycle before its MSHR shows, as in the
+        // request engine
         wait_until(t + 6);
+        miss_taken <= 1'b1;
+        miss_line  <= a;
+        @(posedge clk);
+        #0.1;
+        miss_taken <= 1'b0;
+        first = n + 1;
         mshr_view[3] <= '{
             valid: 1'b1,
             line: a,
@@ -1241,7 +1285,8 @@ module tb_lnc_node_snoop;
         wait_until(t + 80);
         named(seen_write[t+3] && seen_resp[t+3] == AckData, "ReadShared acked with data");
         named(sent_cycle > t + 3, "data reply inserted");
-        named(seen_hold[t+7] && seen_hold[sent_cycle+WindowCycles-2], "request held in the window");
+        named(seen_hold[first] && seen_hold[first+1] && seen_hold[sent_cycle+WindowCycles-2],
+              "request held in the window from the MSHR's first cycle");
         named(!seen_hold[sent_cycle+WindowCycles+2], "request free a loop after the reply left");
       end
       "reply_room_escalated": begin
@@ -1288,6 +1333,7 @@ module tb_lnc_node_snoop;
     repeat (hold) @(posedge clk);
     reset_model();
     mshr_view <= '0;
+    miss_taken <= 1'b0;
     reservation <= '0;
     reply_room <= 1'b1;
     offer_valid = 1'b0;
@@ -1305,6 +1351,8 @@ module tb_lnc_node_snoop;
     clear = 1'b0;
     view = '0;
     mshr_view = '0;
+    miss_taken = 1'b0;
+    miss_line = '0;
     reservation = '0;
     reply_room = 1'b1;
     snoop_cmd_ready = 1'b1;

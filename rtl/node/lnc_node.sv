@@ -1,9 +1,10 @@
 // Node agent of one ring stop. It joins the L2, the request engine and the
 // snoop unit, and builds the one stop command of each cycle from the request
-// engine's command, the snoop unit's response write and the send queue.
-// Blocks and notices from the three units are staged in one block register
-// and one notice register per parity, so every insert header comes from a
-// flop, and each waits there for an empty slot of its kind.
+// engine's command, the snoop unit's response write and the send queue. The
+// stop shows the slot on its incoming link, and the command for that slot
+// leaves from a register in the next cycle, when the slot is in the stop's
+// first register. Blocks and notices are staged in one block register and
+// one notice register per parity, and each waits there for an empty slot.
 module lnc_node #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -249,6 +250,8 @@ module lnc_node #(
       .resp_o              (snoop_resp),
       .mshr_view_i         (mshr_view),
       .mshr_window_o       (mshr_window),
+      .miss_taken_i        (miss_valid && miss_ready),
+      .miss_line_i         (miss.line),
       .probe_seen_valid_o  (probe_seen_valid),
       .probe_seen_o        (probe_seen),
       .invalidation_valid_o(invalidation_valid),
@@ -292,8 +295,11 @@ module lnc_node #(
   logic stage_load;
   slot_hdr_t load_hdr;
 
+  // The snoop unit sends its owner replies as blocks only, so its reply
+  // buffer never reaches the notice registers
   for (genvar source = 0; source < NumSources; source++) begin : g_sources
-    assign source_notice[source] = source_item[source].hdr.msg == MsgEvictNotice;
+    assign source_notice[source] = source != SourceSnoop &&
+        source_item[source].hdr.msg == MsgEvictNotice;
     assign source_request[source] = source_valid[source] && (source_notice[source] ?
         !notice_valid_q[line_parity(source_item[source].hdr.line)] : !block_valid_q);
   end
@@ -315,17 +321,25 @@ module lnc_node #(
 
   // The grant is one-hot, so the load is an AND-OR of the sources
   line_data_t load_data;
+  slot_hdr_t notice_load_hdr;
+  logic notice_load;
 
   always_comb begin
     load_hdr  = '0;
     load_data = '0;
+    notice_load_hdr = '0;
     for (int source = 0; source < NumSources; source++) begin
       if (source_grant[source]) begin
         load_hdr  = load_hdr | source_item[source].hdr;
         load_data = load_data | source_data[source];
       end
+      if (source != SourceSnoop && source_grant[source]) begin
+        notice_load_hdr = notice_load_hdr | source_item[source].hdr;
+      end
     end
   end
+
+  assign notice_load = |(source_grant & source_notice);
 
   assign source_ready = source_grant;
   assign stage_load = grant_valid;
@@ -356,8 +370,8 @@ module lnc_node #(
       if (block_insert) block_valid_q <= 1'b0;
       if (notice_insert) notice_valid_q[notice_parity] <= 1'b0;
       if (stage_load) begin
-        if (load_hdr.msg == MsgEvictNotice) begin
-          notice_valid_q[line_parity(load_hdr.line)] <= 1'b1;
+        if (notice_load) begin
+          notice_valid_q[line_parity(notice_load_hdr.line)] <= 1'b1;
         end else begin
           block_valid_q <= 1'b1;
         end
@@ -367,8 +381,8 @@ module lnc_node #(
 
   always_ff @(posedge clk_i) begin
     if (stage_load) begin
-      if (load_hdr.msg == MsgEvictNotice) begin
-        notice_hdr_q[line_parity(load_hdr.line)] <= load_hdr;
+      if (notice_load) begin
+        notice_hdr_q[line_parity(notice_load_hdr.line)] <= notice_load_hdr;
       end else begin
         block_hdr_q  <= load_hdr;
         block_data_q <= load_data;
@@ -425,26 +439,44 @@ module lnc_node #(
     end
   end
 
-  // Stop command
+  // Stop command, registered
+  stop_cmd_t cmd_d;
+  stop_cmd_t cmd_q;
+  logic take_q;
+
   always_comb begin
-    cmd_o = request_cmd;
-    cmd_o.starving = request_cmd.starving || send_starving_q;
-    cmd_o.block_starving = block_starving_q;
+    cmd_d = request_cmd;
+    cmd_d.starving = request_cmd.starving || send_starving_q;
+    cmd_d.block_starving = block_starving_q;
     if (snoop_resp_write) begin
-      cmd_o.resp_write = 1'b1;
-      cmd_o.resp = snoop_resp;
+      cmd_d.resp_write = 1'b1;
+      cmd_d.resp = snoop_resp;
     end
     if (block_insert) begin
-      cmd_o.insert = 1'b1;
-      cmd_o.insert_hdr = block_hdr_q;
+      cmd_d.insert = 1'b1;
+      cmd_d.insert_hdr = block_hdr_q;
     end else if (notice_insert) begin
-      cmd_o.insert = 1'b1;
-      cmd_o.insert_hdr = notice_hdr_q[notice_parity];
+      cmd_d.insert = 1'b1;
+      cmd_d.insert_hdr = notice_hdr_q[notice_parity];
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q  <= StopCmdIdle;
+      take_q <= 1'b0;
+    end else begin
+      cmd_q  <= cmd_d;
+      take_q <= request_take;
+    end
+  end
+
+  // The staging register takes no new block until the cycle after its insert,
+  // so it still holds the block's data when the registered command reaches
+  // the stop
+  assign cmd_o = cmd_q;
   assign insert_data_o = block_data_q;
-  assign take_o = request_take;
+  assign take_o = take_q;
 
   // Power status
   logic mshrs_idle;
@@ -505,9 +537,18 @@ module lnc_node #(
 
   // A source is taken only into a free staging register
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   stage_load |-> (load_hdr.msg == MsgEvictNotice ?
-                   notice_stage_free[line_parity(load_hdr.line)] : block_stage_free))
+                   stage_load |-> (notice_load ?
+                   notice_stage_free[line_parity(notice_load_hdr.line)] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
+
+  // The inserted block's data stays put for the registered command
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_insert |=> $stable(block_data_q))
+  else $error("lnc_node: block data changed before the stop took it");
+
+  // The snoop unit offers no notice
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   source_valid[SourceSnoop] |-> source_item[SourceSnoop].hdr.msg != MsgEvictNotice)
+  else $error("lnc_node: notice from the snoop unit");
 
   // Hand-over strobes never overlap
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(&handover_q))

@@ -46,6 +46,8 @@ module lnc_node_snoop #(
     output logic                              invalidation_valid_o,
     output lnc_pkg::line_addr_t               invalidation_line_o,
     output logic                  [Mshrs-1:0] mshr_window_o,
+    input  logic                              miss_taken_i,
+    input  lnc_pkg::line_addr_t               miss_line_i,
     // LR reservation
     input  reservation_t                      reservation_i,
     // L2
@@ -111,10 +113,11 @@ module lnc_node_snoop #(
   reply_t [NumHalves-1:0] reply;
   logic [NumHalves-1:0] probe_seen_valid;
   probe_seen_t [NumHalves-1:0] probe_seen;
+  logic [NumHalves-1:0] seen_nacked;
   logic [NumHalves-1:0] invalidation_valid;
   line_addr_t [NumHalves-1:0] invalidation_line;
   logic [NumHalves-1:0] windows_closed;
-  logic [NumHalves-1:0][Mshrs-1:0] mshr_window;
+  logic [NumHalves-1:0][Mshrs:0] mshr_window;
   logic [NumHalves-1:0] lookup;
   logic [NumHalves-1:0] bank_read;
   logic [NumHalves-1:0] nack_sent;
@@ -123,6 +126,26 @@ module lnc_node_snoop #(
   logic reply_free;
   logic reply_free_escalated;
   logic sent_owner;
+
+  // The halves look up one more line beside the MSHRs: the miss that the
+  // request engine takes in this cycle, as an entry without valid, so that a
+  // new MSHR's registered window hold is right from its first cycle
+  function automatic cfg_t lookup_cfg(cfg_t cfg);
+    cfg_t wider;
+    wider = cfg;
+    wider.num_mshrs = cfg.num_mshrs + 1;
+    return wider;
+  endfunction
+
+  localparam cfg_t LookupCfg = lookup_cfg(Cfg);
+
+  mshr_view_t [Mshrs:0] lookup_view;
+
+  always_comb begin
+    lookup_view = '0;
+    lookup_view[Mshrs-1:0] = mshr_view_i;
+    lookup_view[Mshrs].line = miss_line_i;
+  end
 
   for (genvar half = 0; half < NumHalves; half++) begin : g_halves
     // The L2 shows a command in reply_room_i from the cycle after it takes
@@ -136,7 +159,7 @@ module lnc_node_snoop #(
     ) == 1'(half);
 
     lnc_node_snoop_half #(
-        .Cfg          (Cfg),
+        .Cfg          (LookupCfg),
         .StopId       (StopId),
         .Parity       (1'(half)),
         .mshr_view_t  (mshr_view_t),
@@ -154,7 +177,7 @@ module lnc_node_snoop #(
         .filter_enable_i       (rt_cfg_i.filter_enable),
         .resp_write_o          (resp_write[half]),
         .resp_o                (resp[half]),
-        .mshr_view_i           (mshr_view_i),
+        .mshr_view_i           (lookup_view),
         .reservation_i         (reservation_i),
         .reply_free_i          (reply_free),
         .reply_free_escalated_i(reply_free_escalated),
@@ -179,6 +202,7 @@ module lnc_node_snoop #(
         .reply_keep_shared_o   (reply[half].keep_shared),
         .probe_seen_valid_o    (probe_seen_valid[half]),
         .probe_seen_o          (probe_seen[half]),
+        .seen_nacked_o         (seen_nacked[half]),
         .invalidation_valid_o  (invalidation_valid[half]),
         .invalidation_line_o   (invalidation_line[half]),
         .windows_closed_o      (windows_closed[half]),
@@ -194,20 +218,86 @@ module lnc_node_snoop #(
   assign clear_busy_o = |clear_busy;
   assign dir_update_ready_o = dir_update_ready[line_parity(dir_update_i.line)];
   assign windows_closed_o = &windows_closed;
-  assign mshr_window_o = mshr_window[0] | mshr_window[1];
+
+  // Window hold, registered
+  // The request engine reads it in the next cycle. A window opens at a commit
+  // or a hand-over several cycles before a miss of its line can reach an
+  // MSHR, and a miss taken now is looked up now for the free MSHR that it
+  // will occupy, so the register never lets a request through a window.
+  logic [Mshrs-1:0] mshr_window_q;
+  logic [Mshrs-1:0] mshr_free;
+  logic miss_window;
+
+  for (genvar index = 0; index < Mshrs; index++) begin : g_mshr_free
+    assign mshr_free[index] = !mshr_view_i[index].valid;
+  end
+
+  assign miss_window = miss_taken_i && (mshr_window[0][Mshrs] || mshr_window[1][Mshrs]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_window_q <= '0;
+    end else begin
+      mshr_window_q <= mshr_window[0][Mshrs-1:0] | mshr_window[1][Mshrs-1:0] |
+          (miss_window ? mshr_free : '0);
+    end
+  end
+
+  assign mshr_window_o = mshr_window_q;
 
   // Commits of the two halves never share a cycle, so outputs are merged by OR
   logic commit_odd;
   logic commit_even;
 
-  assign commit_odd = resp_write[1] || probe_seen_valid[1] || reply_push[1];
-  assign commit_even = resp_write[0] || probe_seen_valid[0] || reply_push[0];
+  assign commit_odd = resp_write[1] || reply_push[1];
+  assign commit_even = resp_write[0] || reply_push[0];
   assign resp_write_o = |resp_write;
   assign resp_o = resp_write[1] ? resp[1] : resp[0];
-  assign probe_seen_valid_o = |probe_seen_valid;
-  assign probe_seen_o = probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
-  assign invalidation_valid_o = |invalidation_valid;
-  assign invalidation_line_o = invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+
+  // Upgrade hold and probe seen for the commit cycle, each from one register
+  // for both halves. Only the nacked bit is left to the committing half.
+  logic invalidation_valid_q;
+  line_addr_t invalidation_line_q;
+  logic seen_valid_q;
+  logic seen_odd_q;
+  probe_seen_t seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_valid_q <= 1'b0;
+      seen_odd_q   <= 1'b0;
+    end else begin
+      seen_valid_q <= |probe_seen_valid;
+      seen_odd_q   <= probe_seen_valid[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|probe_seen_valid) seen_q <= probe_seen_valid[1] ? probe_seen[1] : probe_seen[0];
+  end
+
+  assign probe_seen_valid_o = seen_valid_q;
+  always_comb begin
+    probe_seen_o = seen_q;
+    probe_seen_o.nacked = seen_nacked[seen_odd_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invalidation_valid_q <= 1'b0;
+    end else begin
+      invalidation_valid_q <= |invalidation_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|invalidation_valid) begin
+      invalidation_line_q <= invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+    end
+  end
+
+  assign invalidation_valid_o = invalidation_valid_q;
+  assign invalidation_line_o = invalidation_line_q;
 
   // Core-side commands, at most one a cycle
   assign snoop_cmd_valid_o = |cmd_valid;
@@ -258,7 +348,11 @@ module lnc_node_snoop #(
     end
   end
 
-  // Block header: a clean give-up becomes a notice
+  // Block header
+  // An owner that gives a clean line up still sends a write-back rather than
+  // a notice. Replies leave in command order, and a notice at the head would
+  // hold every block reply behind it until a probe slot came free, which the
+  // block-slot grant does not bound.
   always_comb begin
     block_send_o = '0;
     block_send_o.hdr.kind = SlotBlock;
@@ -271,13 +365,9 @@ module lnc_node_snoop #(
       block_send_o.hdr.tag = reply_head.tag;
       block_send_o.hdr.dest = reply_head.dest;
       block_send_o.hdr.update_home = reply_head.update_home;
-    end else if (reply_head.keep_shared || snoop_data_i.dirty) begin
+    end else begin
       block_send_o.hdr.msg = MsgWriteBack;
       block_send_o.hdr.keep_shared = reply_head.keep_shared;
-    end else begin
-      block_send_o.hdr.kind  = line_parity(reply_head.line) ? SlotProbeOdd : SlotProbeEven;
-      block_send_o.hdr.msg   = MsgEvictNotice;
-      block_send_o.hdr.dirty = 1'b0;
     end
   end
 

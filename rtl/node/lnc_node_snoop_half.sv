@@ -3,9 +3,8 @@
 // decided at t+2 against the MSHR view and the half's windows and records,
 // and commits at t+3 into the trailing slot, where the first response wins.
 // The commit's command reaches the L2 at t+4, and an owner's line stays
-// locked in the L2 from t+2 until then. Core-side hand-overs are taken only in
-// the half's bank-read cycle so that nothing a decision reads changes before
-// its commit.
+// locked in the L2 from t+2 until then. Core-side hand-overs are taken only
+// in the bank-read cycle, so nothing a decision reads changes before it.
 module lnc_node_snoop_half #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -70,6 +69,7 @@ module lnc_node_snoop_half #(
     output logic                             reply_keep_shared_o,
     output logic                             probe_seen_valid_o,
     output probe_seen_t                      probe_seen_o,
+    output logic                             seen_nacked_o,
     output logic                             invalidation_valid_o,
     output lnc_pkg::line_addr_t              invalidation_line_o,
     output logic                             windows_closed_o,
@@ -594,9 +594,17 @@ module lnc_node_snoop_half #(
   assign cmd_o = cmd_q;
 
   // Owner lock: the decision, the commit, and the cycle the command is offered
+  // The lock at the decision is taken from registers and covers every probe
+  // that can hit, that is one whose set was read or that meets a hand-over.
+  // Driving it from the tag compare would put the decision in front of the
+  // L2's hazard check in the same cycle.
+  logic decision_lock;
+
+  assign decision_lock = s2_valid_q && (bank_read_q || handover_valid_q);
+
   always_comb begin
     lock_o = '0;
-    if (s2_valid_q && decision.owner) begin
+    if (decision_lock) begin
       lock_o.valid = 1'b1;
       lock_o.line  = s2_probe_q.line;
     end else if (s3_valid_q && s3_decision_q.owner) begin
@@ -610,29 +618,34 @@ module lnc_node_snoop_half #(
 
   assign commit_filter = (act_taken && s3_decision_q.new_state == LineI) || invalidate_taken;
 
-  assign probe_seen_valid_o = s3_valid_q && is_invalidating(s3_probe_q.msg);
+  // The probe seen is taken from the decision like the Upgrade hold, and
+  // only its nacked bit from the commit
+  assign probe_seen_valid_o = s2_valid_q && is_invalidating(s2_probe_q.msg);
+  assign seen_nacked_o = left_nacked;
   always_comb begin
     probe_seen_o = '0;
-    probe_seen_o.line = s3_probe_q.line;
-    probe_seen_o.msg = s3_probe_q.msg;
-    probe_seen_o.source = s3_probe_q.source;
-    probe_seen_o.nacked = left_nacked;
+    probe_seen_o.line = s2_probe_q.line;
+    probe_seen_o.msg = s2_probe_q.msg;
+    probe_seen_o.source = s2_probe_q.source;
   end
 
-  assign invalidation_valid_o = s3_valid_q && s3_decision_q.sharer_invalidate;
-  assign invalidation_line_o  = s3_probe_q.line;
+  // Taken from the decision, so that the snoop unit can register the hold
+  // for the commit cycle in one place for both halves
+  assign invalidation_valid_o = s2_valid_q && decision.sharer_invalidate;
+  assign invalidation_line_o  = s2_probe_q.line;
 
-  // Bank writes: the commit's in its own cycle, a hand-over's in the read cycle
+  // Bank writes: the commit's in its own cycle, a hand-over's from its
+  // registers in the cycle after the read, when the decision's bypass covers it
   always_comb begin
     bank_write_valid = 1'b0;
     bank_write_line  = s3_probe_q.line;
     bank_write_way   = s3_decision_q.way;
     bank_write_state = LineI;
-    if (handover) begin
+    if (handover_valid_q) begin
       bank_write_valid = 1'b1;
-      bank_write_line  = dir_update_i.line;
-      bank_write_way   = dir_update_i.way;
-      bank_write_state = handover_new_state;
+      bank_write_line  = handover_line_q;
+      bank_write_way   = handover_way_q;
+      bank_write_state = handover_state_q;
     end else if (act_taken && s3_decision_q.new_state != s3_decision_q.state) begin
       bank_write_valid = 1'b1;
       bank_write_state = s3_decision_q.new_state;
@@ -702,13 +715,18 @@ module lnc_node_snoop_half #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write_valid |-> bank_write_ready)
   else $error("lnc_node_snoop_half: dual-tag write buffer full");
 
-  // The commit's write and a hand-over never meet
-  assert property (@(posedge clk_i) disable iff (!rst_ni) handover |-> !s3_valid_q)
-  else $error("lnc_node_snoop_half: hand-over in a commit cycle");
+  // The commit's write and a hand-over's never meet
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handover_valid_q |-> !s3_valid_q)
+  else $error("lnc_node_snoop_half: hand-over write in a commit cycle");
 
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_reserve_o |-> s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i);
+
+  // The lock at the decision covers every owner the decision finds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && decision.owner |->
+                   lock_o.valid && lock_o.line == s2_probe_q.line)
+  else $error("lnc_node_snoop_half: owner decision without its lock");
 
   // The lock covers every owner action until its command is offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -759,6 +777,13 @@ module lnc_node_snoop_half #(
         dir_update_i.line,
         dir_update_i.way
     );
+
+  // The probe seen and the Upgrade hold, taken at the decision, belong to
+  // the probe that commits in the next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s2_valid_q |=> s3_valid_q && $past(probe_seen_valid_o) == is_invalidating(
+      s3_probe_q.msg
+  ) && $past(invalidation_valid_o) == s3_decision_q.sharer_invalidate);
 
   // Hand-overs come in the half's own parity
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_i |-> line_parity(
