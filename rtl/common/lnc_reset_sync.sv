@@ -28,14 +28,11 @@ module lnc_reset_sync #(
     else $fatal(1, "lnc_reset_sync: at least two stages are needed");
   end
 
-  // Output low while the input is low. From a random start the input can be
-  // low without ever falling, so the stages take their reset only at the
-  // first clock edge, and we skip that one edge of the simulation.
-  logic sim_started_q;
-  initial sim_started_q = 1'b0;
-  always @(posedge clk_i) sim_started_q <= 1'b1;
-
-  assert property (@(posedge clk_i) !rst_ni && sim_started_q |-> !rst_no);
+  // Output low while the input is low
+  // An internal reset can start low without a falling edge, and then the
+  // flops take it only at the first clock edge, so both checks start one
+  // edge later.
+  assert property (@(posedge clk_i) 1'b1 |=> rst_ni || !rst_no);
 
   // Deassert exactly Stages edges after the input rises
   int unsigned high_samples_q;
@@ -48,7 +45,7 @@ module lnc_reset_sync #(
     end
   end
 
-  assert property (@(posedge clk_i) rst_no == (high_samples_q == Stages));
+  assert property (@(posedge clk_i) 1'b1 |=> rst_no == (high_samples_q == Stages));
 `endif
 
 endmodule

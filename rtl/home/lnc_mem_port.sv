@@ -407,15 +407,11 @@ module lnc_mem_port #(
                    cmd_valid_i && cmd_i.state_entry |-> cmd_i.addr[BeatOffsetWidth-1:0] == '0);
 
   // Master channels: no valid in reset, held and stable until ready
-  // From a random start the synchronized reset can be low without ever
-  // falling, so the flops take their reset only at the first clock edge. We
-  // skip that one edge of the simulation in the reset check.
-  logic sim_started_q;
-  initial sim_started_q = 1'b0;
-  always @(posedge clk_i) sim_started_q <= 1'b1;
-
-  assert property (@(posedge clk_i) !rst_ni && sim_started_q |-> !axi_req_o.aw_valid && !axi_req_o.w_valid &&
-                                                !axi_req_o.ar_valid);
+  // An internal reset can start low without a falling edge, and then the
+  // flops take it only at the first clock edge, so the reset check starts one
+  // edge later.
+  assert property (@(posedge clk_i) 1'b1 |=>
+                   rst_ni || (!axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=>
                    axi_req_o.aw_valid && $stable(

@@ -317,16 +317,12 @@ module lnc_io_axi #(
   localparam int unsigned LengthDepth = 64;
 
   // Nothing accepted in reset or before initialization
-  // From a random start the synchronized reset can be low without ever
-  // falling, so the flops take their reset only at the first clock edge. We
-  // skip that one edge of the simulation in the reset check.
-  logic sim_started_q;
-  initial sim_started_q = 1'b0;
-  always @(posedge clk_i) sim_started_q <= 1'b1;
-
-  assert property (@(posedge clk_i) !rst_ni && sim_started_q |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready &&
-                                                !axi_rsp_o.ar_ready && !axi_rsp_o.b_valid &&
-                                                !axi_rsp_o.r_valid && !op_valid_o);
+  // An internal reset can start low without a falling edge, and then the
+  // flops take it only at the first clock edge, so the reset check starts one
+  // edge later.
+  assert property (@(posedge clk_i) 1'b1 |=>
+                   rst_ni || (!axi_rsp_o.aw_ready && !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready &&
+                              !axi_rsp_o.b_valid && !axi_rsp_o.r_valid && !op_valid_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !active_q |-> !axi_rsp_o.aw_ready && !axi_rsp_o.w_ready && !axi_rsp_o.ar_ready);
 
