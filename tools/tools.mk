@@ -3,6 +3,11 @@
 # Simulator: four-state, assertions on, exits non-zero on $error or a failed assertion
 SIM_RUN := poppy sim
 
+# Folder where the simulator keeps a compiled bench, so that the tests of one
+# bench compile it once. It checks the sources itself, so a stale folder only
+# costs a compile.
+SIM_CACHE_OPTION := --cache
+
 # Elaboration check: no unintended latch, combinational loop, undriven or multiply driven net.
 # The clock gate wrapper holds the only intended latch, so it is read as a black box.
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches --blackbox lnc_clock_gate -F $(2)
