@@ -15,34 +15,80 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci lint test test-sim test-verilator test-verilator-all elab model formal formal-full mutants mutants-prove mutants-draw synth clean
+.PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-top \
+  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw synth clean
 
 all: lint test elab
 
-ci: lint elab test formal mutants
+# The ring proofs run beside the other checks, because their longest task
+# takes about four minutes of one core
+ci:
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
+	status=0; \
+	$(MAKE) --no-print-directory -k ci-checks || status=1; \
+	wait $$formal || status=1; \
+	grep -E "DONE|summary: (engine|successful|Elapsed clock)" $(BUILD)/formal/ci.log || true; \
+	if [ $$status -ne 0 ]; then tail -n 40 $(BUILD)/formal/ci.log; fi; \
+	exit $$status
+
+ci-checks: lint elab test mutants
+
+LINT_TARGETS := $(addprefix lint/,$(subst :,/,$(LINT_BUILDS)))
 
 lint:
-	@set -e; for build in $(LINT_BUILDS); do \
-	  group=$${build%%:*}; top=$${build##*:}; \
-	  echo "lint $$top (Verilator)"; \
-	  verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
-	  echo "lint $$top (slang)"; \
-	  slang -q -Werror -F rtl/$$group.f --top $$top; \
-	done
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint/%:
+	@group=$(word 1,$(subst /, ,$*)); top=$(word 2,$(subst /, ,$*)); \
+	echo "lint $$top (Verilator)"; \
+	verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
+	echo "lint $$top (slang)"; \
+	slang -q -Werror -F rtl/$$group.f --top $$top
+
+# Test selection. CI runs every list except the tests of dv/outside_ci.list
+# and the known failures. test-full runs every test in the simulator, the
+# known failures with KNOWN_TIMEOUT, and test-known the known failures alone.
+KNOWN_TIMEOUT ?= 600
+SIM_TESTS = SIM_RUN="$(SIM_RUN)" SIM_CACHE_OPTION="$(SIM_CACHE_OPTION)" \
+  python3 dv/run_tests.py --backend sim --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+
+# A compiler cache lets the Verilator builds share the objects of the
+# Verilator runtime, which every bench compiles alike
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 test: test-sim test-verilator
 
 test-sim:
-	SIM_RUN="$(SIM_RUN)" python3 dv/run_tests.py --backend sim --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
+	$(SIM_TESTS) --build $(BUILD)/test --ci --skip-known
 
-# The optimized Verilator build of a cluster bench takes 13 minutes or more,
-# so CI runs the top-level list in the simulator only and test-verilator-all
-# adds the Verilator runs
+test-full:
+	$(SIM_TESTS) --build $(BUILD)/test-full --known-timeout $(KNOWN_TIMEOUT)
+
+test-known:
+	$(SIM_TESTS) --build $(BUILD)/test-known --known-only --known-timeout $(KNOWN_TIMEOUT)
+
+# The cluster benches' optimized Verilator build takes far longer than CI's
+# budget, so CI runs the unit lists in Verilator only
 test-verilator:
-	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test --skip-units tb formal/cluster $(if $(UNITS),--units $(UNITS))
+	$(VL_TESTS) --build $(BUILD)/test --skip-units tb formal/cluster --ci --skip-known
+
+# The CI selection of the top-level list in Verilator, from random state
+test-verilator-top:
+	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
 
 test-verilator-all:
-	python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --build $(BUILD)/test $(if $(UNITS),--units $(UNITS))
+	$(VL_TESTS) --build $(BUILD)/test-full --cxx-opt=$(VL_CLUSTER_OPT) --known-timeout $(KNOWN_TIMEOUT)
+
+# Line, branch and cover-point counts of the unit lists and the CI selection
+# of the top-level list, merged into one report
+VL_CLUSTER_OPT ?= -O1
+coverage:
+	@status=0; \
+	$(VL_TESTS) --build $(BUILD)/coverage --coverage --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT) || status=1; \
+	python3 dv/coverage.py $(BUILD)/coverage/coverage || status=1; \
+	exit $$status
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(ELAB_BUILDS); do \

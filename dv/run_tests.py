@@ -1,18 +1,21 @@
 #!/usr/bin/env python3
 """Run every tests.list under dv/ in the simulator or in Verilator."""
 import argparse
-import concurrent.futures
 import glob
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+TIMES = os.path.join("dv", "test_times.list")
+OUTSIDE_CI = os.path.join("dv", "outside_ci.list")
 
 
 def read_tests(units):
@@ -35,40 +38,66 @@ def read_tests(units):
     return tests
 
 
-def read_known(backend):
-    """Lines are 'name reason', or 'name [sim] reason' for a failure in one backend only."""
-    known = {}
-    path = os.path.join(ROOT, "dv", "known_failures.list")
-    if os.path.exists(path):
-        with open(path) as handle:
+def read_named(path):
+    """Lines of 'name rest', without comments and blank lines"""
+    named = {}
+    if os.path.exists(os.path.join(ROOT, path)):
+        with open(os.path.join(ROOT, path)) as handle:
             for line in handle:
                 line = line.strip()
                 if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    reason = reason.strip()
-                    only = re.match(r"\[(sim|verilator)\]\s*", reason)
-                    if only:
-                        if only.group(1) != backend:
-                            continue
-                        reason = reason[only.end():]
-                    known[name] = reason
+                    name, _, rest = line.partition(" ")
+                    named[name] = rest.strip()
+    return named
+
+
+def read_known(backend):
+    """Lines are 'name reason', or 'name [sim] reason' for a failure in one backend only."""
+    known = {}
+    for name, reason in read_named(os.path.join("dv", "known_failures.list")).items():
+        only = re.match(r"\[(sim|verilator)\]\s*", reason)
+        if only:
+            if only.group(1) != backend:
+                continue
+            reason = reason[only.end():]
+        known[name] = reason
     return known
+
+
+def read_times():
+    times = {}
+    for name, seconds in read_named(TIMES).items():
+        try:
+            times[name] = float(seconds)
+        except ValueError:
+            sys.exit(f"{TIMES}: no time for {name}")
+    return times
 
 
 def run(command, log, timeout):
     """Run in a session of its own, so that a time-out ends the compilers or
-    simulators it started as well"""
+    simulators it started as well. Returns the exit code (or "timeout"), the
+    wall-clock seconds and the CPU seconds of the process and its children."""
     start = time.time()
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = "timeout"
-    return code, time.time() - start
+        expired = threading.Event()
+
+        def stop():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    code = "timeout" if expired.is_set() else process.returncode
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
 def verdict(code, log):
@@ -82,29 +111,95 @@ def verdict(code, log):
     return None
 
 
-def verilator_build(unit, top, build, timeout, build_jobs=1):
-    folder = os.path.join(build, "vl", f"{unit.replace('/', '_')}_{top}")
+def bench_folder(build, unit, top):
+    return os.path.join(build, f"{unit.replace('/', '_')}_{top}")
+
+
+def verilator_build(unit, top, args):
+    folder = bench_folder(os.path.join(args.build, "vl"), unit, top)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
-    # The C++ is built with Verilator's default optimization (OPT_FAST), never
-    # for the host's own instruction set
+    # Never built for the host's own instruction set
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
-               "-Mdir", folder, "-o", "simv", "-j", "1", "--build-jobs", str(build_jobs)]
-    code, _ = run(command, log, timeout)
+               "-Mdir", folder, "-o", "simv", "-j", "1", "--build-jobs", str(args.build_jobs),
+               "--output-split", "20000", "--output-split-cfuncs", "2000"]
+    # The compiler cache shares the objects of the Verilator runtime between benches
+    make_flags = f"OPT_FAST={args.cxx_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+    if shutil.which("ccache"):
+        make_flags += " OBJCACHE=ccache"
+    command += ["-MAKEFLAGS", make_flags]
+    if args.coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    code, seconds, cpu = run(command, log, args.build_timeout)
+    print(f"verilator build {unit}/{top}: {seconds:.0f}s, {cpu:.0f} CPU seconds"
+          + ("" if code == 0 else f", FAILED ({os.path.relpath(log, ROOT)})"), flush=True)
     return (os.path.join(folder, "simv") if code == 0 else None), log
+
+
+class Scheduler:
+    """Hands out tests long-first. In the simulator the first run of a bench
+    fills its compile cache, so the other tests of that bench wait for it
+    rather than compile the bench again each."""
+
+    def __init__(self, tests, expected, warm):
+        self.lock = threading.Condition()
+        self.waiting = {}
+        self.first = {}
+        if warm:
+            for test in sorted(tests, key=lambda test: expected(test)):
+                self.first.setdefault((test["unit"], test["top"]), test["name"])
+            for key in self.first:
+                self.waiting[key] = True
+        total = {}
+        for test in tests:
+            key = (test["unit"], test["top"])
+            total[key] = total.get(key, 0.0) + expected(test)
+
+        def order(test):
+            key = (test["unit"], test["top"])
+            if self.first.get(key) == test["name"]:
+                return (0, -total[key])
+            return (1, -expected(test))
+
+        self.pending = sorted(tests, key=order)
+
+    def take(self):
+        with self.lock:
+            while self.pending:
+                for index, test in enumerate(self.pending):
+                    key = (test["unit"], test["top"])
+                    if not self.waiting.get(key) or self.first.get(key) == test["name"]:
+                        return self.pending.pop(index)
+                self.lock.wait()
+            return None
+
+    def done(self, test):
+        with self.lock:
+            key = (test["unit"], test["top"])
+            if self.first.get(key) == test["name"]:
+                self.waiting[key] = False
+                self.lock.notify_all()
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--backend", choices=["sim", "verilator"], default="sim")
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_RUN", ""))
+    parser.add_argument("--sim-cache-option", default=os.environ.get("SIM_CACHE_OPTION", ""),
+                        help="simulator option that names a folder for its compiled bench")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--build-timeout", type=int, default=2400,
                         help="seconds for one Verilator build")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="C++ compile jobs of one Verilator build (default: jobs over benches)")
+    parser.add_argument("--cxx-opt", default="-O1", choices=["-O0", "-O1", "-O2", "-Os"],
+                        help="C++ optimization of the Verilator builds")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator: count line, branch and cover points, one data file a test")
     parser.add_argument("--known-timeout", type=int, default=60,
                         help="seconds for a test listed as a known failure")
     parser.add_argument("--units", nargs="*")
@@ -112,33 +207,87 @@ def main():
     parser.add_argument("--only", nargs="*", help="test names unit/name")
     parser.add_argument("--skip-tops", nargs="*", default=[],
                         help="leave out the tests of these benches, given as unit/top")
+    parser.add_argument("--ci", action="store_true",
+                        help=f"leave out the tests of {OUTSIDE_CI}")
+    parser.add_argument("--outside-ci", action="store_true",
+                        help=f"run only the tests of {OUTSIDE_CI}")
+    parser.add_argument("--skip-known", action="store_true",
+                        help="leave out the tests listed as known failures")
+    parser.add_argument("--known-only", action="store_true",
+                        help="run only the tests listed as known failures")
+    parser.add_argument("--record-times", metavar="FILE",
+                        help="write the CPU seconds of every test run, for the long-first order")
     args = parser.parse_args()
 
     tests = [test for test in read_tests(args.units) if test["unit"] not in args.skip_units]
     if args.only:
+        unknown = set(args.only) - {test["name"] for test in tests}
+        if unknown:
+            sys.exit(f"no such test: {' '.join(sorted(unknown))}")
         tests = [test for test in tests if test["name"] in args.only]
     tests = [test for test in tests if f"{test['unit']}/{test['top']}" not in args.skip_tops]
+    known = read_known(args.backend)
+    outside = read_named(OUTSIDE_CI)
+    for name in list(known) + list(outside):
+        if name not in {test["name"] for test in read_tests(None)}:
+            sys.exit(f"{name} is listed but is in no tests.list")
+    # Tests left out by a selection are not reported; tests left out for a
+    # reason are, each with its reason
+    selected = []
+    if args.outside_ci:
+        selected += [test for test in tests if test["name"] not in outside]
+    if args.known_only:
+        selected += [test for test in tests if test["name"] not in known]
+    dropped = {test["name"] for test in selected}
+    tests = [test for test in tests if test["name"] not in dropped]
+    left_out = []
+    if args.ci:
+        left_out += [(test, f"outside CI: {outside[test['name']]}") for test in tests if test["name"] in outside]
+    if args.skip_known:
+        left_out += [(test, "known failure, run by make test-known") for test in tests
+                     if test["name"] in known and test["name"] not in outside]
+    # +simulator_only: the test is skipped in Verilator, for runs too long for it
+    if args.backend == "verilator":
+        left_out += [(test, "+simulator_only: too long for this backend") for test in tests
+                     if "+simulator_only" in test["args"]]
+    first_reason = {}
+    for test, reason in left_out:
+        first_reason.setdefault(test["name"], (test, reason))
+    left_out = list(first_reason.values())
+    tests = [test for test in tests if test["name"] not in first_reason]
     if not tests:
         sys.exit("no tests found")
-    known = read_known(args.backend)
+    for test, reason in left_out:
+        print(f"{args.backend:9s} {test['name']:48s}   SKIPPED ({reason})")
     logs = os.path.join(args.build, args.backend)
     os.makedirs(logs, exist_ok=True)
 
-    # +simulator_only: the test is skipped in Verilator, for runs too long for it
-    skipped = [test for test in tests if args.backend == "verilator" and "+simulator_only" in test["args"]]
-    tests = [test for test in tests if test not in skipped]
-    for test in skipped:
-        print(f"{args.backend:9s} {test['name']:48s}   SKIPPED (+simulator_only: too long for this backend)")
+    times = read_times()
+
+    def expected(test):
+        # A test without a recorded time is taken as long, so it starts early
+        return times.get(test["name"], 1000.0)
 
     binaries = {}
     if args.backend == "verilator":
         pairs = sorted({(test["unit"], test["top"]) for test in tests})
-        build_jobs = max(1, args.jobs // max(1, len(pairs)))
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            built = pool.map(lambda pair: (pair, verilator_build(*pair, args.build, args.build_timeout, build_jobs)),
-                             pairs)
-            for pair, (binary, log) in built:
-                binaries[pair] = (binary, log)
+        if args.build_jobs <= 0:
+            args.build_jobs = max(1, args.jobs // max(1, len(pairs)))
+        builder = Scheduler([{"unit": unit, "top": top, "name": f"{unit}/{top}"} for unit, top in pairs],
+                            lambda pair: 0.0, False)
+
+        def build_worker():
+            while True:
+                pair = builder.take()
+                if pair is None:
+                    return
+                binaries[(pair["unit"], pair["top"])] = verilator_build(pair["unit"], pair["top"], args)
+
+        workers = [threading.Thread(target=build_worker) for _ in range(min(args.jobs, len(pairs)))]
+        for worker in workers:
+            worker.start()
+        for worker in workers:
+            worker.join()
     elif not args.sim_cmd:
         sys.exit("no simulator command: set SIM_RUN or pass --sim-cmd")
 
@@ -147,40 +296,78 @@ def main():
         if args.backend == "sim":
             command = shlex.split(args.sim_cmd) + ["-F", test["filelist"], "--top", test["top"],
                                                    "--seed", test["seed"]] + test["args"]
+            if args.sim_cache_option:
+                cache = bench_folder(os.path.join(args.build, "cache"), test["unit"], test["top"])
+                os.makedirs(cache, exist_ok=True)
+                command += [args.sim_cache_option, cache]
         else:
             binary, build_log = binaries[(test["unit"], test["top"])]
             if binary is None:
-                return test, f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, log
+                return f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, 0.0, log
             # Every register starts from a random value of the test's seed
             command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["args"]
+            if args.coverage:
+                data = os.path.join(args.build, "coverage", test["name"].replace("/", "__") + ".dat")
+                os.makedirs(os.path.dirname(data), exist_ok=True)
+                command.append(f"+verilator+coverage+file+{data}")
         limit = args.known_timeout if test["name"] in known else args.timeout
-        code, seconds = run(command, log, limit)
-        return test, verdict(code, log), seconds, log
+        code, seconds, cpu = run(command, log, limit)
+        return verdict(code, log), seconds, cpu, log
 
-    passed = failed = known_failed = 0
+    scheduler = Scheduler(tests, expected, args.backend == "sim" and bool(args.sim_cache_option))
+    results = {}
+    counts = {"passed": 0, "failed": 0, "known": 0}
     fixed = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, problem, seconds, log in pool.map(one, tests):
-            name = test["name"]
-            if problem is None:
-                passed += 1
-                state = "PASS"
-                if name in known:
-                    fixed.append(name)
-            elif name in known:
-                known_failed += 1
-                state = f"KNOWN FAIL ({problem}; {known[name]})"
-            else:
-                failed += 1
-                state = f"FAIL ({problem}; log {os.path.relpath(log, ROOT)})"
-            print(f"{args.backend:9s} {name:48s} {seconds:6.1f}s  {state}", flush=True)
+    printing = threading.Lock()
 
-    if known_failed:
-        print(f"{known_failed} listed known issue(s) failed as listed in dv/known_failures.list")
+    def worker():
+        while True:
+            test = scheduler.take()
+            if test is None:
+                return
+            try:
+                problem, seconds, cpu, log = one(test)
+            finally:
+                scheduler.done(test)
+            name = test["name"]
+            with printing:
+                results[name] = cpu
+                if problem is None:
+                    counts["passed"] += 1
+                    state = "PASS"
+                    if name in known:
+                        fixed.append(name)
+                elif name in known:
+                    counts["known"] += 1
+                    state = f"KNOWN FAIL ({problem}; {known[name]})"
+                else:
+                    counts["failed"] += 1
+                    state = f"FAIL ({problem}; log {os.path.relpath(log, ROOT)})"
+                print(f"{args.backend:9s} {name:48s} {seconds:6.1f}s {cpu:6.1f} CPU s  {state}", flush=True)
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, min(args.jobs, len(tests))))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+
+    if args.record_times:
+        merged = dict(times)
+        merged.update(results)
+        with open(args.record_times, "w") as handle:
+            handle.write("# CPU seconds of each test in the simulator, written by dv/run_tests.py --record-times;\n"
+                         "# used only to start long tests first\n")
+            for name in sorted(merged):
+                handle.write(f"{name} {merged[name]:.1f}\n")
+
+    if counts["known"]:
+        print(f"{counts['known']} listed known issue(s) failed as listed in dv/known_failures.list")
     for name in fixed:
         print(f"{name} passes but is listed as a known failure: take it off the list")
-    print(f"{passed} passed, {failed + len(fixed)} failed" + (f", {len(skipped)} skipped" if skipped else ""))
-    sys.exit(1 if failed or fixed else 0)
+    skipped = len(left_out)
+    failed = counts["failed"] + len(fixed)
+    print(f"{counts['passed']} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
+    sys.exit(1 if failed else 0)
 
 
 if __name__ == "__main__":

@@ -27,7 +27,11 @@ module tb_cluster #(
   logic clk;
   logic rst_n;
 
-  // Reset falls after time 0 so that every asynchronous reset sees an edge
+  // Reset falls after time 0 and before the first clock edge, so that every
+  // asynchronous reset driven from the port sees an edge, and is held for
+  // ResetCycles edges, well past the two-stage reset synchronizers
+  localparam int unsigned ResetCycles = 10;
+
   initial begin
     clk = 1'b0;
     rst_n = 1'b1;
@@ -108,6 +112,98 @@ module tb_cluster #(
   assign apb_req = u_apb_if.req;
   assign u_apb_if.rsp = apb_rsp;
 
+  // Cover points of the test plan, seen at the ports
+  logic [Nodes-1:0] fill_modified;
+  logic [Nodes-1:0] fill_exclusive;
+  logic [Nodes-1:0] fill_shared;
+  logic [Nodes-1:0] fill_use_once;
+  logic [Nodes-1:0] upgrade_with_data;
+  logic [Nodes-1:0] sc_failure;
+  logic [Nodes-1:0] error_response;
+  logic [Nodes-1:0] recall_invalidate;
+  logic [Nodes-1:0] recall_share;
+  logic [Nodes-1:0] recall_fetch;
+  logic [Nodes-1:0] release_write_back;
+  logic [Nodes-1:0] release_evict;
+  logic [Nodes-1:0] request_waits;
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_cover
+    logic response;
+    logic recall;
+    logic release_taken;
+    logic [(1 << CoreIdWidth)-1:0] upgrade_open;
+
+    assign response = rst_n && core_rsp[n].rsp_valid && core_req[n].rsp_ready;
+    assign recall = rst_n && core_rsp[n].rcl_valid && core_req[n].rcl_ready;
+    assign release_taken = rst_n && core_req[n].rel_valid && core_rsp[n].rel_ready;
+
+    assign fill_modified[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineM;
+    assign fill_exclusive[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineE;
+    assign fill_shared[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineS;
+    assign fill_use_once[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineI;
+    assign upgrade_with_data[n] = response && core_rsp[n].rsp.kind == RspFill &&
+                                  upgrade_open[core_rsp[n].rsp.id];
+    assign sc_failure[n] = response && core_rsp[n].rsp.sc_fail;
+    assign error_response[n] = response && core_rsp[n].rsp.kind == RspError;
+    assign recall_invalidate[n] = recall && core_rsp[n].rcl.kind == RecallInvalidate;
+    assign recall_share[n] = recall && core_rsp[n].rcl.kind == RecallShare;
+    assign recall_fetch[n] = recall && core_rsp[n].rcl.kind == RecallFetch;
+    assign release_write_back[n] = release_taken && core_req[n].rel.kind == ReleaseWriteBack;
+    assign release_evict[n] = release_taken && core_req[n].rel.kind == ReleaseEvict;
+    assign request_waits[n] = rst_n && core_req[n].req_valid && !core_rsp[n].req_ready;
+
+    // Upgrades in flight, by request ID
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        upgrade_open <= '0;
+      end else begin
+        if (response) upgrade_open[core_rsp[n].rsp.id] <= 1'b0;
+        if (core_req[n].req_valid && core_rsp[n].req_ready && core_req[n].req.op == CoreUpgrade) begin
+          upgrade_open[core_req[n].req.id] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic dma_write;
+  logic dma_read;
+  logic [1:0] dma_response;
+  logic [1:0] memory_read_error;
+
+  assign dma_write = rst_n && dma_req.aw_valid && dma_rsp.aw_ready;
+  assign dma_read = rst_n && dma_req.ar_valid && dma_rsp.ar_ready;
+  assign dma_response = (dma_rsp.b_valid && dma_req.b_ready) ? dma_rsp.b.resp :
+                        (dma_rsp.r_valid && dma_req.r_ready) ? dma_rsp.r.resp : AxiRespOkay;
+  always_comb begin
+    memory_read_error = '0;
+    for (int h = 0; h < Homes; h++) begin
+      if (rst_n && mem_rsp[h].r_valid && mem_req[h].r_ready) memory_read_error |= mem_rsp[h].r.resp;
+    end
+  end
+
+  cover_fill_modified: cover property (@(posedge clk) |fill_modified);
+  cover_fill_exclusive: cover property (@(posedge clk) |fill_exclusive);
+  cover_fill_shared: cover property (@(posedge clk) |fill_shared);
+  cover_fill_use_once: cover property (@(posedge clk) |fill_use_once);
+  cover_upgrade_with_data: cover property (@(posedge clk) |upgrade_with_data);
+  cover_sc_failure: cover property (@(posedge clk) |sc_failure);
+  cover_error_response: cover property (@(posedge clk) |error_response);
+  cover_recall_invalidate: cover property (@(posedge clk) |recall_invalidate);
+  cover_recall_share: cover property (@(posedge clk) |recall_share);
+  cover_recall_fetch: cover property (@(posedge clk) |recall_fetch);
+  cover_release_write_back: cover property (@(posedge clk) |release_write_back);
+  cover_release_evict: cover property (@(posedge clk) |release_evict);
+  cover_all_cores_wait: cover property (@(posedge clk) &request_waits);
+  cover_dma_write: cover property (@(posedge clk) dma_write);
+  cover_dma_read: cover property (@(posedge clk) dma_read);
+  cover_dma_fixed_burst: cover property (@(posedge clk)
+                                         (dma_write && dma_req.aw.burst == AxiBurstFixed) ||
+                                         (dma_read && dma_req.ar.burst == AxiBurstFixed));
+  cover_dma_slave_error: cover property (@(posedge clk) rst_n && dma_response == AxiRespSlverr);
+  cover_dma_decode_error: cover property (@(posedge clk) rst_n && dma_response == AxiRespDecerr);
+  cover_memory_read_error: cover property (@(posedge clk) memory_read_error != '0);
+  cover_interrupt: cover property (@(posedge clk) rst_n && irq);
+
   lnc_cluster_env env;
   lnc_system_tests workloads;
   string test;
@@ -159,7 +255,7 @@ module tb_cluster #(
     workloads = new(env);
     env.start();
 
-    repeat (10) @(posedge clk);
+    repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
 
     $display("tb_cluster: test %s, %0d nodes, %0d homes, %0d frames, %0d MiB memory", test, Nodes, Homes,
