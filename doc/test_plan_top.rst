@@ -15,9 +15,13 @@ by the ``LNC_TB_CFG`` define. ``tb_cluster_full`` builds ``DefaultCfg``
 with its full memory, and ``tb_cluster_formal`` builds ``FormalCfg``.
 
 The testbench drives ``rst_ni`` high at time zero and low one time unit
-later, so every asynchronous reset and synchronizer sees a falling edge
-whatever state the simulator starts from, and holds it low for ten clock
-cycles. Every test first reads ``ID`` and then polls ``HOME_INIT`` until every
+later, before the first rising clock edge, so every asynchronous reset
+driven from the port sees a falling edge whatever state the simulator
+starts from, and holds it low for ten clock cycles. A reset made inside the
+cluster (a node's reset from the power manager) can start low from a random
+state without ever falling, and its flops then take it only at the first
+clock edge, so the reset checks of the reset synchronizer, the memory port
+and the DMA port start at the second edge. Every test first reads ``ID`` and then polls ``HOME_INIT`` until every
 home is done, for at most one ring loop plus 8 cycles per state-region
 write of a home plus 1,000 cycles. The APB driver starts no transfer
 before the block's internal reset has ended, two edges after ``rst_ni``
@@ -503,24 +507,69 @@ test                                   checks
 Running the tests
 -----------------
 
-``make test-sim`` runs every list in the simulator. ``make test-verilator``
-builds each bench with Verilator, with C++ at Verilator's default
-optimization (``OPT_FAST``), and starts every test from random register
-state (``+verilator+rand+reset+2`` with the test's seed). In CI it runs the
-whole top-level list on ``tb_cluster``. Three tests run in Verilator only
-in ``make test-verilator-all``: ``random_mixed_formal``,
-``corner_upgrade_race_formal`` and ``corner_wb_cross_read_formal``, because
-``tb_cluster_formal`` is a second cluster build. ``smoke_full_memory``
-runs in the simulator only, because its 262,144 state-region writes per
-home take too long in Verilator.
+``make test-sim`` runs every test list in the simulator except the tests
+below, and ``make test-full`` runs all of them. The simulator compiles each
+bench once a run: the first test of a bench fills the bench's compile
+folder, and the other tests of that bench start once it has ended. Tests
+start longest first, by the CPU times in ``dv/test_times.list``, which the
+runner writes with ``--record-times`` from a run of ``make test-full``. A
+test that is not in that file counts as long.
 
-A top-level test takes 1 to 70 seconds in Verilator and 10 to 230 seconds
-in the simulator, so the Verilator build of the cluster dominates. It
-generates about 57 MB of C++, and on the shared 8-core machine it took 13
-minutes with two build jobs at a load average near 10 and 30 to 38
-minutes near 40. It has not been timed on an idle machine with eight build
-jobs, so whether ``make ci`` stays near ten minutes with it is not yet
-known; the whole ``tb_cluster`` list then runs in about two minutes.
+Two top-level tests run only outside CI, in ``make test-full``, because
+together they would add about a fifth to the simulator's share of CI. Each
+is listed with its reason in ``dv/outside_ci.list``:
+
+=====================  ========================================================================
+test                   why it runs outside CI
+=====================  ========================================================================
+``smoke_full_memory``  ``smoke`` again on the product's full memory; its 262,144 state-region
+                       writes per home take about 160 CPU seconds, and every other test runs
+                       the same initialization on 1,024 writes per home
+``dma_coherence``      a random workload of about 100 CPU seconds; DMA beside the cores also
+                       runs in CI in ``random_mixed`` and the directed DMA cases ``dir_r1``,
+                       ``dir_r4`` and ``dir_d1``
+=====================  ========================================================================
+
+The tests listed in ``dv/known_failures.list`` fail anyway, so CI leaves
+them out too. ``make test-known`` runs them alone, each for at most
+``KNOWN_TIMEOUT`` seconds (600), reports each failure with its listed
+reason and fails when one of them passes, so that it comes off the list.
+``make test-full`` runs them with the same limit. Every directed case of
+the design review, every corner test and the measurements ``c2c_latency``
+and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
+targets too, but they are known failures and run in ``make test-known``.
+
+``make test-verilator`` runs the unit lists in Verilator in CI, with C++
+at ``-O0``, because for these small benches the build costs far more than
+the run. Every test starts from random register state
+(``+verilator+rand+reset+2`` with the test's seed, and ``--x-assign`` and
+``--x-initial unique``). A build costs 25 to 40 CPU seconds against a few
+seconds for a run, so where a unit's list has several sizes of one block,
+CI builds only the size with the most tests in Verilator. The other sizes
+are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
+``make test-verilator-all`` in Verilator. The cluster benches are built in Verilator only
+outside CI: ``make test-verilator-top`` runs the CI selection of the
+top-level list and the cluster harness list on them, ``make
+test-verilator-all`` every list, both with C++ at ``VL_CLUSTER_OPT``
+(``-O1``). The cluster bench generates about 100 MB of C++ in some 240
+files, which no build on a shared 8-core machine finished within 20
+minutes at ``-O1`` or ``-O2``. ``smoke_full_memory`` is marked
+``+simulator_only`` and never runs in Verilator.
+
+``make coverage`` builds every bench with Verilator's line and user
+coverage, runs every unit list and the CI selection of the top-level list
+from random state, and merges the results with ``dv/coverage.py``. It
+prints lines and branches per RTL folder and file against the target of
+90% and the count of each cover point of ``tb_cluster``. Lines between
+```ifndef SYNTHESIS`` and its ```endif`` are left out, because they hold
+assertions and their helpers, which are not built into the chip. A case
+item counts as a branch. The cover points are ``cover property``
+statements at the cluster's ports (fills in each state, Upgrades answered
+with data, SC failures, error responses, each recall and release kind,
+every core waiting, DMA reads, writes, FIXED bursts and error responses,
+memory read errors and the interrupt), so the report reads them from the
+coverage data rather than from the testbench's own counters. Coverage
+runs outside CI.
 
 Status
 ------
@@ -538,9 +587,8 @@ tb            26 of 54 pass, 28 fail as listed in the         11 of 49 pass on `
 ============  ==============================================  ==============================================
 
 The tests that need the atomics unit or the power manager fail for that
-reason. From random register state in Verilator, and in the simulator with
-a random two-state start of ``lnc_cluster``, assertions in the memory port
-and the I/O bridge's AXI slave fail at the first clock edge while
-``rst_ni`` is still low, whatever the reset sequence, so those runs fail
-until the design disables the assertions in reset or resets the state
-they check.
+reason. From random register state, in Verilator and in the simulator with a
+random two-state start of ``lnc_cluster``, the reset checks of the memory
+port, the DMA port and the reset synchronizer used to fail at the first
+clock edge, because a reset made inside the cluster can start low without
+a falling edge. They now start at the second edge.

@@ -51,17 +51,21 @@ def read_named(path):
     return named
 
 
-def read_known(backend):
-    """Lines are 'name reason', or 'name [sim] reason' for a failure in one backend only."""
-    known = {}
-    for name, reason in read_named(os.path.join("dv", "known_failures.list")).items():
+def read_for_backend(path, backend):
+    """Lines are 'name reason', or 'name [sim] reason' for one backend only."""
+    found = {}
+    for name, reason in read_named(path).items():
         only = re.match(r"\[(sim|verilator)\]\s*", reason)
         if only:
             if only.group(1) != backend:
                 continue
             reason = reason[only.end():]
-        known[name] = reason
-    return known
+        found[name] = reason
+    return found
+
+
+def read_known(backend):
+    return read_for_backend(os.path.join("dv", "known_failures.list"), backend)
 
 
 def read_times():
@@ -196,10 +200,12 @@ def main():
                         help="seconds for one Verilator build")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="C++ compile jobs of one Verilator build (default: jobs over benches)")
-    parser.add_argument("--cxx-opt", default="-O1", choices=["-O0", "-O1", "-O2", "-Os"],
+    parser.add_argument("--cxx-opt", default="-O0", choices=["-O0", "-O1", "-O2", "-Os"],
                         help="C++ optimization of the Verilator builds")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator: count line, branch and cover points, one data file a test")
+    parser.add_argument("--zero-state", action="store_true",
+                        help="Verilator: start every register from zero instead of a random value")
     parser.add_argument("--known-timeout", type=int, default=60,
                         help="seconds for a test listed as a known failure")
     parser.add_argument("--units", nargs="*")
@@ -227,10 +233,17 @@ def main():
         tests = [test for test in tests if test["name"] in args.only]
     tests = [test for test in tests if f"{test['unit']}/{test['top']}" not in args.skip_tops]
     known = read_known(args.backend)
-    outside = read_named(OUTSIDE_CI)
-    for name in list(known) + list(outside):
-        if name not in {test["name"] for test in read_tests(None)}:
+    # dv/outside_ci.list names a test (unit/name) or a whole bench (unit/top)
+    outside = read_for_backend(OUTSIDE_CI, args.backend)
+    everything = read_tests(None)
+    names = {test["name"] for test in everything} | {f"{test['unit']}/{test['top']}" for test in everything}
+    for name in list(read_named(os.path.join("dv", "known_failures.list"))) + list(read_named(OUTSIDE_CI)):
+        if name not in names:
             sys.exit(f"{name} is listed but is in no tests.list")
+    for test in tests:
+        bench = f"{test['unit']}/{test['top']}"
+        if test["name"] not in outside and bench in outside:
+            outside[test["name"]] = outside[bench]
     # Tests left out by a selection are not reported; tests left out for a
     # reason are, each with its reason
     selected = []
@@ -305,7 +318,8 @@ def main():
             if binary is None:
                 return f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, 0.0, log
             # Every register starts from a random value of the test's seed
-            command = [binary, f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2"] + test["args"]
+            start = "+verilator+rand+reset+0" if args.zero_state else "+verilator+rand+reset+2"
+            command = [binary, f"+verilator+seed+{test['seed']}", start] + test["args"]
             if args.coverage:
                 data = os.path.join(args.build, "coverage", test["name"].replace("/", "__") + ".dat")
                 os.makedirs(os.path.dirname(data), exist_ok=True)
