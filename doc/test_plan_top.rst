@@ -547,19 +547,29 @@ the run. Every test starts from random register state
 seconds for a run, so where a unit's list has several sizes of one block,
 CI builds only the size with the most tests in Verilator. The other sizes
 are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
-``make test-verilator-all`` in Verilator. The cluster benches are built in Verilator only
-outside CI: ``make test-verilator-top`` runs the CI selection of the
-top-level list and the cluster harness list on them, ``make
+``make test-verilator-all`` in Verilator.
+
+The cluster benches are built in Verilator only outside CI: ``make test-verilator-top`` runs the CI selection of the
+top-level list and the cluster harness list on them, and ``make
 test-verilator-all`` every list, both with C++ at ``VL_CLUSTER_OPT``
-(``-O1``). The cluster bench generates about 100 MB of C++ in some 240
-files, which no build on a shared 8-core machine finished within 20
-minutes at ``-O1`` or ``-O2``. ``smoke_full_memory`` is marked
-``+simulator_only`` and never runs in Verilator.
+(``-O0``). The cluster bench generates about 106 MB of C++ in 239 files.
+At ``-O0`` it built in 179 CPU seconds (four minutes on the shared 8-core
+machine), and a test then runs about as fast as in the simulator. Builds at
+``-O1`` and ``-O2`` had compiled fewer than ten of the files after 20
+minutes on the same machine and were stopped. These runs stay outside CI
+because, from random register state, most tests stop at the second clock
+edge on the core interface's check that the port is quiet in reset
+(``a_reset_quiet``). A node's reset is made by the power manager from the
+cluster's synchronized reset, and when both start low without a falling
+edge the node's flops take their reset only at the second edge, the first
+one that the check looks at.
+``smoke_full_memory`` is marked ``+simulator_only`` and never runs in
+Verilator.
 
 ``make coverage`` builds every bench with Verilator's line and user
-coverage, runs every unit list and the CI selection of the top-level list
-from random state, and merges the results with ``dv/coverage.py``. It
-prints lines and branches per RTL folder and file against the target of
+coverage, runs every unit list from random state and the CI selection of
+the top-level list from zero state (for the reason above), and merges the
+results with ``dv/coverage.py``. It prints lines and branches per RTL folder and file against the target of
 90% and the count of each cover point of ``tb_cluster``. Lines between
 ```ifndef SYNTHESIS`` and its ```endif`` are left out, because they hold
 assertions and their helpers, which are not built into the chip. A case
