@@ -559,10 +559,10 @@ machine), and a test then runs about as fast as in the simulator. Builds at
 minutes on the same machine and were stopped. These runs stay outside CI
 because, from random register state, most tests stop at the second clock
 edge on the core interface's check that the port is quiet in reset
-(``a_reset_quiet``). A node's reset is made by the power manager from the
-cluster's synchronized reset, and when both start low without a falling
-edge the node's flops take their reset only at the second edge, the first
-one that the check looks at.
+(``a_reset_quiet``), which reports a node's core port active while
+``rst_ni`` is low. The four-state simulator passes the same tests. Whether
+the check starts too early for a reset made inside the cluster or a port
+output depends on a register that is not reset has not been diagnosed.
 ``smoke_full_memory`` is marked ``+simulator_only`` and never runs in
 Verilator.
 
