@@ -49,10 +49,13 @@ $(LINT_TARGETS): lint/%:
 # Test selection. CI runs every list except the tests of dv/outside_ci.list
 # and the known failures. test-full runs every test in the simulator, the
 # known failures with KNOWN_TIMEOUT, and test-known the known failures alone.
+# TEST_TIMEOUT is wall-clock time, so it leaves room for a shared machine.
 KNOWN_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 900
 SIM_TESTS = SIM_RUN="$(SIM_RUN)" SIM_CACHE_OPTION="$(SIM_CACHE_OPTION)" \
-  python3 dv/run_tests.py --backend sim --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
-VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) $(if $(UNITS),--units $(UNITS))
+  python3 dv/run_tests.py --backend sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(UNITS),--units $(UNITS))
+VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+  $(if $(UNITS),--units $(UNITS))
 
 # A compiler cache lets the Verilator builds share the objects of the
 # Verilator runtime, which every bench compiles alike

@@ -515,28 +515,33 @@ start longest first, by the CPU times in ``dv/test_times.list``, which the
 runner writes with ``--record-times`` from a run of ``make test-full``. A
 test that is not in that file counts as long.
 
-Two top-level tests run only outside CI, in ``make test-full``, because
-together they would add about a fifth to the simulator's share of CI. Each
+Four top-level tests run only outside CI, in ``make test-full``, because
+together they would add about a third to the simulator's share of CI. Each
 is listed with its reason in ``dv/outside_ci.list``:
 
-=====================  ========================================================================
-test                   why it runs outside CI
-=====================  ========================================================================
-``smoke_full_memory``  ``smoke`` again on the product's full memory; its 262,144 state-region
-                       writes per home take about 160 CPU seconds, and every other test runs
-                       the same initialization on 1,024 writes per home
-``dma_coherence``      a random workload of about 100 CPU seconds; DMA beside the cores also
-                       runs in CI in ``random_mixed`` and the directed DMA cases ``dir_r1``,
-                       ``dir_r4`` and ``dir_d1``
-=====================  ========================================================================
+===========================  ==================================================================
+test                         why it runs outside CI
+===========================  ==================================================================
+``smoke_full_memory``        ``smoke`` again on the product's full memory; its 262,144
+                             state-region writes per home take about 160 CPU seconds, and every
+                             other test runs the same initialization on 1,024 writes per home
+``corner_upgrade_race``      a sweep over every node pair at the product size, about 150 CPU
+                             seconds; CI runs the same corner at the proof size
+                             (``corner_upgrade_race_formal``)
+``dma_coherence``            a random workload of about 100 CPU seconds; DMA beside the cores
+                             also runs in CI in ``random_mixed`` and the directed DMA cases
+                             ``dir_r1``, ``dir_r4`` and ``dir_d1``
+``corner_wb_cross_read``     a sweep at the product size, about 70 CPU seconds; CI runs the
+                             same corner at the proof size (``corner_wb_cross_read_formal``)
+===========================  ==================================================================
 
 The tests listed in ``dv/known_failures.list`` fail anyway, so CI leaves
 them out too. ``make test-known`` runs them alone, each for at most
 ``KNOWN_TIMEOUT`` seconds (600), reports each failure with its listed
 reason and fails when one of them passes, so that it comes off the list.
 ``make test-full`` runs them with the same limit. Every directed case of
-the design review, every corner test and the measurements ``c2c_latency``
-and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
+the design review, every corner case (two of them at the proof size only)
+and the measurements ``c2c_latency`` and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
 targets too, but they are known failures and run in ``make test-known``.
 
 ``make test-verilator`` runs the unit lists in Verilator in CI, with C++
@@ -547,7 +552,9 @@ the run. Every test starts from random register state
 seconds for a run, so where a unit's list has several sizes of one block,
 CI builds only the size with the most tests in Verilator. The other sizes
 are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
-``make test-verilator-all`` in Verilator.
+``make test-verilator-all`` in Verilator. The testbench's self-tests run in
+Verilator only outside CI too, because they hold no RTL that a random start
+could disturb.
 
 The cluster benches are built in Verilator only outside CI: ``make test-verilator-top`` runs the CI selection of the
 top-level list and the cluster harness list on them, and ``make

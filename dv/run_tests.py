@@ -268,10 +268,13 @@ def main():
         first_reason.setdefault(test["name"], (test, reason))
     left_out = list(first_reason.values())
     tests = [test for test in tests if test["name"] not in first_reason]
-    if not tests:
+    if not tests and not left_out:
         sys.exit("no tests found")
     for test, reason in left_out:
         print(f"{args.backend:9s} {test['name']:48s}   SKIPPED ({reason})")
+    if not tests:
+        print(f"0 passed, 0 failed, {len(left_out)} skipped")
+        return
     logs = os.path.join(args.build, args.backend)
     os.makedirs(logs, exist_ok=True)
 
