@@ -78,6 +78,19 @@ def read_times():
     return times
 
 
+RUNNING = set()
+
+
+def stop_all(signum, frame):
+    """Each test runs in a session of its own, so end them before leaving"""
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def run(command, log, timeout):
     """Run in a session of its own, so that a time-out ends the compilers or
     simulators it started as well. Returns the exit code (or "timeout"), the
@@ -95,10 +108,12 @@ def run(command, log, timeout):
             except ProcessLookupError:
                 pass
 
+        RUNNING.add(process.pid)
         timer = threading.Timer(timeout, stop)
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
+        RUNNING.discard(process.pid)
         process.returncode = os.waitstatus_to_exitcode(status)
     code = "timeout" if expired.is_set() else process.returncode
     return code, time.time() - start, usage.ru_utime + usage.ru_stime
@@ -224,6 +239,8 @@ def main():
     parser.add_argument("--record-times", metavar="FILE",
                         help="write the CPU seconds of every test run, for the long-first order")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     tests = [test for test in read_tests(args.units) if test["unit"] not in args.skip_units]
     if args.only:
