@@ -548,8 +548,8 @@ targets too, but they are known failures and run in ``make test-known``.
 at ``-O0``, because for these small benches the build costs far more than
 the run. Every test starts from random register state
 (``+verilator+rand+reset+2`` with the test's seed, and ``--x-assign`` and
-``--x-initial unique``). A build costs 25 to 40 CPU seconds against a few
-seconds for a run, so where a unit's list has several sizes of one block,
+``--x-initial unique``). A build costs about 30 CPU seconds against under
+two for a run, so where a unit's list has several sizes of one block,
 CI builds only the size with the most tests in Verilator. The other sizes
 are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
 ``make test-verilator-all`` in Verilator. The testbench's self-tests run in
