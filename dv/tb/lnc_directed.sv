@@ -18,6 +18,12 @@ package lnc_directed_pkg;
   class lnc_directed extends lnc_workloads;
     int unsigned next_fresh[2];
 
+    // Two write-backs from each node but the one under test
+    localparam int HeldFillers = 14;
+    localparam int HoldLoops = 20;
+    localparam int NoticeLoops = 4;
+    localparam int StreamLoads = 250;
+
     function new(lnc_cluster_env env);
       super.new(env);
       next_fresh[0] = 0;
@@ -39,6 +45,10 @@ package lnc_directed_pkg;
 
     function addr_t fresh(int home, int parity);
       return fresh_in(6, home, parity);
+    endfunction
+
+    function int unsigned loop_cycles();
+      return 3 * cfg.num_frames;
     endfunction
 
     function addr_t bulk(int home);
@@ -128,6 +138,75 @@ package lnc_directed_pkg;
       if (!condition) env.fail({"collision not reached: ", what});
     endfunction
 
+    // A home's AW and W channels held closed. Its block buffers cannot write
+    // memory, so once the four of them are taken every later block or notice
+    // for the home is left on the ring and comes round again.
+    function void hold_writes(int home);
+      env.memories[home].aw_ready = new(0, 32'hffff_ffff);
+      env.memories[home].w_ready = new(0, 32'hffff_ffff);
+    endfunction
+
+    function void release_writes(int home);
+      env.memories[home].aw_ready = new(100);
+      env.memories[home].w_ready = new(100);
+    endfunction
+
+    // Lines of a home held M by every node but one, two per node at most
+    task own_fillers(int home, int skip, int count, output addr_t lines[$], output int owners[$]);
+      int node;
+      lnc_core_op ops[$];
+      lines.delete();
+      owners.delete();
+      node = 0;
+      for (int i = 0; i < count; i++) begin
+        if (node == skip) node = (node + 1) % int'(nodes);
+        lines.push_back(bulk(home));
+        owners.push_back(node);
+        ops.push_back(make_op(OpStore, lines[i], 8, 64'h0f00_0000 + 64'(i)));
+        env.cores[node].push(ops[i]);
+        node = (node + 1) % int'(nodes);
+      end
+      wait_all(ops);
+    endtask
+
+    // Filler lines flushed one at a time until a block is seen leaving the
+    // held home, which happens only when the home has left it on the ring.
+    // The home and its memory port together take more blocks than the
+    // home's four buffers, so the count is found on the ring, not assumed.
+    task flush_fillers(int home, addr_t lines[$], int owners[$]);
+      stop_id_t home_stop;
+      bit circulating;
+      home_stop = home_stop_id(home);
+      circulating = 1'b0;
+      foreach (lines[i]) begin
+        lnc_core_op op;
+        longint busy;
+        op = make_op(OpFlush, lines[i]);
+        run_op(owners[i], op);
+        env.cycles(2 * loop_cycles());
+        busy = lnc_ring_stats::block_busy[home_stop];
+        env.cycles(loop_cycles());
+        if (lnc_ring_stats::block_busy[home_stop] != busy) begin
+          circulating = 1'b1;
+          break;
+        end
+      end
+      require(circulating, $sformatf("home %0d took every filler write-back while its writes were held", home));
+    endtask
+
+    function longint bad_response_total();
+      longint sum;
+      sum = 0;
+      for (int s = 0; s < NumStopIds; s++) sum += lnc_ring_stats::bad_responses[s];
+      return sum;
+    endfunction
+
+    // No probe may come back with neither or both response bits
+    function void check_answered(string test);
+      if (bad_response_total() != 0)
+        env.fail($sformatf("%s: %0d probes came back without exactly one answer", test, bad_response_total()));
+    endfunction
+
     // Several cores store to one line in rounds, the rest read it
     task contend(addr_t addr, int unsigned rounds, int unsigned writers, bit readers);
       lnc_core_op ops[$];
@@ -195,6 +274,32 @@ package lnc_directed_pkg;
       // Whether a fill comes back use-once depends on whether the home's
       // ordering nacked the write, which the ports do not show
       $display("dir_r2: %0d reads returned use-once (state I)", cover_fill_stale - stale);
+
+      // On a home-1 line that nodes 2 and 6 already share, home 1 acks node
+      // 0's ReadShared with S and leaves the line clean. Node 4's ReadUnique
+      // passes node 0 before it reaches home 1, so when it passes after node
+      // 0's insertion it reaches home 1 behind the read and is acked as well.
+      // Rule 7 then makes node 0's fill use-once.
+      stale = cover_fill_stale;
+      for (int offset = -8; offset <= 40; offset += 2) begin
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op read;
+        lnc_core_op write;
+        logic [63:0] value;
+        addr = fresh(1, offset % 4 == 0);
+        value = 64'h0201_0000 + 64'(offset + 8);
+        load(2, addr, op);
+        load(6, addr, op);
+        env.cycles(60);
+        read = make_op(OpLoad, addr);
+        write = make_op(OpStore, addr, 8, value);
+        pair(0, read, 4, write, offset);
+        env.cycles(300);
+        expect_value(0, addr, value, "dir_r2");
+      end
+      $display("dir_r2: %0d reads of shared home-1 lines returned use-once", cover_fill_stale - stale);
+      require(cover_fill_stale != stale, "no read of a shared home-1 line was passed by the write");
     endtask
 
     // R3: a clean keeps an S copy, so the next reader may not get E
@@ -678,6 +783,53 @@ package lnc_directed_pkg;
       if (home_nacks != 0 || lnc_ring_stats::total_nacks() != 0)
         env.fail("dir_d6: a home nacked a probe to a distinct line whose state was cached");
       require(lnc_ring_stats::total_issued() >= 64'(nodes) * 32, "fewer probes than misses");
+
+      // Slow memory keeps every node's eight misses open at home 0 at once.
+      // The home holds a tracker for every miss that can be outstanding, so
+      // 64 misses to distinct cached lines still draw no nack.
+      begin
+        addr_t home0_base;
+        lnc_core_op misses[$];
+        int unsigned open_most;
+        home0_base = env.plan.directed(7) + 40'h10_0000;
+        if (line_home(cfg, line_of(home0_base)) != 0 || line_home(cfg, line_of(home0_base + LineBytes)) != 0)
+          env.fail("dir_d6: the lines picked for home 0 belong to another home");
+        for (int n = 0; n < int'(nodes); n++) begin
+          for (int i = 0; i < int'(cfg.num_mshrs); i++)
+            env.cores[n].push(make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4) * LineBytes));
+        end
+        env.wait_quiet("dir_d6 warm-up of home 0", 200000);
+        env.set_memory(200, 0, 100);
+        env.clear_counters();
+        lnc_ring_stats::clear();
+        lnc_ring_stats::measuring = 1'b1;
+        for (int n = 0; n < int'(nodes); n++) begin
+          for (int i = 0; i < int'(cfg.num_mshrs); i++) begin
+            misses.push_back(make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4 + 1) * LineBytes));
+            env.cores[n].push(misses[misses.size()-1]);
+          end
+        end
+        wait_all(misses);
+        lnc_ring_stats::measuring = 1'b0;
+        env.freeze_counters();
+        read_home_nacks(home_nacks);
+        env.write_reg(lnc_reg_map::CounterControl, 32'h1);
+        env.set_memory(20, 0, 100);
+        // Most misses open at the core ports at one time
+        open_most = 0;
+        foreach (misses[i]) begin
+          int unsigned open;
+          open = 0;
+          foreach (misses[j])
+            if (misses[j].accepted <= misses[i].accepted && misses[j].finished > misses[i].accepted) open++;
+          if (open > open_most) open_most = open;
+        end
+        $display("dir_d6: home 0 with 200-cycle memory: %0d misses open at once, HOME_NACKS %0d, nacks on the ring %0d",
+                 open_most, home_nacks, lnc_ring_stats::total_nacks());
+        if (home_nacks != 0 || lnc_ring_stats::total_nacks() != 0)
+          env.fail("dir_d6: home 0 nacked a miss to a distinct cached line with every node's misses open");
+        require(open_most > 16, "no more than 16 misses were open at home 0 at once");
+      end
     endtask
 
     // M1: an EvictNotice comes round as the owner's window ends
@@ -695,6 +847,46 @@ package lnc_directed_pkg;
         probe = make_op(offset % 3 == 0 ? OpLoad : OpStore, addr, 8, 64'h0e10_0000 + 64'(offset + 6));
         pair(5, flush, 2, probe, offset);
       end
+
+      // Home 0's writes held, so node 5's notice comes round a few times
+      // before the home takes it. Three probers sent 0 to 23 cycles after
+      // the flush land in different frames, so that in some trials a probe
+      // commits at node 5 in the cycle the notice returns.
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int offset = 0; offset < int'(loop_cycles()); offset++) begin
+        addr_t addr;
+        addr_t fillers[$];
+        int owners[$];
+        lnc_core_op op;
+        lnc_core_op flush;
+        lnc_core_op probes[$];
+        addr = fresh(0, offset & 1);
+        load(5, addr, op);
+        run_op(5, make_op(OpEvict, addr));
+        own_fillers(0, 5, HeldFillers, fillers, owners);
+        hold_writes(0);
+        flush_fillers(0, fillers, owners);
+        env.cycles(2 * loop_cycles());
+        flush = make_op(OpFlush, addr);
+        env.cores[5].push(flush);
+        env.cycles(offset);
+        probes.push_back(make_op(offset % 3 == 0 ? OpStore : OpLoad, addr, 8, 64'h0e11_0000 + 64'(offset)));
+        probes.push_back(make_op(OpLoad, addr));
+        probes.push_back(make_op(OpLoad, addr));
+        env.cores[2].push(probes[0]);
+        env.cores[0].push(probes[1]);
+        env.cores[6].push(probes[2]);
+        env.cycles(NoticeLoops * loop_cycles());
+        release_writes(0);
+        while (!flush.done) env.cycles(1);
+        note(flush);
+        wait_all(probes);
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      $display("model_notice: %0d notices from node 5, most reissues %0d", lnc_ring_stats::notices[5],
+               lnc_ring_stats::most_reissues_total);
+      check_answered("model_notice_returns_at_window_end");
     endtask
 
     // M2: the owner misses again on a line its write-back still carries
@@ -719,6 +911,47 @@ package lnc_directed_pkg;
         while (!evict.done || !again.done) env.cycles(1);
         if (again.result != value) env.fail($sformatf("dir_m2: core3 read back %0h, expected %0h", again.result, value));
       end
+
+      // Home's writes held, so node 3's WriteBack is still going round when
+      // its core reads the line again. Rule 10 keeps the read in the MSHR
+      // until the home has taken the block and the window has closed.
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int trial = 0; trial < 8; trial++) begin
+        int home;
+        addr_t addr;
+        addr_t fillers[$];
+        int owners[$];
+        lnc_core_op evict;
+        lnc_core_op again;
+        logic [63:0] value;
+        longint released;
+        home = trial % 2;
+        addr = fresh(home, (trial / 2) % 2);
+        value = 64'h0e21_0000 + 64'(trial);
+        store(3, addr, value);
+        own_fillers(home, 3, HeldFillers, fillers, owners);
+        hold_writes(home);
+        flush_fillers(home, fillers, owners);
+        env.cycles(2 * loop_cycles());
+        evict = make_op(OpFlush, addr);
+        again = make_op(OpLoad, addr);
+        env.cores[3].push(evict);
+        env.cores[3].push(again);
+        env.cycles(HoldLoops * loop_cycles());
+        released = env.cores[3].cycle;
+        release_writes(home);
+        while (!evict.done || !again.done) env.cycles(1);
+        note(evict);
+        note(again);
+        if (again.result != value)
+          env.fail($sformatf("dir_m2: core3 read back %0h after a held write-back, expected %0h", again.result, value));
+        // The read can only be served once home takes the block, so an
+        // earlier finish means the WriteBack never went round
+        require(again.finished > released, $sformatf("home %0d took node 3's WriteBack while its writes were held", home));
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      check_answered("model_request_inside_own_window");
     endtask
 
     // M3: an escalated request against plain reads one frame ahead
@@ -756,6 +989,29 @@ package lnc_directed_pkg;
         env.cycles(100);
         expect_value(6, addr, value, "model_upgrade_after_acked_flush");
       end
+
+      // On a home-1 line node 1's flush is acked at home 1 before it passes
+      // node 4, so a pending Upgrade of node 4 cannot nack it (rule 6) and
+      // node 4 drops its copy. The Upgrade then reaches home 1 less than a
+      // loop after the ack, inside the home's window (rule 11).
+      for (int offset = -12; offset <= 12; offset++) begin
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op flush;
+        lnc_core_op upgrade;
+        logic [63:0] value;
+        addr = fresh(1, offset & 1);
+        value = 64'h0e41_0000 + 64'(offset + 12);
+        load(1, addr, op);
+        load(4, addr, op);
+        env.cycles(60);
+        flush = make_op(OpFlush, addr);
+        upgrade = make_op(OpStore, addr, 8, value);
+        pair(1, flush, 4, upgrade, offset);
+        env.cycles(100);
+        expect_value(6, addr, value, "model_upgrade_after_acked_flush");
+      end
+      $display("model_upgrade: %0d Upgrades answered with data", cover_upgrade_with_data);
     endtask
 
     // A1: a release crosses the recall that an owner reply waits for
@@ -776,7 +1032,11 @@ package lnc_directed_pkg;
 
     // A2: a core store enters the L2 while the owner reply is on its way
     task dir_a2_core_store_during_owner_reply();
-      for (int offset = -10; offset <= 20; offset++) begin
+      // Node 6's ReadUnique needs its request path and six stages to reach
+      // node 1, while node 1's store reaches its L2 within a few cycles. The
+      // store is therefore sent up to 40 cycles after the ReadUnique, so
+      // that some offsets put it between node 1's decision and its command.
+      for (int offset = -40; offset <= 20; offset++) begin
         addr_t addr;
         lnc_core_op store_op;
         lnc_core_op steal;
@@ -784,11 +1044,12 @@ package lnc_directed_pkg;
         store(1, addr, 64'h0a20_0000);
         run_op(1, make_op(OpEvict, addr));
         env.cycles(40);
-        store_op = make_op(OpStore, addr, 8, 64'h0a21_0000 + 64'(offset + 10));
-        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a22_0000 + 64'(offset + 10));
+        store_op = make_op(OpStore, addr, 8, 64'h0a21_0000 + 64'(offset + 40));
+        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a22_0000 + 64'(offset + 40));
         pair(1, store_op, 6, steal, offset);
         env.cycles(100);
-        expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 10), "dir_a2");
+        expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 40), "dir_a2");
+        expect_value(3, addr + 40'd8, 64'h0a22_0000 + 64'(offset + 40), "dir_a2");
       end
     endtask
 
@@ -812,6 +1073,31 @@ package lnc_directed_pkg;
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr, 64'h0a31_0000 + 64'(offset), "dir_a3");
+      end
+
+      // Node 3's fill reaches its L2 about one loop and a memory read after
+      // its store, and its core takes it only once the recall of B is
+      // answered. A 200-cycle recall stall and node 6's write sent 20 to 140
+      // cycles later put node 6's probe inside that interval.
+      for (int offset = 20; offset <= 140; offset += 4) begin
+        addr_t shared_line;
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op mine;
+        lnc_core_op theirs;
+        shared_line = fresh(0, 0);
+        addr = fresh(0, 1);
+        load(3, shared_line, op);
+        slow_recalls(3, 200);
+        env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a33_0000));
+        env.cycles(30);
+        mine = make_op(OpStore, addr, 8, 64'h0a34_0000 + 64'(offset));
+        theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a35_0000 + 64'(offset));
+        pair(3, mine, 6, theirs, offset);
+        fast_recalls(3);
+        env.cycles(100);
+        expect_value(7, addr, 64'h0a34_0000 + 64'(offset), "dir_a3");
+        expect_value(7, addr + 40'd8, 64'h0a35_0000 + 64'(offset), "dir_a3");
       end
     endtask
 
@@ -857,6 +1143,60 @@ package lnc_directed_pkg;
         end
       join
       env.set_retry_limit(cfg.retry_limit_reset);
+
+      // Home 0's replies in every block slot that passes node 0: 2-cycle
+      // memory and seven nodes keeping eight home-0 reads in flight each.
+      // Node 0's owner replies then leave only through the block grant. The
+      // fill timeout is cut to twice the grant's bound, and the stream runs
+      // well past it after the owned lines are read.
+      begin
+        addr_t owned[$];
+        lnc_core_op stream_ops[$];
+        lnc_core_op steals[$];
+        int unsigned timeout;
+        longint stream_end;
+        longint steals_start;
+        stop_id_t home0;
+        home0 = home_stop_id(0);
+        timeout = 2 * env.write_back_bound();
+        for (int i = 0; i < 8; i++) begin
+          owned.push_back(fresh(0, i % 2));
+          store(0, owned[i], 64'h0a51_0000 + 64'(i));
+        end
+        env.set_memory(2, 0, 100);
+        env.write_reg(lnc_reg_map::FillTimeout, 32'(timeout));
+        lnc_ring_stats::clear();
+        lnc_ring_stats::measuring = 1'b1;
+        for (int i = 0; i < StreamLoads; i++) begin
+          for (int n = 1; n < int'(nodes); n++) begin
+            stream_ops.push_back(make_op(OpLoad, bulk(0)));
+            env.cores[n].push(stream_ops[stream_ops.size()-1]);
+          end
+        end
+        env.cycles(4 * loop_cycles());
+        steals_start = env.cores[0].cycle;
+        foreach (owned[i]) begin
+          steals.push_back(make_op(i % 2 ? OpStore : OpLoad, owned[i], 8, 64'h0a52_0000 + 64'(i)));
+          env.cores[4 + i % 4].push(steals[i]);
+        end
+        wait_all(steals);
+        wait_all(stream_ops);
+        stream_end = env.cores[0].cycle;
+        lnc_ring_stats::measuring = 1'b0;
+        env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
+        env.set_memory(20, 0, 100);
+        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, stream ran %0d cycles past the owned reads",
+                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], stream_end - steals_start);
+        foreach (steals[i]) begin
+          if (steals[i].error)
+            env.fail($sformatf("dir_a5: core%0d's access to 0x%010h owned by node 0 ended in Error", 4 + i % 4, owned[i]));
+          else if (i % 2 == 0 && steals[i].result != 64'h0a51_0000 + 64'(i))
+            env.fail($sformatf("dir_a5: core%0d read %0h at 0x%010h, expected node 0's %0h", 4 + i % 4,
+                               steals[i].result, owned[i], 64'h0a51_0000 + 64'(i)));
+        end
+        require(stream_end - steals_start > 64'(timeout) + 64'(loop_cycles()),
+                "home 0's stream ended before a held reply could time out");
+      end
     endtask
 
     virtual task run_named(string name, int unsigned size, output bit found);

@@ -458,6 +458,44 @@ package lnc_system_tests_pkg;
       env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
       wait_power(4, 1'b0, 3000);
       foreach (lines[i]) expect_value(4, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
+
+      // Home 0's writes held while node 4 drains, so its write-backs come
+      // round again and the readers probe the lines between two passes
+      begin
+        addr_t held[$];
+        addr_t fillers[$];
+        int owners[$];
+        lnc_core_op reads[$];
+        lnc_ring_stats::clear();
+        lnc_ring_stats::measuring = 1'b1;
+        for (int i = 0; i < 8; i++) begin
+          held.push_back(fresh(0, i % 2));
+          store(4, held[i], 64'h0e51_0000 + 64'(i));
+        end
+        own_fillers(0, 4, HeldFillers, fillers, owners);
+        hold_writes(0);
+        flush_fillers(0, fillers, owners);
+        env.cycles(2 * loop_cycles());
+        env.write_reg(lnc_reg_map::PowerRequest, 32'h10);
+        env.cycles(loop_cycles());
+        foreach (held[i]) begin
+          reads.push_back(make_op(OpLoad, held[i]));
+          env.cores[5 + i % 3].push(reads[i]);
+        end
+        env.cycles(NoticeLoops * loop_cycles());
+        release_writes(0);
+        wait_power(4, 1'b1, 3000);
+        wait_all(reads);
+        foreach (held[i])
+          if (reads[i].result != 64'h0e51_0000 + 64'(i))
+            env.fail($sformatf("model_drain_with_circulating_writeback: core%0d read %0h at 0x%010h, expected %0h",
+                               5 + i % 3, reads[i].result, held[i], 64'h0e51_0000 + 64'(i)));
+        lnc_ring_stats::measuring = 1'b0;
+        check_answered("model_drain_with_circulating_writeback");
+        env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
+        wait_power(4, 1'b0, 3000);
+        foreach (held[i]) expect_value(4, held[i], 64'h0e51_0000 + 64'(i), "model_drain_with_circulating_writeback");
+      end
     endtask
 
     virtual task run_named(string name, int unsigned size, output bit found);
