@@ -284,7 +284,10 @@ these for comparison, because they see each slot at one place only.
 Cache-to-cache latency runs from the request handshake to the first cycle
 in which the fill is valid.
 
-``tts_lock`` reads ``NODE_MAX_REISSUES`` of every node as a whole word.
+``tts_lock`` first reads ``CONFIG`` as it comes out of reset and fails if
+the reissue bound at that retry limit, ``L + (N - 1) + 3``, is above the
+target of 16. At the end it reads ``NODE_MAX_REISSUES`` of every node as a
+whole word.
 The word must not exceed 16, its reserved bits 31:5 must read zero, and it
 must equal the largest count the ring monitor saw at that node. The
 interface specification gives the field as bits 4:0 but no rule for a
@@ -324,8 +327,12 @@ before nodes 0 to 3.
      - both sharers' next loads miss and return the new value
    * - ``dir_r2_read_fill_passed_by_write``
      - node 0 reads a fresh home-0 line and node 4 writes it 0 to 26 cycles
-       later
-     - node 0 reads the written value; use-once fills are counted
+       later; then the same on home-1 lines that nodes 2 and 6 share, with
+       the write sent -8 to 40 cycles after the read, so that home 1 acks
+       the read with S and node 4's ReadUnique passes node 0 before it
+       reaches home 1
+     - node 0 reads the written value; at least one home-1 read returns
+       use-once
    * - ``dir_r3_clean_keeps_shared``
      - an M owner cleans, another node reads and writes, three node pairs
      - the cleaner reads the other node's value
@@ -391,48 +398,64 @@ before nodes 0 to 3.
      - an escalated probe was sent; reissue bound
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
-       same entries, 32 per node at once
-     - ``HOME_NACKS`` and the ring's nacks are zero
+       same entries, 32 per node at once; then 64 warmed home-0 lines read
+       by all eight nodes at once with 200-cycle memory
+     - ``HOME_NACKS`` and the ring's nacks are zero; more than 16 misses
+       were open at once
    * - ``model_notice_returns_at_window_end``
      - an E owner flushes while node 2 reads or writes, offsets -6 to 12 in
-       single cycles, beside a home-0 read stream
-     - no probe returns without an answer (``BAD_RESPONSE``)
+       single cycles, beside a home-0 read stream; then with home 0's write
+       channel held until a block comes round, node 5 flushes its E line
+       and nodes 2, 0 and 6 probe it 0 to 23 cycles later, for four loops
+     - no probe returns without an answer (``BAD_RESPONSE`` and the ring
+       monitor)
    * - ``model_request_inside_own_window``
      - node 3 writes a line, flushes it or evicts it from its L2 set, and
-       reads it at once
-     - node 3 reads its own value
+       reads it at once; then the same flush and read with the home's write
+       channel held for 20 loops, so that the WriteBack comes round
+     - node 3 reads its own value, after the write channel reopens; no
+       probe returns without an answer
    * - ``model_record_outlives_reissue``
      - retry limit 1, four nodes write one line while four read it, 16
        rounds
      - an escalated probe was sent; reissue bound
    * - ``model_upgrade_after_acked_flush``
      - nodes 1 and 4 hold a line S, node 1 flushes it and node 4 writes it,
-       offsets -12 to 12 in single cycles
+       offsets -12 to 12 in single cycles, on home-0 lines and then on
+       home-1 lines, where the flush is acked before it passes node 4
      - node 4's value survives; no Upgrade granted without a copy
    * - ``model_drain_with_circulating_writeback``
      - node 4 writes 16 lines and is powered down at once, beside a read
-       stream; others read the lines, node 4 wakes and reads them
-     - every read returns node 4's values
+       stream; others read the lines, node 4 wakes and reads them; then 8
+       home-0 lines with home 0's write channel held for four loops of the
+       drain, so that the WriteBacks come round
+     - every read returns node 4's values; no probe returns without an
+       answer
    * - ``dir_a1_release_during_recall``
      - node 2 holds a line M in its L1 and writes it back while node 5
        writes the line, offsets -8 to 16
      - node 2's value survives
    * - ``dir_a2_core_store_during_owner_reply``
      - node 1's L2 holds a line M without its L1; node 1 stores while node
-       6 writes another word, offsets -10 to 20
-     - node 1's value survives
+       6 writes another word, offsets -40 to 20
+     - both values survive
    * - ``dir_a3_fill_held_behind_recall``
      - node 3 holds line B S and answers recalls slowly, node 0 writes B,
        node 3 writes fresh line A while node 6 writes A, offsets 0 to 40
-     - node 3's value of A survives; no two M holders
+       with a 120-cycle recall stall and 20 to 140 with a 200-cycle stall
+     - both values of A survive; no two M holders
    * - ``dir_a4_forced_invalidations_recall_blocked``
      - node 3 holds 48 home-0 lines S and holds its recall channel for
        1,500 cycles at a time; nodes 5 to 7 write all of them
      - node 3 reads every new value
    * - ``dir_a5_owner_reply_behind_home_stream``
      - retry limit 1, node 0 holds a line M while nodes 1 to 3 stream home-0
-       reads and all eight nodes write the line, 8 rounds
-     - reissue bound, no fill timeout
+       reads and all eight nodes write the line, 8 rounds; then node 0 holds
+       8 lines M, nodes 1 to 7 keep eight home-0 reads each in flight with
+       2-cycle memory, nodes 4 to 7 read and write node 0's lines, and
+       ``FILL_TIMEOUT`` is twice the block grant's bound
+     - reissue bound, no fill timeout, node 0's values read; the stream
+       outlasts the fill timeout after the owned lines are requested
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and

@@ -21,7 +21,8 @@ package lnc_directed_pkg;
     // Two write-backs from each node but the one under test
     localparam int HeldFillers = 14;
     localparam int HoldLoops = 20;
-    localparam int NoticeLoops = 4;
+    localparam int NoticeLoops = 6;
+    localparam int DrainLoops = 4;
     localparam int StreamLoads = 250;
 
     function new(lnc_cluster_env env);
@@ -834,6 +835,7 @@ package lnc_directed_pkg;
 
     // M1: an EvictNotice comes round as the owner's window ends
     task model_notice_returns_at_window_end();
+      int probers[6] = '{2, 0, 6, 1, 3, 7};
       for (int offset = -6; offset <= 12; offset++) begin
         addr_t addr;
         lnc_core_op op;
@@ -849,9 +851,10 @@ package lnc_directed_pkg;
       end
 
       // Home 0's writes held, so node 5's notice comes round a few times
-      // before the home takes it. Three probers sent 0 to 23 cycles after
-      // the flush land in different frames, so that in some trials a probe
-      // commits at node 5 in the cycle the notice returns.
+      // before the home takes it. Six probers sent 0 to 23 cycles after
+      // the flush land in different frames, and move back a frame or more
+      // at each reissue, so that in some trials a probe commits at node 5
+      // in the cycle the notice returns.
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
       for (int offset = 0; offset < int'(loop_cycles()); offset++) begin
@@ -871,12 +874,12 @@ package lnc_directed_pkg;
         flush = make_op(OpFlush, addr);
         env.cores[5].push(flush);
         env.cycles(offset);
-        probes.push_back(make_op(offset % 3 == 0 ? OpStore : OpLoad, addr, 8, 64'h0e11_0000 + 64'(offset)));
-        probes.push_back(make_op(OpLoad, addr));
-        probes.push_back(make_op(OpLoad, addr));
-        env.cores[2].push(probes[0]);
-        env.cores[0].push(probes[1]);
-        env.cores[6].push(probes[2]);
+        foreach (probers[p]) begin
+          if (p == 0) probes.push_back(make_op(offset % 3 == 0 ? OpStore : OpLoad, addr, 8, 64'h0e11_0000 + 64'(offset)));
+          else probes.push_back(make_op(OpLoad, addr));
+          env.cores[probers[p]].push(probes[p]);
+          env.cycles(1);
+        end
         env.cycles(NoticeLoops * loop_cycles());
         release_writes(0);
         while (!flush.done) env.cycles(1);

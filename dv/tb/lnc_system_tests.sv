@@ -482,7 +482,7 @@ package lnc_system_tests_pkg;
           reads.push_back(make_op(OpLoad, held[i]));
           env.cores[5 + i % 3].push(reads[i]);
         end
-        env.cycles(NoticeLoops * loop_cycles());
+        env.cycles(DrainLoops * loop_cycles());
         release_writes(0);
         wait_power(4, 1'b1, 3000);
         wait_all(reads);
