@@ -495,7 +495,8 @@ protocol model cover them.
    * - R2
      - ``dir_r2_read_fill_passed_by_write``
      - a passing invalidating probe never marks a ``ReadShared`` MSHR stale
-     - does not fail
+     - fails in the home-1 trials, core 0 reads its old S copy after node
+       4's store (on the design all 25 of those reads returned use-once)
    * - R3
      - ``dir_r3_clean_keeps_shared``
      - the home ignores ``keep_shared`` and leaves ``cached`` clear
@@ -566,7 +567,8 @@ protocol model cover them.
    * - M2
      - ``model_request_inside_own_window``
      - the snoop unit reports no MSHR inside a window
-     - does not fail
+     - fails in the trials with the home's write channel held, where the
+       error interrupt is raised
    * - M3
      - ``model_record_outlives_reissue``
      - the home's escalation records live two loops
@@ -574,7 +576,7 @@ protocol model cover them.
    * - M4
      - ``model_upgrade_after_acked_flush``
      - an acked ``FlushLine`` opens no window at the home
-     - does not fail
+     - fails in the home-1 trials, where the error interrupt is raised
    * - M5
      - ``model_drain_with_circulating_writeback``
      - a window restarts when its message is inserted but not when the
