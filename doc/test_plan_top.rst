@@ -427,8 +427,9 @@ before nodes 0 to 3.
    * - ``model_drain_with_circulating_writeback``
      - node 4 writes 16 lines and is powered down at once, beside a read
        stream; others read the lines, node 4 wakes and reads them; then 8
-       home-0 lines with home 0's write channel held for four loops of the
-       drain, so that the WriteBacks come round
+       home-0 lines with home 0's write channel held through the drain, so
+       that the WriteBacks come round, and two waves of reads two loops
+       apart
      - every read returns node 4's values; no probe returns without an
        answer
    * - ``dir_a1_release_during_recall``
@@ -451,8 +452,8 @@ before nodes 0 to 3.
    * - ``dir_a5_owner_reply_behind_home_stream``
      - retry limit 1, node 0 holds a line M while nodes 1 to 3 stream home-0
        reads and all eight nodes write the line, 8 rounds; then node 0 holds
-       8 lines M, nodes 1 to 7 keep eight home-0 reads each in flight with
-       2-cycle memory, nodes 4 to 7 read and write node 0's lines, and
+       8 lines M, nodes 1 to 7 keep eight reads of both homes each in flight
+       with 2-cycle memory, nodes 4 to 7 read and write node 0's lines, and
        ``FILL_TIMEOUT`` is twice the block grant's bound
      - reissue bound, no fill timeout, node 0's values read; the stream
        outlasts the fill timeout after the owned lines are requested

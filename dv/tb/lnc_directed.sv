@@ -22,7 +22,7 @@ package lnc_directed_pkg;
     localparam int HeldFillers = 14;
     localparam int HoldLoops = 20;
     localparam int NoticeLoops = 6;
-    localparam int DrainLoops = 4;
+    localparam int DrainLoops = 3;
     localparam int StreamLoads = 250;
 
     function new(lnc_cluster_env env);
@@ -792,9 +792,10 @@ package lnc_directed_pkg;
         addr_t home0_base;
         lnc_core_op misses[$];
         int unsigned open_most;
-        home0_base = env.plan.directed(7) + 40'h10_0000;
-        if (line_home(cfg, line_of(home0_base)) != 0 || line_home(cfg, line_of(home0_base + LineBytes)) != 0)
-          env.fail("dir_d6: the lines picked for home 0 belong to another home");
+        home0_base = env.plan.directed(5);
+        if (line_home(cfg, line_of(home0_base)) != 0 || line_home(cfg, line_of(home0_base + LineBytes)) != 0 ||
+            !in_memory(cfg, home0_base + 40'h4000) || in_state_region(cfg, home0_base + 40'h4000))
+          env.fail("dir_d6: the lines picked for home 0 are not plain home-0 memory");
         for (int n = 0; n < int'(nodes); n++) begin
           for (int i = 0; i < int'(cfg.num_mshrs); i++)
             env.cores[n].push(make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4) * LineBytes));
@@ -1147,9 +1148,11 @@ package lnc_directed_pkg;
       join
       env.set_retry_limit(cfg.retry_limit_reset);
 
-      // Home 0's replies in every block slot that passes node 0: 2-cycle
-      // memory and seven nodes keeping eight home-0 reads in flight each.
-      // Node 0's owner replies then leave only through the block grant. The
+      // Replies in every block slot that passes node 0: 2-cycle memory and
+      // seven nodes keeping eight reads of both homes in flight each. Home
+      // 1's replies to nodes 1 to 3 pass home 0 and node 0, and home 0
+      // fills what they leave. Node 0's owner replies then leave only
+      // through the block grant. The
       // fill timeout is cut to twice the grant's bound, and the stream runs
       // well past it after the owned lines are read.
       begin
@@ -1172,7 +1175,7 @@ package lnc_directed_pkg;
         lnc_ring_stats::measuring = 1'b1;
         for (int i = 0; i < StreamLoads; i++) begin
           for (int n = 1; n < int'(nodes); n++) begin
-            stream_ops.push_back(make_op(OpLoad, bulk(0)));
+            stream_ops.push_back(make_op(OpLoad, bulk(i % 2)));
             env.cores[n].push(stream_ops[stream_ops.size()-1]);
           end
         end

@@ -482,14 +482,21 @@ package lnc_system_tests_pkg;
           reads.push_back(make_op(OpLoad, held[i]));
           env.cores[5 + i % 3].push(reads[i]);
         end
+        // A second wave once the first reads and the drain's write-backs
+        // have left node 4, while their blocks still go round
+        env.cycles(2 * loop_cycles());
+        foreach (held[i]) begin
+          reads.push_back(make_op(OpLoad, held[i]));
+          env.cores[1 + i % 3].push(reads[held.size() + i]);
+        end
         env.cycles(DrainLoops * loop_cycles());
         release_writes(0);
         wait_power(4, 1'b1, 3000);
         wait_all(reads);
-        foreach (held[i])
-          if (reads[i].result != 64'h0e51_0000 + 64'(i))
-            env.fail($sformatf("model_drain_with_circulating_writeback: core%0d read %0h at 0x%010h, expected %0h",
-                               5 + i % 3, reads[i].result, held[i], 64'h0e51_0000 + 64'(i)));
+        foreach (reads[i])
+          if (reads[i].result != 64'h0e51_0000 + 64'(i % held.size()))
+            env.fail($sformatf("model_drain_with_circulating_writeback: read %0d of 0x%010h returned %0h, expected %0h", i,
+                               held[i % held.size()], reads[i].result, 64'h0e51_0000 + 64'(i % held.size())));
         lnc_ring_stats::measuring = 1'b0;
         check_answered("model_drain_with_circulating_writeback");
         env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
