@@ -560,11 +560,13 @@ protocol model cover them.
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
-     - does not fail
+     - fails, with 64 misses open at once home 0 nacks 204 probes (none on
+       the design)
    * - M1
      - ``model_notice_returns_at_window_end``
      - a node's transfer window lasts one loop
-     - does not fail
+     - does not fail, also with home 0's write channel held so that the
+       notice comes round about five times per trial
    * - M2
      - ``model_request_inside_own_window``
      - the snoop unit reports no MSHR inside a window
@@ -582,19 +584,22 @@ protocol model cover them.
      - ``model_drain_with_circulating_writeback``
      - a window restarts when its message is inserted but not when the
        message passes the node again
-     - does not fail
+     - fails in the drain with home 0's write channel held, where the error
+       interrupt is raised
    * - M6
      - ``tts_lock``
      - the retry limit resets to 8
-     - does not fail
+     - fails, ``CONFIG`` reads a retry limit of 8 after reset, which allows
+       18 reissues with eight nodes
    * - A2
      - ``dir_a2_core_store_during_owner_reply``
      - the L2 sees no snoop lock
-     - does not fail
+     - does not fail, also with offsets down to -40
    * - A3
      - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
-     - does not fail
+     - does not fail, also with the 200-cycle recall stall and offsets 20
+       to 140
    * - A4
      - ``dir_a4_forced_invalidations_recall_blocked``
      - a mark that finds no free recall entry sets no bit for the scan
