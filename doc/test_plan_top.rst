@@ -452,8 +452,9 @@ before nodes 0 to 3.
    * - ``dir_a5_owner_reply_behind_home_stream``
      - retry limit 1, node 0 holds a line M while nodes 1 to 3 stream home-0
        reads and all eight nodes write the line, 8 rounds; then node 0 holds
-       8 lines M, nodes 1 to 7 keep eight reads of both homes each in flight
-       with 2-cycle memory, nodes 4 to 7 read and write node 0's lines, and
+       8 lines M, with 2-cycle memory nodes 1 to 3 keep eight home-0 reads
+       each in flight and nodes 4 to 7 write and flush home-1 lines, nodes
+       4 to 7 read and write node 0's lines, and
        ``FILL_TIMEOUT`` is twice the block grant's bound
      - reissue bound, no fill timeout, node 0's values read; the stream
        outlasts the fill timeout after the owned lines are requested
@@ -608,7 +609,8 @@ protocol model cover them.
    * - A5
      - ``dir_a5_owner_reply_behind_home_stream``
      - a node never asks for the block grant
-     - does not fail
+     - does not fail, also with 2,168 of 2,208 block slots busy on the link
+       into node 0 while the stream ran 6,500 cycles past the owned reads
 
 Three rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the
@@ -620,42 +622,55 @@ several lines, and a single line that only refuses the release would still
 apply its tag and data writes. The A6 fix changed the throughput budget
 and the test's report, not the RTL.
 
-Twelve covering tests did not fail with their fix removed, and two more
-failed only by a design assertion that restates the fix. Every one of them
-passes on the unchanged design.
+The first run of the table left twelve covering tests that did not fail
+with their fix removed, because their stimulus never reached the collision
+of the row. We reworked ten of them from the failing case in the design
+review, keeping every earlier check, and ran each reworked test on the
+design and on its row's copy with ``make fix-removals`` restricted to the
+row. The outcome column gives those runs. Every reworked test passes on the
+unchanged design.
 
-- ``dir_r2_read_fill_passed_by_write`` returned no use-once fill, on the
-  copy as on the design. All 14 fills were E or M, so node 4's write never
-  passed node 0 between the insertion of node 0's read and its fill at the
-  offsets swept.
-- ``dir_r11_block_slots_from_home0`` measured 79.17% block-slot occupancy
-  leaving home 0 against 79.33% on the design, still the busiest link. The
-  test reads home-0 lines only, so where home 1 sits does not matter to it.
-- ``dir_d6_home_nacks_only_by_rule`` saw 256 probes and no nack at a home
-  or on the ring. Memory had at most six reads outstanding per home, so 16
-  trackers never ran out.
-- ``model_notice_returns_at_window_end``,
-  ``model_request_inside_own_window``, ``model_upgrade_after_acked_flush``,
-  ``model_drain_with_circulating_writeback``,
-  ``dir_a2_core_store_during_owner_reply``,
-  ``dir_a3_fill_held_behind_recall`` and
-  ``dir_a5_owner_reply_behind_home_stream`` ended with the same counts as
-  on the design (fills, loads, stores and the most reissues of one
-  request), which suggests that the collision of their row never arose.
-  The M1, M2 and M5 tests neither fill home 0's block buffers nor hold its
-  write channel, so an ownership message is probably taken on its first
-  pass and never comes round at the end of a window. In the M4 test node
-  4's ``Upgrade`` was answered with data at all 25 offsets, so node 4 had
-  lost its copy before the ``Upgrade`` reached home 0. The A2, A3 and A5
-  tests give no sign that a core store met an owner reply between decision
-  and command, that a probe reached node 3 between the L2 taking its fill
-  and the core taking it, or that an owner reply waited a loop for a block
-  slot.
-- ``model_record_outlives_reissue`` sent 91 escalated probes against 101
-  on the design, with at most one reissue, and checks only the reissue
-  bound.
-- ``tts_lock`` saw at most 10 to 13 reissues per node against 8 or 9 on
-  the design, inside the bound of 16.
+Three means reach most of the collisions. Holding a home's AW and W
+channels keeps its block buffers full, and the tests flush M lines of other
+nodes one at a time until the ring monitor sees a block on the link leaving
+the home, which only a block the home has left behind can be. The owner's
+WriteBack or notice then comes round again (M1, M2, M5). A hold of a few
+loops keeps the nacks of waiting probers inside the reissue bound. Home-1
+lines put home 1 between nodes 0 to 3 and nodes 4 to 7, so a probe from a
+node of the first half is acked before it passes the second half (M4), and
+a ``ReadUnique`` from node 4 passes node 0 before it reaches the home (R2).
+Slow memory keeps all 64 misses of the cluster open at one home (D6).
+
+- ``model_notice_returns_at_window_end`` still does not fail. Node 5's
+  notice came round about five times in each of 24 trials while six
+  probers, sent 0 to 23 cycles after the flush, were nacked, and no probe
+  came back unanswered on the copy either. A probe has to commit at node 5
+  in the very cycle the notice returns, and the ports show neither whether
+  one did nor whether the snoop unit samples its window in that cycle.
+- ``dir_a2_core_store_during_owner_reply`` and
+  ``dir_a3_fill_held_behind_recall`` still do not fail with the wider
+  sweeps. Their windows lie inside the node and last a few cycles, so the
+  ports give no sign of whether a sweep reached them.
+- ``dir_a5_owner_reply_behind_home_stream`` still does not fail. Home 0's
+  replies and the write-backs of nodes 4 to 7 left 40 free block slots on
+  the link into node 0 in 6,500 cycles, about one every 165 cycles, and
+  those were enough for node 0's eight replies to leave within a fill
+  timeout of 2,736 cycles. Only a stream that fills every slot for longer
+  than the fill timeout would show the missing block grant, and neither
+  home's replies nor the write-backs did that here.
+- ``dir_r11_block_slots_from_home0`` was not reworked. The ring order
+  changes no value, order or latency at the ports: a probe and the reply it
+  causes together always travel one loop, and the block-slot occupancies of
+  the two orders differ by fractions of a percent, with no figure in the
+  specification to hold them to. A test of the order needs the ring
+  monitor to report the cycle in which a probe first passes each stop, so
+  that the order can be compared with the ring specification.
+- ``model_record_outlives_reissue`` was not reworked. With records of two
+  loops, a plain read acked in the gap costs the escalated request one
+  more nack, and the test would have to repeat that gap for one request
+  often enough to pass the reissue bound. Checking the record itself (no
+  other source's request acked while an escalated request of the line is
+  alive) needs the ring monitor to report acks per line.
 - ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
   their own checks when run to the end on the copy. The first counted 62
   grant changes and 16 notices from each of nodes 6 and 7, and in the

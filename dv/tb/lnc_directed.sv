@@ -23,7 +23,7 @@ package lnc_directed_pkg;
     localparam int HoldLoops = 20;
     localparam int NoticeLoops = 6;
     localparam int DrainLoops = 3;
-    localparam int StreamLoads = 250;
+    localparam int StreamLoads = 500;
 
     function new(lnc_cluster_env env);
       super.new(env);
@@ -1148,11 +1148,11 @@ package lnc_directed_pkg;
       join
       env.set_retry_limit(cfg.retry_limit_reset);
 
-      // Replies in every block slot that passes node 0: 2-cycle memory and
-      // seven nodes keeping eight reads of both homes in flight each. Home
-      // 1's replies to nodes 1 to 3 pass home 0 and node 0, and home 0
-      // fills what they leave. Node 0's owner replies then leave only
-      // through the block grant. The
+      // Blocks in every block slot that passes node 0: with 2-cycle memory
+      // nodes 1 to 3 keep eight home-0 reads each in flight, and nodes 4
+      // to 7 write back home-1 lines, whose blocks pass home 0 and node 0.
+      // Home 0 fills what the write-backs leave. Node 0's owner replies
+      // then leave only through the block grant. The
       // fill timeout is cut to twice the grant's bound, and the stream runs
       // well past it after the owned lines are read.
       begin
@@ -1175,8 +1175,17 @@ package lnc_directed_pkg;
         lnc_ring_stats::measuring = 1'b1;
         for (int i = 0; i < StreamLoads; i++) begin
           for (int n = 1; n < int'(nodes); n++) begin
-            stream_ops.push_back(make_op(OpLoad, bulk(i % 2)));
-            env.cores[n].push(stream_ops[stream_ops.size()-1]);
+            addr_t line;
+            if (n < 4) begin
+              stream_ops.push_back(make_op(OpLoad, bulk(0)));
+              env.cores[n].push(stream_ops[stream_ops.size()-1]);
+            end else if (i % 3 == 0) begin
+              line = bulk(1);
+              stream_ops.push_back(make_op(OpStore, line, 8, 64'h0a53_0000 + 64'(i * 8 + n)));
+              env.cores[n].push(stream_ops[stream_ops.size()-1]);
+              stream_ops.push_back(make_op(OpFlush, line));
+              env.cores[n].push(stream_ops[stream_ops.size()-1]);
+            end
           end
         end
         env.cycles(4 * loop_cycles());
