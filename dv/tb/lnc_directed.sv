@@ -140,8 +140,8 @@ package lnc_directed_pkg;
     endfunction
 
     // A home's AW and W channels held closed. Its block buffers cannot write
-    // memory, so once the four of them are taken every later block or notice
-    // for the home is left on the ring and comes round again.
+    // memory, so once they and the memory port's queues are full every later
+    // block or notice for the home is left on the ring and comes round again.
     function void hold_writes(int home);
       env.memories[home].aw_ready = new(0, 32'hffff_ffff);
       env.memories[home].w_ready = new(0, 32'hffff_ffff);
@@ -172,8 +172,8 @@ package lnc_directed_pkg;
 
     // Filler lines flushed one at a time until a block is seen leaving the
     // held home, which happens only when the home has left it on the ring.
-    // The home and its memory port together take more blocks than the
-    // home's four buffers, so the count is found on the ring, not assumed.
+    // The home took more than its four buffers' worth of blocks in our runs,
+    // so the count is found on the ring rather than assumed.
     task flush_fillers(int home, addr_t lines[$], int owners[$]);
       stop_id_t home_stop;
       bit circulating;
