@@ -478,7 +478,8 @@ cycle watchdog expires, and the runner stops a run at its first error
 line. A build error or a wall-clock time-out would not count as a failure,
 and neither happened. The target ends with an error while any row does not
 fail. The whole table took 13 minutes with two simulator jobs on the
-shared machine. Rows E and P are left out because unit tests and the
+shared machine before the reworked tests lengthened several runs, and it
+has not been run whole since. Rows E and P are left out because unit tests and the
 protocol model cover them.
 
 .. list-table::
@@ -539,7 +540,8 @@ protocol model cover them.
    * - R11
      - ``dir_r11_block_slots_from_home0``
      - ``stop_at_position`` places home 1 after all eight nodes
-     - does not fail
+     - does not fail; not reworked, because the ports cannot show the ring
+       order (see below)
    * - D1
      - ``dir_d1_partial_write_to_exclusive_l1``
      - a core write that hits an E line in the L2 is answered without the
@@ -576,7 +578,7 @@ protocol model cover them.
    * - M3
      - ``model_record_outlives_reissue``
      - the home's escalation records live two loops
-     - does not fail
+     - does not fail; not reworked (see below)
    * - M4
      - ``model_upgrade_after_acked_flush``
      - an acked ``FlushLine`` opens no window at the home
