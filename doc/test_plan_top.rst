@@ -443,7 +443,8 @@ before nodes 0 to 3.
    * - ``dir_a3_fill_held_behind_recall``
      - node 3 holds line B S and answers recalls slowly, node 0 writes B,
        node 3 writes fresh line A while node 6 writes A, offsets 0 to 40
-       with a 120-cycle recall stall and 20 to 140 with a 200-cycle stall
+       with a 120-cycle recall stall and 20 to 140 with a 200-cycle stall;
+       then node 3 reads A instead, so that its held fill is an E grant
      - both values of A survive; no two M holders
    * - ``dir_a4_forced_invalidations_recall_blocked``
      - node 3 holds 48 home-0 lines S and holds its recall channel for
@@ -601,8 +602,8 @@ protocol model cover them.
    * - A3
      - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
-     - does not fail, also with the 200-cycle recall stall and offsets 20
-       to 140
+     - does not fail, also with the 200-cycle recall stall, offsets 20 to
+       140, and node 3 reading A for an E fill
    * - A4
      - ``dir_a4_forced_invalidations_recall_blocked``
      - a mark that finds no free recall entry sets no bit for the scan

@@ -1103,6 +1103,27 @@ package lnc_directed_pkg;
         expect_value(7, addr, 64'h0a34_0000 + 64'(offset), "dir_a3");
         expect_value(7, addr + 40'd8, 64'h0a35_0000 + 64'(offset), "dir_a3");
       end
+
+      // The same with node 3 reading A, so that its held fill is an E grant
+      for (int offset = 20; offset <= 140; offset += 4) begin
+        addr_t shared_line;
+        addr_t addr;
+        lnc_core_op op;
+        lnc_core_op mine;
+        lnc_core_op theirs;
+        shared_line = fresh(0, 0);
+        addr = fresh(0, 1);
+        load(3, shared_line, op);
+        slow_recalls(3, 200);
+        env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a36_0000));
+        env.cycles(30);
+        mine = make_op(OpLoad, addr);
+        theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a37_0000 + 64'(offset));
+        pair(3, mine, 6, theirs, offset);
+        fast_recalls(3);
+        env.cycles(100);
+        expect_value(7, addr + 40'd8, 64'h0a37_0000 + 64'(offset), "dir_a3");
+      end
     endtask
 
     // A4: forced invalidations pile up while the core holds recalls back
