@@ -288,7 +288,10 @@ these for comparison, because they see each slot at one place only.
 Cache-to-cache latency runs from the request handshake to the first cycle
 in which the fill is valid.
 
-``tts_lock`` reads ``NODE_MAX_REISSUES`` of every node as a whole word.
+``tts_lock`` first reads ``CONFIG`` as it comes out of reset and fails if
+the reissue bound at that retry limit, ``L + (N - 1) + 3``, is above the
+target of 16. At the end it reads ``NODE_MAX_REISSUES`` of every node as a
+whole word.
 The word must not exceed 16, its reserved bits 31:5 must read zero, and it
 must equal the largest count the ring monitor saw at that node. The
 interface specification gives the field as bits 4:0 but no rule for a
@@ -328,8 +331,12 @@ before nodes 0 to 3.
      - both sharers' next loads miss and return the new value
    * - ``dir_r2_read_fill_passed_by_write``
      - node 0 reads a fresh home-0 line and node 4 writes it 0 to 26 cycles
-       later
-     - node 0 reads the written value; use-once fills are counted
+       later; then the same on home-1 lines that nodes 2 and 6 share, with
+       the write sent -8 to 40 cycles after the read, so that home 1 acks
+       the read with S and node 4's ReadUnique passes node 0 before it
+       reaches home 1
+     - node 0 reads the written value; at least one home-1 read returns
+       use-once
    * - ``dir_r3_clean_keeps_shared``
      - an M owner cleans, another node reads and writes, three node pairs
      - the cleaner reads the other node's value
@@ -395,48 +402,67 @@ before nodes 0 to 3.
      - an escalated probe was sent; reissue bound
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
-       same entries, 32 per node at once
-     - ``HOME_NACKS`` and the ring's nacks are zero
+       same entries, 32 per node at once; then 64 warmed home-0 lines read
+       by all eight nodes at once with 200-cycle memory
+     - ``HOME_NACKS`` and the ring's nacks are zero; more than 16 misses
+       were open at once
    * - ``model_notice_returns_at_window_end``
      - an E owner flushes while node 2 reads or writes, offsets -6 to 12 in
-       single cycles, beside a home-0 read stream
-     - no probe returns without an answer (``BAD_RESPONSE``)
+       single cycles, beside a home-0 read stream; then with home 0's write
+       channel held until a block comes round, node 5 flushes its E line
+       and nodes 2, 0 and 6 probe it 0 to 23 cycles later, for four loops
+     - no probe returns without an answer (``BAD_RESPONSE`` and the ring
+       monitor)
    * - ``model_request_inside_own_window``
      - node 3 writes a line, flushes it or evicts it from its L2 set, and
-       reads it at once
-     - node 3 reads its own value
+       reads it at once; then the same flush and read with the home's write
+       channel held for 20 loops, so that the WriteBack comes round
+     - node 3 reads its own value, after the write channel reopens; no
+       probe returns without an answer
    * - ``model_record_outlives_reissue``
      - retry limit 1, four nodes write one line while four read it, 16
        rounds
      - an escalated probe was sent; reissue bound
    * - ``model_upgrade_after_acked_flush``
      - nodes 1 and 4 hold a line S, node 1 flushes it and node 4 writes it,
-       offsets -12 to 12 in single cycles
+       offsets -12 to 12 in single cycles, on home-0 lines and then on
+       home-1 lines, where the flush is acked before it passes node 4
      - node 4's value survives; no Upgrade granted without a copy
    * - ``model_drain_with_circulating_writeback``
      - node 4 writes 16 lines and is powered down at once, beside a read
-       stream; others read the lines, node 4 wakes and reads them
-     - every read returns node 4's values
+       stream; others read the lines, node 4 wakes and reads them; then 8
+       home-0 lines with home 0's write channel held through the drain, so
+       that the WriteBacks come round, and two waves of reads two loops
+       apart
+     - every read returns node 4's values; no probe returns without an
+       answer
    * - ``dir_a1_release_during_recall``
      - node 2 holds a line M in its L1 and writes it back while node 5
        writes the line, offsets -8 to 16
      - node 2's value survives
    * - ``dir_a2_core_store_during_owner_reply``
      - node 1's L2 holds a line M without its L1; node 1 stores while node
-       6 writes another word, offsets -10 to 20
-     - node 1's value survives
+       6 writes another word, offsets -40 to 20
+     - both values survive
    * - ``dir_a3_fill_held_behind_recall``
      - node 3 holds line B S and answers recalls slowly, node 0 writes B,
        node 3 writes fresh line A while node 6 writes A, offsets 0 to 40
-     - node 3's value of A survives; no two M holders
+       with a 120-cycle recall stall and 20 to 140 with a 200-cycle stall;
+       then node 3 reads A instead, so that its held fill is an E grant
+     - both values of A survive; no two M holders
    * - ``dir_a4_forced_invalidations_recall_blocked``
      - node 3 holds 48 home-0 lines S and holds its recall channel for
        1,500 cycles at a time; nodes 5 to 7 write all of them
      - node 3 reads every new value
    * - ``dir_a5_owner_reply_behind_home_stream``
      - retry limit 1, node 0 holds a line M while nodes 1 to 3 stream home-0
-       reads and all eight nodes write the line, 8 rounds
-     - reissue bound, no fill timeout
+       reads and all eight nodes write the line, 8 rounds; then node 0 holds
+       8 lines M, with 2-cycle memory nodes 1 to 3 keep eight home-0 reads
+       each in flight and nodes 4 to 7 write and flush home-1 lines, nodes
+       4 to 7 read and write node 0's lines, and
+       ``FILL_TIMEOUT`` is twice the block grant's bound
+     - reissue bound, no fill timeout, node 0's values read; the stream
+       outlasts the fill timeout after the owned lines are requested
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -457,7 +483,8 @@ cycle watchdog expires, and the runner stops a run at its first error
 line. A build error or a wall-clock time-out would not count as a failure,
 and neither happened. The target ends with an error while any row does not
 fail. The whole table took 13 minutes with two simulator jobs on the
-shared machine. Rows E and P are left out because unit tests and the
+shared machine before the reworked tests lengthened several runs, and it
+has not been run whole since. Rows E and P are left out because unit tests and the
 protocol model cover them.
 
 .. list-table::
@@ -476,7 +503,8 @@ protocol model cover them.
    * - R2
      - ``dir_r2_read_fill_passed_by_write``
      - a passing invalidating probe never marks a ``ReadShared`` MSHR stale
-     - does not fail
+     - fails in the home-1 trials, core 0 reads its old S copy after node
+       4's store (on the design all 25 of those reads returned use-once)
    * - R3
      - ``dir_r3_clean_keeps_shared``
      - the home ignores ``keep_shared`` and leaves ``cached`` clear
@@ -517,7 +545,8 @@ protocol model cover them.
    * - R11
      - ``dir_r11_block_slots_from_home0``
      - ``stop_at_position`` places home 1 after all eight nodes
-     - does not fail
+     - does not fail; not reworked, because the ports cannot show the ring
+       order (see below)
    * - D1
      - ``dir_d1_partial_write_to_exclusive_l1``
      - a core write that hits an E line in the L2 is answered without the
@@ -539,40 +568,46 @@ protocol model cover them.
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
-     - does not fail
+     - fails, with 64 misses open at once home 0 nacks 204 probes (none on
+       the design)
    * - M1
      - ``model_notice_returns_at_window_end``
      - a node's transfer window lasts one loop
-     - does not fail
+     - does not fail, also with home 0's write channel held so that the
+       notice comes round about five times per trial
    * - M2
      - ``model_request_inside_own_window``
      - the snoop unit reports no MSHR inside a window
-     - does not fail
+     - fails in the trials with the home's write channel held, where the
+       error interrupt is raised
    * - M3
      - ``model_record_outlives_reissue``
      - the home's escalation records live two loops
-     - does not fail
+     - does not fail; not reworked (see below)
    * - M4
      - ``model_upgrade_after_acked_flush``
      - an acked ``FlushLine`` opens no window at the home
-     - does not fail
+     - fails in the home-1 trials, where the error interrupt is raised
    * - M5
      - ``model_drain_with_circulating_writeback``
      - a window restarts when its message is inserted but not when the
        message passes the node again
-     - does not fail
+     - fails in the drain with home 0's write channel held, where the error
+       interrupt is raised
    * - M6
      - ``tts_lock``
      - the retry limit resets to 8
-     - does not fail
+     - fails, ``CONFIG`` reads a retry limit of 8 after reset, which allows
+       18 reissues with eight nodes
    * - A2
      - ``dir_a2_core_store_during_owner_reply``
      - the L2 sees no snoop lock
-     - does not fail
+     - does not fail, also with offsets down to -40
    * - A3
      - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
-     - does not fail
+     - does not fail, also with the 200-cycle recall stall, offsets 20 to
+       140, and node 3 reading A for an E fill
    * - A4
      - ``dir_a4_forced_invalidations_recall_blocked``
      - a mark that finds no free recall entry sets no bit for the scan
@@ -581,7 +616,8 @@ protocol model cover them.
    * - A5
      - ``dir_a5_owner_reply_behind_home_stream``
      - a node never asks for the block grant
-     - does not fail
+     - does not fail, also with 2,168 of 2,208 block slots busy on the link
+       into node 0 while the stream ran 6,500 cycles past the owned reads
 
 Three rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the
@@ -593,42 +629,55 @@ several lines, and a single line that only refuses the release would still
 apply its tag and data writes. The A6 fix changed the throughput budget
 and the test's report, not the RTL.
 
-Twelve covering tests did not fail with their fix removed, and two more
-failed only by a design assertion that restates the fix. Every one of them
-passes on the unchanged design.
+The first run of the table left twelve covering tests that did not fail
+with their fix removed, because their stimulus never reached the collision
+of the row. We reworked ten of them from the failing case in the design
+review, keeping every earlier check, and ran each reworked test on the
+design and on its row's copy with ``make fix-removals`` restricted to the
+row. The outcome column gives those runs. Every reworked test passes on the
+unchanged design.
 
-- ``dir_r2_read_fill_passed_by_write`` returned no use-once fill, on the
-  copy as on the design. All 14 fills were E or M, so node 4's write never
-  passed node 0 between the insertion of node 0's read and its fill at the
-  offsets swept.
-- ``dir_r11_block_slots_from_home0`` measured 79.17% block-slot occupancy
-  leaving home 0 against 79.33% on the design, still the busiest link. The
-  test reads home-0 lines only, so where home 1 sits does not matter to it.
-- ``dir_d6_home_nacks_only_by_rule`` saw 256 probes and no nack at a home
-  or on the ring. Memory had at most six reads outstanding per home, so 16
-  trackers never ran out.
-- ``model_notice_returns_at_window_end``,
-  ``model_request_inside_own_window``, ``model_upgrade_after_acked_flush``,
-  ``model_drain_with_circulating_writeback``,
-  ``dir_a2_core_store_during_owner_reply``,
-  ``dir_a3_fill_held_behind_recall`` and
-  ``dir_a5_owner_reply_behind_home_stream`` ended with the same counts as
-  on the design (fills, loads, stores and the most reissues of one
-  request), which suggests that the collision of their row never arose.
-  The M1, M2 and M5 tests neither fill home 0's block buffers nor hold its
-  write channel, so an ownership message is probably taken on its first
-  pass and never comes round at the end of a window. In the M4 test node
-  4's ``Upgrade`` was answered with data at all 25 offsets, so node 4 had
-  lost its copy before the ``Upgrade`` reached home 0. The A2, A3 and A5
-  tests give no sign that a core store met an owner reply between decision
-  and command, that a probe reached node 3 between the L2 taking its fill
-  and the core taking it, or that an owner reply waited a loop for a block
-  slot.
-- ``model_record_outlives_reissue`` sent 91 escalated probes against 101
-  on the design, with at most one reissue, and checks only the reissue
-  bound.
-- ``tts_lock`` saw at most 10 to 13 reissues per node against 8 or 9 on
-  the design, inside the bound of 16.
+Three means reach most of the collisions. Holding a home's AW and W
+channels keeps its block buffers full, and the tests flush M lines of other
+nodes one at a time until the ring monitor sees a block on the link leaving
+the home, which only a block the home has left behind can be. The owner's
+WriteBack or notice then comes round again (M1, M2, M5). A hold of a few
+loops keeps the nacks of waiting probers inside the reissue bound. Home-1
+lines put home 1 between nodes 0 to 3 and nodes 4 to 7, so a probe from a
+node of the first half is acked before it passes the second half (M4), and
+a ``ReadUnique`` from node 4 passes node 0 before it reaches the home (R2).
+Slow memory keeps all 64 misses of the cluster open at one home (D6).
+
+- ``model_notice_returns_at_window_end`` still does not fail. Node 5's
+  notice came round about five times in each of 24 trials while six
+  probers, sent 0 to 23 cycles after the flush, were nacked, and no probe
+  came back unanswered on the copy either. A probe has to commit at node 5
+  in the very cycle the notice returns, and the ports show neither whether
+  one did nor whether the snoop unit samples its window in that cycle.
+- ``dir_a2_core_store_during_owner_reply`` and
+  ``dir_a3_fill_held_behind_recall`` still do not fail with the wider
+  sweeps. Their windows lie inside the node and last a few cycles, so the
+  ports give no sign of whether a sweep reached them.
+- ``dir_a5_owner_reply_behind_home_stream`` still does not fail. Home 0's
+  replies and the write-backs of nodes 4 to 7 left 40 free block slots on
+  the link into node 0 in 6,500 cycles, about one every 165 cycles, and
+  those were enough for node 0's eight replies to leave within a fill
+  timeout of 2,736 cycles. Only a stream that fills every slot for longer
+  than the fill timeout would show the missing block grant, and neither
+  home's replies nor the write-backs did that here.
+- ``dir_r11_block_slots_from_home0`` was not reworked. The ring order
+  changes no value, order or latency at the ports: a probe and the reply it
+  causes together always travel one loop, and the block-slot occupancies of
+  the two orders differ by fractions of a percent, with no figure in the
+  specification to hold them to. A test of the order needs the ring
+  monitor to report the cycle in which a probe first passes each stop, so
+  that the order can be compared with the ring specification.
+- ``model_record_outlives_reissue`` was not reworked. With records of two
+  loops, a plain read acked in the gap costs the escalated request one
+  more nack, and the test would have to repeat that gap for one request
+  often enough to pass the reissue bound. Checking the record itself (no
+  other source's request acked while an escalated request of the line is
+  alive) needs the ring monitor to report acks per line.
 - ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
   their own checks when run to the end on the copy. The first counted 62
   grant changes and 16 notices from each of nodes 6 and 7, and in the
