@@ -266,7 +266,14 @@ response for its line is in the pipeline or the response queue.
 A release finishes in its own pass: a recall answer writes the line, frees
 its entry, applies the waiting reply's state change and hands the reply its
 data. An L1 eviction that crosses a recall not yet sent cancels it, and one
-that crosses a recall already sent leaves the answer to settle it.
+that crosses a recall already sent leaves the answer to settle it. In the
+second case the eviction cancels nothing, not even the recalls queued
+behind the one that is out. Its data goes to the array, the answer finds
+the line there, and the queued recalls are sent afterwards and come back
+as ``ReleaseAck``. For example, a fetch and then a give-up of an M line
+both park their replies. The L1 writes the line back as it takes the
+fetch's recall, both replies carry the written-back data, and the give-up's
+recall follows the fetch's answer.
 
 Fill barrier
 ~~~~~~~~~~~~

@@ -1,2 +1,3 @@
 -F ../../rtl/node.f
 tb_lnc_l2.sv
+tb_lnc_l2_crossing.sv

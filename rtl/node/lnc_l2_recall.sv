@@ -227,8 +227,7 @@ module lnc_l2_recall #(
         ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
   end
 
-  assign cancel_hit_o = unsent_entry != '0 || unsent_slot != '0;
-  assign slot_hit_o   = line_slot != '0;
+  assign slot_hit_o = line_slot != '0;
 
   always_comb begin
     answer_hit_o = answer_sent_entry != '0 || answer_slot != '0;
@@ -330,6 +329,14 @@ module lnc_l2_recall #(
     end
     return result;
   endfunction
+
+  // While a recall of the line is out, an L1 eviction cancels nothing. The
+  // answer then finds the line as the eviction left it, and the recalls
+  // queued behind it go out later and come back as ReleaseAck.
+  logic line_out;
+
+  assign line_out = (answer_entry & sent_q) != '0 || (line_slot & slot_sent_q) != '0;
+  assign cancel_hit_o = (unsent_entry != '0 || unsent_slot != '0) && !line_out;
 
   // Recall choice: waiting replies first, then the lowest entry
   logic send_any;

@@ -1,0 +1,410 @@
+// Directed test of lnc_l2: an L1 write-back that crosses a recall already
+// sent while a second owner reply of the line waits behind it.
+module tb_lnc_l2_crossing;
+
+  import lnc_pkg::*;
+  import lnc_node_pkg::*;
+
+  localparam cfg_t Cfg = '{
+      num_nodes: 8,
+      num_homes: 2,
+      io_present: 1'b1,
+      num_frames: 8,
+      mem_bytes_log2: 32,
+      l2_sets: 4,
+      l2_ways: 8,
+      num_mshrs: 8,
+      wb_entries: 4,
+      filter_counters: 16384,
+      home_trackers: 80,
+      state_cache_entries: 512,
+      mem_outstanding: 16,
+      bridge_inflight: 16,
+      retry_limit_reset: 8,
+      fill_timeout_reset: 4096,
+      resv_window_reset: 32
+  };
+  localparam int unsigned Mshrs = 8;
+  localparam line_addr_t Line = 34'h15;
+  localparam int unsigned Timeout = 400;
+
+  logic clk;
+  logic rst_n;
+
+  core_req_t core_req;
+  core_rsp_t core_rsp;
+  logic miss_valid;
+  logic miss_ready;
+  miss_req_t miss;
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic fill_done_valid;
+  fill_done_t fill_done;
+  logic probe_seen_valid;
+  probe_seen_t probe_seen;
+  logic snoop_cmd_valid;
+  logic snoop_cmd_ready;
+  snoop_cmd_t snoop_cmd;
+  logic snoop_data_valid;
+  logic snoop_data_ready;
+  snoop_data_t snoop_data;
+  logic dir_valid;
+  logic dir_ready;
+  dir_update_t dir;
+  logic [1:0] handover;
+  logic send_valid;
+  logic send_ready;
+  block_send_t send;
+  line_data_t send_data;
+  logic idle;
+  logic [Mshrs-1:0] mshr_stale;
+  snoop_lock_t [1:0] snoop_lock;
+  logic reply_room;
+  reservation_t reservation;
+  logic amo_done;
+  logic sc_success;
+  logic sc_failure;
+  rt_cfg_t rt_cfg;
+  node_power_ctrl_t power;
+  logic flushed;
+  logic cold_done;
+
+  lnc_l2 #(
+      .Cfg   (Cfg),
+      .StopId(stop_id_t'(2))
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .core_req_i        (core_req),
+      .core_rsp_o        (core_rsp),
+      .miss_valid_o      (miss_valid),
+      .miss_ready_i      (miss_ready),
+      .miss_o            (miss),
+      .fill_valid_i      (fill_valid),
+      .fill_ready_o      (fill_ready),
+      .fill_i            (fill),
+      .mshr_stale_i      (mshr_stale),
+      .fill_done_valid_o (fill_done_valid),
+      .fill_done_o       (fill_done),
+      .probe_seen_valid_i(probe_seen_valid),
+      .probe_seen_i      (probe_seen),
+      .snoop_cmd_valid_i (snoop_cmd_valid),
+      .snoop_cmd_ready_o (snoop_cmd_ready),
+      .snoop_cmd_i       (snoop_cmd),
+      .snoop_lock_i      (snoop_lock),
+      .reply_room_o      (reply_room),
+      .snoop_data_valid_o(snoop_data_valid),
+      .snoop_data_ready_i(snoop_data_ready),
+      .snoop_data_o      (snoop_data),
+      .dir_update_valid_o(dir_valid),
+      .dir_update_ready_i(dir_ready),
+      .dir_update_o      (dir),
+      .handover_i        (handover),
+      .block_send_valid_o(send_valid),
+      .block_send_ready_i(send_ready),
+      .block_send_o      (send),
+      .block_send_data_o (send_data),
+      .reservation_o     (reservation),
+      .amo_done_o        (amo_done),
+      .sc_success_o      (sc_success),
+      .sc_failure_o      (sc_failure),
+      .rt_cfg_i          (rt_cfg),
+      .power_i           (power),
+      .flushed_o         (flushed),
+      .cold_done_o       (cold_done),
+      .idle_o            (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  assign rt_cfg = '{
+          retry_limit: 8,
+          fill_timeout: 16'd4096,
+          resv_window: 8'd8,
+          filter_enable: 1'b1
+      };
+
+  // Hand-over cycles follow the frame, as in the random bench
+  logic [1:0] phase;
+
+  assign handover = {phase == 2'd2, phase == 2'd1};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= '0;
+    else phase <= (phase == 2'd2) ? 2'd0 : phase + 2'd1;
+  end
+
+  int unsigned errors;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  function automatic line_data_t pattern(int version);
+    line_data_t value;
+    for (int word = 0; word < LineWidth / 32; word++)
+    value[word*32+:32] = {8'hA5, version[7:0], word[15:0]};
+    return value;
+  endfunction
+
+  // Handshakes of the channels the test waits on
+  typedef enum int {
+    HandshakeRequest,
+    HandshakeRelease,
+    HandshakeResponse,
+    HandshakeMiss,
+    HandshakeFill,
+    HandshakeFillDone
+  } handshake_e;
+
+  function automatic logic handshake(handshake_e channel);
+    unique case (channel)
+      HandshakeRequest: return core_req.req_valid && core_rsp.req_ready;
+      HandshakeRelease: return core_req.rel_valid && core_rsp.rel_ready;
+      HandshakeResponse: return core_rsp.rsp_valid && core_req.rsp_ready;
+      HandshakeMiss: return miss_valid && miss_ready;
+      HandshakeFill: return fill_valid && fill_ready;
+      default: return fill_done_valid;
+    endcase
+  endfunction
+
+  // Wait for a handshake, sampled at the rising edge
+  task automatic wait_for(handshake_e channel);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      if (cycle - start > Timeout) begin
+        fail($sformatf("no %s within %0d cycles", channel.name(), Timeout));
+        return;
+      end
+    end while (!handshake(
+        channel
+    ));
+  endtask
+
+  // Recalls and snoop data, as they come
+  core_recall_t recalls[$];
+  snoop_data_t replies[$];
+  way_t line_way;
+
+  always @(posedge clk) begin
+    if (rst_n && core_rsp.rcl_valid && core_req.rcl_ready) recalls.push_back(core_rsp.rcl);
+    if (rst_n && snoop_data_valid && snoop_data_ready) replies.push_back(snoop_data);
+    if (rst_n && dir_valid && dir_ready && dir.line == Line && dir.op == DirFill)
+      line_way = dir.way;
+    if (rst_n && send_valid && send_ready)
+      fail($sformatf("unexpected block for line %h", send.hdr.line));
+  end
+
+  // One snoop command, offered for one cycle; invalidating probes are
+  // announced at their commit, with the command
+  task automatic snoop(snoop_action_e action);
+    @(negedge clk);
+    if (!reply_room) fail("no reply room for an owner probe");
+    snoop_cmd_valid = 1'b1;
+    snoop_cmd = '{action: action, line: Line, way: line_way, need_data: 1'b1};
+    probe_seen_valid = action inside {SnoopInvalidate, SnoopGiveUp};
+    probe_seen = '{line: Line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
+    @(posedge clk);
+    if (!snoop_cmd_ready) fail("snoop command not taken in the cycle it was offered");
+    @(negedge clk);
+    snoop_cmd_valid  = 1'b0;
+    probe_seen_valid = 1'b0;
+  endtask
+
+  task automatic release_line(release_kind_e kind, line_data_t data);
+    @(negedge clk);
+    core_req.rel_valid = 1'b1;
+    core_req.rel = '{
+        kind: kind,
+        line: Line,
+        dirty: kind inside {ReleaseData, ReleaseWriteBack},
+        data: data
+    };
+    wait_for(HandshakeRelease);
+    @(negedge clk);
+    core_req.rel_valid = 1'b0;
+  endtask
+
+  line_data_t memory_value;
+  line_data_t stored_value;
+  core_response_t response;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    line_way = '0;
+    core_req = '0;
+    core_req.rsp_ready = 1'b1;
+    miss_ready = 1'b1;
+    fill_valid = 1'b0;
+    fill = '0;
+    mshr_stale = '0;
+    probe_seen_valid = 1'b0;
+    probe_seen = '0;
+    snoop_cmd_valid = 1'b0;
+    snoop_cmd = '0;
+    snoop_lock = '0;
+    snoop_data_ready = 1'b1;
+    dir_ready = 1'b1;
+    send_ready = 1'b1;
+    power = '0;
+    memory_value = pattern(1);
+    stored_value = pattern(2);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Write miss: the line is filled M and the L1 stores to it
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = CoreReadUnique;
+    core_req.req.id = core_id_t'(3);
+    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+    wait_for(HandshakeMiss);
+    if (miss.line != Line || miss.msg != MsgReadUnique) fail("write miss sent as another request");
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill = '{
+        mshr: mshr_index_t'(0),
+        line: Line,
+        state: LineM,
+        grant: 1'b0,
+        error: 1'b0,
+        data: memory_value
+    };
+    wait_for(HandshakeFill);
+    @(negedge clk);
+    fill_valid = 1'b0;
+    wait_for(HandshakeResponse);
+    response = core_rsp.rsp;
+    if (response.kind != RspFill || response.state != LineM || response.data != memory_value)
+      fail("write miss not answered with a fill of M and the line's data");
+    wait_for(HandshakeFillDone);
+    repeat (4) @(posedge clk);
+
+    // Hold the recall channel while two owner probes arrive: a fetch, then a
+    // write of another node. Each needs the L1's data, so both replies park.
+    core_req.rcl_ready = 1'b0;
+    snoop(SnoopFetch);
+    repeat (3) @(posedge clk);
+    snoop(SnoopGiveUp);
+
+    // The fetch's recall is offered; the L1 writes the line back and takes
+    // the recall in the same cycle, so it answers it with ReleaseAck after
+    // the write-back (Interface document, section Recalls)
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+    end
+    if (!core_rsp.rcl_valid) fail("no recall for the fetch");
+    else if (core_rsp.rcl.kind != RecallFetch || core_rsp.rcl.line != Line)
+      fail($sformatf(
+           "first recall is kind %0d of line %h, expected a fetch of %h",
+           core_rsp.rcl.kind,
+           core_rsp.rcl.line,
+           Line
+           ));
+    @(negedge clk);
+    core_req.rcl_ready = 1'b1;
+    core_req.rel_valid = 1'b1;
+    core_req.rel = '{kind: ReleaseWriteBack, line: Line, dirty: 1'b1, data: stored_value};
+    @(posedge clk);
+    if (!(core_rsp.rcl_valid && core_req.rcl_ready)) fail("recall not taken");
+    while (!core_rsp.rel_ready) @(posedge clk);
+    @(negedge clk);
+    core_req.rel_valid = 1'b0;
+    release_line(ReleaseAck, '0);
+
+    // Any later recall of the line finds the L1 without it and is acked
+    begin
+      longint unsigned start;
+      int answered;
+      start = cycle;
+      answered = 1;
+      while ((replies.size() < 2 || !idle) && cycle - start < Timeout) begin
+        @(posedge clk);
+        if (recalls.size() > answered) begin
+          answered++;
+          release_line(ReleaseAck, '0);
+        end
+      end
+    end
+
+    // Both replies carry the written-back data, dirty against memory,
+    // and leave in command order
+    if (replies.size() != 2) begin
+      fail($sformatf("%0d owner replies, expected 2", replies.size()));
+    end else begin
+      foreach (replies[i]) begin
+        if (replies[i].line != Line) fail($sformatf("reply %0d names line %h", i, replies[i].line));
+        if (replies[i].data != stored_value)
+          fail($sformatf("reply %0d does not carry the written-back data", i));
+        if (!replies[i].dirty) fail($sformatf("reply %0d of modified data marked clean", i));
+      end
+    end
+    foreach (recalls[i]) begin
+      if (recalls[i].line != Line) fail($sformatf("recall of unexpected line %h", recalls[i].line));
+      if (i > 0 && recalls[i].kind != RecallInvalidate)
+        fail($sformatf("recall %0d of kind %0d after the give-up", i, recalls[i].kind));
+    end
+    if (!idle) fail("recall entries or reply slots still busy");
+
+    // The give-up took the line, so a read misses again
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = CoreReadShared;
+    core_req.req.id = core_id_t'(4);
+    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+    wait_for(HandshakeMiss);
+    if (miss.line != Line || miss.msg != MsgReadShared) fail("read after the give-up did not miss");
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill = '{
+        mshr: mshr_index_t'(1),
+        line: Line,
+        state: LineS,
+        grant: 1'b0,
+        error: 1'b0,
+        data: stored_value
+    };
+    wait_for(HandshakeFill);
+    @(negedge clk);
+    fill_valid = 1'b0;
+    wait_for(HandshakeResponse);
+    if (core_rsp.rsp.kind != RspFill || core_rsp.rsp.data != stored_value)
+      fail("read after the give-up not answered with the written-back data");
+    repeat (10) @(posedge clk);
+
+    $display("recalls %0d replies %0d", recalls.size(), replies.size());
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "%0d checks failed", errors);
+    end
+  end
+
+  initial begin
+    #100000;
+    $fatal(1, "watchdog: test did not finish");
+  end
+
+endmodule
