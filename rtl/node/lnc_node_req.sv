@@ -391,13 +391,23 @@ module lnc_node_req #(
   assign alloc_converted = miss_i.msg == MsgUpgrade && probe_seen_valid_i &&
       !probe_seen_i.nacked && probe_seen_i.line == miss_i.line;
 
-  // Fill selection, held until the L2 takes it
+  // Fill selection, held until the L2 takes it. The L2's admission and
+  // compare stage read the fill's line and state, so these are registered
+  // at the selection, apart from the index that selects the data. Only the
+  // stale mark of a Read-Only fill can change while the fill is offered,
+  // and it is read through a one-hot copy of the index.
   logic fill_active_q;
   index_t fill_index_q;
+  logic [NumMshrs-1:0] fill_select_q;
+  line_addr_t fill_line_q;
+  line_state_e fill_base_q;
+  logic fill_grant_q;
+  logic fill_error_q;
   logic [NumMshrs-1:0] ready_set;
   index_t ready_index;
   index_t fill_pointer_q;
   logic fill_fire;
+  line_state_e ready_state;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_ready_set
     assign ready_set[i] = state_q[i] == StReady;
@@ -407,41 +417,52 @@ module lnc_node_req #(
 
   assign fill_fire   = fill_active_q && fill_ready_i;
 
+  // State of the picked fill, leaving out the stale mark
+  always_comb begin
+    if (error_q[ready_index] || msg_q[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
+      ready_state = LineI;
+    end else if (msg_q[ready_index] != MsgReadShared) begin
+      ready_state = LineM;
+    end else if (exclusive_q[ready_index]) begin
+      ready_state = LineE;
+    end else begin
+      ready_state = LineS;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_active_q  <= 1'b0;
       fill_index_q   <= '0;
+      fill_select_q  <= '0;
+      fill_line_q    <= '0;
+      fill_base_q    <= LineI;
+      fill_grant_q   <= 1'b0;
+      fill_error_q   <= 1'b0;
       fill_pointer_q <= '0;
     end else if (fill_fire || !fill_active_q) begin
       fill_active_q <= !fill_fire && |ready_set;
       fill_index_q  <= ready_index;
+      fill_select_q <= NumMshrs'(1) << ready_index;
+      fill_line_q   <= line_q[ready_index];
+      fill_base_q   <= ready_state;
+      fill_grant_q  <= !has_data_q[ready_index];
+      fill_error_q  <= error_q[ready_index];
       if (!fill_fire && |ready_set) fill_pointer_q <= ready_index + 1'b1;
     end
   end
 
-  line_state_e fill_state;
+  logic fill_stale;
 
-  always_comb begin
-    if (error_q[fill_index_q] || msg_q[fill_index_q] inside {MsgCleanLine, MsgFlushLine}) begin
-      fill_state = LineI;
-    end else if (msg_q[fill_index_q] != MsgReadShared) begin
-      fill_state = LineM;
-    end else if (exclusive_q[fill_index_q]) begin
-      fill_state = LineE;
-    end else if (stale_q[fill_index_q]) begin
-      fill_state = LineI;
-    end else begin
-      fill_state = LineS;
-    end
-  end
+  assign fill_stale = (stale_q & fill_select_q) != '0;
 
   always_comb begin
     fill_o = '0;
     fill_o.mshr = fill_index_q;
-    fill_o.line = line_q[fill_index_q];
-    fill_o.state = fill_state;
-    fill_o.grant = !has_data_q[fill_index_q];
-    fill_o.error = error_q[fill_index_q];
+    fill_o.line = fill_line_q;
+    fill_o.state = (fill_base_q == LineS && fill_stale) ? LineI : fill_base_q;
+    fill_o.grant = fill_grant_q;
+    fill_o.error = fill_error_q;
     fill_o.data = data_q[fill_index_q];
   end
 
@@ -720,6 +741,14 @@ module lnc_node_req #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_valid_o |-> acked_q[fill_index_q] && state_q[fill_index_q] == StReady)
   else $error("lnc_node_req: fill without an ack");
+
+  // The registered fill fields match the MSHR they were taken from
+  mshr_fill_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid_o |-> fill_select_q == NumMshrs'(1) << fill_index_q &&
+    fill_line_q == line_q[fill_index_q] && fill_grant_q == !has_data_q[fill_index_q] &&
+    fill_error_q == error_q[fill_index_q])
+  else $error("lnc_node_req: fill registers differ from MSHR %0d", fill_index_q);
 
   mshr_block_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
