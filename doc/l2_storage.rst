@@ -122,12 +122,14 @@ A lookup accepted in cycle *c* reads the RAMs in *c*, compares in *c+1* and
 shows its registered result in *c+2*. The result reflects every write
 accepted up to and including cycle *c+1*: the writes of *c* and *c+1*,
 which the RAM read cannot see, are laid over the read data before the
-compare. A way hits when its state is not I and its tag matches. A way
-matches when its tag matches and it is either valid or still marked as
-held by the L1, which is how an owed recall finds its way. No set may hold
-a line in two valid ways (this is asserted). Both ports are refused during
-the walk, which writes zero (tag 0, state I, no L1 bits) into every way,
-one set per cycle.
+compare. The write of *c+1* is decided late in that cycle, so its own tag
+compare is made beside the compare of the read data, and the write's valid
+only picks between the two. A way hits when its state is not I and its tag
+matches. A way matches when its tag matches and it is either valid or
+still marked as held by the L1, which is how an owed recall finds its way.
+No set may hold a line in two valid ways (this is asserted). Both ports are
+refused during the walk, which writes zero (tag 0, state I, no L1 bits)
+into every way, one set per cycle.
 
 ===========================  ====  ========================================
 port                         dir   meaning

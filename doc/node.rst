@@ -193,6 +193,19 @@ admitted only two cycles before a hand-over cycle of their line's parity,
 because stage C must offer the directory update in that cycle. The L2
 predicts the hand-over cycle from the one three cycles earlier.
 
+The choice sets the tag RAM address in the same cycle, so the address is
+selected by the one-hot grant and the sources with a choice of their own
+make it a cycle ahead. The request engine loads the line, state, grant and
+error of the fill it offers into registers when it selects the fill, and
+reads only the stale mark of a Read-Only fill live, through a one-hot copy
+of the MSHR index. The recall scan offers a registered set (see
+`Recalls`_). The request table's pick, a rotating priority over the ids, is
+the one choice still made in the admission cycle, because a registered pick
+would delay every core request by a cycle. Nothing of the admission choice
+reaches the compare stage or the snoop unit: the hazard check of stage C
+reads a snoop command in stage A from the L2's input rather than from the
+admitted operation.
+
 Hazards
 ~~~~~~~
 
@@ -202,6 +215,13 @@ the directory, therefore treats a line as taken while the snoop lock names
 it or while a snoop command for it is in stages A or B. Core requests park
 and fills wait. This also keeps a store from hitting a line whose owner
 reply is being decided.
+
+Every branch of stage C that wants a directory update has already checked
+its line (the request's, the victim's or the walked way's) against these
+hazards, so ``dir_update_valid`` is the branch's want alone. The update's
+payload is formed from the operation and the tag result, without the
+hazards and without ``dir_update_ready``, because the snoop unit's ready
+depends on the payload. Only the tag write and the outcome wait for ready.
 
 A line is also locked while it has a recall entry or a parked owner reply,
 and core requests to it park. Releases take no lock.
@@ -247,7 +267,10 @@ to I and keeps ``l1`` set. Such a way owes the L1 a recall, stays
 allocated and is never chosen as a victim. The recall is sent from one of
 four recall entries (``lnc_l2_recall``). When no entry is free, only the
 mark in the tags and one bit per set remain, and a scan pass later reads
-the set and moves the mark into an entry. The backlog of recalls is
+the set and moves the mark into an entry. The scan's set is picked from
+these bits a cycle ahead and registered, and no scan is offered in the cycle
+after one finishes, because the pick may still name the set it just
+cleared. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
 recall channel may stay shut for any length of time.
 

@@ -446,35 +446,35 @@ module lnc_l2 #(
   assign a_valid = snoop_cmd_valid_i || source_any;
   assign pick_take = !snoop_cmd_valid_i && source_grant[SourceCore];
 
+  // The lookup address takes the one-hot grant, not the encoded index,
+  // because it is the admission's critical path
+  line_addr_t [NumSources-1:0] source_line;
+
+  assign source_line[SourceRelease] = core_rel.line;
+  assign source_line[SourceFill] = fill_i.line;
+  assign source_line[SourceCore] = pick_req.addr[AddrWidth-1:LineOffsetWidth];
+  assign source_line[SourceScan] = line_addr_t'(scan_set);
+  assign source_line[SourceWalk] = line_addr_t'(walk_set_q);
+
   always_comb begin
     a_op   = OpNone;
     a_line = '0;
     if (snoop_cmd_valid_i) begin
       a_op   = OpSnoop;
       a_line = snoop_cmd_i.line;
-    end else if (source_any) begin
-      unique case (source_index)
-        3'(SourceRelease): begin
-          a_op   = OpRelease;
-          a_line = core_rel.line;
-        end
-        3'(SourceFill): begin
-          a_op   = OpFill;
-          a_line = fill_i.line;
-        end
-        3'(SourceCore): begin
-          a_op   = OpCore;
-          a_line = pick_req.addr[AddrWidth-1:LineOffsetWidth];
-        end
-        3'(SourceScan): begin
-          a_op   = OpScan;
-          a_line = line_addr_t'(scan_set);
-        end
-        default: begin
-          a_op   = OpWalk;
-          a_line = line_addr_t'(walk_set_q);
-        end
-      endcase
+    end else begin
+      for (int source = 0; source < NumSources; source++) begin
+        if (source_grant[source]) a_line = a_line | source_line[source];
+      end
+      if (source_any) begin
+        unique case (source_index)
+          3'(SourceRelease): a_op = OpRelease;
+          3'(SourceFill): a_op = OpFill;
+          3'(SourceCore): a_op = OpCore;
+          3'(SourceScan): a_op = OpScan;
+          default: a_op = OpWalk;
+        endcase
+      end
     end
   end
 
@@ -607,8 +607,13 @@ module lnc_l2 #(
 
   assign d_amo = d_valid_q && d_late_q.amo;
   assign r_amo = r_valid_q && r_late_q.amo;
-  assign rsp_room = 32'(rsp_count) + 32'(d_resp) + 32'(r_resp) + 32'(d_amo) + 32'(r_amo) +
-      32'(amo_calc_valid_q) + 32'(amo_result_valid_q) < RspDepth;
+  // Responses on their way to the queue are counted from flops of their
+  // own, so that the room check does not wait for the stage valids' fan-out
+  logic [1:0] d_claim_q;
+  logic [1:0] r_claim_q;
+
+  assign rsp_room = 32'(rsp_count) + 32'(d_claim_q[0]) + 32'(d_claim_q[1]) + 32'(r_claim_q[0]) +
+      32'(r_claim_q[1]) + 32'(amo_calc_valid_q) + 32'(amo_result_valid_q) < RspDepth;
 
   // Compare stage
   logic c_core;
@@ -647,9 +652,8 @@ module lnc_l2 #(
       .result_l1         (result_l1),
       .result_l1_dirty   (result_l1_dirty),
       .result_epoch      (result_epoch),
-      .a_valid           (a_valid),
-      .a_op              (a_op),
-      .a_line            (a_line),
+      .a_snoop_valid     (snoop_cmd_valid_i),
+      .a_snoop_line      (snoop_cmd_i.line),
       .b_valid_q         (b_valid_q),
       .b_op_q            (b_op_q),
       .b_line_q          (b_line_q),
@@ -803,11 +807,15 @@ module lnc_l2 #(
       r_valid_q <= 1'b0;
       d_late_q  <= '0;
       r_late_q  <= '0;
+      d_claim_q <= '0;
+      r_claim_q <= '0;
     end else begin
       d_valid_q <= c_valid_q && (c_late.resp || c_late.reply || c_late.evict || c_late.amo);
       r_valid_q <= d_valid_q;
       d_late_q  <= c_late;
       r_late_q  <= d_late_q;
+      d_claim_q <= {c_valid_q && c_late.amo, c_valid_q && c_late.resp};
+      r_claim_q <= d_claim_q;
     end
   end
 
@@ -1108,6 +1116,11 @@ module lnc_l2 #(
   else $error("lnc_l2: snoop command refused");
   assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_cmd_valid_i |-> !tags_clear_busy)
   else $error("lnc_l2: snoop command during the tag walk");
+
+  // The response claims match the data and response stages
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   d_claim_q == {d_amo, d_resp} && r_claim_q == {r_amo, r_resp})
+  else $error("lnc_l2: response claims differ from the stages");
 
   // Handshakes held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)

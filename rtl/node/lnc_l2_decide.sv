@@ -36,9 +36,8 @@ module lnc_l2_decide #(
     input logic [Ways-1:0] result_l1_dirty,
     input logic [Ways-1:0] result_epoch,
     // Snoop commands ahead of it and the snoop lock
-    input logic a_valid,
-    input lnc_l2_pkg::op_e a_op,
-    input lnc_pkg::line_addr_t a_line,
+    input logic a_snoop_valid,
+    input lnc_pkg::line_addr_t a_snoop_line,
     input logic b_valid_q,
     input lnc_l2_pkg::op_e b_op_q,
     input lnc_pkg::line_addr_t b_line_q,
@@ -180,17 +179,16 @@ module lnc_l2_decide #(
   end
 
   // A snoop command decided before this operation but not yet applied: in
-  // stage A or B, or still behind a snoop lock
+  // stage A or B, or still behind a snoop lock. Stage A's command is taken
+  // from the L2's input rather than the admission choice, which keeps the
+  // other sources' pick off the compare stage.
   logic [3:0] pending_valid;
   line_addr_t [3:0] pending_line;
 
   assign pending_valid = {
-    snoop_lock_i[1].valid,
-    snoop_lock_i[0].valid,
-    b_valid_q && b_op_q == OpSnoop,
-    a_valid && a_op == OpSnoop
+    snoop_lock_i[1].valid, snoop_lock_i[0].valid, b_valid_q && b_op_q == OpSnoop, a_snoop_valid
   };
-  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_q, a_line};
+  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_q, a_snoop_line};
 
   function automatic logic snoop_pending(line_addr_t line, logic [3:0] valid,
                                          line_addr_t [3:0] lines);
@@ -274,6 +272,55 @@ module lnc_l2_decide #(
       (fill_i.grant && !result_hit);
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
+  // Directory update of the operation, if it wants one. The payload does not
+  // depend on the hazards or on the snoop unit's ready, because the snoop
+  // unit's ready depends on the payload.
+  always_comb begin
+    dir_update_o = '{op: DirState, line: c_line_q, way: way_t'(hit_way), state: LineM};
+    unique case (c_op_q)
+      OpFill: begin
+        if (result_hit) begin
+          dir_update_o.state = fill_state;
+        end else if (victim_free[victim_way]) begin
+          dir_update_o = '{
+              op: DirFill,
+              line: c_line_q,
+              way: way_t'(victim_way),
+              state: fill_state
+          };
+        end else begin
+          dir_update_o = '{
+              op: DirEvict,
+              line: victim_line,
+              way: way_t'(victim_way),
+              state: result_states[victim_way]
+          };
+        end
+      end
+      OpCore: begin
+        if (c_req_q.op == CoreCleanLine) begin
+          dir_update_o.state = LineS;
+        end else if (c_req_q.op == CoreFlushLine) begin
+          dir_update_o = '{
+              op: DirEvict,
+              line: c_line_q,
+              way: way_t'(hit_way),
+              state: hit_state
+          };
+        end
+      end
+      OpWalk: begin
+        dir_update_o = '{
+            op: DirEvict,
+            line: {result_tags[walk_way_q], c_set},
+            way: way_t'(walk_way_q),
+            state: result_states[walk_way_q]
+        };
+      end
+      default: ;
+    endcase
+  end
+
   always_comb begin
     tag_write = 1'b0;
     tag_write_line = c_line_q;
@@ -287,7 +334,6 @@ module lnc_l2_decide #(
     data_way = hit_way;
     data_wsel = DataRelease;
     c_dir_want = 1'b0;
-    dir_update_o = '{op: DirState, line: c_line_q, way: way_t'(hit_way), state: LineM};
     c_late = '0;
     c_late.rsp = '{id: c_id_q, kind: RspFill, state: LineS, sc_fail: 1'b0, data: '0};
     c_late.rsp_line = c_line_q;
@@ -497,7 +543,6 @@ module lnc_l2_decide #(
             fill_sleep = 1'b1;
           end else if (result_hit) begin
             c_dir_want = fill_state != hit_state;
-            dir_update_o.state = fill_state;
             if (!c_dir_want || dir_update_ready_i) begin
               fill_take = 1'b1;
               tag_write = 1'b1;
@@ -512,12 +557,6 @@ module lnc_l2_decide #(
             fill_sleep = 1'b1;
           end else if (victim_free[victim_way]) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{
-                op: DirFill,
-                line: c_line_q,
-                way: way_t'(victim_way),
-                state: fill_state
-            };
             if (dir_update_ready_i) begin
               fill_take = 1'b1;
               tag_write = 1'b1;
@@ -544,12 +583,6 @@ module lnc_l2_decide #(
           end else if (!victim_hazard && (result_states[victim_way] != LineM || room_wb) &&
                        (result_states[victim_way] == LineS || room_send)) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{
-                op: DirEvict,
-                line: victim_line,
-                way: way_t'(victim_way),
-                state: result_states[victim_way]
-            };
             if (dir_update_ready_i) begin
               tag_write = 1'b1;
               tag_write_line = victim_line;
@@ -698,7 +731,6 @@ module lnc_l2_decide #(
                   outcome = OutcomePark;
                 end else if (handover_ok) begin
                   c_dir_want = 1'b1;
-                  dir_update_o.state = LineS;
                   if (dir_update_ready_i) outcome = OutcomeRespond;
                 end
                 if (outcome == OutcomeRespond && hit_state == LineM) begin
@@ -724,12 +756,6 @@ module lnc_l2_decide #(
                   outcome = OutcomePark;
                 end else if (handover_ok) begin
                   c_dir_want = 1'b1;
-                  dir_update_o = '{
-                      op: DirEvict,
-                      line: c_line_q,
-                      way: way_t'(hit_way),
-                      state: hit_state
-                  };
                   if (dir_update_ready_i) begin
                     outcome = (hit_state == LineS) ? OutcomeMiss : OutcomeRespond;
                     tag_write = 1'b1;
@@ -795,12 +821,6 @@ module lnc_l2_decide #(
                        (result_states[walk_way_q] != LineM || room_wb) &&
                        (result_states[walk_way_q] == LineS || room_send)) begin
             c_dir_want = 1'b1;
-            dir_update_o = '{
-                op: DirEvict,
-                line: {result_tags[walk_way_q], c_set},
-                way: way_t'(walk_way_q),
-                state: result_states[walk_way_q]
-            };
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
               tag_write = 1'b1;
@@ -827,8 +847,7 @@ module lnc_l2_decide #(
     end
 
     // A state change offered to the snoop unit goes ahead only when taken
-    c_dir_go = c_dir_want && handover_ok &&
-        !snoop_pending(dir_update_o.line, pending_valid, pending_line) && dir_update_ready_i;
+    c_dir_go = c_dir_want && dir_update_ready_i;
     if (c_core && c_dir_want && !c_dir_go && outcome == OutcomeRespond) outcome = OutcomeRetry;
     if (c_core && c_dir_want && outcome == OutcomeRetry && c_req_q.op != CoreReadShared) begin
       tag_write = 1'b0;
@@ -844,17 +863,23 @@ module lnc_l2_decide #(
     c_late.forward_calc = amo_calc_valid && amo_calc_line == c_line_q;
   end
 
-  assign dir_update_valid_o = c_dir_want && handover_ok && !snoop_pending(
-      dir_update_o.line, pending_valid, pending_line
-  );
+  // Every branch that wants a directory update has checked its line for a
+  // pending snoop command and its hand-over cycle already
+  assign dir_update_valid_o = c_dir_want;
 
 `ifndef SYNTHESIS
   // Assertions
-  // Directory updates only in the hand-over cycle of their line's parity
+  // Directory updates only in the hand-over cycle of their line's parity,
+  // and never for a line with a snoop command pending
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dir_update_valid_o |-> handover_i[line_parity(
       dir_update_o.line
   )]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_o |-> !snoop_pending(
+      dir_update_o.line, pending_valid, pending_line
+  ))
+  else
+    $error("lnc_l2_decide: directory update of line %h under a snoop command", dir_update_o.line);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)

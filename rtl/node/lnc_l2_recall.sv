@@ -552,6 +552,20 @@ module lnc_l2_recall #(
   logic all_clear;
   logic flip;
 
+  // The counts step by one, so both neighbours are formed from the
+  // registers and the late up and down decisions only pick one
+  count_t [1:0] count_plus;
+  count_t [1:0] count_minus;
+  logic [1:0] count_inc;
+  logic [1:0] count_dec;
+
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_count_step
+    assign count_plus[epoch]  = count_q[epoch] + count_t'(1);
+    assign count_minus[epoch] = count_q[epoch] - count_t'(1);
+    assign count_inc[epoch]   = count_up && up_epoch == 1'(epoch);
+    assign count_dec[epoch]   = count_down && down_epoch == 1'(epoch);
+  end
+
   assign all_clear = count_q[0] == '0 && count_q[1] == '0;
   assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(
       quiet_q
@@ -569,9 +583,8 @@ module lnc_l2_recall #(
       flip_timer_q <= '0;
     end else begin
       for (int epoch = 0; epoch < 2; epoch++) begin
-        count_q[epoch] <= count_q[epoch] +
-            ((count_up && up_epoch == 1'(epoch)) ? count_t'(1) : count_t'(0)) -
-            ((count_down && down_epoch == 1'(epoch)) ? count_t'(1) : count_t'(0));
+        if (count_inc[epoch] && !count_dec[epoch]) count_q[epoch] <= count_plus[epoch];
+        if (count_dec[epoch] && !count_inc[epoch]) count_q[epoch] <= count_minus[epoch];
       end
       if (probe_seen_i) begin
         quiet_q <= '0;
@@ -590,20 +603,57 @@ module lnc_l2_recall #(
     end
   end
 
-  // Sets that hold a mark with no entry
+  // Sets that hold a mark with no entry. The scan takes the lowest such
+  // set, found in two levels (a group of sets, then a set in it) and
+  // registered, so the pick trails owe_q by a cycle. The cycle after a scan
+  // finishes is skipped, because the pick may still name the set it cleared.
+  localparam int unsigned GroupSize = (Sets < 16) ? Sets : 16;
+  localparam int unsigned Groups = Sets / GroupSize;
+  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned MemberWidth = $clog2(GroupSize);
+
   logic [Sets-1:0] owe_q;
   logic scan_busy_q;
+  logic scan_settle_q;
+  logic owe_any_q;
+  set_t owe_set_q;
+  logic [Groups-1:0] group_any;
+  logic [GroupWidth-1:0] owe_group;
+  logic [GroupSize-1:0] group_bits;
+  logic [MemberWidth-1:0] owe_member;
   set_t owe_set;
 
+  for (genvar group = 0; group < Groups; group++) begin : g_owe_groups
+    assign group_any[group] = owe_q[group*GroupSize+:GroupSize] != '0;
+  end
+
   always_comb begin
-    owe_set = '0;
-    for (int set = Sets - 1; set >= 0; set--) begin
-      if (owe_q[set]) owe_set = set_t'(set);
+    owe_group = '0;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (group_any[group]) owe_group = GroupWidth'(group);
+    end
+    group_bits = owe_q[32'(owe_group)*GroupSize+:GroupSize];
+    owe_member = '0;
+    for (int member = GroupSize - 1; member >= 0; member--) begin
+      if (group_bits[member]) owe_member = MemberWidth'(member);
+    end
+    owe_set = set_t'(32'(owe_group) * GroupSize + 32'(owe_member));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owe_any_q <= 1'b0;
+      owe_set_q <= '0;
+      scan_settle_q <= 1'b0;
+    end else begin
+      owe_any_q <= group_any != '0;
+      owe_set_q <= owe_set;
+      scan_settle_q <= scan_done_valid_i;
     end
   end
 
-  assign scan_valid_o = owe_q != '0 && free_any && !scan_busy_q;
-  assign scan_set_o   = owe_set;
+  assign scan_valid_o = owe_any_q && free_any && !scan_busy_q && !scan_settle_q;
+  assign scan_set_o   = owe_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -668,6 +718,10 @@ module lnc_l2_recall #(
                    (count_up && epoch_q_cur == down_epoch))
   else $error("lnc_l2_recall: probe mark count underflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
+
+  // The registered scan pick names a set that still owes a recall
+  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_valid_o |-> owe_q[scan_set_o])
+  else $error("lnc_l2_recall: scan of set %0d that owes no recall", scan_set_o);
 `endif
 
 endmodule

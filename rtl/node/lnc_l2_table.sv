@@ -115,6 +115,7 @@ module lnc_l2_table #(
 
   // Pick by rotating priority
   logic [Entries-1:0] pick_request;
+  logic [Entries-1:0] pick_grant;
   logic pick_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_pick
@@ -126,35 +127,54 @@ module lnc_l2_table #(
     )]);
   end
 
-  // Only the grant index is used
-  // verilator lint_off PINCONNECTEMPTY
   lnc_rr_arbiter #(
       .NumRequesters(Entries)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (pick_request),
-      .grant_o      (),
+      .grant_o      (pick_grant),
       .grant_index_o(pick_id_o),
       .valid_o      (pick_any),
       .ready_i      (pick_take_i)
   );
 
+  // The picked request goes straight to the tag lookup, so it is selected
+  // by the one-hot grant rather than by the encoded index
   assign pick_valid_o = pick_any;
-  assign pick_req_o = req_q[pick_id_o];
-  assign pick_answer_o = answer_q[pick_id_o];
-  assign pick_lost_o = lost_q[pick_id_o] || lost_hit[pick_id_o];
+
+  always_comb begin
+    pick_req_o = '0;
+    pick_answer_o = 1'b0;
+    pick_lost_o = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (pick_grant[entry]) begin
+        pick_req_o = pick_req_o | req_q[entry];
+        pick_answer_o = pick_answer_o | answer_q[entry];
+        pick_lost_o = pick_lost_o | lost_q[entry] | lost_hit[entry];
+      end
+    end
+  end
+
+  // Entries of the fill's line
+  logic [Entries-1:0] hold_match;
+  logic [Entries-1:0] mark_match;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_fill_match
+    assign hold_match[entry] = line[entry] == hold_line_i;
+    assign mark_match[entry] = line[entry] == fill_mark_line_i;
+  end
 
   // Miss choice by rotating priority
   logic [Entries-1:0] miss_request;
+  logic [Entries-1:0] miss_grant;
   core_id_t miss_next_id;
   logic miss_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
     // No miss of a line whose fill is still answering, or it would merge too late
     assign miss_request[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss &&
-        !(miss_valid_q && miss_id_q == core_id_t'(entry)) &&
-        !(hold_valid_i && line[entry] == hold_line_i);
+        !(miss_valid_q && miss_id_q == core_id_t'(entry)) && !(hold_valid_i && hold_match[entry]);
   end
 
   lnc_rr_arbiter #(
@@ -163,18 +183,32 @@ module lnc_l2_table #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (miss_request),
-      .grant_o      (),
+      .grant_o      (miss_grant),
       .grant_index_o(miss_next_id),
       .valid_o      (miss_any),
       .ready_i      (!miss_valid_q || miss_fire)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // A fill mark in this cycle sends unoffered misses of its line back to a lookup
   logic miss_load;
   assign miss_load = (!miss_valid_q || miss_fire) && miss_any &&
-      !(fill_mark_valid_i && line[miss_next_id] == fill_mark_line_i) &&
-      !(hold_valid_i && line[miss_next_id] == hold_line_i);
+      !(fill_mark_valid_i && (miss_grant & mark_match) != '0);
+
+  // The miss's request is copied into the issue register, so that the
+  // request engine's merge compare starts from flops. Only its message can
+  // change while it is offered, when an Upgrade loses its copy.
+  // The ordering bits of an atomic are not needed for a miss
+  // verilator lint_off UNUSEDSIGNAL
+  core_request_t miss_req_q;
+  core_request_t miss_next_req;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    miss_next_req = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (miss_grant[entry]) miss_next_req = miss_next_req | req_q[entry];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,14 +220,12 @@ module lnc_l2_table #(
     end
   end
 
-  // The ordering bits of an atomic are not needed for a miss
-  // verilator lint_off UNUSEDSIGNAL
-  core_request_t miss_req;
-  // verilator lint_on UNUSEDSIGNAL
+  always_ff @(posedge clk_i) begin
+    if (miss_load && (!miss_valid_q || miss_fire)) miss_req_q <= miss_next_req;
+  end
 
   assign miss_valid_o = miss_valid_q;
   always_comb begin
-    miss_req = req_q[miss_id_q];
     miss_o = '{
         msg:
         (
@@ -202,13 +234,13 @@ module lnc_l2_table #(
         MsgReadUnique
         :
         msg_q[miss_id_q],
-        line: line[miss_id_q],
-        id: miss_req.id,
-        op: miss_req.op,
-        amo: miss_req.amo,
-        double_word: miss_req.double_word,
-        data: miss_req.data,
-        offset: miss_req.addr[LineOffsetWidth-1:0]
+        line: miss_req_q.addr[AddrWidth-1:LineOffsetWidth],
+        id: miss_req_q.id,
+        op: miss_req_q.op,
+        amo: miss_req_q.amo,
+        double_word: miss_req_q.double_word,
+        data: miss_req_q.data,
+        offset: miss_req_q.addr[LineOffsetWidth-1:0]
     };
   end
 
@@ -252,8 +284,7 @@ module lnc_l2_table #(
   logic [Entries-1:0] mark_hit;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_mark
-    assign mark_hit[entry] = fill_mark_valid_i && valid_q[entry] &&
-        line[entry] == fill_mark_line_i &&
+    assign mark_hit[entry] = fill_mark_valid_i && valid_q[entry] && mark_match[entry] &&
         (phase_q[entry] == PhaseWaitFill || (miss_fire && miss_id_q == core_id_t'(entry)));
   end
 
@@ -274,7 +305,7 @@ module lnc_l2_table #(
 
         // Misses not yet offered look again once their line is filled
         if (fill_mark_valid_i && !fill_mark_answer_i && valid_q[entry] &&
-            phase_q[entry] == PhaseNeedMiss && line[entry] == fill_mark_line_i &&
+            phase_q[entry] == PhaseNeedMiss && mark_match[entry] &&
             !(miss_valid_q && miss_id_q == core_id_t'(entry))) begin
           phase_q[entry] <= PhaseReady;
         end
@@ -372,6 +403,9 @@ module lnc_l2_table #(
   ) == MsgUpgrade && miss_o.msg == MsgReadUnique)))
   else $error("lnc_l2_table: miss dropped or changed before it was taken");
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   miss_valid_o |-> miss_req_q == req_q[miss_id_q])
+  else $error("lnc_l2_table: miss register differs from entry %0d", miss_id_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)
   else $error("lnc_l2_table: pick without a ready entry");
 

@@ -165,27 +165,40 @@ module lnc_l2_tags #(
 
   set_t compare_set;
   line_tag_t compare_tag;
+  entry_t [Ways-1:0] base_entries;
   entry_t [Ways-1:0] entries;
+  logic [Ways-1:0] base_match;
+  logic [Ways-1:0] base_hit;
+  logic [Ways-1:0] write_here;
   logic [Ways-1:0] match_ways;
   logic [Ways-1:0] hit_ways;
+  logic write_match;
+  logic write_hit;
   way_t hit_way;
 
   assign compare_set = compare_line_q[SetWidth-1:0];
   assign compare_tag = compare_line_q[LineAddrWidth-1:SetWidth];
 
+  // The write of this cycle comes late from the compare stage's decisions,
+  // so its match is formed beside the array's and picked last
+  assign write_match = write_entry.tag == compare_tag &&
+      (write_entry.state != LineI || write_entry.l1);
+  assign write_hit = write_match && write_entry.state != LineI;
+
   for (genvar way = 0; way < Ways; way++) begin : g_compare
     always_comb begin
-      entries[way] = ram_rdata[way];
+      base_entries[way] = ram_rdata[way];
       if (last_write_q && last_write_set_q == compare_set && last_write_way_q == way_t'(way)) begin
-        entries[way] = last_write_entry_q;
-      end
-      if (write_fire && write_set == compare_set && write_way_i == way_t'(way)) begin
-        entries[way] = write_entry;
+        base_entries[way] = last_write_entry_q;
       end
     end
-    assign match_ways[way] = entries[way].tag == compare_tag &&
-        (entries[way].state != LineI || entries[way].l1);
-    assign hit_ways[way] = match_ways[way] && entries[way].state != LineI;
+    assign base_match[way] = base_entries[way].tag == compare_tag &&
+        (base_entries[way].state != LineI || base_entries[way].l1);
+    assign base_hit[way] = base_match[way] && base_entries[way].state != LineI;
+    assign write_here[way] = write_set == compare_set && write_way_i == way_t'(way);
+    assign entries[way] = (write_fire && write_here[way]) ? write_entry : base_entries[way];
+    assign match_ways[way] = (write_fire && write_here[way]) ? write_match : base_match[way];
+    assign hit_ways[way] = (write_fire && write_here[way]) ? write_hit : base_hit[way];
   end
 
   always_comb begin
