@@ -88,6 +88,7 @@ module lnc_l2 #(
   localparam int unsigned ReplyEntries = 4;
   localparam int unsigned SlotWidth = ReplySlotWidth;
   localparam int unsigned RspDepth = 4;
+  localparam int unsigned BlockLines = RspDepth + 4;
   localparam int unsigned NumSources = 5;
   localparam int unsigned SourceRelease = 0;
   localparam int unsigned SourceFill = 1;
@@ -279,14 +280,15 @@ module lnc_l2 #(
   set_t scan_set;
   logic fill_check;
   logic fill_clear;
-  line_addr_t send_line;
-  logic send_block;
+  logic [BlockLines-1:0] block_valid;
+  line_addr_t [BlockLines-1:0] block_line;
   logic send_lost;
   logic recall_idle;
 
   lnc_l2_recall #(
       .Cfg         (Cfg),
-      .ReplyEntries(ReplyEntries)
+      .ReplyEntries(ReplyEntries),
+      .BlockLines  (BlockLines)
   ) u_recall (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -358,8 +360,8 @@ module lnc_l2 #(
       .rcl_valid_o(core_rsp_o.rcl_valid),
       .rcl_ready_i(core_req_i.rcl_ready),
       .rcl_o(core_rsp_o.rcl),
-      .send_line_o(send_line),
-      .send_block_i(send_block),
+      .block_valid_i(block_valid),
+      .block_line_i(block_line),
       .send_lost_o(send_lost),
       .idle_o(recall_idle)
   );
@@ -1045,14 +1047,9 @@ module lnc_l2 #(
     end
   end
 
-  always_comb begin
-    send_block = (c_core && c_line_q == send_line) ||
-        (d_resp && d_late_q.rsp_line == send_line) || (r_resp && r_late_q.rsp_line == send_line) ||
-        (amo_busy.valid && amo_busy.line == send_line);
-    for (int entry = 0; entry < RspDepth; entry++) begin
-      if (rsp_used_q[entry] && rsp_line_q[entry] == send_line) send_block = 1'b1;
-    end
-  end
+  // Lines with a response on its way to the core, which no recall may pass
+  assign block_valid = {rsp_used_q, amo_busy.valid, r_claim_q[0], d_claim_q[0], c_core};
+  assign block_line = {rsp_line_q, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_q};
 
   // Lost L1 copies
   assign lost_valid[0] = probe_seen_valid_i;

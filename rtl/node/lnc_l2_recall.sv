@@ -11,6 +11,7 @@ module lnc_l2_recall #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned RecallEntries = 4,
     parameter int unsigned ReplyEntries = 4,
+    parameter int unsigned BlockLines = 8,
     localparam int unsigned Sets = Cfg.l2_sets,
     localparam int unsigned Ways = Cfg.l2_ways,
     localparam int unsigned SetWidth = $clog2(Sets),
@@ -18,86 +19,86 @@ module lnc_l2_recall #(
     localparam int unsigned EntryWidth = $clog2(RecallEntries),
     localparam int unsigned SlotWidth = (ReplyEntries > 1) ? $clog2(ReplyEntries) : 1
 ) (
-    input  logic                                      clk_i,
+    input  logic                                       clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                                      rst_ni,
+    input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
     // Queries of the pipeline's compare stage
-    input  logic                      [ SetWidth-1:0] query_set_i,
-    output logic                      [     Ways-1:0] busy_ways_o,
-    output logic                      [     Ways-1:0] entry_ways_o,
-    input  lnc_pkg::line_addr_t                       query_line_i,
-    output logic                                      line_locked_o,
-    output logic                                      answer_hit_o,
-    output logic                                      answer_sent_o,
-    output logic                                      answer_reply_o,
-    output logic                      [SlotWidth-1:0] answer_slot_o,
-    output lnc_pkg::recall_kind_e                     answer_kind_o,
-    output lnc_pkg::recall_kind_e                     answer_action_o,
-    output logic                                      answer_dirty_o,
-    output logic                                      answer_inval_o,
-    output logic                                      answer_epoch_o,
-    output logic                                      slot_hit_o,
-    input  logic                                      slot_invalidate_i,
-    input  logic                                      mark_own_epoch_i,
-    input  logic                                      mark_epoch_i,
-    output logic                                      epoch_o,
-    output logic                                      room_o,
+    input  logic                      [  SetWidth-1:0] query_set_i,
+    output logic                      [      Ways-1:0] busy_ways_o,
+    output logic                      [      Ways-1:0] entry_ways_o,
+    input  lnc_pkg::line_addr_t                        query_line_i,
+    output logic                                       line_locked_o,
+    output logic                                       answer_hit_o,
+    output logic                                       answer_sent_o,
+    output logic                                       answer_reply_o,
+    output logic                      [ SlotWidth-1:0] answer_slot_o,
+    output lnc_pkg::recall_kind_e                      answer_kind_o,
+    output lnc_pkg::recall_kind_e                      answer_action_o,
+    output logic                                       answer_dirty_o,
+    output logic                                       answer_inval_o,
+    output logic                                       answer_epoch_o,
+    output logic                                       slot_hit_o,
+    input  logic                                       slot_invalidate_i,
+    input  logic                                       mark_own_epoch_i,
+    input  logic                                       mark_epoch_i,
+    output logic                                       epoch_o,
+    output logic                                       room_o,
     // Compare-stage events
-    input  logic                                      mark_valid_i,
-    input  lnc_pkg::line_addr_t                       mark_line_i,
-    input  logic                      [ WayWidth-1:0] mark_way_i,
-    input  logic                                      unmark_valid_i,
-    input  logic                                      unmark_epoch_i,
-    input  logic                                      recall_valid_i,
-    input  lnc_pkg::line_addr_t                       recall_line_i,
-    input  logic                      [ WayWidth-1:0] recall_way_i,
-    input  lnc_pkg::recall_kind_e                     recall_kind_i,
-    input  logic                                      found_valid_i,
-    input  lnc_pkg::line_addr_t                       found_line_i,
-    input  logic                      [ WayWidth-1:0] found_way_i,
-    input  logic                                      found_epoch_i,
-    input  logic                                      scan_done_valid_i,
-    input  logic                      [ SetWidth-1:0] scan_done_set_i,
-    input  logic                                      scan_keep_i,
-    input  logic                                      answer_valid_i,
-    input  logic                                      cancel_i,
-    output logic                                      cancel_hit_o,
+    input  logic                                       mark_valid_i,
+    input  lnc_pkg::line_addr_t                        mark_line_i,
+    input  logic                      [  WayWidth-1:0] mark_way_i,
+    input  logic                                       unmark_valid_i,
+    input  logic                                       unmark_epoch_i,
+    input  logic                                       recall_valid_i,
+    input  lnc_pkg::line_addr_t                        recall_line_i,
+    input  logic                      [  WayWidth-1:0] recall_way_i,
+    input  lnc_pkg::recall_kind_e                      recall_kind_i,
+    input  logic                                       found_valid_i,
+    input  lnc_pkg::line_addr_t                        found_line_i,
+    input  logic                      [  WayWidth-1:0] found_way_i,
+    input  logic                                       found_epoch_i,
+    input  logic                                       scan_done_valid_i,
+    input  logic                      [  SetWidth-1:0] scan_done_set_i,
+    input  logic                                       scan_keep_i,
+    input  logic                                       answer_valid_i,
+    input  logic                                       cancel_i,
+    output logic                                       cancel_hit_o,
     // Owner replies
-    input  logic                                      reply_alloc_i,
-    input  logic                                      reply_park_i,
-    input  lnc_pkg::line_addr_t                       reply_line_i,
-    input  logic                      [ WayWidth-1:0] reply_way_i,
-    input  logic                                      reply_dirty_i,
-    input  lnc_pkg::recall_kind_e                     reply_kind_i,
-    output logic                      [SlotWidth-1:0] reply_tail_o,
-    output logic                                      reply_room_o,
-    input  logic                      [          1:0] reply_coming_i,
-    input  logic                                      reply_fill_valid_i,
-    input  logic                      [SlotWidth-1:0] reply_fill_slot_i,
-    input  lnc_pkg::line_data_t                       reply_fill_data_i,
-    input  logic                                      reply_fill_dirty_i,
-    output logic                                      snoop_data_valid_o,
-    input  logic                                      snoop_data_ready_i,
-    output lnc_node_pkg::snoop_data_t                 snoop_data_o,
+    input  logic                                       reply_alloc_i,
+    input  logic                                       reply_park_i,
+    input  lnc_pkg::line_addr_t                        reply_line_i,
+    input  logic                      [  WayWidth-1:0] reply_way_i,
+    input  logic                                       reply_dirty_i,
+    input  lnc_pkg::recall_kind_e                      reply_kind_i,
+    output logic                      [ SlotWidth-1:0] reply_tail_o,
+    output logic                                       reply_room_o,
+    input  logic                      [           1:0] reply_coming_i,
+    input  logic                                       reply_fill_valid_i,
+    input  logic                      [ SlotWidth-1:0] reply_fill_slot_i,
+    input  lnc_pkg::line_data_t                        reply_fill_data_i,
+    input  logic                                       reply_fill_dirty_i,
+    output logic                                       snoop_data_valid_o,
+    input  logic                                       snoop_data_ready_i,
+    output lnc_node_pkg::snoop_data_t                  snoop_data_o,
     // Scan source
-    output logic                                      scan_valid_o,
-    output logic                      [ SetWidth-1:0] scan_set_o,
-    input  logic                                      scan_take_i,
+    output logic                                       scan_valid_o,
+    output logic                      [  SetWidth-1:0] scan_set_o,
+    input  logic                                       scan_take_i,
     // Fill barrier
-    input  logic                                      probe_seen_i,
-    input  logic                                      fill_check_i,
-    output logic                                      fill_clear_o,
-    input  logic                                      fill_taken_i,
+    input  logic                                       probe_seen_i,
+    input  logic                                       fill_check_i,
+    output logic                                       fill_clear_o,
+    input  logic                                       fill_taken_i,
     // Recall channel
-    output logic                                      rcl_valid_o,
-    input  logic                                      rcl_ready_i,
-    output lnc_pkg::core_recall_t                     rcl_o,
-    output lnc_pkg::line_addr_t                       send_line_o,
-    input  logic                                      send_block_i,
-    output logic                                      send_lost_o,
-    output logic                                      idle_o
+    output logic                                       rcl_valid_o,
+    input  logic                                       rcl_ready_i,
+    output lnc_pkg::core_recall_t                      rcl_o,
+    input  logic                      [BlockLines-1:0] block_valid_i,
+    input  lnc_pkg::line_addr_t       [BlockLines-1:0] block_line_i,
+    output logic                                       send_lost_o,
+    output logic                                       idle_o
 );
 
   import lnc_pkg::*;
@@ -338,9 +339,43 @@ module lnc_l2_recall #(
   assign line_out = (answer_entry & sent_q) != '0 || (line_slot & slot_sent_q) != '0;
   assign cancel_hit_o = (unsent_entry != '0 || unsent_slot != '0) && !line_out;
 
-  // Recall choice: waiting replies first, then the lowest entry
+  // Lines with a response in the pipeline or the queue get no recall
+  function automatic logic blocked(line_addr_t line, logic [BlockLines-1:0] valid,
+                                   line_addr_t [BlockLines-1:0] lines);
+    logic result;
+    result = 1'b0;
+    for (int source = 0; source < BlockLines; source++) begin
+      if (valid[source] && lines[source] == line) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // Recall choice: waiting replies first, then the lowest entry. Each
+  // candidate checks its own line, so the choice waits for no compare of
+  // the chosen line, and one settled in this cycle holds the send back.
+  logic [RecallEntries-1:0] entry_ready;
+  logic [ ReplyEntries-1:0] slot_ready;
+
+  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_entry_ready
+    assign entry_ready[entry] = valid_q[entry] && !sent_q[entry] && !outstanding(
+        line_q[entry]
+    ) && !blocked(
+        line_q[entry], block_valid_i, block_line_i
+    );
+  end
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_slot_ready
+    assign slot_ready[slot] = slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] &&
+        !slot_piggy_q[slot] && !outstanding(
+        slot_line_q[slot]
+    ) && !blocked(
+        slot_line_q[slot], block_valid_i, block_line_i
+    );
+  end
+
   logic send_any;
   logic send_is_slot;
+  logic send_settled;
   slot_t send_slot;
   entry_index_t send_entry;
   core_recall_t send_recall;
@@ -348,23 +383,23 @@ module lnc_l2_recall #(
   always_comb begin
     send_any = 1'b0;
     send_is_slot = 1'b0;
+    send_settled = 1'b0;
     send_slot = '0;
     send_entry = '0;
     send_recall = '{kind: RecallInvalidate, line: '0};
     for (int entry = RecallEntries - 1; entry >= 0; entry--) begin
-      if (valid_q[entry] && !sent_q[entry] && !outstanding(line_q[entry])) begin
+      if (entry_ready[entry]) begin
         send_any = 1'b1;
         send_entry = entry_index_t'(entry);
+        send_settled = answer_entry[entry];
         send_recall = '{kind: kind_q[entry], line: line_q[entry]};
       end
     end
     for (int slot = ReplyEntries - 1; slot >= 0; slot--) begin
-      if (slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] && !slot_piggy_q[slot] &&
-          !outstanding(
-              slot_line_q[slot]
-          )) begin
+      if (slot_ready[slot]) begin
         send_any = 1'b1;
         send_is_slot = 1'b1;
+        send_settled = line_slot[slot];
         send_slot = slot_t'(slot);
         send_recall = '{kind: slot_kind_q[slot], line: slot_line_q[slot]};
       end
@@ -374,11 +409,12 @@ module lnc_l2_recall #(
   logic rcl_valid_q;
   core_recall_t rcl_q;
   logic send_load;
+  logic send_open;
 
-  assign send_line_o = send_recall.line;
-  // A recall settled in this cycle is not sent
-  assign send_load = (!rcl_valid_q || rcl_ready_i) && send_any && !send_block_i &&
-      !((answer_valid_i || unmark_valid_i) && send_recall.line == query_line_i);
+  // A recall settled in this cycle is not sent. The recall register loads
+  // whenever it is free, so only its valid waits for the late settle.
+  assign send_open = !rcl_valid_q || rcl_ready_i;
+  assign send_load = send_open && send_any && !((answer_valid_i || unmark_valid_i) && send_settled);
   assign send_lost_o = rcl_valid_q && rcl_ready_i && rcl_q.kind == RecallInvalidate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +426,7 @@ module lnc_l2_recall #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (send_load) rcl_q <= send_recall;
+    if (send_open) rcl_q <= send_recall;
   end
 
   assign rcl_valid_o = rcl_valid_q;

@@ -88,9 +88,10 @@ module lnc_l2_table #(
     assign line[entry] = req_q[entry].addr[AddrWidth-1:LineOffsetWidth];
   end
 
-  // Miss issue register
+  // Miss issue register, with a one-hot copy of the id for the next pick
   logic miss_valid_q;
   core_id_t miss_id_q;
+  logic [Entries-1:0] miss_select_q;
   logic miss_fire;
 
   assign miss_fire = miss_valid_q && miss_ready_i;
@@ -172,9 +173,8 @@ module lnc_l2_table #(
   logic miss_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
-    // No miss of a line whose fill is still answering, or it would merge too late
     assign miss_request[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss &&
-        !(miss_valid_q && miss_id_q == core_id_t'(entry)) && !(hold_valid_i && hold_match[entry]);
+        !(miss_valid_q && miss_select_q[entry]);
   end
 
   lnc_rr_arbiter #(
@@ -189,10 +189,15 @@ module lnc_l2_table #(
       .ready_i      (!miss_valid_q || miss_fire)
   );
 
-  // A fill mark in this cycle sends unoffered misses of its line back to a lookup
+  // A fill mark in this cycle sends unoffered misses of its line back to a
+  // lookup. No miss of a line whose fill is still answering is offered, or
+  // it would merge too late; the pick moves on and the entry waits for its
+  // turn again. Both checks act on the pick, so that the fill's line stays
+  // off the arbiter.
   logic miss_load;
   assign miss_load = (!miss_valid_q || miss_fire) && miss_any &&
-      !(fill_mark_valid_i && (miss_grant & mark_match) != '0);
+      !(fill_mark_valid_i && (miss_grant & mark_match) != '0) &&
+      !(hold_valid_i && (miss_grant & hold_match) != '0);
 
   // The miss's request is copied into the issue register, so that the
   // request engine's merge compare starts from flops. Only its message can
@@ -214,14 +219,18 @@ module lnc_l2_table #(
     if (!rst_ni) begin
       miss_valid_q <= 1'b0;
       miss_id_q <= '0;
+      miss_select_q <= '0;
     end else if (!miss_valid_q || miss_fire) begin
       miss_valid_q <= miss_load;
       miss_id_q <= miss_next_id;
+      miss_select_q <= miss_grant;
     end
   end
 
+  // Loaded whether or not a miss is taken in, so the late fill mark stays
+  // off the register's enable
   always_ff @(posedge clk_i) begin
-    if (miss_load && (!miss_valid_q || miss_fire)) miss_req_q <= miss_next_req;
+    if (!miss_valid_q || miss_fire) miss_req_q <= miss_next_req;
   end
 
   assign miss_valid_o = miss_valid_q;
@@ -404,7 +413,8 @@ module lnc_l2_table #(
   else $error("lnc_l2_table: miss dropped or changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   miss_valid_o |-> miss_req_q == req_q[miss_id_q])
+                   miss_valid_o |-> miss_req_q == req_q[miss_id_q] &&
+                   miss_select_q == Entries'(1) << miss_id_q)
   else $error("lnc_l2_table: miss register differs from entry %0d", miss_id_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)
   else $error("lnc_l2_table: pick without a ready entry");
