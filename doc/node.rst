@@ -267,12 +267,12 @@ to I and keeps ``l1`` set. Such a way owes the L1 a recall, stays
 allocated and is never chosen as a victim. The recall is sent from one of
 four recall entries (``lnc_l2_recall``). When no entry is free, only the
 mark in the tags and one bit per set remain, and a scan pass later reads
-the set and moves the mark into an entry. The scan's set is picked from
-these bits a cycle ahead and registered, and no scan is offered in the cycle
-after one finishes, because the pick may still name the set it just
-cleared. The backlog of recalls is
+the set and moves the mark into an entry. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
-recall channel may stay shut for any length of time.
+recall channel may stay shut for any length of time. The scan's set is
+picked from the per-set bits a cycle ahead and registered, and no scan is
+offered in the cycle after one finishes, because the pick may still name
+the set it just cleared.
 
 An owner reply that needs the L1's data takes one of four reply slots in
 command order and waits there for the answer. Four is the snoop unit's
@@ -284,7 +284,9 @@ still holds then owes a recall counted in the reply's epoch. Replies leave in co
 order. ``reply room`` is high while a slot is free for a command that the
 snoop unit may still send. At most one recall of a line is out at a time,
 so an answer always names its recall. A recall is never sent while a
-response for its line is in the pipeline or the response queue.
+response for its line is in the pipeline or the response queue. Every
+waiting recall checks its own line against these responses and against the
+recalls out, so a recall that must wait holds back no other.
 
 A release finishes in its own pass: a recall answer writes the line, frees
 its entry, applies the waiting reply's state change and hands the reply its
