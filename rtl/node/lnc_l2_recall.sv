@@ -356,21 +356,18 @@ module lnc_l2_recall #(
   logic [RecallEntries-1:0] entry_ready;
   logic [ ReplyEntries-1:0] slot_ready;
 
-  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_entry_ready
-    assign entry_ready[entry] = valid_q[entry] && !sent_q[entry] && !outstanding(
-        line_q[entry]
-    ) && !blocked(
-        line_q[entry], block_valid_i, block_line_i
-    );
-  end
-
-  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_slot_ready
-    assign slot_ready[slot] = slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] &&
-        !slot_piggy_q[slot] && !outstanding(
-        slot_line_q[slot]
-    ) && !blocked(
-        slot_line_q[slot], block_valid_i, block_line_i
-    );
+  // In a process, so that simulation also follows the registers that
+  // outstanding() reads
+  always_comb begin
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      entry_ready[entry] = valid_q[entry] && !sent_q[entry] && !outstanding(line_q[entry]) &&
+          !blocked(line_q[entry], block_valid_i, block_line_i);
+    end
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      slot_ready[slot] = slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] &&
+          !slot_piggy_q[slot] && !outstanding(slot_line_q[slot]) &&
+          !blocked(slot_line_q[slot], block_valid_i, block_line_i);
+    end
   end
 
   logic send_any;
