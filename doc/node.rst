@@ -218,6 +218,19 @@ admitted only two cycles before a hand-over cycle of their line's parity,
 because stage C must offer the directory update in that cycle. The L2
 predicts the hand-over cycle from the one three cycles earlier.
 
+The choice sets the tag RAM address in the same cycle, so the address is
+selected by the one-hot grant and the sources with a choice of their own
+make it a cycle ahead. The request engine loads the line, state, grant and
+error of the fill it offers into registers when it selects the fill, and
+reads only the stale mark of a Read-Only fill live, through a one-hot copy
+of the MSHR index. The recall scan offers a registered set (see
+`Recalls`_). The request table's pick, a rotating priority over the ids, is
+the one choice still made in the admission cycle, because a registered pick
+would delay every core request by a cycle. Nothing of the admission choice
+reaches the compare stage or the snoop unit: the hazard check of stage C
+reads a snoop command in stage A from the L2's input rather than from the
+admitted operation.
+
 Hazards
 ~~~~~~~
 
@@ -227,6 +240,13 @@ the directory, therefore treats a line as taken while the snoop lock names
 it or while a snoop command for it is in stages A or B. Core requests park
 and fills wait. This also keeps a store from hitting a line whose owner
 reply is being decided.
+
+Every branch of stage C that wants a directory update has already checked
+its line (the request's, the victim's or the walked way's) against these
+hazards, so ``dir_update_valid`` is the branch's want alone. The update's
+payload is formed from the operation and the tag result, without the
+hazards and without ``dir_update_ready``, because the snoop unit's ready
+depends on the payload. Only the tag write and the outcome wait for ready.
 
 A line is also locked while it has a recall entry or a parked owner reply,
 and core requests to it park. Releases take no lock.
@@ -274,7 +294,10 @@ four recall entries (``lnc_l2_recall``). When no entry is free, only the
 mark in the tags and one bit per set remain, and a scan pass later reads
 the set and moves the mark into an entry. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
-recall channel may stay shut for any length of time.
+recall channel may stay shut for any length of time. The scan's set is
+picked from the per-set bits a cycle ahead and registered, and no scan is
+offered in the cycle after one finishes, because the pick may still name
+the set it just cleared.
 
 An owner reply that needs the L1's data takes one of four reply slots in
 command order and waits there for the answer. Four is the snoop unit's
@@ -286,12 +309,21 @@ still holds then owes a recall counted in the reply's epoch. Replies leave in co
 order. ``reply room`` is high while a slot is free for a command that the
 snoop unit may still send. At most one recall of a line is out at a time,
 so an answer always names its recall. A recall is never sent while a
-response for its line is in the pipeline or the response queue.
+response for its line is in the pipeline or the response queue. Every
+waiting recall checks its own line against these responses and against the
+recalls out, so a recall that must wait holds back no other.
 
 A release finishes in its own pass: a recall answer writes the line, frees
 its entry, applies the waiting reply's state change and hands the reply its
 data. An L1 eviction that crosses a recall not yet sent cancels it, and one
-that crosses a recall already sent leaves the answer to settle it.
+that crosses a recall already sent leaves the answer to settle it. In the
+second case the eviction cancels nothing, not even the recalls queued
+behind the one that is out. Its data goes to the array, the answer finds
+the line there, and the queued recalls are sent afterwards and come back
+as ``ReleaseAck``. For example, a fetch and then a give-up of an M line
+both park their replies. The L1 writes the line back as it takes the
+fetch's recall, both replies carry the written-back data, and the give-up's
+recall follows the fetch's answer.
 
 Fill barrier
 ~~~~~~~~~~~~
