@@ -16,6 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
 TIMES = os.path.join("dv", "test_times.list")
 OUTSIDE_CI = os.path.join("dv", "outside_ci.list")
+EDGE_START_TOPS = {"tb_cluster", "tb_cluster_formal", "tb_cluster_full", "lnc_cluster_formal_tb"}
 
 
 def read_tests(units):
@@ -144,6 +145,14 @@ def verilator_build(unit, top, args):
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
                "-Mdir", folder, "-o", "simv", "-j", "1", "--build-jobs", str(args.build_jobs),
                "--output-split", "20000", "--output-split-cfuncs", "2000"]
+    # A reset made inside the cluster (a synchronizer's output, or a node's
+    # reset behind its clock gate) can start low from a random state and never
+    # fall. --x-initial-edge runs every edge-triggered block once at time 0,
+    # so such a reset acts at once, as a held asynchronous reset does in
+    # silicon. Only the cluster benches hold reset low and assertions off for
+    # that pass.
+    if top in EDGE_START_TOPS:
+        command.append("--x-initial-edge")
     # The compiler cache shares the objects of the Verilator runtime between benches
     make_flags = f"OPT_FAST={args.cxx_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2"
     if shutil.which("ccache"):

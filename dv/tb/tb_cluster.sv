@@ -32,10 +32,21 @@ module tb_cluster #(
   // ResetCycles edges, well past the two-stage reset synchronizers
   localparam int unsigned ResetCycles = 10;
 
+  // In Verilator every edge-triggered block runs once at time 0
+  // (--x-initial-edge), so a reset made inside the cluster that starts low
+  // acts at once, as a held asynchronous reset does in silicon. Reset is
+  // already low for that pass, and assertions are off for it, because it is
+  // no clock edge of the stimulus.
   initial begin
     clk = 1'b0;
+`ifdef VERILATOR
+    $assertoff;
+    rst_n = 1'b0;
+    #1 $asserton;
+`else
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
+`endif
   end
 
   always #5 clk = !clk;
