@@ -85,15 +85,13 @@ test-verilator-all:
 	$(VL_TESTS) --build $(BUILD)/test-full --cxx-opt=$(VL_CLUSTER_OPT) --known-timeout $(KNOWN_TIMEOUT)
 
 # Line, branch and cover-point counts of every unit list and the CI
-# selection of the top-level list, merged into one report. The cluster
-# benches start from zero here, because from a random state the testbench's
-# core port check stops them at the second clock edge (see Known issues).
+# selection of the top-level list, merged into one report
 VL_CLUSTER_OPT ?= -O0
 coverage:
 	@rm -rf $(BUILD)/coverage/coverage; status=0; \
 	$(VL_TESTS) --build $(BUILD)/coverage --coverage --skip-known --skip-units tb formal/cluster || status=1; \
 	$(VL_TESTS) --build $(BUILD)/coverage --coverage --skip-known --ci --units tb formal/cluster \
-	  --cxx-opt=$(VL_CLUSTER_OPT) --zero-state || status=1; \
+	  --cxx-opt=$(VL_CLUSTER_OPT) || status=1; \
 	python3 dv/coverage.py $(BUILD)/coverage/coverage || status=1; \
 	exit $$status
 

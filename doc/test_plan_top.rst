@@ -556,27 +556,63 @@ are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
 Verilator only outside CI too, because they hold no RTL that a random start
 could disturb.
 
-The cluster benches are built in Verilator only outside CI: ``make test-verilator-top`` runs the CI selection of the
-top-level list and the cluster harness list on them, and ``make
-test-verilator-all`` every list, both with C++ at ``VL_CLUSTER_OPT``
-(``-O0``). The cluster bench generates about 106 MB of C++ in 239 files.
-At ``-O0`` it built in 179 CPU seconds (four minutes on the shared 8-core
-machine), and a test then runs about as fast as in the simulator. Builds at
-``-O1`` and ``-O2`` had compiled fewer than ten of the files after 20
-minutes on the same machine and were stopped. These runs stay outside CI
-because, from random register state, most tests stop at the second clock
-edge on the core interface's check that the port is quiet in reset
-(``a_reset_quiet``), which reports a node's core port active while
-``rst_ni`` is low. The four-state simulator passes the same tests. Whether
-the check starts too early for a reset made inside the cluster or a port
-output depends on a register that is not reset has not been diagnosed.
-``smoke_full_memory`` is marked ``+simulator_only`` and never runs in
-Verilator.
+The cluster benches are built in Verilator only outside CI. ``make
+test-verilator-top`` runs the CI selection of the top-level list and the
+cluster harness list on them, and ``make test-verilator-all`` every list,
+both with C++ at ``VL_CLUSTER_OPT`` (``-O0``). The cluster bench generates
+about 84 MB of C++ in 177 files. At ``-O0`` it built in 146 to 249 CPU
+seconds (two and a half to five minutes on the shared 8-core machine), and
+a test then runs about as fast as in the simulator. Builds at ``-O1`` and
+``-O2`` had compiled fewer than ten of the files after 20 minutes on the
+same machine and were stopped. ``smoke_full_memory`` is marked
+``+simulator_only`` and never runs in Verilator.
+
+A random start needs care in the cluster, because some of its resets are
+made inside it and can start low without ever falling. These are the reset
+synchronizer's output, each node's reset (that output and the power
+manager's node-local reset) and the node's flops behind its clock gate,
+whose latched enable can start low. In silicon an asynchronous reset held
+low holds its flops whatever they start with, and a four-state simulator
+sees an X-to-0 edge on each of these nets when ``rst_ni`` falls. Verilator
+sees no edge, so the flops take the reset only at their first clock edge.
+For a node whose clock gate starts closed that is the second edge of
+``clk_i``, because the power manager's clock enable is reset at the first
+edge and the gate's latch opens while the clock is low. Most tests used to
+stop there on the core interface's check ``a_reset_quiet``, with the node's
+``rsp_valid`` (the L2's response count) and ``rcl_valid`` (the recall
+unit's valid flop) still at their random start values.
+
+The cluster benches are therefore built with ``--x-initial-edge``, which
+runs every edge-triggered block once at time 0, so every reset that starts
+low acts at once. That pass also runs the blocks clocked by ``clk_i`` and
+evaluates every concurrent assertion on the random state, although no
+clock edge has happened. Under ``VERILATOR`` the testbenches therefore
+drive ``rst_ni`` low from time 0 (rather than one time unit later) and
+turn assertions off for time 0 only. The other benches are built without
+the option, because their resets all come from the port.
+
+With this start, ``make test-verilator-top`` ran the 46 tests of the
+selection (the known failures and the tests of ``dv/outside_ci.list`` are
+left out). 44 passed, and two that pass in the simulator failed:
+
+===============================  ==========================================================
+test                             first error in Verilator
+===============================  ==========================================================
+``random_mixed``                 the ring monitor's reissue bound, at 486,585: stop 7 tag 2
+                                 line 0x38080 reissued 18 times, over the bound of 16
+``formal/cluster/random_2``      the L2's assertion on an L1 release of line 0 that the L2
+                                 does not hold, at 44,895 (as in ``random_1``)
+===============================  ==========================================================
+
+Verilator draws other random values than the simulator from the same seed,
+so the stimulus differs. Neither failure has been diagnosed. The three benches built in parallel in two and a half minutes, and
+the 46 tests took 1,315 CPU seconds, or 11 minutes at three jobs on the
+shared machine. CI already takes 8 to 18 minutes against its budget of ten,
+so these runs stay in ``make test-verilator-top`` outside CI.
 
 ``make coverage`` builds every bench with Verilator's line and user
-coverage, runs every unit list from random state and the CI selection of
-the top-level list from zero state (for the reason above), and merges the
-results with ``dv/coverage.py``. It prints lines and branches per RTL folder and file against the target of
+coverage, runs every unit list and the CI selection of the top-level list from
+random state, and merges the results with ``dv/coverage.py``. It prints lines and branches per RTL folder and file against the target of
 90% and the count of each cover point of ``tb_cluster``. Lines between
 ```ifndef SYNTHESIS`` and its ```endif`` are left out, because they hold
 assertions and their helpers, which are not built into the chip. A case
@@ -598,9 +634,8 @@ block grant and the pipelined L2 not yet in it:
 list          simulator                                       Verilator, random register state
 ============  ==============================================  ==============================================
 tb_selftest   25 of 25 pass                                   25 of 25 pass
-tb            26 of 54 pass, 28 fail as listed in the         11 of 49 pass on ``tb_cluster``; 26 stop at the
-              known failures                                  memory port's assertion in reset, the rest fail
-                                                              as listed
+tb            26 of 54 pass, 28 fail as listed in the         CI selection: 43 of 44 pass, ``random_mixed``
+              known failures                                  fails (see above)
 ============  ==============================================  ==============================================
 
 The tests that need the atomics unit or the power manager fail for that
