@@ -20,6 +20,8 @@ module lnc_cluster_checks #(
     parameter int unsigned DataBits = lnc_pkg::LineWidth,
     // Requests a core keeps in flight at most
     parameter int unsigned Outstanding = 1 << lnc_pkg::CoreIdWidth,
+    // DMA writes of one AXI id in flight at most
+    parameter int unsigned DmaDepth = 16,
     // Cycles a core request may stay unanswered, from the retry escalation bound
     parameter int unsigned ResponseBound = response_bound(Cfg, Outstanding),
     localparam int unsigned Nodes = Cfg.num_nodes,
@@ -157,6 +159,31 @@ module lnc_cluster_checks #(
     return {line == watched[1], line == watched[0]};
   endfunction
 
+  // Watched lines that a write burst can touch. A WRAP burst stays in its
+  // container, and an INCR burst runs from its start to the end of its last
+  // beat. A FIXED burst writes nothing but is counted like an INCR one.
+  function automatic logic [1:0] burst_lines(axi_ax_t ax, line_addr_t [1:0] watched);
+    logic [AddrWidth:0] total;
+    logic [AddrWidth:0] first;
+    logic [AddrWidth:0] last;
+    total = (AddrWidth + 1)'(ax.len + 9'd1) << ax.size;
+    if (ax.burst == AxiBurstWrap) begin
+      first = (AddrWidth + 1)'(ax.addr) & ~(total - 1'b1);
+    end else begin
+      first = (AddrWidth + 1)'(ax.addr);
+    end
+    last = ((AddrWidth + 1)'(ax.addr) & ~(((AddrWidth + 1)'(1) << ax.size) - 1'b1)) + total - 1'b1;
+    if (ax.burst == AxiBurstWrap) last = first + total - 1'b1;
+    for (int unsigned b = 0; b < 2; b++) begin
+      burst_lines[b] = (first >> LineOffsetWidth) <= (AddrWidth + 1)'(watched[b]) &&
+          (last >> LineOffsetWidth) >= (AddrWidth + 1)'(watched[b]);
+    end
+  endfunction
+
+  function automatic logic is_atomic_write(core_op_e op);
+    return op inside {CoreAmo, CoreStoreConditional};
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // Edges since reset and the slot the master wrote last
@@ -225,6 +252,8 @@ module lnc_cluster_checks #(
   logic        [Nodes-1:0][Ids-1:0][1:0] id_line;
   epoch_t      [Nodes-1:0][Ids-1:0]      id_epoch;
   logic        [Nodes-1:0][Ids-1:0]      id_busy;
+  logic        [Nodes-1:0][Ids-1:0]      id_quiet;
+  logic        [Nodes-1:0][Ids-1:0]      id_atomic;
   age_t        [Nodes-1:0][Ids-1:0]      id_age;
   line_state_e [Nodes-1:0][1:0]          l1;
   value_t      [Nodes-1:0][1:0]          l1_data;
@@ -245,61 +274,130 @@ module lnc_cluster_checks #(
     assign rel_fire[n] = core_req_i[n].rel_valid && core_rsp_i[n].rel_ready;
   end
 
-  // A DMA write to a watched line makes its value unknown until it is learnt again
-  logic [1:0] dma_write_start;
-  logic [1:0] dma_write_end;
-  logic [1:0] released;
+  // Writes whose data the checks do not see: DMA writes and atomics. Each
+  // makes the line's value unknown from its start until it is learnt again
+  // after the write has ended. B responses of one AXI id come back in
+  // request order, so a queue per id tells which lines each B closes.
+  localparam int unsigned DmaIds = 1 << AxiIdWidth;
+  localparam int unsigned DmaCountWidth = $clog2(DmaDepth + 1);
 
-  assign dma_write_start = (dma_req_i.aw_valid && dma_rsp_i.aw_ready) ?
-      which_line(line_addr_t'(dma_req_i.aw.addr >> LineOffsetWidth), line_i) : 2'b00;
-  assign dma_write_end = (dma_rsp_i.b_valid && dma_req_i.b_ready) ? 2'b11 : 2'b00;
+  typedef logic [DmaCountWidth-1:0] dma_count_t;
+
+  logic                                 aw_fire;
+  logic                                 b_fire;
+  logic       [1:0]                     dma_write_start;
+  logic       [DmaIds-1:0][DmaDepth-1:0][1:0] dma_queue;
+  dma_count_t [DmaIds-1:0]              dma_count;
+  logic       [1:0]                     atomic_start;
+  logic       [1:0]                     atomic_open;
+  logic       [1:0]                     write_open;
+  logic       [1:0]                     released;
+
+  assign aw_fire = dma_req_i.aw_valid && dma_rsp_i.aw_ready;
+  assign b_fire = dma_rsp_i.b_valid && dma_req_i.b_ready;
+  assign dma_write_start = aw_fire ? burst_lines(dma_req_i.aw, line_i) : 2'b00;
+
+  for (genvar a = 0; a < DmaIds; a++) begin : g_dma_id
+    logic push;
+    logic pop;
+
+    assign push = aw_fire && dma_req_i.aw.id == axi_id_t'(a);
+    assign pop  = b_fire && dma_rsp_i.b.id == axi_id_t'(a) && dma_count[a] != '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dma_queue[a] <= '0;
+        dma_count[a] <= '0;
+      end else begin
+        if (pop) begin
+          for (int unsigned e = 0; e + 1 < DmaDepth; e++) dma_queue[a][e] <= dma_queue[a][e+1];
+          dma_queue[a][DmaDepth-1] <= '0;
+        end
+        if (push && dma_count[a] != dma_count_t'(DmaDepth)) begin
+          dma_queue[a][dma_count[a]-dma_count_t'(pop)] <= dma_write_start;
+        end
+        dma_count[a] <= dma_count[a] + dma_count_t'(push) - dma_count_t'(pop);
+      end
+    end
+  end
 
   always_comb begin
-    released = '0;
+    dma_write_open = '0;
+    for (int unsigned a = 0; a < DmaIds; a++) begin
+      for (int unsigned e = 0; e < DmaDepth; e++) begin
+        if (dma_count_t'(e) < dma_count[a]) dma_write_open = dma_write_open | dma_queue[a][e];
+      end
+    end
+  end
+
+  always_comb begin
+    released     = '0;
+    atomic_start = '0;
+    atomic_open  = '0;
     for (int unsigned n = 0; n < Nodes; n++) begin
       if (rel_fire[n] && core_req_i[n].rel.dirty) begin
         released = released | which_line(core_req_i[n].rel.line, line_i);
+      end
+      if (req_fire[n] && is_atomic_write(core_req_i[n].req.op)) begin
+        atomic_start = atomic_start |
+            which_line(line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth), line_i);
+      end
+      for (int unsigned i = 0; i < Ids; i++) begin
+        if (id_busy[n][i] && id_atomic[n][i]) atomic_open = atomic_open | id_line[n][i];
+      end
+    end
+  end
+
+  assign write_open = dma_write_open | atomic_open;
+
+  // A fill that no write overlapped: the request saw no write open when it
+  // was accepted, and none started or was open since
+  logic [Nodes-1:0][1:0] fill_quiet;
+  logic [1:0]            learn;
+  value_t [1:0]          learnt;
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_quiet
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      core_id_t id;
+
+      assign id = core_rsp_i[n].rsp.id;
+      assign fill_quiet[n][b] = rsp_fire[n] && core_rsp_i[n].rsp.kind == RspFill &&
+          id_busy[n][id] && id_line[n][id][b] && id_quiet[n][id] && id_epoch[n][id] == epoch[b] &&
+          !write_open[b];
+    end
+  end
+
+  always_comb begin
+    learn  = '0;
+    learnt = '0;
+    for (int unsigned n = 0; n < Nodes; n++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (fill_quiet[n][b] && !value_known[b]) begin
+          learn[b]  = 1'b1;
+          learnt[b] = value_t'(core_rsp_i[n].rsp.data);
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      value_known    <= '0;
-      epoch          <= '0;
-      dma_write_open <= '0;
+      value_known <= '0;
+      epoch       <= '0;
     end else begin
       for (int unsigned b = 0; b < 2; b++) begin
-        if (released[b] || dma_write_start[b]) epoch[b] <= epoch[b] + 1'b1;
-        if (dma_write_start[b]) begin
-          dma_write_open[b] <= 1'b1;
-          value_known[b]    <= 1'b0;
-        end else if (dma_write_end[b]) begin
-          dma_write_open[b] <= 1'b0;
-        end
-        if (released[b]) value_known[b] <= 1'b1;
-      end
-      // Learn a value from a fill that no release or DMA write overlapped
-      for (int unsigned n = 0; n < Nodes; n++) begin
-        for (int unsigned b = 0; b < 2; b++) begin
-          if (rsp_fire[n] && core_rsp_i[n].rsp.kind == RspFill &&
-              id_line[n][core_rsp_i[n].rsp.id][b] &&
-              id_epoch[n][core_rsp_i[n].rsp.id] == epoch[b] && !value_known[b] &&
-              !dma_write_open[b] && !released[b] && !dma_write_start[b]) begin
-            value_known[b] <= 1'b1;
-          end
-        end
+        if (released[b] || dma_write_start[b] || atomic_start[b]) epoch[b] <= epoch[b] + 1'b1;
+        // A release during a write is followed by the write
+        if (dma_write_start[b] || atomic_start[b] || write_open[b]) value_known[b] <= 1'b0;
+        else if (released[b] || learn[b]) value_known[b] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < 2; b++) begin
+      if (learn[b]) value[b] <= learnt[b];
       for (int unsigned n = 0; n < Nodes; n++) begin
-        if (rsp_fire[n] && core_rsp_i[n].rsp.kind == RspFill &&
-            id_line[n][core_rsp_i[n].rsp.id][b] && !value_known[b]) begin
-          value[b] <= value_t'(core_rsp_i[n].rsp.data);
-        end
         if (rel_fire[n] && core_req_i[n].rel.dirty && core_req_i[n].rel.line == line_i[b]) begin
           value[b] <= value_t'(core_req_i[n].rel.data);
         end
@@ -355,11 +453,14 @@ module lnc_cluster_checks #(
 
     always_ff @(posedge clk_i) begin
       if (req_fire[n]) begin
-        id_line[n][core_req_i[n].req.id] <=
-            which_line(line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth), line_i);
-        id_epoch[n][core_req_i[n].req.id] <=
-            line_parity(line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth)) ?
-            epoch[1] : epoch[0];
+        line_addr_t line;
+        line = line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth);
+        id_line[n][core_req_i[n].req.id] <= which_line(line, line_i);
+        id_epoch[n][core_req_i[n].req.id] <= line_parity(line) ? epoch[1] : epoch[0];
+        id_quiet[n][core_req_i[n].req.id] <= line_parity(line) ?
+            !write_open[1] && !dma_write_start[1] && !atomic_start[1] :
+            !write_open[0] && !dma_write_start[0] && !atomic_start[0];
+        id_atomic[n][core_req_i[n].req.id] <= is_atomic_write(core_req_i[n].req.op);
       end
       for (int unsigned b = 0; b < 2; b++) begin
         if (rsp_fire[n] && core_rsp_i[n].rsp.kind == RspFill &&
@@ -387,12 +488,11 @@ module lnc_cluster_checks #(
 
       assign id = core_rsp_i[n].rsp.id;
       assign mine = rsp_fire[n] && id_busy[n][id] && id_line[n][id][b];
-      assign fill_checked[n][b] = mine && core_rsp_i[n].rsp.kind == RspFill && value_known[b] &&
-          id_epoch[n][id] == epoch[b] && !dma_write_open[b];
+      assign fill_checked[n][b] = fill_quiet[n][b] && value_known[b];
       assign fill_current[n][b] = value_t'(core_rsp_i[n].rsp.data) == value[b];
       assign grant_seen[n][b] = mine && core_rsp_i[n].rsp.kind == RspGrant;
       assign grant_current[n][b] = l1[n][b] == LineS &&
-          (!value_known[b] || dma_write_open[b] || l1_data[n][b] == value[b]);
+          (!value_known[b] || write_open[b] || l1_data[n][b] == value[b]);
     end
   end
 
@@ -689,6 +789,19 @@ module lnc_cluster_checks #(
                        id_age[n][i] <= age_t'(ResponseBound));
     end
   end
+
+  // Traffic reached by the proofs: a probe answered, and one nacked
+  logic [Stops-1:0] nacked;
+
+  for (genvar p = 0; p < Stops; p++) begin : g_nacked
+    assign nacked[p] = answer[p] && cmd_i[p].resp.nack;
+  end
+
+  cover_answer :
+  cover property (@(posedge clk_i) rst_ni && answer != '0);
+
+  cover_conflict :
+  cover property (@(posedge clk_i) rst_ni && nacked != '0);
 
   // Corner cases reached by the proofs
   for (genvar b = 0; b < 2; b++) begin : g_corner
