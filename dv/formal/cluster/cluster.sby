@@ -1,12 +1,13 @@
 [tasks]
-slots slot_checks
-slots_bmc slot_checks
-probes
+slots slot_checks core_harness
+slots_bmc slot_checks core_harness
+probes core_harness
 blocks
-owner
-data
-progress
-cover
+owner core_harness
+data core_harness
+progress core_harness
+cover core_harness
+reach
 
 [options]
 slots: mode prove
@@ -14,14 +15,14 @@ slots: depth 16
 slots_bmc: mode bmc
 slots_bmc: depth 40
 probes: mode bmc
-probes: depth 120
-probes: timeout 3600
+probes: depth 170
+probes: timeout 3000
 blocks: mode bmc
 blocks: depth 120
 blocks: timeout 3600
 owner: mode bmc
-owner: depth 120
-owner: timeout 3600
+owner: depth 170
+owner: timeout 3000
 data: mode bmc
 data: depth 120
 data: timeout 3600
@@ -31,6 +32,10 @@ progress: timeout 3600
 cover: mode cover
 cover: depth 100
 cover: timeout 3600
+reach: mode bmc
+reach: depth 170
+reach: expect fail
+reach: timeout 3000
 
 [engines]
 slots: smtbmc bitwuzla
@@ -41,11 +46,15 @@ owner: abc bmc3
 data: abc bmc3
 progress: abc bmc3
 cover: smtbmc yices
+reach: abc bmc3 -a
 
 [script]
-read_slang -D SYNTHESIS --ignore-assertions --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_dut.sv
-blocks: read_slang -D FORMAL -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
-~blocks: read_slang -D FORMAL --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
+delete =lnc_clock_gate
+read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
+blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 hierarchy -top lnc_cluster_formal
 slot_checks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.slot_* %d
 probes: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* %d
@@ -53,13 +62,17 @@ blocks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/
 owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.owner_* %d
 data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
+reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* %d
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut
+flatten
 opt -fast
 
 [files]
 rtl ../../../rtl
+lnc_cluster_formal_pkg.sv
+lnc_cluster_formal_clock_gate.sv
 lnc_cluster_formal_dut.sv
 lnc_cluster_formal_dut_stub.sv
 lnc_cluster_checks.sv

@@ -803,6 +803,14 @@ module lnc_cluster_checks #(
   cover_conflict :
   cover property (@(posedge clk_i) rst_ni && nacked != '0);
 
+`ifdef LNC_FORMAL_REACH
+  reach_answer :
+  assert property (@(posedge clk_i) !(rst_ni && answer != '0));
+
+  reach_conflict :
+  assert property (@(posedge clk_i) !(rst_ni && nacked != '0));
+`endif
+
   // Corner cases reached by the proofs
   for (genvar b = 0; b < 2; b++) begin : g_corner
     logic upgrade_loses;
@@ -849,6 +857,20 @@ module lnc_cluster_checks #(
 
     cover_notice_crosses_probe :
     cover property (@(posedge clk_i) rst_ni && notice_crosses);
+
+`ifdef LNC_FORMAL_REACH
+    reach_upgrade_loses :
+    assert property (@(posedge clk_i) !(rst_ni && upgrade_loses));
+
+    reach_third_probe :
+    assert property (@(posedge clk_i) !(rst_ni && third_probe));
+
+    reach_write_back_crosses_read :
+    assert property (@(posedge clk_i) !(rst_ni && write_back_crosses));
+
+    reach_notice_crosses_probe :
+    assert property (@(posedge clk_i) !(rst_ni && notice_crosses));
+`endif
   end
 `else
   `include "lnc_cluster_checks_sva.svh"

@@ -1,7 +1,7 @@
 // Cluster proof harness: the proof-size cluster, models of its cores, memory
 // and DMA master, and the protocol checks
 module lnc_cluster_formal #(
-    localparam lnc_pkg::cfg_t Cfg = lnc_pkg::FormalCfg,
+    localparam lnc_pkg::cfg_t Cfg = lnc_cluster_formal_pkg::ProofCfg,
     parameter int unsigned DataBits = 2,
     parameter int unsigned Stall = 4,
     localparam int unsigned Nodes = Cfg.num_nodes,
@@ -151,9 +151,10 @@ module lnc_cluster_formal #(
 
   // Checks
   lnc_cluster_checks #(
-      .Cfg          (Cfg),
+      .Cfg        (Cfg),
       .DataBits   (DataBits),
-      .Outstanding(2)
+      .Outstanding(2),
+      .DmaDepth   (1)
   ) u_checks (
       .clk_i       (clk_i),
       .rst_ni      (rst_sync_n),
@@ -187,11 +188,48 @@ module lnc_cluster_formal #(
 `endif
 
   // Reachability of the environment
+  logic request_taken;
+
+  always_comb begin
+    request_taken = 1'b0;
+    for (int unsigned n = 0; n < Nodes; n++) begin
+      if (core_req[n].req_valid && core_rsp[n].req_ready) request_taken = 1'b1;
+    end
+  end
+
   cover_ready :
   cover property (@(posedge clk_i) rst_ni && agents_ready);
+
+  cover_request :
+  cover property (@(posedge clk_i) rst_ni && request_taken);
 
   cover_fill :
   cover property (@(posedge clk_i) rst_ni && core_rsp[0].rsp_valid &&
                   core_rsp[0].rsp.kind == RspFill);
+
+`ifdef LNC_FORMAL_REACH
+  // The reach task turns the cover points into assertions, so that one
+  // bounded run gives the first depth of each: a reach_ assertion fails
+  // exactly where its point is first reached
+  logic fill_taken;
+
+  always_comb begin
+    fill_taken = 1'b0;
+    for (int unsigned n = 0; n < Nodes; n++) begin
+      if (core_rsp[n].rsp_valid && core_req[n].rsp_ready && core_rsp[n].rsp.kind == RspFill) begin
+        fill_taken = 1'b1;
+      end
+    end
+  end
+
+  reach_ready :
+  assert property (@(posedge clk_i) !(rst_ni && agents_ready));
+
+  reach_request :
+  assert property (@(posedge clk_i) !(rst_ni && request_taken));
+
+  reach_fill :
+  assert property (@(posedge clk_i) !(rst_ni && fill_taken));
+`endif
 
 endmodule

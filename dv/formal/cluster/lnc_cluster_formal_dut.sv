@@ -27,7 +27,7 @@ module lnc_cluster_formal_dut (
 
   import lnc_pkg::*;
 
-  localparam cfg_t Cfg = FormalCfg;
+  localparam cfg_t Cfg = lnc_cluster_formal_pkg::ProofCfg;
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Stops = num_stops(Cfg);
 

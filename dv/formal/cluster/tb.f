@@ -1,5 +1,6 @@
 -F ../../../rtl/cluster.f
 +incdir+.
+lnc_cluster_formal_pkg.sv
 lnc_cluster_formal_dut.sv
 lnc_cluster_checks.sv
 lnc_cluster_formal_core.sv
