@@ -66,9 +66,9 @@ formal:
 	mkdir -p $(BUILD)/formal
 	cd dv/formal/ring && sby -f --prefix $(abspath $(BUILD))/formal/ring ring.sby
 
-# The cluster proofs take far longer than CI's budget
+# The cluster proofs take far longer than CI's budget; two tasks run at a time
 formal-full: formal
-	cd dv/formal/cluster && sby -f --prefix $(abspath $(BUILD))/formal/cluster cluster.sby
+	cd dv/formal/cluster && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/cluster cluster.sby
 
 mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
