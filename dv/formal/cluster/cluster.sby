@@ -66,6 +66,7 @@ reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut
+setundef -anyseq lnc_cluster_formal
 flatten
 opt -fast
 
