@@ -12,20 +12,21 @@ reach
 [options]
 slots: mode prove
 slots: depth 16
+slots: timeout 7200
 slots_bmc: mode bmc
 slots_bmc: depth 40
 probes: mode bmc
 probes: depth 170
-probes: timeout 3000
+probes: timeout 14400
 blocks: mode bmc
-blocks: depth 120
-blocks: timeout 3600
+blocks: depth 170
+blocks: timeout 14400
 owner: mode bmc
 owner: depth 170
-owner: timeout 3000
+owner: timeout 14400
 data: mode bmc
-data: depth 120
-data: timeout 3600
+data: depth 170
+data: timeout 14400
 progress: mode bmc
 progress: depth 800
 progress: timeout 3600
@@ -35,7 +36,7 @@ cover: timeout 3600
 reach: mode bmc
 reach: depth 170
 reach: expect fail
-reach: timeout 3000
+reach: timeout 14400
 
 [engines]
 slots: smtbmc bitwuzla
@@ -62,12 +63,15 @@ blocks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/
 owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.owner_* %d
 data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
-reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* %d
+reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* %u %d
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut
-setundef -anyseq lnc_cluster_formal
 flatten
+opt -full
+techmap
+opt -fast
+setundef -anyseq
 opt -fast
 
 [files]
