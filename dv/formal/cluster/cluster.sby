@@ -71,7 +71,7 @@ flatten
 opt -full
 techmap
 opt -fast
-setundef -anyseq
+setundef -zero
 opt -fast
 
 [files]
