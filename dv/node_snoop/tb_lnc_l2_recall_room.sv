@@ -54,7 +54,6 @@ module tb_lnc_l2_recall_room;
   logic fill_clear;
   logic rcl_valid;
   core_recall_t rcl;
-  line_addr_t send_line;
   logic send_lost;
   logic idle;
   // verilator lint_on UNUSEDSIGNAL
@@ -130,8 +129,8 @@ module tb_lnc_l2_recall_room;
       .rcl_valid_o       (rcl_valid),
       .rcl_ready_i       (1'b1),
       .rcl_o             (rcl),
-      .send_line_o       (send_line),
-      .send_block_i      (1'b0),
+      .block_valid_i     ('0),
+      .block_line_i      ('0),
       .send_lost_o       (send_lost),
       .idle_o            (idle)
   );
