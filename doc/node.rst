@@ -274,7 +274,7 @@ write-back buffer or send queue
 fill whose victim must first be evicted     the eviction takes this pass, the fill
                                             installs in a later one
 owner reply whose line the L1 may hold      parks in its reply slot until the L1
-modified                                    answers
+modified, or whose line has a recall out    answers
 ==========================================  =====================================
 
 Parked core requests and waiting fills are woken by any event that may
@@ -323,7 +323,11 @@ the line there, and the queued recalls are sent afterwards and come back
 as ``ReleaseAck``. For example, a fetch and then a give-up of an M line
 both park their replies. The L1 writes the line back as it takes the
 fetch's recall, both replies carry the written-back data, and the give-up's
-recall follows the fetch's answer.
+recall follows the fetch's answer. The give-up parks the same way when it
+reaches the L2 only after the write-back. The write-back has cleared
+``l1_dirty`` by then, but a reply that left at once would invalidate the
+line before the fetch's answer arrives. An owner reply therefore also
+parks whenever a recall of its line is out.
 
 Fill barrier
 ~~~~~~~~~~~~

@@ -1,5 +1,6 @@
-// Directed test of lnc_l2: an L1 write-back that crosses a recall already
-// sent while a second owner reply of the line waits behind it.
+// Directed tests of lnc_l2: an L1 write-back that crosses a recall already
+// sent, with a second owner reply of the line that arrives before the
+// write-back or, with +late_giveup, between the write-back and the answer.
 module tb_lnc_l2_crossing;
 
   import lnc_pkg::*;
@@ -236,8 +237,10 @@ module tb_lnc_l2_crossing;
   line_data_t memory_value;
   line_data_t stored_value;
   core_response_t response;
+  bit late_giveup;
 
   initial begin
+    late_giveup = $test$plusargs("late_giveup");
     errors = 0;
     cycle = 0;
     line_way = '0;
@@ -297,10 +300,13 @@ module tb_lnc_l2_crossing;
 
     // Hold the recall channel while two owner probes arrive: a fetch, then a
     // write of another node. Each needs the L1's data, so both replies park.
+    // In the late case the write comes only once the write-back has passed.
     core_req.rcl_ready = 1'b0;
     snoop(SnoopFetch);
-    repeat (3) @(posedge clk);
-    snoop(SnoopGiveUp);
+    if (!late_giveup) begin
+      repeat (3) @(posedge clk);
+      snoop(SnoopGiveUp);
+    end
 
     // The fetch's recall is offered; the L1 writes the line back and takes
     // the recall in the same cycle, so it answers it with ReleaseAck after
@@ -327,6 +333,15 @@ module tb_lnc_l2_crossing;
     while (!core_rsp.rel_ready) @(posedge clk);
     @(negedge clk);
     core_req.rel_valid = 1'b0;
+
+    // The write-back has cleared the L1's dirty bit, but the fetch's answer
+    // is still to come, so the give-up's reply must wait for it as well
+    if (late_giveup) begin
+      repeat (2) @(posedge clk);
+      snoop(SnoopGiveUp);
+      repeat (2) @(posedge clk);
+    end
+    if (replies.size() != 0) fail("owner reply sent before the fetch's answer");
     release_line(ReleaseAck, '0);
 
     // Any later recall of the line finds the L1 without it and is acked

@@ -409,7 +409,10 @@ module lnc_l2_decide #(
               SnoopFetch: reply_kind = RecallFetch;
               default: reply_kind = RecallInvalidate;
             endcase
-            if (result_hit && hit_l1 && hit_l1_dirty) begin
+            // An L1 write-back that crossed a recall of the line still out
+            // has cleared l1_dirty, but the reply must still wait for that
+            // answer, or it would drop the line the answer writes
+            if (result_hit && ((hit_l1 && hit_l1_dirty) || (answer_hit && answer_sent))) begin
               reply_park = 1'b1;
               resv_clear = c_snoop_q.action != SnoopFetch;
             end else begin
