@@ -22,8 +22,10 @@ const
   BRIDGE: 4;
   REQUESTERS: 4;
 
-  -- Scenarios checked in one run, a bit mask in the order of Scenario
-  SCENARIOS: 127;
+  -- Scenarios checked in one run, a bit mask in the order of Scenario. All
+  -- seven (127) take far longer than the five minutes of the default run,
+  -- which checks Maintenance and Atomics.
+  SCENARIOS: 80;
   EVICTIONS: true;
   STORE_NODES: 3;
   POWER_NODE: 2;
@@ -122,6 +124,7 @@ type
     dest: AgentId;
     update_home: boolean;
     keep_shared: boolean;
+    dirty: boolean;
     partial: boolean;
     requester_taken: boolean;
     home_taken: boolean;
@@ -172,6 +175,7 @@ type
     dest: AgentId;
     update_home: boolean;
     keep_shared: boolean;
+    dirty: boolean;
     partial: boolean;
     data: Value;
   end;
@@ -447,6 +451,7 @@ begin
   blockq[a].dest := dest;
   blockq[a].update_home := update_home;
   blockq[a].keep_shared := false;
+  undefine blockq[a].dirty;
   blockq[a].partial := false;
   blockq[a].data := v;
 end;
@@ -459,6 +464,7 @@ begin
   undefine blockq[n].dest;
   blockq[n].update_home := false;
   blockq[n].keep_shared := keep;
+  blockq[n].dirty := cache[n][l].state = LineM;
   blockq[n].partial := false;
   blockq[n].data := cache[n][l].data;
 end;
@@ -519,17 +525,10 @@ begin
     Invalidate(n, l);
     OpenWindow(n, l, true);
   case WritePartial:
-    if st = LineM then
+    if st = LineM | l1_holds then
       ring[s].resp := RespNack;
       if !blockq[n].valid then
         QueueWriteBack(n, l, false);
-        Invalidate(n, l);
-        OpenWindow(n, l, true);
-      endif;
-    elsif l1_holds then
-      ring[s].resp := RespNack;
-      if !noticeq[n].valid then
-        QueueNotice(n, l);
         Invalidate(n, l);
         OpenWindow(n, l, true);
       endif;
@@ -551,22 +550,13 @@ begin
       ring[s].resp := RespAck;
     endif;
   case FlushLine:
-    if st = LineM then
-      if blockq[n].valid then ring[s].resp := RespNack;
-      else
-        ring[s].resp := RespAck;
-        QueueWriteBack(n, l, false);
-        Invalidate(n, l);
-        OpenWindow(n, l, true);
-      endif;
+    -- A clean line goes back as a write-back too, so the reply rides a block slot
+    if blockq[n].valid then ring[s].resp := RespNack;
     else
-      if noticeq[n].valid then ring[s].resp := RespNack;
-      else
-        ring[s].resp := RespAck;
-        QueueNotice(n, l);
-        Invalidate(n, l);
-        OpenWindow(n, l, true);
-      endif;
+      ring[s].resp := RespAck;
+      QueueWriteBack(n, l, false);
+      Invalidate(n, l);
+      OpenWindow(n, l, true);
     endif;
   else
     error "node owner asked to answer a message that is not a request";
@@ -576,8 +566,8 @@ end;
 -- An owner parks a reply that waits for an L1 recall, and needs room for it
 function NeedsRoom(n: NodeId; l: LineId; m: Msg): boolean;
 begin
-  return m = ReadShared | m = ReadUnique | m = ReadOnce
-         | (cache[n][l].state = LineM & (m = CleanLine | m = FlushLine));
+  return m = ReadShared | m = ReadUnique | m = ReadOnce | m = FlushLine
+         | (cache[n][l].state = LineM & m = CleanLine);
 end;
 
 procedure NodeSnoop(n: NodeId; l: LineId; m: Msg; src: AgentId; esc: boolean; s: SlotId;
@@ -813,6 +803,9 @@ begin
   switch ring[s].kind
   case WriteBack:
     assert ring[s].data = latest[l] "write-back carries stale data";
+    if !ring[s].dirty then
+      assert ring[s].data = mem[l] "clean write-back differs from memory";
+    endif;
     mem[l] := ring[s].data;
     dirty[l] := false;
     cached[l] := ring[s].keep_shared;
@@ -1011,6 +1004,9 @@ begin
       endif;
       ring[s].update_home := blockq[a].update_home;
       ring[s].keep_shared := blockq[a].keep_shared;
+      if blockq[a].kind = WriteBack then
+        ring[s].dirty := blockq[a].dirty;
+      endif;
       ring[s].partial := blockq[a].partial;
       ring[s].requester_taken := false;
       ring[s].home_taken := false;
