@@ -68,7 +68,13 @@ type
   buffered_write_t: record
     way: way_t;
     entry: way_entry_t;
-    fresh: boolean;
+  end;
+
+  handover_t: record
+    valid: boolean;
+    way: way_t;
+    entry: way_entry_t;
+    opens_window: boolean;
   end;
 
   filter_op_t: record
@@ -99,6 +105,7 @@ var
   filter: array [hash_t] of counter_t;
   commit_filter: filter_op_t;
   handover_filter: filter_op_t;
+  handover: handover_t;
   pipe: pipe_t;
 
   -- core side: the owner reply that the L2 can park, the command on its
@@ -206,10 +213,14 @@ begin
   return e;
 end;
 
+-- The registered hand-over reaches the bank a cycle after the L2 tags
 function way_follows(w: way_t): boolean;
 var e: way_entry_t;
 begin
   e := bank_view(w);
+  if handover.valid then
+    if handover.way = w then e := handover.entry; end;
+  end;
   return same_entry(e, l2[w]);
 end;
 
@@ -281,6 +292,15 @@ begin
   return s;
 end;
 
+-- A window opened by the registered hand-over counts as open for the decision
+function window_open(): boolean;
+begin
+  if handover.valid then
+    if handover.opens_window then return true; end;
+  end;
+  return window;
+end;
+
 function blocked_by_escalation(p: probe_t): boolean;
 begin
   return p.line = PROBED & escalation_valid & escalation_source != p.source;
@@ -291,7 +311,7 @@ function decide_line(st: state_t; room: boolean; p: probe_t): decision_t;
 var idle: mshr_t;
 begin
   if p.line = PROBED then
-    return decide(st, mshr, window, reserved, blocked_by_escalation(p), room, p);
+    return decide(st, mshr, window_open(), reserved, blocked_by_escalation(p), room, p);
   end;
   undefine idle;
   idle.busy := false;
@@ -305,20 +325,12 @@ begin
 end;
 
 -- The L2 parks core requests to the probed line while the snoop unit holds
--- its lock: from an owner decision at t+2 to the cycle its command is
--- offered, or to the commit when it leaves no command
-function locked(): boolean;
+-- its lock: at t+2 for a probe whose set was read or met a hand-over at
+-- t+1, at t+3 for an owner decision, and at t+4 while its command is
+-- offered
+procedure core_store(store: boolean; snoop_lock: boolean);
 begin
-  if pipe.valid & phase != 1 then
-    if pipe.probe.line = PROBED & owner_state(pipe.state) then return true; end;
-  end;
-  return command_valid;
-end;
-
--- A core store hits the probed line in M unless the line is locked
-procedure core_store(store: boolean);
-begin
-  if store & l2_state(PROBED) = LINE_M & !locked() then
+  if store & l2_state(PROBED) = LINE_M & !snoop_lock & !command_valid then
     if reply_read then store_lost := true; end;
   end;
 end;
@@ -351,12 +363,11 @@ begin
   return op;
 end;
 
-procedure push(w: way_t; e: way_entry_t; fresh: boolean);
+procedure push(w: way_t; e: way_entry_t);
 begin
   assert buffered < BUFFER_DEPTH "dual-tag write buffer overflow";
   buffer[buffered].way := w;
   buffer[buffered].entry := e;
-  buffer[buffered].fresh := fresh;
   buffered := buffered + 1;
 end;
 
@@ -374,12 +385,23 @@ begin
   end;
 end;
 
--- Core-side change of a way, taken only in the bank-read cycle
+-- Core-side change of a way, taken only in the bank-read cycle. The L2
+-- writes its tags now, and the snoop unit registers the change for the
+-- bank and the window table.
 procedure hand_over(w: way_t; e: way_entry_t);
 begin
   handover_filter := filter_update(l2[w], e);
   l2[w] := e;
-  push(w, e, true);
+  handover.valid := true;
+  handover.way := w;
+  handover.entry := e;
+  handover.opens_window := false;
+end;
+
+procedure clear_handover();
+begin
+  undefine handover;
+  handover.valid := false;
 end;
 
 procedure clear_mshr();
@@ -428,7 +450,7 @@ begin
     if ns = LINE_I then undefine e.line; else e.line := p.line; end;
     commit_filter := filter_update(l2[pipe.way], e);
     l2[pipe.way] := e;
-    push(pipe.way, e, false);
+    push(pipe.way, e);
   end;
 
   -- A fill of E or M still held for the core belongs to the core
@@ -551,10 +573,10 @@ begin
   case EV_UNPARK:
     parked := false;
   case EV_EVICT:
-    if owner_state(reference[PROBED]) then window := true; end;
     undefine e;
     e.state := LINE_I;
     hand_over(l2_way(PROBED), e);
+    handover.opens_window := owner_state(reference[PROBED]);
     reference[PROBED] := LINE_I;
     reserved := false;
   case EV_DIRTY:
@@ -673,6 +695,7 @@ begin
   undefine commit_filter.hash;
   handover_filter.change := FILTER_NONE;
   undefine handover_filter.hash;
+  clear_handover();
   undefine pipe;
   pipe.valid := false;
   own_return := false;
@@ -705,7 +728,7 @@ begin
   drain();
 
   -- the lock still stands in the commit cycle
-  core_store(store);
+  core_store(store, pipe.valid & pipe.probe.line = PROBED & owner_state(pipe.state));
 
   if pipe.valid then
     commit(field_of(f));
@@ -787,17 +810,20 @@ begin
 end;
 end;
 
--- Cycle t+2: decision, filter update of the hand-over
+-- Cycle t+2: decision, bank write, window write and filter update of the
+-- hand-over
 ruleset store: boolean do
 rule "decide"
   phase = 2 & (store -> l2_state(PROBED) = LINE_M)
 ==>
 var view: array [way_t] of way_entry_t; st: state_t; hit_way: way_t; p: probe_t;
+    lock: boolean;
 begin
+  lock := false;
   if pipe.valid then
     p := pipe.probe;
 
-    -- read data, then writes accepted in the read cycle
+    -- read data, then the registered hand-over
     for w: way_t do
       if pipe.read then
         view[w] := pipe.data[w];
@@ -805,12 +831,13 @@ begin
         view[w].state := LINE_I;
         undefine view[w].line;
       end;
-      for i: buffer_index_t do
-        if i < buffered then
-          if buffer[i].way = w & buffer[i].fresh then view[w] := buffer[i].entry; end;
-        end;
+      if handover.valid then
+        if handover.way = w then view[w] := handover.entry; end;
       end;
     end;
+
+    -- the lock comes from registers, so it also covers probes that find no owner
+    lock := p.line = PROBED & (pipe.read | handover.valid);
 
     st := LINE_I;
     hit_way := 0;
@@ -831,12 +858,14 @@ begin
     -- an owner reply's data is read early, overlapping the decision
     if pipe.decision.action != NO_ACTION & p.line = PROBED then reply_read := true; end;
   end;
-  core_store(store);
+  core_store(store, lock);
 
   drain();
-  for i: buffer_index_t do
-    if i < buffered then buffer[i].fresh := false; end;
+  if handover.valid then
+    push(handover.way, handover.entry);
+    if handover.opens_window then window := true; end;
   end;
+  clear_handover();
 
   apply_filter(handover_filter);
   handover_filter.change := FILTER_NONE;
