@@ -529,8 +529,13 @@ The Murphi model of the pipeline (the ``snoop_pipeline`` model run by
 ``make model``) follows one even half of one node cycle by cycle: the
 filter read, the bank read with its write buffer, the decision with the
 hand-over bypass, the commit, the hand-overs and the filter updates in the
-cycles given above. It holds two lines of one set in two ways, a two-bit
-counter per hash, and the hash of the two lines either equal or different.
+cycles given above. A hand-over writes the L2 tags at ``t+1`` and is held
+in a register of the half until ``t+2``, when its dual-tag write joins the
+buffer and the window that an eviction of an E or M line opens is written.
+The decision at ``t+2`` takes both from that register, the way through the
+hand-over bypass and the window through the window bypass. The model holds
+two lines of one set in two ways, a two-bit counter per hash, and the hash
+of the two lines either equal or different.
 Foreign probes arrive in any frame with any of ``ReadShared``,
 ``ReadUnique``, ``Upgrade``, ``ReadOnce`` and ``WritePartial``, escalated or
 not, from one of two sources, and with any trailing field the protocol
@@ -542,7 +547,9 @@ The L2 has one place for an owner reply that waits for a recall. An owner
 command takes it at ``t+4`` when it must wait, and it is freed in any
 later frame, and the decision reads it as ``reply_room_i``. A core store
 to the first line can come in any cycle in which the L2 holds the line in
-M and the lock is down.
+M and the lock is down. The lock at ``t+2`` is taken from the registers,
+as in the design (a probe of the line whose set was read or met a
+hand-over at ``t+1``), and not from the decision.
 
 Beside the pipeline the model keeps a reference, the state of each line as
 a node that handled each probe alone at its commit would have it. The
@@ -555,8 +562,9 @@ check                                      property
 decision equals the reference              response, owner action, sharer
                                            invalidation and stale mark of
                                            every commit
-dual tags follow the L2                    bank RAM with the buffer laid over
-                                           it equals the L2 tags, always
+dual tags follow the L2                    bank RAM with the buffer and the
+                                           registered hand-over laid over it
+                                           equals the L2 tags, always
 L2 follows the reference                   no owner action lost or taken
                                            twice, and every stale fill
                                            decided as the reference does
@@ -580,10 +588,16 @@ no core store between an owner's data      the lock covers the owner's early
 read and its command                       data read up to its command
 =========================================  ==================================
 
-The last run explored 647,640 states with 13,325,568 rules fired and found
-no error. It took 223 seconds on a heavily loaded machine, on which the
-model before the lock, the reply room and the late ``fill_done`` (204,804
-states) took 50 seconds, so expect about a quarter of that on an idle one.
+With both hash cases the model explores 713,256 states and fires
+18,465,096 rules. That run found no error and took 440 seconds at a load
+average near 45, past the five minutes of ``make model``. The default run
+therefore keeps both lines on one counter (``SEPARATE_HASHES`` clear),
+where a commit and a hand-over of different lines meet in one counter. It
+explores 365,688 states, fires 9,241,848 rules and found no error in 139
+seconds at a load average near 35. Lines with a counter each add probes of the first line
+that skip the bank read while the second line is held, and only the run
+with the constant set covers them.
+
 Every check but the underflow check was also seen to fail, on copies of
 the model with one rule of this document removed or one table write
 dropped. For the three newest checks the copies ended the lock with the
@@ -611,8 +625,10 @@ The model leaves out:
   expire in any frame
 - the response rules themselves, which the message model checks
 - power-down, the filter's zeroing walk, parity errors and resets
-- the register stage between the L2's hand-over and the bank write and
-  window table, which the model treats as written in the bank-read cycle.
-  The bypasses above make the two alike for every decision, and the unit
-  testbench checks the RTL against a reference that keeps the model's
-  timing
+- in the default run, lines with a counter each (see above)
+- the register that the response leaves the node from at ``t+4``. The
+  model reads the trailing field and answers it at the commit, which is
+  the same slot and the same answer
+- the window hold that the request engine takes from a register, and the
+  look-up of a miss as it is taken, since the model inserts requests
+  without looking at the window
