@@ -8,6 +8,9 @@ const
   COUNTER_MAX: 3;
   PROBED: 0;
   OTHER: 1;
+  -- The default run keeps both lines on one counter. Lines with a counter
+  -- each double the run time, past the five minutes of make model.
+  SEPARATE_HASHES: false;
 
 type
   line_t: 0..1;
@@ -874,6 +877,8 @@ begin
   phase := 0;
 end;
 end;
+
+assume "hash case selected" hashes_alias | SEPARATE_HASHES;
 
 -- Checks
 
