@@ -593,8 +593,10 @@ With both hash cases the model explores 713,256 states and fires
 average near 45, past the five minutes of ``make model``. The default run
 therefore keeps both lines on one counter (``SEPARATE_HASHES`` clear),
 where a commit and a hand-over of different lines meet in one counter. It
-explores 365,688 states, fires 9,241,848 rules and found no error in 139
-seconds at a load average near 35. Lines with a counter each add probes of the first line
+explores 365,688 states, fires 9,241,848 rules and found no error, in
+139 seconds at a load average near 35 and in 268 seconds under
+``make model`` at a load average near 60, which leaves little margin on a
+machine that busy. Lines with a counter each add probes of the first line
 that skip the bank read while the second line is held, and only the run
 with the constant set covers them.
 
