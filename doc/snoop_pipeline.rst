@@ -605,7 +605,11 @@ the model with one rule of this document removed or one table write
 dropped. For the three newest checks the copies ended the lock with the
 decision, let the decision ignore the room, and ended rule 5 at the
 install. The underflow check never fired first, because the exact count
-fails as soon as an update goes missing.
+fails as soon as an update goes missing. With the registered hand-over, a
+copy whose decision ignores the registered window fails in 14 seconds
+with a response that differs from the reference, and one that ignores
+the registered way fails in 2 seconds with a sharer invalidation that
+differs from it.
 
 The model leaves out:
 
