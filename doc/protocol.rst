@@ -753,6 +753,11 @@ notice on the ring once, an E owner may find the line in its L1 on a
 probe that needs data, once per request and never an escalated one. A
 message that a state does not expect is an error.
 
+A node owner that gives a line up for a ``FlushLine`` or ``WritePartial``
+queues a ``WriteBack`` in its reply buffer, with ``dirty`` set only when
+the line was M, and nacks when the buffer is taken. Only a node's own
+eviction or flush of an E line sends an ``EvictNotice``.
+
 An E or M fill and an ``Upgrade`` grant are installed when they arrive and
 taken by the core in a separate rule, which performs the waiting store or
 LR. Rule 5 holds until then. The core takes them within four ring steps
@@ -773,7 +778,8 @@ write, and the model checks:
 - every valid copy holds the latest store, the home's memory does whenever
   ``dirty`` is clear, and every owner serves the latest store;
 - every fill carries the data its owner served, and a ``WriteBack`` or
-  dirty reply carries the latest store when the home takes it;
+  dirty reply carries the latest store when the home takes it, which for
+  a ``WriteBack`` without ``dirty`` is also the data in memory;
 - a ``WritePartial`` is merged into current memory;
 - every probe comes back with exactly one answer, no two owners answer one
   probe, an ``Upgrade`` is acked without data only to a node that still
@@ -795,42 +801,47 @@ in stages, which is exact for every decision taken at a commit. The drain
 check, which is taken between commits, also waits for the node's messages
 to leave the ring, as a window timed in stages does.
 
-The whole model does not fit in five minutes, so one run checks seven
-scenarios side by side, each a starting state of its own. Every scenario
-has loads, stores, evictions and escalation, and the table gives what each
-adds and its size.
+The whole model does not fit in five minutes, so it is split into seven
+scenarios, each a starting state of its own, and ``SCENARIOS`` selects the
+ones that a run checks. Every scenario has loads, stores, evictions and
+escalation, and the table gives what each adds and the size and time of
+its own run with the current model.
 
-==============  ========================  =====  ===========  ===========  ==========
-scenario        nodes issuing requests    lines  at once      nacks and    states
-                                                              refusals
-==============  ========================  =====  ===========  ===========  ==========
-Core            0, 1, 2                   1      3            home, room    8,661,010
-TwoLines        0 and 1 on line 0, 1 and  2      1            home          4,160,179
+==============  ========================  =====  =======  ==========  ==========  =====
+scenario        nodes issuing requests    lines  at once  nacks and   states      time
+                                                          refusals                (s)
+==============  ========================  =====  =======  ==========  ==========  =====
+Core            0, 1, 2                   1      3        home, room   8,661,010      -
+TwoLines        0 and 1 on line 0, 1 and  2      1        home         4,160,179    310
                 2 on line 1
-CrossLines      0 on line 0, 1 on both    2      2            none            909,874
-Dma             0, 1 and the bridge       1      3            home          4,468,644
-Maintenance     0, 1 with clean, flush    1      2            home, room      905,278
-PowerDown       0, 1, 2; node 2 drains,   1      2            home          4,102,754
+CrossLines      0 on line 0, 1 on both    2      2        none           909,874     11
+Dma             0, 1 and the bridge       1      3        home         4,489,757    278
+Maintenance     0, 1 with clean, flush    1      2        home, room     913,351    120
+PowerDown       0, 1, 2; node 2 drains,   1      2        home         4,102,754    381
                 enters bypass and wakes
-Atomics         0, 1 with LR and SC       1      2            home, room      382,259
-==============  ========================  =====  ===========  ===========  ==========
+Atomics         0, 1 with LR and SC       1      2        home, room     382,259      7
+==============  ========================  =====  =======  ==========  ==========  =====
 
 In the nacks column, home stands for the home's nacks for unknown state
 and the blocks and notices it leaves on the ring, and room for the
 owners' nacks for lack of room. The constants at the top of the model
-size each scenario and select them (``SCENARIOS``).
+size each scenario.
 
-Each scenario was checked on its own with rumur 2025.02.02 (C compiled
-with ``-O2 -mcx16``, two threads, ``--pack-state off``), and none found
-an error. Together they explore 23,589,998 states and fire 52,207,490
-rules, in 1,016 seconds while the build machine's load average was
-between 25 and 48. The whole model run as ``make model`` runs it, one
-thread per core, was cut off by its 300-second limit after about
-4,530,000 states, with no error found, while the load average stayed
-near 45. The five-minute budget is therefore not confirmed for this
-version. The version before LR and SC explored 16,711,970 states in 84
-seconds at a load average near 8, and at that rate this one would take
-about two minutes, which is an estimate and not a measurement.
+Each scenario but Core was run on its own with rumur 2025.02.02 (C
+compiled with ``-O2 -mcx16``, one thread per core, ``--pack-state off``),
+and none found an error. Core has not been run with the current model,
+and its count is from the version with the ``EvictNotice``. The runs shared the build machine with other work, whose
+load average moved between about 10 and 55, and that explains most of the
+spread in speed. Only Maintenance and Dma have node owners that answer
+``FlushLine`` or ``WritePartial``, so only they reach the owner's clean
+``WriteBack``. TwoLines, CrossLines, PowerDown and Atomics explored
+exactly the states of the version with the ``EvictNotice``.
+
+``make model`` checks Maintenance and Atomics (``SCENARIOS`` 80), which
+explored 1,295,610 states and fired 2,742,160 rules in 42 seconds with no
+error. Dma alone took 278 seconds, too close to the five minutes of that
+run on a loaded machine, so it is run on its own with the other four by
+setting ``SCENARIOS``.
 
 Larger configurations were run by hand with the model as it stood before
 LR and SC, the owner's nack for lack of room and the later end of rule 5
@@ -881,7 +892,9 @@ The model leaves out the following:
 - more than one outstanding request per node (one MSHR) or at the bridge,
   so secondary misses and per-ID ordering are not modelled;
 - more than one reply buffer and one notice buffer per node, and more than
-  one reply tracker per line at the home;
+  one reply tracker per line at the home. A node's replies therefore never
+  wait behind one another, and the model cannot show a reply held up
+  behind a notice;
 - memory latency, state-cache fills and the recall round trip (the home
   decides at once, and a recall is answered before the reply leaves);
 - AMOs other than a store (the owner performs an AMO like a store), LR
@@ -905,7 +918,9 @@ The model leaves out the following:
 - the cycle-by-cycle snoop pipeline (a stop decides when the trailing slot
   arrives, with the state of that moment), which the snoop pipeline model
   covers;
-- in the default run, the combinations that no scenario has. Three nodes
+- in ``make model``, the five scenarios other than Maintenance and
+  Atomics, which are run on their own as given above;
+- in any run, the combinations that no scenario has. Three nodes
   with DMA, and three nodes with clean and flush, were checked
   exhaustively by hand as listed above. Three nodes with two lines and
   concurrent requests, and power-down with two lines, were only searched
