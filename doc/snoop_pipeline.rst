@@ -610,8 +610,9 @@ copy whose decision ignores the registered window fails in 14 seconds
 with a response that differs from the reference, and one that ignores
 the registered way fails in 2 seconds with a sharer invalidation that
 differs from it. A copy whose lock at ``t+2`` covers only probes whose
-set was read finds no error, because a probe that meets a fill at
-``t+1`` is nacked under row 2 until the core has taken the fill. The model
+set was read finds no error. A probe whose set was not read can find an
+owner only through a fill handed over at ``t+1``, and row 2 nacks it
+until the core has taken the fill, so no data is read. The model
 therefore does not show that the hand-over half of that lock is needed.
 
 The model leaves out:
