@@ -756,7 +756,10 @@ message that a state does not expect is an error.
 A node owner that gives a line up for a ``FlushLine`` or ``WritePartial``
 queues a ``WriteBack`` in its reply buffer, with ``dirty`` set only when
 the line was M, and nacks when the buffer is taken. Only a node's own
-eviction or flush of an E line sends an ``EvictNotice``.
+eviction or flush of an E line sends an ``EvictNotice``. The home checks
+that a ``WriteBack`` without ``dirty`` carries the data already in
+memory. A copy of the model that clears ``dirty`` on every ``WriteBack``
+fails that check in Maintenance after 2,228 states.
 
 An E or M fill and an ``Upgrade`` grant are installed when they arrive and
 taken by the core in a separate rule, which performs the waiting store or
