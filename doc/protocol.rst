@@ -814,7 +814,7 @@ its own run with the current model.
 scenario        nodes issuing requests    lines  at once  nacks and   states      time
                                                           refusals                (s)
 ==============  ========================  =====  =======  ==========  ==========  =====
-Core            0, 1, 2                   1      3        home, room   8,661,010      -
+Core            0, 1, 2                   1      3        home, room   8,661,010    254
 TwoLines        0 and 1 on line 0, 1 and  2      1        home         4,160,179    310
                 2 on line 1
 CrossLines      0 on line 0, 1 on both    2      2        none           909,874     11
@@ -830,15 +830,14 @@ and the blocks and notices it leaves on the ring, and room for the
 owners' nacks for lack of room. The constants at the top of the model
 size each scenario.
 
-Each scenario but Core was run on its own with rumur 2025.02.02 (C
-compiled with ``-O2 -mcx16``, one thread per core, ``--pack-state off``),
-and none found an error. Core has not been run with the current model,
-and its count is from the version with the ``EvictNotice``. The runs shared the build machine with other work, whose
+Each scenario was run on its own with rumur 2025.02.02 (C compiled with
+``-O2 -mcx16``, one thread per core, ``--pack-state off``), and none
+found an error. The runs shared the build machine with other work, whose
 load average moved between about 10 and 55, and that explains most of the
 spread in speed. Only Maintenance and Dma have node owners that answer
 ``FlushLine`` or ``WritePartial``, so only they reach the owner's clean
-``WriteBack``. TwoLines, CrossLines, PowerDown and Atomics explored
-exactly the states of the version with the ``EvictNotice``.
+``WriteBack``. The other five explored exactly the states of the version
+with the ``EvictNotice``.
 
 ``make model`` checks Maintenance and Atomics (``SCENARIOS`` 80), which
 explored 1,295,610 states and fired 2,742,160 rules in 42 seconds with no
