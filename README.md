@@ -32,9 +32,9 @@ starvation escalation, DMA coherence and node power-down.
 Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
-register block. Most top-level tests pass against the reference model. The
-ones that fail, the missed targets and the open weaknesses are listed under
-Known issues.
+register block. All top-level tests pass in the simulator but one
+throughput target and one forward-progress case, which are listed under
+Known issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -42,7 +42,7 @@ Known issues.
 | wrappers | `lnc_sram_1p`, `lnc_sram_1r1w`, `lnc_clock_gate`, `lnc_reset_sync`, `lnc_sync`, `lnc_fifo`, `lnc_rr_arbiter` | unit tests pass |
 | ring | `lnc_ring_stop`, `lnc_ring_master` | unit tests pass at both sizes; ring proofs pass |
 | node | `lnc_node`, `lnc_l2` (pipeline, waiting table, recall and eviction paths), `lnc_node_req`, `lnc_node_snoop` and the L2 storage units | unit and node tests pass |
-| atomics | `lnc_node_amo` | unit tests pass; AMO, LR and SC run in the L2 pipeline |
+| atomics | `lnc_node_amo` | unit tests pass; AMO, LR and SC pass at the top level |
 | home | `lnc_home`, `lnc_home_state`, `lnc_mem_port` | unit tests pass |
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
@@ -52,19 +52,18 @@ Known issues.
 ## Measured results
 
 The first four figures come from the top-level tests named, run in the
-simulator. `make test` stops a listed known failure after 60 seconds, so
-the figures of `tb/snoop_filter` and `tb/throughput` come from runs of the
-same tests to their end (`python3 dv/run_tests.py --only tb/throughput
---known-timeout 600`). The synthesis figure comes from `make synth` on
-the RTL of this release, and `syn/README.rst` describes the flow.
+simulator on the RTL of this release. `tb/throughput` is a listed known
+failure, so CI leaves it to `make test-known`, and its figures come from a
+run of that test to its end. The synthesis figure comes from `make synth`,
+and `syn/README.rst` describes the flow and the run.
 
 | target (requirements) | test | result |
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
-| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.1% to 18.8% of the probes passing each node: met (the test fails on its reissue check, see Known issues) |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.3% utilization (61.6% probes alone) and 2.1% nacks: utilization missed, nacks met |
-| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues, read from `NODE_MAX_REISSUES` and counted on the ring: met |
-| 450 MHz on ASAP7 | `make synth` | 8 of 13 units miss, worst slack −1,827 ps in the node: missed (see Known issues) |
+| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.2% of the probes passing each node: met |
+| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.1% utilization (61.8% probes alone) and 2.9% nacks: utilization missed, nacks met |
+| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
+| 450 MHz on ASAP7 | `make synth` | 4 of 13 units miss, worst netlist slack −251 ps in the L2: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -80,13 +79,32 @@ make ci
 
 which runs `make lint` (Verilator `-Wall` and slang on every listed
 build), `make elab` (synthesis reads each build and refuses latches,
-combinational loops, undriven and multiply driven nets), `make test` (every
-test list under `dv/` in the simulator, and the unit lists in Verilator),
-`make formal` (the ring proofs) and `make mutants` (the mutant table in
-`dv/mutants/`). Outside CI, `make model` runs the two protocol models,
-`make formal-full` the cluster proofs, `make test-verilator-all` adds the
-cluster benches in Verilator, and `make synth` synthesizes the full-size
-design. The tools behind each step are listed in `tools/README.rst`.
+combinational loops, undriven and multiply driven nets), `make test` and
+`make mutants` (the mutant table in `dv/mutants/`), while `make formal`
+proves the ring invariants beside them. `make test` runs every test list
+under `dv/` in the simulator, and the unit lists in Verilator from random
+register state. The simulator compiles each bench once a run and starts
+long tests first.
+
+CI leaves out the tests below, each named with its reason in
+`dv/outside_ci.list` or `dv/known_failures.list`.
+
+| left out of CI | runs in | why |
+|---|---|---|
+| `tb/smoke_full_memory` | `make test-full` | `smoke` again on the full memory, about 160 CPU seconds of state-region writes |
+| `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full` | product-size sweeps; the same corners run in CI at the proof size |
+| `tb/dma_coherence` | `make test-full` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
+| the known failures | `make test-known`, `make test-full` | they cannot fail CI; each runs for at most 600 seconds and is reported |
+| further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
+| the cluster benches in Verilator | `make test-verilator-top`, `make test-verilator-all` | their build and the CI selection take about 14 minutes of a shared machine |
+
+Outside CI, `make model` runs the two protocol models, `make formal-full`
+the cluster proofs, `make coverage` counts lines, branches and cover points
+in Verilator over every unit list and the CI selection of the top-level
+list, `make fix-removals` takes each fix of the design review out of a copy
+of the RTL and runs its covering test, and `make synth` synthesizes the
+full-size design. The tools behind each step are listed in
+`tools/README.rst`.
 
 ## Documents
 
@@ -110,17 +128,32 @@ design. The tools behind each step are listed in `tools/README.rst`.
 Unit testbenches sit in `dv/<unit>/` and the top-level testbench, its
 bus-functional models, the ring monitors and the transaction-level
 reference model in `dv/tb/`. Every test list runs in the simulator with
-assertions on. The unit lists also run in Verilator in CI. The cluster
-benches run in Verilator only in `make test-verilator-all`, outside CI,
-because their optimized build takes 13 minutes or more. There they start
-from random register state.
+assertions on. The unit lists also run in Verilator in CI, from random
+register state. The cluster benches run in Verilator from random state in
+`make test-verilator-top`, outside CI, built with unoptimized C++ because
+an optimized build did not finish in 20 minutes. There all tests of the CI
+selection pass but `tb/random_mixed` (see Known issues).
 
 Every top-level test checks each load against the reference model's
 per-line store order, each request's reissues against the bound of the
 protocol specification, and each request's wait against a bound derived
-from the retry limit and the grant rules. The directed tests named in
+from the retry limit and the grant rules. The reference model keeps each
+line as a set of states with the old value each pending atomic read, so
+eight concurrent AMOs on one line stay exact. The directed tests named in
 `doc/design_review.rst` drive each case of the design review and the
-protocol model to its collision.
+protocol model to its collision. `make fix-removals` showed 20 of the 26
+covering tests whose fix is a line of RTL failing with that fix taken out
+of a copy. The six that still pass, and the three fixes that no one-line
+change undoes, are listed with what each test saw in the "Fix removals"
+section of `doc/test_plan_top.rst`.
+
+`make coverage` measured 98.5% of lines and 97.5% of branches over the
+unit lists and the CI selection of the top-level list, against the
+requirements' 90%, with the assertion sections left out. The cluster
+benches then started from zero state, and the run has not been repeated
+since they start from random state. Three cover points were never hit
+(`cover_fill_exclusive`, `cover_recall_fetch` and the ring bench's
+`cover_reserved_refused`).
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
@@ -128,10 +161,12 @@ survivors are proved equivalent by `make mutants-prove`, outside CI.
 
 The protocol is checked by two rumur models (`make model`, outside CI):
 the ring protocol with three nodes, one home, the I/O bridge and two lines,
-now with LR and SC, the owner's nack for lack of room and the end of rule 5
-at the core, and the snoop pipeline of one node cycle by cycle with the
-owner lock and the reply room. What each leaves out is written in
-`doc/protocol.rst` and `doc/snoop_pipeline.rst`.
+with LR and SC and the owner's clean write-back, and the snoop pipeline of
+one node cycle by cycle with the owner lock, the reply room and the
+registered hand-over. To stay under five minutes, `make model` runs two of
+the ring model's seven scenarios and one of the pipeline model's two
+counter cases; the others were run by hand and passed. What each model
+leaves out is written in `doc/protocol.rst` and `doc/snoop_pipeline.rst`.
 
 The ring's invariants, the block-starvation mask and the block reservation
 included, are proved in SymbiYosys on the proof size by `make formal`, in
@@ -139,67 +174,67 @@ CI, unbounded by k-induction at depth 16. The six protocol invariants of
 the requirements are written for the three-node cluster in
 `dv/formal/cluster/`, each also as concurrent SVA bound into the
 formal-configuration cluster bench, where it runs in every simulation of
-that bench. None of the cluster proofs has finished: the runs and depths
-reached are listed in `dv/formal/cluster/README.rst` (`make formal-full`,
-outside CI).
+that bench. None of the cluster proofs has finished. The deepest bounded
+run found no failure in its first 42 cycles (3.5 ring loops), which reach
+the first core request but no probe answer or fill, and then stopped on a
+crash of the proof engine. The runs are listed in
+`dv/formal/cluster/README.rst` (`make formal-full`, outside CI).
 
 ## Known issues
 
-Failing tests. Each is listed in `dv/known_failures.list` and runs in CI
-without failing it.
+Failing tests. Each is listed in `dv/known_failures.list`, runs in `make
+test-known` and stays out of CI.
 
 | test | reason |
 |---|---|
-| `tb/snoop_filter` | two requests of the final flush are reissued 18 times against the bound of 16 (see the forward-progress gap below) |
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/random_mixed_formal` | the cluster checks' data property fails on a fill that the reference model accepts; not diagnosed |
-| `tb/amo_add_counter`, `tb/amo_modified_and_dma` | the reference model gives up with more than 512 possible values from six to eight unresolved AMO writes of one line |
-| `formal/cluster/random_1`, `formal/cluster/random_dma` | an L2 assertion reports an L1 release of a line that the L2 does not hold; not diagnosed |
+| `tb/random_mixed_formal` | a request of the I/O stop is reissued 8 times against the bound of 7 at the proof size; not diagnosed |
+| `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
 
 Missed targets:
 
-- Probe-slot utilization is 70.3% against 80% (`tb/throughput`). The
+- Probe-slot utilization is 70.1% against 80% (`tb/throughput`). The
   block slots leaving both homes are about 90% occupied and bind first, as
   the architecture's budget of 74 to 75% predicts.
-- Forward progress: in the snoop-filter workload's final flush an
-  escalated request is nacked by an owner whose reply buffer waits behind
-  an eviction notice that finds no free probe slot. The reissue bound of
-  the protocol specification counts neither that wait nor a full reply
-  buffer, and notices have no grant of their own.
-- 450 MHz: `make synth` finds 8 of 13 units short of the clock. The worst
-  paths are in the node, from the request engine's fill selection into
-  the L2 tag compare and the snoop unit's transfer windows (−1,827 ps), and
-  from the snoop unit's decision through the node's stop command into the
-  ring stop (−1,218 ps). The I/O bridge's DMA port misses by 513 ps, the
-  memory port by 246 ps, the state cache by 106 ps and the node glue by
-  54 ps. The same RTL moves by about 200 ps between runs, because
-  synthesis stops pushing once the clock is out of reach.
+- 450 MHz: `make synth` finds 4 of 13 units short of the clock, the L2
+  (−251 ps, compare-stage line into the recall entries), the snoop unit
+  (−163 ps, reply-place count), the DMA port (−156 ps, AW queue into the
+  burst decoder) and the request engine (−101 ps, recall line into the
+  fill base). The layout estimate misses by 358 ps. The same RTL moves by
+  about 200 ps between runs, because synthesis stops pushing once the
+  clock is out of reach.
+- Forward progress: the two reissue-bound failures above break the
+  requirement that every request completes within the bound set by retry
+  escalation.
 
 Not built or not run:
 
-- None of the cluster proofs has finished (`make formal-full`). The
-  bounded runs so far reach initialization and the first probes only.
-- The coverage target (90% of lines and branches, `coverage`), place and
-  route (`make pnr`), the equivalence check of the routed netlist and the
-  netlist simulations have not been run.
-- The cluster benches run in Verilator only outside CI. From random state
-  they last stopped at the first clock edge on the reset checks of the
-  memory port, the DMA port and the reset synchronizer, which now skip that
-  edge. They have not been run in Verilator since.
+- None of the cluster proofs has finished (`make formal-full`), and none
+  has reached a probe answer.
+- Place and route (`make pnr`), the equivalence check of the routed
+  netlist and the netlist simulations have not been run. Coverage is not
+  gated in CI.
 
 Known weaknesses:
 
-- `make ci` took 21.6 minutes on a clean clone on an 8-core machine,
-  against the ten-minute aim for the per-landing checks. The top-level list
-  in the simulator takes most of it (65 cluster tests of 30 seconds to 5
-  minutes each).
-
+- `make ci` took the time given in the CI log of each landing; on a
+  shared 8-core machine at a load near 55 it took 15 to 18 minutes,
+  against the ten-minute aim. The ring proofs, run beside the other
+  checks, and the top-level list take most of it.
+- `lnc_l2.sv` has about 890 lines of logic, `lnc_l2_decide.sv` about 650
+  and `lnc_node_req.sv` about 610, past the 600 at which a module is to be
+  split.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
 - A core request for a line that the L1 may hold modified waits for the
   L1's write-back, so a core that sent two requests for one line at once
   could deadlock. The core models never do.
+- An owner that gives a clean line up sends a clean `WriteBack`, which
+  costs a block slot and a memory write where a notice would have done.
+- The snoop unit's registered window hold assumes that a window opens
+  several cycles before a miss of that line can reach an MSHR. The
+  argument is in `doc/snoop_pipeline.rst`, and no assertion checks it.
 - The snoop unit restarts a transfer window only for messages that carry
   ownership, by remembering the line of the last data reply it handed to
   the node. This relies on the node staging one block at a time, which an
@@ -209,7 +244,16 @@ Known weaknesses:
 - The block-slot grant's bound of 1,344 cycles is measured by the ring
   testbench, not proved, and leaves out blocks that a home keeps on the
   ring while its buffers are full.
-- `lnc_l2.sv` and `lnc_l2_decide.sv` are about 800 and 660 lines with
-  their port lists, and `lnc_node_req.sv` has about 630 lines of logic.
-- The write rates quoted in `doc/io_bridge.rst` were measured before the
-  DMA port's same-ID write issue gained a cycle.
+- With the home's AXI write channel held, a directed test saw home 0 take
+  at least seven blocks, where `doc/home.rst` gives four buffers that each
+  hold a block until its data is in memory. Not diagnosed.
+- The state cache testbench did not catch a stalled update queue during
+  the timing work; only the assertion added then catches it.
+- The cluster checks compare few fills under heavy DMA traffic (44 for the
+  two watched lines in one run), so their data property is weak there.
+- The testbench's random stimulus shifts with any change to the reference
+  model's internals, because objects made in a core's thread draw from
+  that thread's generator.
+- The Verilator start of the cluster benches relies on how Verilator
+  5.052 implements `--x-initial-edge` (every edge-triggered block runs once
+  at time zero).
