@@ -872,10 +872,14 @@ test                             first error in Verilator
 ===============================  ==========================================================
 
 Verilator draws other random values than the simulator from the same seed,
-so the stimulus differs. Neither failure has been diagnosed. The three benches built in parallel in two and a half minutes, and
-the 46 tests took 1,315 CPU seconds, or 11 minutes at three jobs on the
-shared machine. CI already takes 8 to 18 minutes against its budget of ten,
-so these runs stay in ``make test-verilator-top`` outside CI.
+so the stimulus differs. The L2 fault behind ``random_2`` was then fixed
+(an owner reply that needs the L1's data parks while a recall of its line
+is out), and the four ``formal/cluster`` tests pass in Verilator from
+random state since. ``random_mixed`` has not been diagnosed and is listed
+as a known failure for Verilator. The three benches built in parallel in
+two and a half minutes, and the 46 tests took 1,315 CPU seconds, or 11
+minutes at three jobs on the shared machine, so these runs stay in ``make
+test-verilator-top`` outside CI.
 
 ``make coverage`` builds every bench with Verilator's line and user
 coverage, runs every unit list and the CI selection of the top-level list from
@@ -894,20 +898,10 @@ runs outside CI.
 Status
 ------
 
-On the current design, with the atomics unit, the power manager, the
-block grant and the pipelined L2 not yet in it:
-
-============  ==============================================  ==============================================
-list          simulator                                       Verilator, random register state
-============  ==============================================  ==============================================
-tb_selftest   25 of 25 pass                                   25 of 25 pass
-tb            26 of 54 pass, 28 fail as listed in the         CI selection: 43 of 44 pass, ``random_mixed``
-              known failures                                  fails (see above)
-============  ==============================================  ==============================================
-
-The tests that need the atomics unit or the power manager fail for that
-reason. From random register state, in Verilator and in the simulator with a
-random two-state start of ``lnc_cluster``, the reset checks of the memory
-port, the DMA port and the reset synchronizer used to fail at the first
-clock edge, because a reset made inside the cluster can start low without
-a falling edge. They now start at the second edge.
+On the RTL of this release every test of the top-level list passes in the
+simulator except ``throughput`` (probe-slot utilization) and
+``random_mixed_formal`` (one reissue over the bound at the I/O stop), both
+listed in ``dv/known_failures.list``. In Verilator from random register
+state the CI selection of the ``tb`` list passes except ``random_mixed``,
+and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
+both.
