@@ -899,9 +899,8 @@ Status
 ------
 
 On the RTL of this release every test of the top-level list passes in the
-simulator except ``throughput`` (probe-slot utilization) and
-``random_mixed_formal`` (one reissue over the bound at the I/O stop), both
-listed in ``dv/known_failures.list``. In Verilator from random register
+simulator except ``throughput`` (probe-slot utilization), which is listed
+in ``dv/known_failures.list``. In Verilator from random register
 state the CI selection of the ``tb`` list passes except ``random_mixed``,
 and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
 both.

@@ -32,9 +32,9 @@ starvation escalation, DMA coherence and node power-down.
 Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
-register block. All top-level tests pass in the simulator but one
-throughput target and one forward-progress case, which are listed under
-Known issues with the other open points.
+register block. All top-level tests pass in the simulator but the
+throughput test, which is listed under Known issues with the other open
+points.
 
 | unit | module | state |
 |---|---|---|
@@ -193,7 +193,6 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/random_mixed_formal` | a request of the I/O stop is reissued 8 times against the bound of 7 at the proof size; not diagnosed |
 | `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
 | `l2/l2_atomics_snoops`, in Verilator only | from random state an SC fails while the bench's model holds its reservation live; it appeared with the fix that parks an owner reply while a recall of its line is out, and the simulator's run passes; not diagnosed whether the bench or the L2 is wrong |
 
@@ -209,9 +208,12 @@ Missed targets:
   fill base). The layout estimate misses by 358 ps. The same RTL moves by
   about 200 ps between runs, because synthesis stops pushing once the
   clock is out of reach.
-- Forward progress: the two reissue-bound failures above break the
-  requirement that every request completes within the bound set by retry
-  escalation.
+- Forward progress: the reissue-bound failure of `tb/random_mixed` in
+  Verilator breaks the requirement that every request completes within the
+  bound set by retry escalation. `tb/random_mixed_formal` also failed it
+  once (a request of the I/O stop reissued 8 times against the bound of 7)
+  on the design before the last L2 fix, and passes on this release with the
+  same seed. Neither was diagnosed.
 
 Not built or not run:
 
