@@ -220,6 +220,37 @@ module tb_lnc_l2_crossing;
     probe_seen_valid = 1'b0;
   endtask
 
+  // One core request that misses, its miss and its fill, up to the
+  // core-side response
+  task automatic miss_and_fill(core_op_e op, int id, msg_e msg, int mshr, line_state_e state,
+                               line_data_t data, string wrong_miss);
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = op;
+    core_req.req.id = core_id_t'(id);
+    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+    wait_for(HandshakeMiss);
+    if (miss.line != Line || miss.msg != msg) fail(wrong_miss);
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill = '{
+        mshr: mshr_index_t'(mshr),
+        line: Line,
+        state: state,
+        grant: 1'b0,
+        error: 1'b0,
+        data: data
+    };
+    wait_for(HandshakeFill);
+    @(negedge clk);
+    fill_valid = 1'b0;
+    wait_for(HandshakeResponse);
+  endtask
+
   task automatic release_line(release_kind_e kind, line_data_t data);
     @(negedge clk);
     core_req.rel_valid = 1'b1;
@@ -267,31 +298,8 @@ module tb_lnc_l2_crossing;
     repeat (4) @(posedge clk);
 
     // Write miss: the line is filled M and the L1 stores to it
-    @(negedge clk);
-    core_req.req_valid = 1'b1;
-    core_req.req = '0;
-    core_req.req.op = CoreReadUnique;
-    core_req.req.id = core_id_t'(3);
-    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-    wait_for(HandshakeRequest);
-    @(negedge clk);
-    core_req.req_valid = 1'b0;
-    wait_for(HandshakeMiss);
-    if (miss.line != Line || miss.msg != MsgReadUnique) fail("write miss sent as another request");
-    @(negedge clk);
-    fill_valid = 1'b1;
-    fill = '{
-        mshr: mshr_index_t'(0),
-        line: Line,
-        state: LineM,
-        grant: 1'b0,
-        error: 1'b0,
-        data: memory_value
-    };
-    wait_for(HandshakeFill);
-    @(negedge clk);
-    fill_valid = 1'b0;
-    wait_for(HandshakeResponse);
+    miss_and_fill(CoreReadUnique, 3, MsgReadUnique, 0, LineM, memory_value,
+                  "write miss sent as another request");
     response = core_rsp.rsp;
     if (response.kind != RspFill || response.state != LineM || response.data != memory_value)
       fail("write miss not answered with a fill of M and the line's data");
@@ -379,31 +387,8 @@ module tb_lnc_l2_crossing;
     if (!idle) fail("recall entries or reply slots still busy");
 
     // The give-up took the line, so a read misses again
-    @(negedge clk);
-    core_req.req_valid = 1'b1;
-    core_req.req = '0;
-    core_req.req.op = CoreReadShared;
-    core_req.req.id = core_id_t'(4);
-    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-    wait_for(HandshakeRequest);
-    @(negedge clk);
-    core_req.req_valid = 1'b0;
-    wait_for(HandshakeMiss);
-    if (miss.line != Line || miss.msg != MsgReadShared) fail("read after the give-up did not miss");
-    @(negedge clk);
-    fill_valid = 1'b1;
-    fill = '{
-        mshr: mshr_index_t'(1),
-        line: Line,
-        state: LineS,
-        grant: 1'b0,
-        error: 1'b0,
-        data: stored_value
-    };
-    wait_for(HandshakeFill);
-    @(negedge clk);
-    fill_valid = 1'b0;
-    wait_for(HandshakeResponse);
+    miss_and_fill(CoreReadShared, 4, MsgReadShared, 1, LineS, stored_value,
+                  "read after the give-up did not miss");
     if (core_rsp.rsp.kind != RspFill || core_rsp.rsp.data != stored_value)
       fail("read after the give-up not answered with the written-back data");
     repeat (10) @(posedge clk);

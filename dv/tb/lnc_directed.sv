@@ -976,44 +976,29 @@ package lnc_directed_pkg;
 
     // M4: an Upgrade inserted just before an acked FlushLine passes it
     task model_upgrade_after_acked_flush();
-      for (int offset = -12; offset <= 12; offset++) begin
-        addr_t addr;
-        lnc_core_op op;
-        lnc_core_op flush;
-        lnc_core_op upgrade;
-        logic [63:0] value;
-        addr = fresh(0, offset & 1);
-        value = 64'h0e40_0000 + 64'(offset + 12);
-        load(1, addr, op);
-        load(4, addr, op);
-        env.cycles(60);
-        flush = make_op(OpFlush, addr);
-        upgrade = make_op(OpStore, addr, 8, value);
-        pair(1, flush, 4, upgrade, offset);
-        env.cycles(100);
-        expect_value(6, addr, value, "model_upgrade_after_acked_flush");
-      end
-
-      // On a home-1 line node 1's flush is acked at home 1 before it passes
-      // node 4, so a pending Upgrade of node 4 cannot nack it (rule 6) and
-      // node 4 drops its copy. The Upgrade then reaches home 1 less than a
-      // loop after the ack, inside the home's window (rule 11).
-      for (int offset = -12; offset <= 12; offset++) begin
-        addr_t addr;
-        lnc_core_op op;
-        lnc_core_op flush;
-        lnc_core_op upgrade;
-        logic [63:0] value;
-        addr = fresh(1, offset & 1);
-        value = 64'h0e41_0000 + 64'(offset + 12);
-        load(1, addr, op);
-        load(4, addr, op);
-        env.cycles(60);
-        flush = make_op(OpFlush, addr);
-        upgrade = make_op(OpStore, addr, 8, value);
-        pair(1, flush, 4, upgrade, offset);
-        env.cycles(100);
-        expect_value(6, addr, value, "model_upgrade_after_acked_flush");
+      // The sweep runs on a home-0 line and then on a home-1 line. On the
+      // home-1 line node 1's flush is acked at home 1 before it passes node
+      // 4, so a pending Upgrade of node 4 cannot nack it (rule 6) and node 4
+      // drops its copy. The Upgrade then reaches home 1 less than a loop
+      // after the ack, inside the home's window (rule 11).
+      for (int home = 0; home < 2; home++) begin
+        for (int offset = -12; offset <= 12; offset++) begin
+          addr_t addr;
+          lnc_core_op op;
+          lnc_core_op flush;
+          lnc_core_op upgrade;
+          logic [63:0] value;
+          addr = fresh(home, offset & 1);
+          value = 64'h0e40_0000 + (64'(home) << 16) + 64'(offset + 12);
+          load(1, addr, op);
+          load(4, addr, op);
+          env.cycles(60);
+          flush = make_op(OpFlush, addr);
+          upgrade = make_op(OpStore, addr, 8, value);
+          pair(1, flush, 4, upgrade, offset);
+          env.cycles(100);
+          expect_value(6, addr, value, "model_upgrade_after_acked_flush");
+        end
       end
       $display("model_upgrade: %0d Upgrades answered with data", cover_upgrade_with_data);
     endtask
