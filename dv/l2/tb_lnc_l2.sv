@@ -318,10 +318,13 @@ module tb_lnc_l2;
     return loaded;
   endfunction
 
-  // A probe, eviction or loss of write permission took a line
+  // A probe, eviction or loss of write permission took a line. The LR or SC
+  // in flight is marked by its own line, which is not yet the reserved one
+  // while an LR is out.
   task automatic line_taken(int line);
+    if (lrsc_busy && line == index_of(id_req[lrsc_id].addr[AddrWidth-1:LineOffsetWidth]))
+      lrsc_taken = 1'b1;
     if (line != resv_line) return;
-    if (lrsc_busy) lrsc_taken = 1'b1;
     if (resv_model != ResvNone && !(lrsc_busy && id_req[lrsc_id].op == CoreLoadReserved)) begin
       resv_model = ResvNone;
       resv_was_taken = 1'b1;

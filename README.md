@@ -194,7 +194,6 @@ test-known` and stays out of CI.
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
-| `l2/l2_atomics_snoops`, in Verilator only | from random state an SC fails while the bench's model holds its reservation live; it appeared with the fix that parks an owner reply while a recall of its line is out, and the simulator's run passes; not diagnosed whether the bench or the L2 is wrong |
 
 Missed targets:
 
