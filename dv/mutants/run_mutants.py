@@ -57,19 +57,30 @@ def one(row, args):
     for part in ("rtl", "dv", "syn", "sw"):
         if os.path.isdir(os.path.join(ROOT, part)):
             shutil.copytree(os.path.join(ROOT, part), os.path.join(folder, part))
-    target = os.path.join(folder, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    # A line that moved is found again by its text, if that text is unique
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1] != row["old"]:
-        places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-        if len(places) != 1:
-            return row, "line gone"
-        number = places[0]
-    lines[number - 1] = row["new"]
-    with open(target, "w") as handle:
-        handle.write("\n".join(lines))
+    if row["kind"] == "patch":
+        # A change over several lines is a unified diff beside the table, named by the row
+        diff = os.path.join(os.path.dirname(os.path.abspath(args.table)), row["id"].lower() + ".patch")
+        if not os.path.exists(diff):
+            return row, "patch missing"
+        with open(diff) as handle:
+            applied = subprocess.run(["patch", "-p1", "--forward", "--batch", "--silent"], cwd=folder,
+                                     stdin=handle, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+        if applied.returncode != 0:
+            return row, "patch does not apply"
+    else:
+        target = os.path.join(folder, row["file"])
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        # A line that moved is found again by its text, if that text is unique
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1] != row["old"]:
+            places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+            if len(places) != 1:
+                return row, "line gone"
+            number = places[0]
+        lines[number - 1] = row["new"]
+        with open(target, "w") as handle:
+            handle.write("\n".join(lines))
 
     test = test_named(row["test"])
     log = os.path.join(folder, "run.log")
@@ -115,7 +126,8 @@ def timed(row, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=MUTANTS,
-                        help="rows to apply; kind 'none' marks a row with no change, its reason last")
+                        help="rows to apply; kind 'none' marks a row with no change, its reason last, and kind "
+                             "'patch' a row whose change is the diff <id in lower case>.patch beside the table")
     parser.add_argument("--only", nargs="*", help="run these row ids only")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
