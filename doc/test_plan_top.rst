@@ -599,6 +599,13 @@ protocol model cover them.
      - the retry limit resets to 8
      - fails, ``CONFIG`` reads a retry limit of 8 after reset, which allows
        18 reissues with eight nodes
+   * - A1
+     - ``dir_a1_release_during_recall``
+     - a release of a line whose owner reply is parked is not taken and is
+       admitted again later, like a parked core request (the release branch
+       of the compare stage runs only without ``slot_hit``)
+     - fails, core 7's read of the line ends in a fill-timeout error with
+       memory's old value, and the error interrupt is raised
    * - A2
      - ``dir_a2_core_store_during_owner_reply``
      - the L2 sees no snoop lock
@@ -623,10 +630,7 @@ Three rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the
 blocks back to trackers does nothing at a tracker count that covers every
 possible miss (D6), and no single line makes the buffers wait on a
-state-cache fill. The A1 fix is a missing path, since a release has no park
-outcome and takes no lock. Making a release wait needs a new outcome over
-several lines, and a single line that only refuses the release would still
-apply its tag and data writes. The A6 fix changed the throughput budget
+state-cache fill. The A6 fix changed the throughput budget
 and the test's report, not the RTL.
 
 The first run of the table left twelve covering tests that did not fail
