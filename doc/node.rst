@@ -205,6 +205,24 @@ or one line in consecutive cycles need no stall. The data array is read or
 written at stage C and its data comes out at stage R, one 512-bit line per
 cycle.
 
+``lnc_l2`` itself holds stages A to C and the fill hand-shake, and the
+work is split into these modules:
+
+====================  ================================================================
+module                contents
+====================  ================================================================
+``lnc_l2_admit``      source arbitration of stage A and the flush walk's position
+``lnc_l2_tags``       tag RAMs with the write overlay of stage B
+``lnc_l2_decide``     stage C: tag write, data access, outcome, recall and reply work
+``lnc_l2_victim``     stage C's victim choice and pseudo-LRU, snoop hazards and the
+                      directory update payload
+``lnc_l2_late``       stages D and R, with the data array, the response queue
+                      (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
+                      and the eviction path (``lnc_l2_evict``)
+``lnc_l2_table``      request table of the core requests
+``lnc_l2_recall``     recall entries, owner-reply slots and the recall scan
+====================  ================================================================
+
 Admission
 ~~~~~~~~~
 

@@ -31,7 +31,12 @@ node/lnc_l2_pkg.sv
 node/lnc_l2_table.sv
 node/lnc_l2_recall.sv
 node/lnc_l2_evict.sv
+node/lnc_l2_victim.sv
 node/lnc_l2_decide.sv
+node/lnc_l2_admit.sv
+node/lnc_l2_atomics.sv
+node/lnc_l2_respond.sv
+node/lnc_l2_late.sv
 node/lnc_l2.sv
 node/lnc_node.sv
 io/lnc_io_pkg.sv

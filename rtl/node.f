@@ -16,6 +16,11 @@ node/lnc_l2_pkg.sv
 node/lnc_l2_table.sv
 node/lnc_l2_recall.sv
 node/lnc_l2_evict.sv
+node/lnc_l2_victim.sv
 node/lnc_l2_decide.sv
+node/lnc_l2_admit.sv
+node/lnc_l2_atomics.sv
+node/lnc_l2_respond.sv
+node/lnc_l2_late.sv
 node/lnc_l2.sv
 node/lnc_node.sv

@@ -13,67 +13,67 @@ module lnc_l2 #(
     parameter type core_rsp_t = lnc_pkg::core_rsp_t,
     localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
-    input  logic                                  clk_i,
+    input  logic                                   clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                                  rst_ni,
+    input  logic                                   rst_ni,
     // verilator lint_on SYNCASYNCNET
     // Core port
-    input  core_req_t                             core_req_i,
-    output core_rsp_t                             core_rsp_o,
+    input  core_req_t                              core_req_i,
+    output core_rsp_t                              core_rsp_o,
     // Misses to the request engine
-    output logic                                  miss_valid_o,
-    input  logic                                  miss_ready_i,
-    output lnc_node_pkg::miss_req_t               miss_o,
+    output logic                                   miss_valid_o,
+    input  logic                                   miss_ready_i,
+    output lnc_node_pkg::miss_req_t                miss_o,
     // Fills from the request engine
-    input  logic                                  fill_valid_i,
-    output logic                                  fill_ready_o,
-    input  lnc_node_pkg::fill_t                   fill_i,
-    input  logic                      [Mshrs-1:0] mshr_stale_i,
-    output logic                                  fill_done_valid_o,
-    output lnc_node_pkg::fill_done_t              fill_done_o,
+    input  logic                                   fill_valid_i,
+    output logic                                   fill_ready_o,
+    input  lnc_node_pkg::fill_t                    fill_i,
+    input  logic                       [Mshrs-1:0] mshr_stale_i,
+    output logic                                   fill_done_valid_o,
+    output lnc_node_pkg::fill_done_t               fill_done_o,
     // Invalidating probes seen, for lost copies and the fill barrier
-    input  logic                                  probe_seen_valid_i,
+    input  logic                                   probe_seen_valid_i,
     // Only the line and the nack are needed here
     // verilator lint_off UNUSEDSIGNAL
-    input  lnc_node_pkg::probe_seen_t             probe_seen_i,
+    input  lnc_node_pkg::probe_seen_t              probe_seen_i,
     // verilator lint_on UNUSEDSIGNAL
     // Snoop side
-    input  logic                                  snoop_cmd_valid_i,
-    output logic                                  snoop_cmd_ready_o,
-    input  lnc_node_pkg::snoop_cmd_t              snoop_cmd_i,
-    input  lnc_node_pkg::snoop_lock_t [      1:0] snoop_lock_i,
-    output logic                                  reply_room_o,
-    output logic                                  snoop_data_valid_o,
-    input  logic                                  snoop_data_ready_i,
-    output lnc_node_pkg::snoop_data_t             snoop_data_o,
-    output logic                                  dir_update_valid_o,
-    input  logic                                  dir_update_ready_i,
-    output lnc_node_pkg::dir_update_t             dir_update_o,
+    input  logic                                   snoop_cmd_valid_i,
+    output logic                                   snoop_cmd_ready_o,
+    input  lnc_node_pkg::snoop_cmd_t               snoop_cmd_i,
+    input  lnc_node_pkg::snoop_lock_t  [      1:0] snoop_lock_i,
+    output logic                                   reply_room_o,
+    output logic                                   snoop_data_valid_o,
+    input  logic                                   snoop_data_ready_i,
+    output lnc_node_pkg::snoop_data_t              snoop_data_o,
+    output logic                                   dir_update_valid_o,
+    input  logic                                   dir_update_ready_i,
+    output lnc_node_pkg::dir_update_t              dir_update_o,
     // Hand-over cycles: bit 0 even half, bit 1 odd half
-    input  logic                      [      1:0] handover_i,
+    input  logic                       [      1:0] handover_i,
     // Write-backs and notices
-    output logic                                  block_send_valid_o,
-    input  logic                                  block_send_ready_i,
-    output lnc_node_pkg::block_send_t             block_send_o,
-    output lnc_pkg::line_data_t                   block_send_data_o,
+    output logic                                   block_send_valid_o,
+    input  logic                                   block_send_ready_i,
+    output lnc_node_pkg::block_send_t              block_send_o,
+    output lnc_pkg::line_data_t                    block_send_data_o,
     // Atomics: the reservation for the snoop unit, and counter events
-    output lnc_node_pkg::reservation_t            reservation_o,
-    output logic                                  amo_done_o,
-    output logic                                  sc_success_o,
-    output logic                                  sc_failure_o,
+    output lnc_node_pkg::reservation_t             reservation_o,
+    output logic                                   amo_done_o,
+    output logic                                   sc_success_o,
+    output logic                                   sc_failure_o,
     // Only the window length is used
     // verilator lint_off UNUSEDSIGNAL
-    input  lnc_pkg::rt_cfg_t                      rt_cfg_i,
+    input  lnc_pkg::rt_cfg_t                       rt_cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     // Power hooks, of which drain, flush and cold_init are read here
     // verilator lint_off UNUSEDSIGNAL
-    input  lnc_pkg::node_power_ctrl_t             power_i,
+    input  lnc_pkg::node_power_ctrl_t              power_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                                  flushed_o,
-    output logic                                  cold_done_o,
+    output logic                                   flushed_o,
+    output logic                                   cold_done_o,
     // Nothing in progress
-    output logic                                  idle_o
+    output logic                                   idle_o
 );
 
   import lnc_pkg::*;
@@ -89,12 +89,6 @@ module lnc_l2 #(
   localparam int unsigned SlotWidth = ReplySlotWidth;
   localparam int unsigned RspDepth = 4;
   localparam int unsigned BlockLines = RspDepth + 4;
-  localparam int unsigned NumSources = 5;
-  localparam int unsigned SourceRelease = 0;
-  localparam int unsigned SourceFill = 1;
-  localparam int unsigned SourceCore = 2;
-  localparam int unsigned SourceScan = 3;
-  localparam int unsigned SourceWalk = 4;
 
   typedef logic [L2WayWidth-1:0] l2_way_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -128,9 +122,9 @@ module lnc_l2 #(
   logic a_valid;
   op_e a_op;
   line_addr_t a_line;
-  late_t d_late_q;
-  // The forward marks are used in the data stage
+  // Only the answer marks and the reply fields of the late stages are read here
   // verilator lint_off UNUSEDSIGNAL
+  late_t d_late_q;
   late_t r_late_q;
   // verilator lint_on UNUSEDSIGNAL
   logic b_valid_q;
@@ -366,119 +360,48 @@ module lnc_l2 #(
       .idle_o(recall_idle)
   );
 
-  // Flush walk, one way of one set per pass
-  logic walk_active_q;
-  logic walk_done_q;
-  set_t walk_set_q;
+  // Admission and the flush walk
   l2_way_t walk_way_q;
-  logic walk_valid;
   logic walk_next;
-
-  assign walk_valid = walk_active_q && handover_last_q[line_parity(
-      line_addr_t'(walk_set_q)
-  )] && !(b_valid_q && b_op_q == OpWalk) && !(c_valid_q && c_op_q == OpWalk);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_done_q <= 1'b0;
-      walk_set_q <= '0;
-      walk_way_q <= '0;
-    end else if (!power_i.flush) begin
-      walk_active_q <= 1'b0;
-      walk_done_q <= 1'b0;
-      walk_set_q <= '0;
-      walk_way_q <= '0;
-    end else begin
-      if (!walk_active_q && !walk_done_q) walk_active_q <= 1'b1;
-      if (walk_next) begin
-        walk_way_q <= walk_way_q + 1'b1;
-        if (walk_way_q == l2_way_t'(Ways - 1)) begin
-          walk_set_q <= walk_set_q + 1'b1;
-          if (walk_set_q == set_t'(Sets - 1)) begin
-            walk_active_q <= 1'b0;
-            walk_done_q   <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign flushed_o = walk_done_q && power_i.flush;
-
-  // Admission: snoop commands first, the other sources in turn
-  logic [NumSources-1:0] source_request;
-  logic [NumSources-1:0] source_grant;
-  logic [$clog2(NumSources)-1:0] source_index;
-  logic source_any;
+  logic walk_done;
   logic fill_sleep_q;
-  logic release_inflight;
-  logic fill_inflight;
-  assign release_inflight = (b_valid_q && b_op_q == OpRelease) || (c_valid_q && c_op_q == OpRelease);
-  assign fill_inflight = (b_valid_q && b_op_q == OpFill) || (c_valid_q && c_op_q == OpFill);
-
-  // Only snoop commands go in while an atomic result may need the data port
-  // two cycles later, because the result is written through the compare
-  // stage's port in a cycle that its own operation leaves free.
   logic amo_hold;
 
-  assign source_request[SourceRelease] = core_req_i.rel_valid && !release_inflight && !amo_hold;
-  assign source_request[SourceFill] = fill_valid_i && !fill_inflight && !fill_sleep_q &&
-      !fill_answering_q && handover_last_q[line_parity(
-      fill_i.line
-  )] && !amo_hold;
-  assign source_request[SourceCore] = pick_valid && !amo_hold;
-  assign source_request[SourceScan] = scan_valid && !(b_valid_q && b_op_q == OpScan) &&
-      !(c_valid_q && c_op_q == OpScan) && !amo_hold;
-  assign source_request[SourceWalk] = walk_valid && !amo_hold;
-
-  lnc_rr_arbiter #(
-      .NumRequesters(NumSources)
-  ) u_sources (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (tags_clear_busy ? '0 : source_request),
-      .grant_o      (source_grant),
-      .grant_index_o(source_index),
-      .valid_o      (source_any),
-      .ready_i      (!snoop_cmd_valid_i)
+  lnc_l2_admit #(
+      .Cfg(Cfg)
+  ) u_admit (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .snoop_valid_i  (snoop_cmd_valid_i),
+      .snoop_line_i   (snoop_cmd_i.line),
+      .release_valid_i(core_req_i.rel_valid),
+      .release_line_i (core_rel.line),
+      .fill_valid_i   (fill_valid_i),
+      .fill_line_i    (fill_i.line),
+      .fill_hold_i    (fill_sleep_q || fill_answering_q),
+      .pick_valid_i   (pick_valid),
+      .pick_line_i    (pick_req.addr[AddrWidth-1:LineOffsetWidth]),
+      .pick_take_o    (pick_take),
+      .scan_valid_i   (scan_valid),
+      .scan_set_i     (scan_set),
+      .flush_i        (power_i.flush),
+      .walk_next_i    (walk_next),
+      .walk_way_o     (walk_way_q),
+      .walk_done_o    (walk_done),
+      .handover_last_i(handover_last_q),
+      .b_valid_q      (b_valid_q),
+      .b_op_q         (b_op_q),
+      .c_valid_q      (c_valid_q),
+      .c_op_q         (c_op_q),
+      .amo_hold_i     (amo_hold),
+      .clear_busy_i   (tags_clear_busy),
+      .a_valid_o      (a_valid),
+      .a_op_o         (a_op),
+      .a_line_o       (a_line)
   );
 
   assign snoop_cmd_ready_o = 1'b1;
-  assign a_valid = snoop_cmd_valid_i || source_any;
-  assign pick_take = !snoop_cmd_valid_i && source_grant[SourceCore];
-
-  // The lookup address takes the one-hot grant, not the encoded index,
-  // because it is the admission's critical path
-  line_addr_t [NumSources-1:0] source_line;
-
-  assign source_line[SourceRelease] = core_rel.line;
-  assign source_line[SourceFill] = fill_i.line;
-  assign source_line[SourceCore] = pick_req.addr[AddrWidth-1:LineOffsetWidth];
-  assign source_line[SourceScan] = line_addr_t'(scan_set);
-  assign source_line[SourceWalk] = line_addr_t'(walk_set_q);
-
-  always_comb begin
-    a_op   = OpNone;
-    a_line = '0;
-    if (snoop_cmd_valid_i) begin
-      a_op   = OpSnoop;
-      a_line = snoop_cmd_i.line;
-    end else begin
-      for (int source = 0; source < NumSources; source++) begin
-        if (source_grant[source]) a_line = a_line | source_line[source];
-      end
-      if (source_any) begin
-        unique case (source_index)
-          3'(SourceRelease): a_op = OpRelease;
-          3'(SourceFill): a_op = OpFill;
-          3'(SourceCore): a_op = OpCore;
-          3'(SourceScan): a_op = OpScan;
-          default: a_op = OpWalk;
-        endcase
-      end
-    end
-  end
+  assign flushed_o = walk_done && power_i.flush;
 
   // Tags
   logic result_valid;
@@ -571,51 +494,18 @@ module lnc_l2 #(
   end
 
 
-  // Room for responses and evictions
-  logic d_resp;
-  logic r_resp;
-  logic [1:0] inflight_wb;
-  logic [1:0] inflight_send;
+  // Room for responses and evictions, and atomics not yet written
+  logic rsp_room;
   logic room_wb;
   logic room_send;
-  logic [$clog2(RspDepth+1)-1:0] rsp_count;
-  logic rsp_room;
-
-  // Atomics in flight, declared here for the compare stage
-  typedef struct packed {
-    line_addr_t line;
-    l2_way_t    way;
-    core_id_t   id;
-    core_op_e   op;
-  } amo_track_t;
-
   logic d_valid_q;
   logic r_valid_q;
   logic resv_clear_valid;
-  logic d_amo;
-  logic r_amo;
-  logic amo_calc_valid_q;
-  logic amo_result_valid_q;
-  amo_track_t amo_calc_q;
-  amo_track_t amo_result_q;
+  logic amo_calc_valid;
+  line_addr_t amo_calc_line;
   amo_busy_t amo_busy;
   logic amo_write_want;
-  logic amo_write_go;
   line_addr_t amo_write_line;
-  l2_way_t amo_write_way;
-  line_data_t amo_write_data;
-  line_data_t amo_line_data_q;
-  logic r_forward;
-
-  assign d_amo = d_valid_q && d_late_q.amo;
-  assign r_amo = r_valid_q && r_late_q.amo;
-  // Responses on their way to the queue are counted from flops of their
-  // own, so that the room check does not wait for the stage valids' fan-out
-  logic [1:0] d_claim_q;
-  logic [1:0] r_claim_q;
-
-  assign rsp_room = 32'(rsp_count) + 32'(d_claim_q[0]) + 32'(d_claim_q[1]) + 32'(r_claim_q[0]) +
-      32'(r_claim_q[1]) + 32'(amo_calc_valid_q) + 32'(amo_result_valid_q) < RspDepth;
 
   // Compare stage
   logic c_core;
@@ -692,8 +582,8 @@ module lnc_l2 #(
       .release_dirty     (core_rel.dirty),
       .dir_update_ready_i(dir_update_ready_i),
       .amo_busy          (amo_busy),
-      .amo_calc_valid    (amo_calc_valid_q),
-      .amo_calc_line     (amo_calc_q.line),
+      .amo_calc_valid    (amo_calc_valid),
+      .amo_calc_line     (amo_calc_line),
       .amo_result_valid  (amo_write_want),
       .amo_result_line   (amo_write_line),
       .hit_way           (hit_way),
@@ -751,305 +641,63 @@ module lnc_l2 #(
   );
 
 
-  // Data array, one line access per cycle from the compare stage
-  logic data_ready;
-  logic data_rvalid;
-  line_data_t data_rdata;
-  line_data_t data_wdata;
+  // Data and response stages
+  logic late_idle;
 
-  logic array_valid;
-  logic array_write;
-  set_t array_set;
-  l2_way_t array_way;
-
-  // An atomic result takes the port in a cycle the compare stage leaves free
-  assign amo_write_go = amo_write_want && !data_valid;
-  assign array_valid = data_valid || amo_write_go;
-  assign array_write = data_valid ? data_write : 1'b1;
-  assign array_set = data_valid ? c_line_q[SetWidth-1:0] : amo_write_line[SetWidth-1:0];
-  assign array_way = data_valid ? data_way : amo_write_way;
-  assign data_wdata = !data_valid ? amo_write_data :
-      (data_wsel == DataFill) ? fill_i.data : core_rel.data;
-
-  // The snoop port and word writes are not used by the pipeline
-  // verilator lint_off PINCONNECTEMPTY
-  lnc_l2_data #(
-      .Cfg(Cfg)
-  ) u_data (
+  lnc_l2_late #(
+      .Cfg     (Cfg),
+      .StopId  (StopId),
+      .RspDepth(RspDepth)
+  ) u_late (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .core_valid_i      (array_valid),
-      .core_ready_o      (data_ready),
-      .core_write_i      (array_write),
-      .core_word_i       (1'b0),
-      .core_set_i        (array_set),
-      .core_way_i        (array_way),
-      .core_wdata_i      (data_wdata),
-      .core_word_index_i ('0),
-      .core_word_data_i  ('0),
-      .core_byte_enable_i('0),
-      .core_rvalid_o     (data_rvalid),
-      .core_rdata_o      (data_rdata),
-      .snoop_valid_i     (1'b0),
-      .snoop_set_i       ('0),
-      .snoop_way_i       ('0),
-      .snoop_rvalid_o    (),
-      .snoop_rdata_o     (),
-      .bank_conflict_o   ()
+      .c_valid_q         (c_valid_q),
+      .c_op_q            (c_op_q),
+      .c_line_q          (c_line_q),
+      .c_core_i          (c_core),
+      .c_late_i          (c_late),
+      .data_valid_i      (data_valid),
+      .data_write_i      (data_write),
+      .data_way_i        (data_way),
+      .data_wsel_i       (data_wsel),
+      .fill_data_i       (fill_i.data),
+      .release_data_i    (core_rel.data),
+      .resv_clear_valid_i(resv_clear_valid),
+      .resv_line_i       (resv_line),
+      .rt_cfg_i          (rt_cfg_i),
+      .d_valid_o         (d_valid_q),
+      .d_late_o          (d_late_q),
+      .r_valid_o         (r_valid_q),
+      .r_late_o          (r_late_q),
+      .late_data_o       (late_data),
+      .rsp_room_o        (rsp_room),
+      .room_wb_o         (room_wb),
+      .room_send_o       (room_send),
+      .amo_busy_o        (amo_busy),
+      .amo_hold_o        (amo_hold),
+      .amo_calc_valid_o  (amo_calc_valid),
+      .amo_calc_line_o   (amo_calc_line),
+      .amo_write_want_o  (amo_write_want),
+      .amo_write_line_o  (amo_write_line),
+      .block_valid_o     (block_valid),
+      .block_line_o      (block_line),
+      .rsp_valid_o       (core_rsp_o.rsp_valid),
+      .rsp_ready_i       (core_req_i.rsp_ready),
+      .rsp_o             (core_rsp_o.rsp),
+      .rsp_pop_o         (rsp_pop),
+      .rsp_pop_id_o      (rsp_pop_id),
+      .block_send_valid_o(block_send_valid_o),
+      .block_send_ready_i(block_send_ready_i),
+      .block_send_o      (block_send_o),
+      .block_send_data_o (block_send_data_o),
+      .reservation_o     (reservation_o),
+      .amo_done_o        (amo_done_o),
+      .sc_success_o      (sc_success_o),
+      .sc_failure_o      (sc_failure_o),
+      .idle_o            (late_idle)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  // Data and response stages
-  line_data_t d_rel_data_q;
-  line_data_t r_rel_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-      r_valid_q <= 1'b0;
-      d_late_q  <= '0;
-      r_late_q  <= '0;
-      d_claim_q <= '0;
-      r_claim_q <= '0;
-    end else begin
-      d_valid_q <= c_valid_q && (c_late.resp || c_late.reply || c_late.evict || c_late.amo);
-      r_valid_q <= d_valid_q;
-      d_late_q  <= c_late;
-      r_late_q  <= d_late_q;
-      d_claim_q <= {c_valid_q && c_late.amo, c_valid_q && c_late.resp};
-      r_claim_q <= d_claim_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    d_rel_data_q <= core_rel.data;
-    r_rel_data_q <= d_rel_data_q;
-  end
-
-  assign d_resp = d_valid_q && d_late_q.resp;
-  assign r_resp = r_valid_q && r_late_q.resp;
-
-  always_comb begin
-    unique case (r_late_q.data_sel)
-      DataRelease: late_data = r_rel_data_q;
-      DataFill: late_data = fill_i.data;
-      DataArray: late_data = r_forward ? amo_line_data_q : data_rdata;
-      default: late_data = '0;
-    endcase
-  end
 
   assign reply_fill = r_valid_q && r_late_q.reply;
-
-  // Atomics unit, fed from the response stage with the line just read
-  amo_rsp_t amo_rsp;
-  logic amo_rsp_valid;
-  logic amo_rsp_push;
-  core_response_t amo_rsp_data;
-  logic amo_result_write;
-  logic amo_pending_q;
-  line_addr_t amo_pending_line_q;
-  l2_way_t amo_pending_way_q;
-  logic d_forward;
-  logic r_forward_q;
-
-  lnc_node_amo #(
-      .Cfg(Cfg)
-  ) u_amo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .op_valid_i   (r_amo),
-      .op_i         (r_late_q.amo_req),
-      .op_data_i    (data_rdata),
-      .rsp_valid_o  (amo_rsp_valid),
-      .rsp_o        (amo_rsp),
-      .clear_valid_i(resv_clear_valid),
-      .clear_line_i (resv_line),
-      .reservation_o(reservation_o),
-      .rt_cfg_i     (rt_cfg_i)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_calc_valid_q <= 1'b0;
-      amo_result_valid_q <= 1'b0;
-      amo_pending_q <= 1'b0;
-      r_forward_q <= 1'b0;
-    end else begin
-      amo_calc_valid_q <= r_amo;
-      amo_result_valid_q <= amo_calc_valid_q;
-      amo_pending_q <= amo_write_want && !amo_write_go;
-      r_forward_q <= d_forward;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r_amo) begin
-      amo_calc_q <= '{
-          line: r_late_q.amo_req.line,
-          way: l2_way_t'(r_late_q.amo_way),
-          id: r_late_q.rsp.id,
-          op: r_late_q.amo_req.op
-      };
-    end
-    if (amo_calc_valid_q) amo_result_q <= amo_calc_q;
-    if (amo_result_write) begin
-      amo_line_data_q <= amo_rsp.data;
-      amo_pending_line_q <= amo_result_q.line;
-      amo_pending_way_q <= amo_result_q.way;
-    end
-  end
-
-  // A result waits in the line register until the port is free, and a later
-  // result of the same line replaces it, because it was computed on it
-  assign amo_result_write = amo_result_valid_q && amo_rsp.write;
-  assign amo_write_want = amo_result_write || amo_pending_q;
-  assign amo_write_line = amo_result_write ? amo_result_q.line : amo_pending_line_q;
-  assign amo_write_way = amo_result_write ? amo_result_q.way : amo_pending_way_q;
-  assign amo_write_data = amo_result_write ? amo_rsp.data : amo_line_data_q;
-
-  // Every atomic in flight is on one line. An SC that fails for want of
-  // ownership carries no line data, so nothing may join behind it.
-  always_comb begin
-    amo_busy.valid = d_amo || r_amo || amo_calc_valid_q || amo_result_valid_q || amo_pending_q;
-    amo_busy.joinable = !(amo_calc_valid_q || amo_result_valid_q || amo_pending_q) &&
-        !(d_amo && d_late_q.data_sel == DataNone) && !(r_amo && r_late_q.data_sel == DataNone);
-    if (d_amo) amo_busy.line = d_late_q.amo_req.line;
-    else if (r_amo) amo_busy.line = r_late_q.amo_req.line;
-    else if (amo_calc_valid_q) amo_busy.line = amo_calc_q.line;
-    else if (amo_result_valid_q) amo_busy.line = amo_result_q.line;
-    else amo_busy.line = amo_pending_line_q;
-  end
-
-  assign amo_hold = r_amo || amo_calc_valid_q || amo_result_valid_q || amo_pending_q;
-
-  // A snoop read that passed the compare stage before the result was written
-  // takes the line register instead of the array
-  assign d_forward = d_valid_q && (d_late_q.forward_now || (d_late_q.forward_calc &&
-      amo_result_write && amo_result_q.line == d_late_q.rsp_line));
-  assign r_forward = r_forward_q && r_valid_q;
-
-  // Response and counter events
-  assign amo_rsp_push = amo_result_valid_q;
-  assign amo_rsp_data = '{
-          id: amo_result_q.id,
-          kind: RspDone,
-          state: LineI,
-          sc_fail: amo_rsp.sc_fail,
-          data: line_data_t'(amo_rsp.old)
-      };
-  assign amo_done_o = amo_result_valid_q && amo_result_q.op == CoreAmo;
-  assign sc_success_o = amo_result_valid_q && amo_result_q.op == CoreStoreConditional &&
-      !amo_rsp.sc_fail;
-  assign sc_failure_o = amo_result_valid_q && amo_result_q.op == CoreStoreConditional &&
-      amo_rsp.sc_fail;
-
-  // Evictions
-  logic evict_idle;
-
-  always_comb begin
-    inflight_wb   = '0;
-    inflight_send = '0;
-    if (d_valid_q && d_late_q.evict) begin
-      inflight_send = inflight_send + 1'b1;
-      if (!d_late_q.evict_notice) inflight_wb = inflight_wb + 1'b1;
-    end
-    if (r_valid_q && r_late_q.evict) begin
-      inflight_send = inflight_send + 1'b1;
-      if (!r_late_q.evict_notice) inflight_wb = inflight_wb + 1'b1;
-    end
-  end
-
-  lnc_l2_evict #(
-      .Cfg   (Cfg),
-      .StopId(StopId)
-  ) u_evict (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .inflight_wb_i      (inflight_wb),
-      .inflight_send_i    (inflight_send),
-      .room_wb_o          (room_wb),
-      .room_send_o        (room_send),
-      .evict_valid_i      (r_valid_q && r_late_q.evict),
-      .evict_line_i       (r_late_q.evict_line),
-      .evict_notice_i     (r_late_q.evict_notice),
-      .evict_keep_shared_i(r_late_q.evict_keep_shared),
-      .evict_data_i       (late_data),
-      .block_send_valid_o (block_send_valid_o),
-      .block_send_ready_i (block_send_ready_i),
-      .block_send_o       (block_send_o),
-      .block_send_data_o  (block_send_data_o),
-      .idle_o             (evict_idle)
-  );
-
-  // Responses to the core, with their lines for the recall order check
-  core_response_t [RspDepth-1:0] rsp_q;
-  line_addr_t [RspDepth-1:0] rsp_line_q;
-  logic [$clog2(RspDepth)-1:0] rsp_head_q;
-  logic [$clog2(RspDepth)-1:0] rsp_tail_q;
-  logic rsp_push;
-  core_response_t rsp_push_data;
-  logic rsp_valid;
-  logic [1:0] rsp_pushes;
-  logic [$clog2(RspDepth)-1:0] rsp_push_slot;
-
-  // An atomic's response and a later operation's can arrive together, and
-  // the atomic, being older, goes first
-  assign rsp_push = r_resp;
-  assign rsp_pushes = 2'(rsp_push) + 2'(amo_rsp_push);
-  assign rsp_push_slot = rsp_tail_q + $bits(rsp_tail_q)'(amo_rsp_push);
-  always_comb begin
-    rsp_push_data = r_late_q.rsp;
-    rsp_push_data.data = late_data;
-  end
-
-  assign rsp_valid = rsp_count != '0;
-  assign rsp_pop = rsp_valid && core_req_i.rsp_ready;
-  assign rsp_pop_id = rsp_q[rsp_head_q].id;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_head_q <= '0;
-      rsp_tail_q <= '0;
-      rsp_count  <= '0;
-    end else begin
-      rsp_tail_q <= rsp_tail_q + $bits(rsp_tail_q)'(rsp_pushes);
-      if (rsp_pop) rsp_head_q <= rsp_head_q + 1'b1;
-      rsp_count <= rsp_count + $bits(rsp_count)'(rsp_pushes) - $bits(rsp_count)'(rsp_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (amo_rsp_push) begin
-      rsp_q[rsp_tail_q] <= amo_rsp_data;
-      rsp_line_q[rsp_tail_q] <= amo_result_q.line;
-    end
-    if (rsp_push) begin
-      rsp_q[rsp_push_slot] <= rsp_push_data;
-      rsp_line_q[rsp_push_slot] <= r_late_q.rsp_line;
-    end
-  end
-
-  // A recall never overtakes a response of its line
-  logic [RspDepth-1:0] rsp_used_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_used_q <= '0;
-    end else begin
-      for (int entry = 0; entry < RspDepth; entry++) begin
-        if ((amo_rsp_push && rsp_tail_q == 2'(entry)) ||
-            (rsp_push && rsp_push_slot == 2'(entry))) begin
-          rsp_used_q[entry] <= 1'b1;
-        end else if (rsp_pop && rsp_head_q == 2'(entry)) begin
-          rsp_used_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Lines with a response on its way to the core, which no recall may pass
-  assign block_valid = {rsp_used_q, amo_busy.valid, r_claim_q[0], d_claim_q[0], c_core};
-  assign block_line = {rsp_line_q, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_q};
 
   // Lost L1 copies
   assign lost_valid[0] = probe_seen_valid_i;
@@ -1091,15 +739,11 @@ module lnc_l2 #(
   assign resv_clear_valid = c_valid_q && resv_clear && (tag_write || reply_park || slot_invalidate);
 
   // Ports
-  always_comb begin
-    core_rsp_o.req_ready = table_ready && !power_i.drain && !tags_clear_busy;
-    core_rsp_o.rel_ready = release_take;
-    core_rsp_o.rsp_valid = rsp_valid;
-    core_rsp_o.rsp = rsp_q[rsp_head_q];
-  end
+  assign core_rsp_o.req_ready = table_ready && !power_i.drain && !tags_clear_busy;
+  assign core_rsp_o.rel_ready = release_take;
 
-  assign idle_o = table_empty && recall_idle && evict_idle && !fill_answering_q &&
-      !b_valid_q && !c_valid_q && !d_valid_q && !r_valid_q && rsp_count == '0 && !amo_hold;
+  assign idle_o = table_empty && recall_idle && late_idle && !fill_answering_q && !b_valid_q &&
+      !c_valid_q;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -1114,48 +758,8 @@ module lnc_l2 #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_cmd_valid_i |-> !tags_clear_busy)
   else $error("lnc_l2: snoop command during the tag walk");
 
-  // The response claims match the data and response stages
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   d_claim_q == {d_amo, d_resp} && r_claim_q == {r_amo, r_resp})
-  else $error("lnc_l2: response claims differ from the stages");
-
-  // Handshakes held until taken
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   core_rsp_o.rsp_valid && !core_req_i.rsp_ready |=> core_rsp_o.rsp_valid &&
-                   $stable(
-      core_rsp_o.rsp
-  ))
-  else $error("lnc_l2: response dropped or changed before it was taken");
-
-  // The compare stage always has its tags, and the data array never refuses
+  // The compare stage always has its tags
   assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q |-> result_valid);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) array_valid |-> data_ready)
-  else $error("lnc_l2: data array refused an access");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q && r_late_q.data_sel ==
-                   DataArray && (r_late_q.resp || r_late_q.reply || (r_late_q.evict &&
-                   !r_late_q.evict_notice)) |-> data_rvalid)
-  else $error("lnc_l2: data stage without its read");
-
-  // Room for responses was reserved at the compare stage
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   32'(rsp_count) + 32'(rsp_pushes) <= RspDepth + 32'(rsp_pop))
-  else $error("lnc_l2: response queue overflow");
-
-
-  // Atomics: the unit keeps pace with the tracking registers, a result
-  // written waits at most while snoop reads hold the port, and a successful
-  // SC was on a line the node owns
-  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_rsp_valid == amo_result_valid_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_pending_q |-> !(c_valid_q && c_op_q != OpSnoop))
-  else $error("lnc_l2: atomic result waits behind a non-snoop operation");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_pending_q && amo_result_write |-> amo_result_q.line == amo_pending_line_q)
-  else $error("lnc_l2: two lines of atomic results wait for the port");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_amo && r_late_q.amo_req.op == CoreStoreConditional && r_late_q.data_sel == DataNone
-                   |-> !(reservation_o.valid && reservation_o.line == r_late_q.amo_req.line))
-  else $error("lnc_l2: reservation on line %h that the node does not own", r_late_q.amo_req.line);
 
   // A fill in the pipeline is still offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -165,10 +165,6 @@ module lnc_l2_decide #(
   assign hit_l1_dirty = result_l1_dirty[hit_way];
   assign handover_ok = handover_i[c_parity];
 
-  for (genvar way = 0; way < Ways; way++) begin : g_zombies
-    assign zombies[way] = result_states[way] == LineI && result_l1[way];
-  end
-
   assign zombie_match = (result_match & zombies) != '0;
 
   always_comb begin
@@ -178,70 +174,14 @@ module lnc_l2_decide #(
     end
   end
 
-  // A snoop command decided before this operation but not yet applied: in
-  // stage A or B, or still behind a snoop lock. Stage A's command is taken
-  // from the L2's input rather than the admission choice, which keeps the
-  // other sources' pick off the compare stage.
-  logic [3:0] pending_valid;
-  line_addr_t [3:0] pending_line;
-
-  assign pending_valid = {
-    snoop_lock_i[1].valid, snoop_lock_i[0].valid, b_valid_q && b_op_q == OpSnoop, a_snoop_valid
-  };
-  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_q, a_snoop_line};
-
-  function automatic logic snoop_pending(line_addr_t line, logic [3:0] valid,
-                                         line_addr_t [3:0] lines);
-    logic result;
-    result = 1'b0;
-    for (int source = 0; source < 4; source++) begin
-      if (valid[source] && lines[source] == line) result = 1'b1;
-    end
-    return result;
-  endfunction
-
+  // Victim, hazards and the directory payload
   logic victim_hazard;
   logic walk_hazard;
-
-  assign snoop_hazard = snoop_pending(c_line_q, pending_valid, pending_line);
-  assign victim_hazard = snoop_pending(victim_line, pending_valid, pending_line);
-  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set}, pending_valid, pending_line);
-
-  // Victim choice: free ways first, then ways the L1 does not hold
-  logic [Ways-1:0] victim_eligible;
-  logic [Ways-1:0] victim_preferred;
   logic [Ways-1:0] victim_free;
   logic victim_valid;
   l2_way_t victim_way;
   logic plru_touch;
   l2_way_t plru_touch_way;
-
-  assign victim_eligible  = ~(zombies | busy_ways);
-  assign victim_preferred = victim_eligible & ~result_l1;
-  for (genvar way = 0; way < Ways; way++) begin : g_free
-    assign victim_free[way] = result_states[way] == LineI && !result_l1[way];
-  end
-
-  lnc_l2_plru #(
-      .Cfg(Cfg)
-  ) u_plru (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear_i),
-      .victim_set_i    (c_set),
-      .victim_free_i   (victim_free),
-      .victim_exclude_i((victim_preferred != '0) ? ~victim_preferred : ~victim_eligible),
-      .victim_valid_o  (victim_valid),
-      .victim_way_o    (victim_way),
-      .early_touch_i   (1'b0),
-      .early_set_i     ('0),
-      .early_way_i     ('0),
-      .late_touch_i    (plru_touch),
-      .late_set_i      (c_set),
-      .late_way_i      (plru_touch_way)
-  );
-
-  assign victim_line = {result_tags[victim_way], c_set};
 
   // Compare stage decisions
   logic c_core;
@@ -272,54 +212,43 @@ module lnc_l2_decide #(
       (fill_i.grant && !result_hit);
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
-  // Directory update of the operation, if it wants one. The payload does not
-  // depend on the hazards or on the snoop unit's ready, because the snoop
-  // unit's ready depends on the payload.
-  always_comb begin
-    dir_update_o = '{op: DirState, line: c_line_q, way: way_t'(hit_way), state: LineM};
-    unique case (c_op_q)
-      OpFill: begin
-        if (result_hit) begin
-          dir_update_o.state = fill_state;
-        end else if (victim_free[victim_way]) begin
-          dir_update_o = '{
-              op: DirFill,
-              line: c_line_q,
-              way: way_t'(victim_way),
-              state: fill_state
-          };
-        end else begin
-          dir_update_o = '{
-              op: DirEvict,
-              line: victim_line,
-              way: way_t'(victim_way),
-              state: result_states[victim_way]
-          };
-        end
-      end
-      OpCore: begin
-        if (c_req_q.op == CoreCleanLine) begin
-          dir_update_o.state = LineS;
-        end else if (c_req_q.op == CoreFlushLine) begin
-          dir_update_o = '{
-              op: DirEvict,
-              line: c_line_q,
-              way: way_t'(hit_way),
-              state: hit_state
-          };
-        end
-      end
-      OpWalk: begin
-        dir_update_o = '{
-            op: DirEvict,
-            line: {result_tags[walk_way_q], c_set},
-            way: way_t'(walk_way_q),
-            state: result_states[walk_way_q]
-        };
-      end
-      default: ;
-    endcase
-  end
+  lnc_l2_victim #(
+      .Cfg(Cfg)
+  ) u_victim (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .c_op_q            (c_op_q),
+      .c_line_q          (c_line_q),
+      .c_core_op_i       (c_req_q.op),
+      .result_hit        (result_hit),
+      .hit_way           (hit_way),
+      .hit_state         (hit_state),
+      .result_tags       (result_tags),
+      .result_states     (result_states),
+      .result_l1         (result_l1),
+      .busy_ways         (busy_ways),
+      .fill_state        (fill_state),
+      .walk_way_q        (walk_way_q),
+      .a_snoop_valid     (a_snoop_valid),
+      .a_snoop_line      (a_snoop_line),
+      .b_valid_q         (b_valid_q),
+      .b_op_q            (b_op_q),
+      .b_line_q          (b_line_q),
+      .snoop_lock_i      (snoop_lock_i),
+      .dir_update_valid_i(dir_update_valid_o),
+      .plru_touch        (plru_touch),
+      .plru_touch_way    (plru_touch_way),
+      .zombies           (zombies),
+      .victim_free       (victim_free),
+      .victim_valid      (victim_valid),
+      .victim_way        (victim_way),
+      .victim_line       (victim_line),
+      .snoop_hazard      (snoop_hazard),
+      .victim_hazard     (victim_hazard),
+      .walk_hazard       (walk_hazard),
+      .dir_update_o      (dir_update_o)
+  );
 
   always_comb begin
     tag_write = 1'b0;
@@ -872,17 +801,11 @@ module lnc_l2_decide #(
 
 `ifndef SYNTHESIS
   // Assertions
-  // Directory updates only in the hand-over cycle of their line's parity,
-  // and never for a line with a snoop command pending
+  // Directory updates only in the hand-over cycle of their line's parity
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    dir_update_valid_o |-> handover_i[line_parity(
       dir_update_o.line
   )]);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_o |-> !snoop_pending(
-      dir_update_o.line, pending_valid, pending_line
-  ))
-  else
-    $error("lnc_l2_decide: directory update of line %h under a snoop command", dir_update_o.line);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)

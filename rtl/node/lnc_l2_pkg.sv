@@ -58,4 +58,15 @@ package lnc_l2_pkg;
     lnc_pkg::line_addr_t line;
   } amo_busy_t;
 
+  // A snoop command for the line is pending in one of the places given
+  function automatic logic snoop_pending(lnc_pkg::line_addr_t line, logic [3:0] valid,
+                                         lnc_pkg::line_addr_t [3:0] lines);
+    logic result;
+    result = 1'b0;
+    for (int source = 0; source < 4; source++) begin
+      if (valid[source] && lines[source] == line) result = 1'b1;
+    end
+    return result;
+  endfunction
+
 endpackage

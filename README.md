@@ -224,9 +224,9 @@ Not built or not run:
 
 Known weaknesses:
 
-- `lnc_l2.sv` has about 890 lines of logic, `lnc_l2_decide.sv` about 650
-  and `lnc_node_req.sv` about 610, past the 600 at which a module is to be
-  split.
+- `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
+  module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
+  each.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
