@@ -1,7 +1,4 @@
-// Response queue of the L2 towards the core, with the line of every entry,
-// because no recall may overtake a response of its line. An atomic's
-// response and a later operation's can arrive in one cycle, and the atomic,
-// being older, goes first.
+// Response queue of the L2 towards the core, with the line of every entry
 module lnc_l2_respond #(
     parameter int unsigned Depth = 4,
     localparam int unsigned IndexWidth = $clog2(Depth),
@@ -38,6 +35,8 @@ module lnc_l2_respond #(
   logic [IndexWidth-1:0] rsp_push_slot;
   logic [Depth-1:0] rsp_used_q;
 
+  // An atomic's response and a later operation's can arrive together, and
+  // the atomic, being older, goes first
   assign rsp_pushes = 2'(push_i) + 2'(amo_push_i);
   assign rsp_push_slot = rsp_tail_q + IndexWidth'(amo_push_i);
 
@@ -70,7 +69,8 @@ module lnc_l2_respond #(
     end
   end
 
-  // Entries whose line no recall may pass
+  // Entries whose line no recall may pass, because no recall overtakes a
+  // response of its line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_used_q <= '0;
