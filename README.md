@@ -194,7 +194,6 @@ test-known` and stays out of CI.
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
-| `l2/l2_atomics_snoops`, in Verilator only | from random state an SC fails while the bench's model holds its reservation live; it appeared with the fix that parks an owner reply while a recall of its line is out, and the simulator's run passes; not diagnosed whether the bench or the L2 is wrong |
 
 Missed targets:
 
@@ -225,9 +224,9 @@ Not built or not run:
 
 Known weaknesses:
 
-- `lnc_l2.sv` has about 890 lines of logic, `lnc_l2_decide.sv` about 650
-  and `lnc_node_req.sv` about 610, past the 600 at which a module is to be
-  split.
+- `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
+  module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
+  each.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
