@@ -44,40 +44,60 @@ module lnc_io_axi_decode #(
   assign size_mask = size_ok ? 5'((6'd1 << ax_i.size) - 6'd1) : 5'h1F;
   assign burst_ok = size_ok && (incr || (wrap && wrap_len_ok && (ax_i.addr[4:0] & size_mask) == '0));
 
-  // Bytes covered: INCR from the start address, WRAP the aligned region
+  // Bytes covered: INCR from the start address, WRAP the aligned region.
+  // Only the low SpanWidth bits of the last byte are added up. The bits above
+  // take the carry, and both of their outcomes are range-checked before the
+  // carry is known, so no full-width add sits in front of the checks.
+  localparam int unsigned HighWidth = AddrWidth - SpanWidth;
+
   logic [SpanWidth-1:0] span;
-  logic [AddrWidth-1:0] aligned_addr;
-  logic [AddrWidth:0] incr_last;
+  logic [SpanWidth-1:0] aligned_low;
+  logic [SpanWidth:0] incr_low;
   logic [RegionWidth-1:0] region_mask;
-  addr_t region_base;
-  logic [AddrWidth:0] last_addr;
-  logic decode_error;
+  logic [SpanWidth-1:0] wrap_low;
+  logic [SpanWidth-1:0] last_low;
+  logic carry;
 
   assign span = SpanWidth'(ax_i.len) << ax_i.size;
-  assign aligned_addr = {ax_i.addr[AddrWidth-1:5], ax_i.addr[4:0] & ~size_mask};
-  assign incr_last = ({1'b0, aligned_addr} + (AddrWidth + 1)'(span)) | (AddrWidth + 1)'(size_mask);
+  assign aligned_low = {ax_i.addr[SpanWidth-1:5], ax_i.addr[4:0] & ~size_mask};
+  assign incr_low = ({1'b0, aligned_low} + (SpanWidth + 1)'(span)) | (SpanWidth + 1)'(size_mask);
   assign region_mask = RegionWidth'(span) | RegionWidth'(size_mask);
-  assign region_base = {
-    ax_i.addr[AddrWidth-1:RegionWidth], ax_i.addr[RegionWidth-1:0] & ~region_mask
-  };
-  assign last_addr = wrap ? {1'b0, region_base | AddrWidth'(region_mask)} : incr_last;
+  assign wrap_low = {ax_i.addr[SpanWidth-1:RegionWidth], ax_i.addr[RegionWidth-1:0] | region_mask};
+  assign last_low = wrap ? wrap_low : incr_low[SpanWidth-1:0];
+  assign carry = !wrap && incr_low[SpanWidth];
 
   // Memory starts at zero and the state region is its top, so the last byte
   // of the burst decides for every line of it
-  assign decode_error = last_addr[AddrWidth] || !in_memory(
-      Cfg, last_addr[AddrWidth-1:0]
-  ) || in_state_region(
-      Cfg, last_addr[AddrWidth-1:0]
-  );
+  function automatic logic out_of_range(logic [AddrWidth:0] last_addr);
+    return last_addr[AddrWidth] || !in_memory(Cfg, last_addr[AddrWidth-1:0]) ||
+        in_state_region(Cfg, last_addr[AddrWidth-1:0]);
+  endfunction
 
-  // Line walk
+  logic [HighWidth:0] high_same;
+  logic [HighWidth:0] high_carried;
+  logic error_same;
+  logic error_carried;
+  logic decode_error;
+
+  assign high_same = {1'b0, ax_i.addr[AddrWidth-1:SpanWidth]};
+  assign high_carried = high_same + (HighWidth + 1)'(1);
+  assign error_same = out_of_range({high_same, last_low});
+  assign error_carried = out_of_range({high_carried, last_low});
+  assign decode_error = carry ? error_carried : error_same;
+
+  // Line walk. An INCR burst's line count comes from its offset in the first
+  // line plus the span, so the start line is never subtracted.
   logic single_run;
+  // Only the line bits of the reach are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [SpanWidth:0] incr_reach;
+  // verilator lint_on UNUSEDSIGNAL
   line_count_t incr_lines;
   burst_t burst;
 
   assign single_run = wrap && region_mask[RegionWidth-1:LineOffsetWidth] == '0;
-  assign incr_lines = last_addr[LineOffsetWidth+:LineCountWidth] -
-                      ax_i.addr[LineOffsetWidth+:LineCountWidth] + 1'b1;
+  assign incr_reach = {1'b0, SpanWidth'(aligned_low[LineOffsetWidth-1:0])} + (SpanWidth + 1)'(span);
+  assign incr_lines = line_count_t'(incr_reach[SpanWidth:LineOffsetWidth]) + 1'b1;
 
   always_comb begin
     burst = '0;
