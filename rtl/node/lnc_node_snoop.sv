@@ -310,14 +310,16 @@ module lnc_node_snoop #(
 
   // Reply buffer: an entry is reserved at the decision and pushed at the commit
   reply_count_t reply_used_q;
+  logic reply_free_q;
+  logic reply_free_escalated_q;
   logic reply_in;
   logic reply_in_ready;
   logic reply_out_valid;
   logic reply_out;
   reply_t reply_head;
 
-  assign reply_free = reply_used_q < reply_count_t'(ReplyEntries);
-  assign reply_free_escalated = reply_used_q < reply_count_t'(ReplyDepth);
+  assign reply_free = reply_free_q;
+  assign reply_free_escalated = reply_free_escalated_q;
   assign reply_in = |reply_push;
 
   lnc_fifo #(
@@ -339,12 +341,31 @@ module lnc_node_snoop #(
   assign snoop_data_ready_o = reply_out_valid && block_send_ready_i;
   assign reply_out = block_send_valid_o && block_send_ready_i;
 
+  // Reservation count and its room flags for the next decision
+  // The reservation comes at the end of a decision, so the count and both
+  // flags are worked out for either outcome first, and the reservation only
+  // picks one of them.
+  reply_count_t reply_kept;
+  reply_count_t reply_reserved;
+  logic reply_reserving;
+
+  assign reply_kept = reply_used_q - reply_count_t'(|reply_release) - reply_count_t'(reply_out);
+  assign reply_reserved = reply_kept + 1'b1;
+  assign reply_reserving = |reply_reserve;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reply_used_q <= '0;
+      reply_free_q <= ReplyEntries != 0;
+      reply_free_escalated_q <= 1'b1;
+    end else if (reply_reserving) begin
+      reply_used_q <= reply_reserved;
+      reply_free_q <= reply_reserved < reply_count_t'(ReplyEntries);
+      reply_free_escalated_q <= reply_reserved < reply_count_t'(ReplyDepth);
     end else begin
-      reply_used_q <= reply_used_q + reply_count_t'(|reply_reserve) -
-          reply_count_t'(|reply_release) - reply_count_t'(reply_out);
+      reply_used_q <= reply_kept;
+      reply_free_q <= reply_kept < reply_count_t'(ReplyEntries);
+      reply_free_escalated_q <= reply_kept < reply_count_t'(ReplyDepth);
     end
   end
 
@@ -457,6 +478,10 @@ module lnc_node_snoop #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_used_q <= reply_count_t'(ReplyDepth))
   else $error("lnc_node_snoop: reply buffer over-reserved");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_free_q == (reply_used_q < reply_count_t'(ReplyEntries)) &&
+                   reply_free_escalated_q == (reply_used_q < reply_count_t'(ReplyDepth)))
+  else $error("lnc_node_snoop: reply room flags disagree with the count");
 
   // Reply data arrives in command order
   assert property (@(posedge clk_i) disable iff (!rst_ni)
