@@ -119,9 +119,12 @@ beats with RLAST on the last.
 Memory and the state region follow ``lnc_pkg::in_memory`` and
 ``lnc_pkg::in_state_region``. Because memory starts at zero and the state
 region is its top, the decoder checks only the last byte of the burst (with
-the carry out of bit 39). Legal INCR bursts never cross a 4 KiB boundary,
-but an INCR burst that does is still served line by line, and is refused if
-any of its lines lies outside memory or in the state region.
+the carry out of bit 39). It adds up only the low 13 bits of that byte,
+which hold the largest span, and checks the address bits above both with and
+without the carry, so the check does not wait for a 41-bit add. Legal INCR
+bursts never cross a 4 KiB boundary, but an INCR burst that does is still
+served line by line, and is refused if any of its lines lies outside memory
+or in the state region.
 
 Reset and initialization
 ------------------------

@@ -92,7 +92,11 @@ free entries of the reply buffer and the L2's ``reply_room_i`` as they
 stand in that cycle. The result is registered and carried to ``t+3``
 unchanged, and nothing is read again at the commit. An ack with data
 reserves its reply buffer entry at ``t+2``, so the commit always has room
-for the reply.
+for the reply. The count of reserved entries and its two room flags, for
+normal and for escalated probes, are kept in registers. Both outcomes of the
+next count are worked out ahead, and the decision's reservation only picks
+one, so the other half's decision in the next cycle reads its room straight
+from a register.
 
 Bank port schedule
 ~~~~~~~~~~~~~~~~~~
