@@ -291,8 +291,8 @@ module lnc_node_snoop #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (|invalidation_valid) begin
-      invalidation_line_q <= invalidation_valid[1] ? invalidation_line[1] : invalidation_line[0];
+    if (|probe_seen_valid) begin
+      invalidation_line_q <= probe_seen_valid[1] ? invalidation_line[1] : invalidation_line[0];
     end
   end
 

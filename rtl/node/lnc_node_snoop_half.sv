@@ -303,7 +303,7 @@ module lnc_node_snoop_half #(
 
   // Hand-over
   logic handover_valid_q;
-  bank_set_t handover_set_q;
+  logic [Ways-1:0] handover_hit_q;
   way_t handover_way_q;
   line_tag_t handover_tag_q;
   line_state_e handover_state_q;
@@ -326,15 +326,19 @@ module lnc_node_snoop_half #(
     if (!rst_ni) begin
       handover_valid_q  <= 1'b0;
       handover_filter_q <= 1'b0;
+      handover_hit_q    <= '0;
     end else begin
       handover_valid_q  <= handover;
       handover_filter_q <= handover && dir_update_i.op != DirState;
+      for (int way = 0; way < Ways; way++) begin
+        handover_hit_q[way] <= handover && dir_update_i.way == way_t'(way) &&
+            bank_set_of(dir_update_i.line) == bank_set_of(s1_probe_q.line);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (handover) begin
-      handover_set_q <= bank_set_of(dir_update_i.line);
       handover_way_q <= dir_update_i.way;
       handover_tag_q <= tag_of(dir_update_i.line);
       handover_state_q <= handover_new_state;
@@ -368,8 +372,8 @@ module lnc_node_snoop_half #(
 
   // Decision at t+2
   line_state_e [Ways-1:0] way_state;
-  line_tag_t [Ways-1:0] way_tag;
   logic [Ways-1:0] way_hit;
+  logic handover_tag_hit;
   decision_t decision;
   logic hit;
   logic mshr_owner;
@@ -379,17 +383,21 @@ module lnc_node_snoop_half #(
   logic window_fit;
   logic busy_nack;
 
+  // The hand-over's set and way were matched against this probe in the bank
+  // read cycle, so a way takes either the bank's compare or the hand-over's
+  // single tag compare.
+  assign handover_tag_hit = handover_state_q != LineI && handover_tag_q == tag_of(s2_probe_q.line);
+
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      way_state[way] = bank_read_q ? bank_states[way] : LineI;
-      way_tag[way]   = bank_tags[way];
-      if (handover_valid_q && handover_set_q == bank_set_of(
-              s2_probe_q.line
-          ) && handover_way_q == way_t'(way)) begin
+      if (handover_hit_q[way]) begin
         way_state[way] = handover_state_q;
-        way_tag[way]   = handover_tag_q;
+        way_hit[way]   = handover_tag_hit;
+      end else begin
+        way_state[way] = bank_read_q ? bank_states[way] : LineI;
+        way_hit[way] = bank_read_q && bank_states[way] != LineI &&
+            bank_tags[way] == tag_of(s2_probe_q.line);
       end
-      way_hit[way] = way_state[way] != LineI && way_tag[way] == tag_of(s2_probe_q.line);
     end
   end
 
