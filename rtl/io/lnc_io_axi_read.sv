@@ -138,15 +138,14 @@ module lnc_io_axi_read #(
   entry_vector_t pick_grant;
   entry_t pick_index;
   logic pick_any;
-  logic run_room;
-
-  assign run_room = 32'(run_count) + 32'(pick_valid_q) < RunDepth;
+  entry_vector_t pick_grant_q;
+  logic run_room_q;
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_eligible
     assign revisit_ready[e] = revisit_q[e] && split_done_q[e] && count_q[e] == '0;
-    assign eligible[e] = front_q[e] && run_room &&
+    assign eligible[e] = front_q[e] && run_room_q &&
                          (resp_q[e] != AxiRespOkay || head_ready_q[e] || revisit_ready[e]) &&
-                         !(pick_valid_q && pick_entry_q == entry_t'(e));
+                         !pick_grant_q[e];
   end
 
   // Every grant is taken, so the arbiter's ready is tied high
@@ -162,11 +161,26 @@ module lnc_io_axi_read #(
       .ready_i      (1'b1)
   );
 
+  // Run queue room for the next pick, with and without this cycle's pick
+  logic [RunQueueWidth:0] run_count_next;
+  logic run_pop;
+
+  assign run_count_next = (RunQueueWidth + 1)'(run_count) + (RunQueueWidth + 1)'(pick_valid_q) -
+      (RunQueueWidth + 1)'(run_pop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
+      pick_grant_q <= '0;
+      run_room_q   <= 1'b1;
     end else begin
       pick_valid_q <= pick_any;
+      pick_grant_q <= pick_grant;
+      if (pick_any) begin
+        run_room_q <= 32'(run_count_next) + 1 < RunDepth;
+      end else begin
+        run_room_q <= 32'(run_count_next) < RunDepth;
+      end
     end
   end
 
@@ -234,15 +248,23 @@ module lnc_io_axi_read #(
   logic pick_error;
   line_offset_t pick_aligned;
   logic [LineOffsetWidth:0] beats_to_end;
+  logic [BeatCountWidth:0] beats_past_end;
+  logic whole_run;
   beat_count_t pick_beats;
   logic pop;
   logic retire;
   entry_vector_t retire_vector;
 
-  assign pick_error   = pick_resp_q != AxiRespOkay;
-  assign pick_beats   = pick_beats_q;
+  assign pick_error = pick_resp_q != AxiRespOkay;
+  assign pick_beats = pick_beats_q;
   assign pick_aligned = pick_offset_q & ~line_offset_t'((7'd1 << pick_size_q) - 7'd1);
   assign beats_to_end = (7'd64 - {1'b0, pick_aligned}) >> pick_size_q;
+
+  // One subtraction gives both whether the run ends the burst and the beats
+  // left after it
+  assign beats_past_end = {1'b0, pick_beats} - (BeatCountWidth + 1)'(beats_to_end);
+  assign whole_run = pick_error || pick_single_run_q || beats_past_end[BeatCountWidth] ||
+      beats_past_end == '0;
 
   // An error run reads slot 0 and drops the data
   always_comb begin
@@ -251,12 +273,12 @@ module lnc_io_axi_read #(
     run.size = pick_size_q;
     run.offset = pick_offset_q;
     run.wrap_mask = pick_wrap_mask_q;
-    if (pick_error || pick_single_run_q || pick_beats <= beat_count_t'(beats_to_end)) begin
+    if (whole_run) begin
       run.beats = pick_beats;
     end else begin
       run.beats = beat_count_t'(beats_to_end);
     end
-    run.last = run.beats == pick_beats;
+    run.last = whole_run;
     // The first run of a burst that comes back to its first line keeps the slot
     run.free = !pick_error && !pick_keep_slot_q;
     if (pick_error) begin
@@ -359,7 +381,7 @@ module lnc_io_axi_read #(
   // Entry fields: loaded at intake, advanced by each run
   always_ff @(posedge clk_i) begin
     if (pick_valid_q) begin
-      beats_q[pick_entry_q]  <= pick_beats - run.beats;
+      beats_q[pick_entry_q]  <= whole_run ? '0 : beats_past_end[BeatCountWidth-1:0];
       offset_q[pick_entry_q] <= '0;
     end
     if (take) begin
@@ -418,7 +440,6 @@ module lnc_io_axi_read #(
 
   // Run queue
   logic run_valid;
-  logic run_pop;
   read_run_t run_head;
 
   lnc_fifo #(
