@@ -253,6 +253,7 @@ module lnc_io_axi_read #(
   beat_count_t pick_beats;
   logic pop;
   logic retire;
+  entry_vector_t pick_vector;
   entry_vector_t retire_vector;
 
   assign pick_error = pick_resp_q != AxiRespOkay;
@@ -291,7 +292,8 @@ module lnc_io_axi_read #(
   assign run_push = pick_valid_q;
   assign pop = pick_valid_q && !pick_error && !pick_revisit_q;
   assign retire = pick_valid_q && run.last;
-  assign retire_vector = retire ? entry_vector_t'(1) << pick_entry_q : '0;
+  assign pick_vector = entry_vector_t'(1) << pick_entry_q;
+  assign retire_vector = retire ? pick_vector : '0;
 
   // Entry order: valid and older-than bits, with the front bits registered
   entry_vector_t valid_d;
@@ -313,6 +315,22 @@ module lnc_io_axi_read #(
     end
   end
 
+  // Front bits for either outcome of the run, so that the run's length only
+  // picks one at the end
+  entry_vector_t front_kept;
+  entry_vector_t front_retired;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      front_kept[e] = valid_q[e] && older_q[e] == '0;
+      front_retired[e] = valid_q[e] && !pick_vector[e] && (older_q[e] & ~pick_vector) == '0;
+    end
+    if (take) begin
+      front_kept[new_entry] = same_id == '0;
+      front_retired[new_entry] = (same_id & ~pick_vector) == '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -322,9 +340,9 @@ module lnc_io_axi_read #(
       end
     end else begin
       valid_q <= valid_d;
+      front_q <= retire ? front_retired : front_kept;
       for (int e = 0; e < NumEntries; e++) begin
         older_q[e] <= older_d[e];
-        front_q[e] <= valid_d[e] && older_d[e] == '0;
       end
     end
   end
@@ -645,6 +663,15 @@ module lnc_io_axi_read #(
                      head_ready_q[e] == (count_q[e] != '0 && slot_ready_i[slot_number_t'(head_q[e])]))
     else $error("lnc_io_axi_read: head state of entry %0d disagrees with its slot", e);
   end
+
+  // The registered front bits and the run queue room match what they stand for
+  for (genvar e = 0; e < NumEntries; e++) begin : g_front_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     front_q[e] == (valid_q[e] && older_q[e] == '0))
+    else $error("lnc_io_axi_read: front bit of entry %0d disagrees with the entry order", e);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   run_room_q == (32'(run_count) + 32'(pick_valid_q) < RunDepth));
 
   // An entry retires with its last beat scheduled and its line walk finished
   assert property (@(posedge clk_i) disable iff (!rst_ni)
