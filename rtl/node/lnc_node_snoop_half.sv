@@ -337,14 +337,14 @@ module lnc_node_snoop_half #(
     end
   end
 
+  // The payload is loaded in every cycle and read only with the valid bits
+  // above. Its enable would otherwise wait for the ready, which comes late.
   always_ff @(posedge clk_i) begin
-    if (handover) begin
-      handover_way_q <= dir_update_i.way;
-      handover_tag_q <= tag_of(dir_update_i.line);
-      handover_state_q <= handover_new_state;
-      handover_increment_q <= dir_update_i.op == DirFill;
-      handover_line_q <= dir_update_i.line;
-    end
+    handover_way_q <= dir_update_i.way;
+    handover_tag_q <= tag_of(dir_update_i.line);
+    handover_state_q <= handover_new_state;
+    handover_increment_q <= dir_update_i.op == DirFill;
+    handover_line_q <= dir_update_i.line;
   end
 
   // Pipeline registers
@@ -606,13 +606,19 @@ module lnc_node_snoop_half #(
   // that can hit, that is one whose set was read or that meets a hand-over.
   // Driving it from the tag compare would put the decision in front of the
   // L2's hazard check in the same cycle.
-  logic decision_lock;
+  logic decision_lock_q;
 
-  assign decision_lock = s2_valid_q && (bank_read_q || handover_valid_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_lock_q <= 1'b0;
+    end else begin
+      decision_lock_q <= bank_read || (s1_valid_q && handover);
+    end
+  end
 
   always_comb begin
     lock_o = '0;
-    if (decision_lock) begin
+    if (decision_lock_q) begin
       lock_o.valid = 1'b1;
       lock_o.line  = s2_probe_q.line;
     end else if (s3_valid_q && s3_decision_q.owner) begin
@@ -730,6 +736,11 @@ module lnc_node_snoop_half #(
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_reserve_o |-> s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i);
+
+  // The registered decision lock covers a probe whose set was read or that
+  // meets a hand-over
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decision_lock_q == (s2_valid_q && (bank_read_q || handover_valid_q)));
 
   // The lock at the decision covers every owner the decision finds
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && decision.owner |->

@@ -146,11 +146,11 @@ module lnc_node_snoop_windows #(
     end
   end
 
+  // Loaded in every cycle and read only with pending_q, which keeps the late
+  // hand-over off the enable
   always_ff @(posedge clk_i) begin
-    if (handover_open_i) begin
-      pending_line_q  <= handover_line_i;
-      pending_index_q <= handover_index;
-    end
+    pending_line_q  <= handover_line_i;
+    pending_index_q <= handover_index;
   end
 
   assign pending_sent = sent_valid_i && sent_line_i == pending_line_q;
