@@ -280,13 +280,15 @@ cycle        lock of the half
 ===========  ==============================================================
 
 So the lock ends with the commit when the probe was nacked (by this node or
-upstream) or leaves no command, and with the offer otherwise. The L2
-parks core requests to a locked line. The lock at ``t+2`` is driven from
-registers rather than from the tag compare, so the decision does not run
-into the L2's hazard check in the same cycle. It therefore also covers
-probes that find no owner, most of them filtered out already, and a core
-access to such a line parks for that one cycle. A sharer's invalidation
-takes no lock at ``t+3``, because a core store never hits an S line.
+upstream) or leaves no command, and with the offer otherwise. The L2 parks
+core requests to a locked line. The lock at ``t+2`` is driven from registers
+rather than from the tag compare, so the decision does not run into the L2's
+hazard check in the same cycle. It therefore also covers probes that find no
+owner, most of them filtered out already, and a core access to such a line
+parks for that one cycle. Whether the lock is taken at ``t+2`` is worked out
+at ``t+1`` and registered too, because the hand-over that can set it is
+accepted late in that cycle. A sharer's invalidation takes no lock at
+``t+3``, because a core store never hits an S line.
 
 Example: node 1 holds A in M and its L1 does not hold A. A ``ReadUnique``
 to A passes at ``t``. At ``t+2`` the decision finds A in M and the lock
@@ -351,10 +353,11 @@ write buffer                  write buffer at ``t+3``, and the bank lays every
                               a read, newest last.
 hand-over to the decision,    The bank's override covers only writes accepted
 way by way at ``t+2``         before the read cycle, and a hand-over accepted
-                              at ``t+1`` joins the buffer only at ``t+2``. It
-                              is compared by set and way at ``t+2`` and
-                              replaces that way of the read data, also when
-                              the read was skipped.
+                              at ``t+1`` joins the buffer only at ``t+2``.
+                              Its set and way are matched with the probe at
+                              ``t+1`` and the match is registered, so at
+                              ``t+2`` it replaces that way of the read data,
+                              also when the read was skipped.
 hand-over window to the       A hand-over that gives ownership away writes
 decision at ``t+2``           its window at the end of ``t+2``. Meanwhile the
                               window table counts it open for its line and
