@@ -63,7 +63,7 @@ and `syn/README.rst` describes the flow and the run.
 | bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.2% of the probes passing each node: met |
 | probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.1% utilization (61.8% probes alone) and 2.9% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7 | `make synth` | 4 of 13 units miss, worst netlist slack −251 ps in the L2: missed (see Known issues) |
+| 450 MHz on ASAP7 | `make synth` | 3 of 13 units miss, worst netlist slack −157 ps in the L2: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -201,13 +201,13 @@ Missed targets:
 - Probe-slot utilization is 70.1% against 80% (`tb/throughput`). The
   block slots leaving both homes are about 90% occupied and bind first, as
   the architecture's budget of 74 to 75% predicts.
-- 450 MHz: `make synth` finds 4 of 13 units short of the clock, the L2
-  (−251 ps, compare-stage line into the recall entries), the snoop unit
-  (−163 ps, reply-place count), the DMA port (−156 ps, AW queue into the
-  burst decoder) and the request engine (−101 ps, recall line into the
-  fill base). The layout estimate misses by 358 ps. The same RTL moves by
-  about 200 ps between runs, because synthesis stops pushing once the
-  clock is out of reach.
+- 450 MHz: `make synth` finds 3 of 13 units short of the clock, the L2
+  (−157 ps, compare-stage line into the tag compare result), a ring stop
+  (−41 ps, whose unchanged RTL met the clock on an earlier run) and the
+  request engine (−34 ps, compare-stage valid into its message register).
+  The layout estimate misses by 298 ps. The same RTL moves by about 200 ps
+  between runs, because synthesis stops pushing once the clock is out of
+  reach.
 - Forward progress: the reissue-bound failure of `tb/random_mixed` in
   Verilator breaks the requirement that every request completes within the
   bound set by retry escalation. `tb/random_mixed_formal` also failed it
