@@ -303,7 +303,7 @@ module lnc_node_snoop_half #(
 
   // Hand-over
   logic handover_valid_q;
-  bank_set_t handover_set_q;
+  logic [Ways-1:0] handover_hit_q;
   way_t handover_way_q;
   line_tag_t handover_tag_q;
   line_state_e handover_state_q;
@@ -326,21 +326,25 @@ module lnc_node_snoop_half #(
     if (!rst_ni) begin
       handover_valid_q  <= 1'b0;
       handover_filter_q <= 1'b0;
+      handover_hit_q    <= '0;
     end else begin
       handover_valid_q  <= handover;
       handover_filter_q <= handover && dir_update_i.op != DirState;
+      for (int way = 0; way < Ways; way++) begin
+        handover_hit_q[way] <= handover && dir_update_i.way == way_t'(way) &&
+            bank_set_of(dir_update_i.line) == bank_set_of(s1_probe_q.line);
+      end
     end
   end
 
+  // The payload is loaded in every cycle and read only with the valid bits
+  // above. Its enable would otherwise wait for the ready, which comes late.
   always_ff @(posedge clk_i) begin
-    if (handover) begin
-      handover_set_q <= bank_set_of(dir_update_i.line);
-      handover_way_q <= dir_update_i.way;
-      handover_tag_q <= tag_of(dir_update_i.line);
-      handover_state_q <= handover_new_state;
-      handover_increment_q <= dir_update_i.op == DirFill;
-      handover_line_q <= dir_update_i.line;
-    end
+    handover_way_q <= dir_update_i.way;
+    handover_tag_q <= tag_of(dir_update_i.line);
+    handover_state_q <= handover_new_state;
+    handover_increment_q <= dir_update_i.op == DirFill;
+    handover_line_q <= dir_update_i.line;
   end
 
   // Pipeline registers
@@ -368,8 +372,8 @@ module lnc_node_snoop_half #(
 
   // Decision at t+2
   line_state_e [Ways-1:0] way_state;
-  line_tag_t [Ways-1:0] way_tag;
   logic [Ways-1:0] way_hit;
+  logic handover_tag_hit;
   decision_t decision;
   logic hit;
   logic mshr_owner;
@@ -379,17 +383,21 @@ module lnc_node_snoop_half #(
   logic window_fit;
   logic busy_nack;
 
+  // The hand-over's set and way were matched against this probe in the bank
+  // read cycle, so a way takes either the bank's compare or the hand-over's
+  // single tag compare.
+  assign handover_tag_hit = handover_state_q != LineI && handover_tag_q == tag_of(s2_probe_q.line);
+
   always_comb begin
     for (int way = 0; way < Ways; way++) begin
-      way_state[way] = bank_read_q ? bank_states[way] : LineI;
-      way_tag[way]   = bank_tags[way];
-      if (handover_valid_q && handover_set_q == bank_set_of(
-              s2_probe_q.line
-          ) && handover_way_q == way_t'(way)) begin
+      if (handover_hit_q[way]) begin
         way_state[way] = handover_state_q;
-        way_tag[way]   = handover_tag_q;
+        way_hit[way]   = handover_tag_hit;
+      end else begin
+        way_state[way] = bank_read_q ? bank_states[way] : LineI;
+        way_hit[way] = bank_read_q && bank_states[way] != LineI &&
+            bank_tags[way] == tag_of(s2_probe_q.line);
       end
-      way_hit[way] = way_state[way] != LineI && way_tag[way] == tag_of(s2_probe_q.line);
     end
   end
 
@@ -598,13 +606,19 @@ module lnc_node_snoop_half #(
   // that can hit, that is one whose set was read or that meets a hand-over.
   // Driving it from the tag compare would put the decision in front of the
   // L2's hazard check in the same cycle.
-  logic decision_lock;
+  logic decision_lock_q;
 
-  assign decision_lock = s2_valid_q && (bank_read_q || handover_valid_q);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_lock_q <= 1'b0;
+    end else begin
+      decision_lock_q <= bank_read || (s1_valid_q && handover);
+    end
+  end
 
   always_comb begin
     lock_o = '0;
-    if (decision_lock) begin
+    if (decision_lock_q) begin
       lock_o.valid = 1'b1;
       lock_o.line  = s2_probe_q.line;
     end else if (s3_valid_q && s3_decision_q.owner) begin
@@ -722,6 +736,11 @@ module lnc_node_snoop_half #(
   // A reply entry is reserved only while one is free
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    reply_reserve_o |-> s2_probe_q.escalated ? reply_free_escalated_i : reply_free_i);
+
+  // The registered decision lock covers a probe whose set was read or that
+  // meets a hand-over
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decision_lock_q == (s2_valid_q && (bank_read_q || handover_valid_q)));
 
   // The lock at the decision covers every owner the decision finds
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q && decision.owner |->
