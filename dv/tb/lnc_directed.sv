@@ -595,6 +595,7 @@ package lnc_directed_pkg;
     task dir_r11_block_slots_from_home0();
       lnc_core_op ops[$];
       longint busiest;
+      string delays;
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
       for (int i = 0; i < 48; i++) begin
@@ -618,6 +619,19 @@ package lnc_directed_pkg;
       if (lnc_ring_stats::block_use(home_stop_id(0)) < busiest)
         env.fail("dir_r11: a link other than the one leaving home 0 carried more blocks");
       require(lnc_ring_stats::block_busy[home_stop_id(0)] != 0, "no block left home 0");
+
+      // The ring monitor compares the cycle in which each probe reaches a
+      // stop with the order of the Ring document. Every node's probes must
+      // have been timed at every stop.
+      delays = "";
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!lnc_ring_stats::present[s]) continue;
+        delays = {delays, $sformatf(" %0d:%0d", s, lnc_ring_stats::order_first_delay[0][s] - 1)};
+        for (int n = 0; n < int'(nodes); n++)
+          require(lnc_ring_stats::order_first_delay[n][s] != 0,
+                  $sformatf("no probe of node %0d was seen at stop %0d", n, s));
+      end
+      $display("dir_r11: cycles from node 0's link to each stop's link (stop:cycles)%s", delays);
     endtask
 
     // D1: a partial write to an E owner whose L1 holds the line
@@ -962,6 +976,7 @@ package lnc_directed_pkg;
     task model_record_outlives_reissue();
       addr_t addr;
       longint escalated;
+      stop_id_t home1;
       env.set_retry_limit(1);
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -971,6 +986,60 @@ package lnc_directed_pkg;
       escalated = escalated_total();
       $display("model_record: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
       require(escalated != 0, "no request was escalated");
+
+      // Node 3 holds a home-1 line M under an LR with a 255-cycle
+      // reservation window, so node 0's read is nacked until it escalates.
+      // Node 3 acks the escalated read and sends the line with update_home
+      // to home 1, the next stop, which then owns it again with cached set
+      // and answers only by its record. Reads of four other nodes, sent 0 to
+      // 45 cycles after the escalated probe passed home 1, reach it in the
+      // record's third loop, where the ring monitor checks that home 1 does
+      // not ack them.
+      home1 = home_stop_id(1);
+      env.write_reg(lnc_reg_map::Config, 32'(cfg.retry_limit_reset) | (32'd255 << 8) | 32'h1_0000);
+      env.set_bounds(cfg.retry_limit_reset, cfg.fill_timeout_reset);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int delay = 0; delay <= 45; delay += 3) begin
+        int readers[4] = '{1, 2, 5, 7};
+        logic [63:0] value;
+        longint passes;
+        lnc_core_op lr;
+        lnc_core_op first;
+        lnc_core_op reads[$];
+        int unsigned waited;
+        addr = fresh(1, (delay / 3) % 2);
+        value = 64'h0e30_0000 + 64'(delay);
+        store(3, addr, value);
+        lr = make_op(OpLoadReserved, addr);
+        run_op(3, lr);
+        if (lr.error) env.fail("model_record: node 3's LR ended in Error");
+        passes = lnc_ring_stats::escalated_passes[home1];
+        first = make_op(OpLoad, addr);
+        env.cores[0].push(first);
+        waited = 0;
+        while (lnc_ring_stats::escalated_passes[home1] == passes && waited < 2000) begin
+          env.cycles(1);
+          waited++;
+        end
+        require(lnc_ring_stats::escalated_passes[home1] != passes, "node 0's read never passed home 1 escalated");
+        env.cycles(delay);
+        foreach (readers[r]) begin
+          reads.push_back(make_op(OpLoad, addr));
+          env.cores[readers[r]].push(reads[r]);
+        end
+        reads.push_back(first);
+        wait_all(reads);
+        foreach (reads[r]) begin
+          if (reads[r].result != value)
+            env.fail($sformatf("model_record: a read of 0x%010h returned %0h, expected node 3's %0h", addr,
+                               reads[r].result, value));
+        end
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      $display("model_record: %0d probes of other nodes passed home 1 in a record's third loop, %0d answers checked against records",
+               lnc_ring_stats::record_gap_passes[home1], lnc_ring_stats::record_checks[home1]);
+      require(lnc_ring_stats::record_gap_passes[home1] != 0, "no read passed home 1 in the third loop of a record");
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 

@@ -1,5 +1,6 @@
 // Monitor bound into every ring stop of the cluster under test
 module lnc_ring_stop_monitor #(
+  parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
   parameter lnc_pkg::stop_id_t StopId = '0
 ) (
   input logic           clk_i,
@@ -10,16 +11,21 @@ module lnc_ring_stop_monitor #(
 );
   import lnc_ring_monitor_pkg::*;
 
-  initial lnc_ring_stats::attach(StopId);
+  // Clock edges since time 0, the same count at every stop
+  longint cycle = 0;
+
+  initial lnc_ring_stats::attach(StopId, Cfg);
 
   always @(posedge clk_i) begin
     if (!rst_ni) lnc_ring_stats::reset(StopId);
-    else lnc_ring_stats::observe(StopId, slot_i.hdr, slot_o.hdr, bypass_i);
+    else lnc_ring_stats::observe(StopId, slot_i.hdr, slot_o.hdr, bypass_i, cycle);
+    cycle++;
   end
 
 endmodule
 
 bind lnc_ring_stop lnc_ring_stop_monitor #(
+  .Cfg   (Cfg),
   .StopId(StopId)
 ) u_ring_monitor (
   .clk_i(clk_i),

@@ -6,6 +6,17 @@ package lnc_ring_monitor_pkg;
 
   localparam int unsigned Tags = 1 << TagWidth;
 
+  // Live escalation records of a home (EscalationRecords in the Home document)
+  localparam int unsigned HomeRecords = 4;
+
+  typedef struct {
+    line_addr_t line;
+    stop_id_t   source;
+    longint     last;
+    longint     previous;
+    bit         checked;
+  } record_t;
+
   // Every lnc_ring_stop carries a bound monitor that reports here. The
   // counts are kept per stop id, so one class holds the whole ring.
   class lnc_ring_stats;
@@ -47,9 +58,97 @@ package lnc_ring_monitor_pkg;
     static bit return_valid[NumStopIds][3];
     static tag_t return_tag[NumStopIds][3];
 
-    static function void attach(stop_id_t stop);
+    // Ring geometry of the Ring document: the stops follow the master as
+    // the I/O stop, home 0, the first half of the nodes, home 1 and the
+    // second half. The loop is 3 x num_frames cycles.
+    static cfg_t ring_cfg;
+    static bit placed;
+    static int position[NumStopIds];
+    static int unsigned loop_length;
+    static longint now;
+
+    // Probes in flight, by source and tag: the cycle and line of the insert
+    static bit sent_live[NumStopIds][Tags];
+    static longint sent_cycle[NumStopIds][Tags];
+    static line_addr_t sent_line[NumStopIds][Tags];
+    static longint order_checks[NumStopIds];
+    static longint order_first_delay[NumStopIds][NumStopIds];
+
+    // Incoming headers of the last eight cycles, to tell what a stop wrote
+    // into a response field
+    static slot_hdr_t history[NumStopIds][8];
+    static int unsigned history_count[NumStopIds];
+
+    // Answers written by each stop, while measuring
+    static longint acks_written[NumStopIds];
+    static longint nacks_written[NumStopIds];
+
+    // Escalation records, as the Protocol document gives them: three loops
+    // from every escalated pass, nacking requests of other sources
+    static record_t records[NumStopIds][$];
+    static longint escalated_passes[NumStopIds];
+    static longint record_checks[NumStopIds];
+    static longint record_gap_passes[NumStopIds];
+
+    // Transfer windows of the nodes: the last two passes of an ownership
+    // message of the stop, per line
+    static longint window_last[longint];
+    static longint window_previous[longint];
+    static longint window_checks[NumStopIds];
+    static longint window_edge_probes[NumStopIds];
+
+    // Free block slots on the link leaving each stop: the longest stretch
+    // without an empty block slot that any stop may fill, while measuring
+    static longint last_free_block[NumStopIds];
+    static longint longest_full_run[NumStopIds];
+
+    static function void attach(stop_id_t stop, cfg_t cfg);
       if (!present[stop]) stops++;
       present[stop] = 1'b1;
+      ring_cfg = cfg;
+    endfunction
+
+    static function void place(int unsigned stop, ref int unsigned next);
+      if (!present[stop]) return;
+      position[stop] = int'(next);
+      next++;
+    endfunction
+
+    static function void place_stops();
+      int unsigned next;
+      int unsigned first_half;
+      next = 0;
+      for (int s = 0; s < NumStopIds; s++) position[s] = -1;
+      first_half = ring_cfg.num_homes > 1 ? (ring_cfg.num_nodes + 1) / 2 : ring_cfg.num_nodes;
+      place(IoStopId, next);
+      place(HomeStopBase, next);
+      for (int n = 0; n < int'(first_half); n++) place(n, next);
+      place(HomeStopBase + 1, next);
+      for (int n = first_half; n < int'(ring_cfg.num_nodes); n++) place(n, next);
+      loop_length = 3 * ring_cfg.num_frames;
+      placed = 1'b1;
+      if (next != stops) violation($sformatf("ring monitor: %0d stops attached, but only %0d have a place in the ring order",
+                                             stops, next));
+    endfunction
+
+    // Cycles from a probe on the link leaving its source to the same probe
+    // on the link into a stop
+    static function int unsigned pass_delay(stop_id_t source, stop_id_t stop);
+      int distance;
+      distance = 2 * (position[stop] - position[source]) - 2;
+      return int'((distance % int'(loop_length) + int'(loop_length)) % int'(loop_length));
+    endfunction
+
+    static function bit is_home(stop_id_t stop);
+      return stop >= HomeStopBase && stop < IoStopId;
+    endfunction
+
+    static function bit is_node(stop_id_t stop);
+      return stop < HomeStopBase;
+    endfunction
+
+    static function longint window_key(stop_id_t stop, line_addr_t line);
+      return (longint'(stop) << 48) | longint'(line);
     endfunction
 
     static function void clear();
@@ -68,6 +167,16 @@ package lnc_ring_monitor_pkg;
         bad_responses[s] = 0;
         most_reissues[s] = 0;
         requests_done[s] = 0;
+        order_checks[s] = 0;
+        for (int t = 0; t < NumStopIds; t++) order_first_delay[s][t] = 0;
+        acks_written[s] = 0;
+        nacks_written[s] = 0;
+        record_checks[s] = 0;
+        record_gap_passes[s] = 0;
+        window_checks[s] = 0;
+        window_edge_probes[s] = 0;
+        last_free_block[s] = now;
+        longest_full_run[s] = 0;
       end
       most_reissues_total = 0;
     endfunction
@@ -79,6 +188,15 @@ package lnc_ring_monitor_pkg;
         run_nacks[stop][t] = 0;
       end
       for (int i = 0; i < 3; i++) return_valid[stop][i] = 1'b0;
+      for (int t = 0; t < int'(Tags); t++) sent_live[stop][t] = 1'b0;
+      history_count[stop] = 0;
+      records[stop].delete();
+      foreach (window_last[key]) begin
+        if (key >> 48 == longint'(stop)) begin
+          window_last[key] = -1000000;
+          window_previous[key] = -1000000;
+        end
+      end
     endfunction
 
     static function void violation(string text);
@@ -102,10 +220,137 @@ package lnc_ring_monitor_pkg;
       end
     endfunction
 
+    // Order of the stops, from the cycle a probe first passes each one
+    static function void check_order(stop_id_t stop, slot_hdr_t incoming, longint cycle);
+      stop_id_t source;
+      longint delay;
+      source = incoming.source;
+      if (!sent_live[source][incoming.tag] || sent_line[source][incoming.tag] != incoming.line) return;
+      delay = cycle - sent_cycle[source][incoming.tag];
+      order_checks[stop]++;
+      order_first_delay[source][stop] = delay + 1;
+      if (position[stop] < 0 || position[source] < 0 || delay != longint'(pass_delay(source, stop))) begin
+        violation($sformatf(
+                  "ring monitor: a probe of stop %0d (line 0x%010h) reached stop %0d %0d cycles after it left, but the ring order puts them %0d cycles apart",
+                  source, {incoming.line, 6'h0}, stop, delay, pass_delay(source, stop)));
+      end
+      if (source == stop) sent_live[source][incoming.tag] = 1'b0;
+    endfunction
+
+    static function void note_escalated(stop_id_t stop, slot_hdr_t probe, longint cycle);
+      int unsigned live;
+      int found;
+      found = -1;
+      live = 0;
+      escalated_passes[stop]++;
+      for (int i = records[stop].size() - 1; i >= 0; i--) begin
+        if (cycle - records[stop][i].last > longint'(3 * loop_length + 12)) records[stop].delete(i);
+      end
+      for (int i = 0; i < records[stop].size(); i++) begin
+        if (records[stop][i].line == probe.line && records[stop][i].source == probe.source) found = i;
+        else if (cycle - records[stop][i].last <= longint'(3 * loop_length + 6)) live++;
+      end
+      // A home with every record in use records nothing, so a record is
+      // checked only where the home had room for it whatever the exact expiry
+      if (found < 0) begin
+        record_t record;
+        record.line = probe.line;
+        record.source = probe.source;
+        record.last = cycle;
+        record.previous = -1000000;
+        record.checked = !is_home(stop) || live < HomeRecords;
+        records[stop].push_back(record);
+      end else begin
+        records[stop][found].previous = records[stop][found].last;
+        records[stop][found].last = cycle;
+        if (!records[stop][found].checked) records[stop][found].checked = !is_home(stop) || live < HomeRecords;
+      end
+    endfunction
+
+    static function bit is_ownership_message(slot_hdr_t hdr);
+      if (hdr.kind == SlotBlock)
+        return hdr.msg == MsgWriteBack || hdr.msg == MsgDmaWrite || (hdr.msg == MsgDataReply && hdr.update_home);
+      return is_probe_kind(hdr.kind) && hdr.msg == MsgEvictNotice;
+    endfunction
+
+    static function void note_window_pass(stop_id_t stop, line_addr_t line, longint cycle);
+      longint key;
+      key = window_key(stop, line);
+      if (!window_last.exists(key)) begin
+        window_last[key] = cycle;
+        window_previous[key] = -1000000;
+      end else if (cycle > window_last[key]) begin
+        window_previous[key] = window_last[key];
+        window_last[key] = cycle;
+      end
+    endfunction
+
+    // What the stop wrote into the trailing slot of the probe that passed
+    // five cycles ago, checked against the escalation records and, at a
+    // node, against its transfer windows
+    static function void check_answer(stop_id_t stop, slot_hdr_t leaving, longint cycle);
+      slot_hdr_t arrived;
+      slot_hdr_t probe;
+      longint pass;
+      bit wrote_ack;
+      bit wrote_nack;
+      arrived = history[stop][(cycle-2)%8];
+      probe = history[stop][(cycle-5)%8];
+      if (!is_probe_kind(leaving.kind) || !leaving.ring_ready || !probe.valid || !probe.ring_ready ||
+          probe.kind != leaving.kind || probe.msg == MsgEvictNotice || probe.source == stop ||
+          arrived.resp.ack || arrived.resp.nack)
+        return;
+      pass = cycle - 5;
+      wrote_ack = leaving.resp.ack && !leaving.resp.nack;
+      wrote_nack = leaving.resp.nack && !leaving.resp.ack;
+      if (measuring) begin
+        if (wrote_ack) acks_written[stop]++;
+        if (wrote_nack) nacks_written[stop]++;
+      end
+
+      for (int i = 0; i < records[stop].size(); i++) begin
+        longint since;
+        if (!records[stop][i].checked || records[stop][i].line != probe.line || records[stop][i].source == probe.source)
+          continue;
+        since = pass - (records[stop][i].last <= pass ? records[stop][i].last : records[stop][i].previous);
+        if (since < 6 || since > longint'(3 * loop_length - 6)) continue;
+        record_checks[stop]++;
+        if (wrote_ack) begin
+          violation($sformatf(
+                    "ring monitor: stop %0d acked a probe of stop %0d to line 0x%010h %0d cycles after an escalated probe of stop %0d passed it, while that record lives",
+                    stop, probe.source, {probe.line, 6'h0}, since, records[stop][i].source));
+        end
+      end
+
+      if (is_node(stop) && window_last.exists(window_key(stop, probe.line))) begin
+        longint key;
+        longint opened;
+        longint since;
+        key = window_key(stop, probe.line);
+        opened = window_last[key] < pass + 3 ? window_last[key] : window_previous[key];
+        since = pass + 3 - opened;
+        if (since >= 1 && since <= longint'(loop_length)) begin
+          window_checks[stop]++;
+          if (since == longint'(loop_length)) window_edge_probes[stop]++;
+          if (!wrote_nack) begin
+            violation($sformatf(
+                      "ring monitor: node %0d %s a probe of stop %0d to line 0x%010h whose answer came %0d cycles after its ownership message last passed, inside its transfer window",
+                      stop, wrote_ack ? "acked" : "left unanswered", probe.source, {probe.line, 6'h0}, since));
+          end
+        end
+      end
+    endfunction
+
     // One clock edge at one stop: the link into the stop and the link
     // leaving it, after the agent's command
     static function void observe(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
-                                 bit bypass);
+                                 bit bypass, longint cycle);
+      bit incoming_probe;
+      if (!placed) place_stops();
+      now = cycle;
+      incoming_probe = incoming.valid && incoming.ring_ready && is_probe_kind(incoming.kind) &&
+                       incoming.msg != MsgEvictNotice;
+
       // Answer to an own probe, in the trailing slot three cycles behind it
       if (return_valid[stop][2]) begin
         tag_t tag;
@@ -156,7 +401,38 @@ package lnc_ring_monitor_pkg;
           end
           run_line[stop][leaving.tag] = leaving.line;
           run_msg[stop][leaving.tag] = leaving.msg;
+          sent_live[stop][leaving.tag] = 1'b1;
+          sent_cycle[stop][leaving.tag] = cycle;
+          sent_line[stop][leaving.tag] = leaving.line;
         end
+      end
+
+      // Ring order, records and windows
+      if (incoming_probe) check_order(stop, incoming, cycle);
+      if (incoming_probe && !bypass && incoming.source != stop) begin
+        for (int i = 0; i < records[stop].size(); i++) begin
+          longint since;
+          since = cycle - records[stop][i].last;
+          if (records[stop][i].checked && records[stop][i].line == incoming.line &&
+              records[stop][i].source != incoming.source && since >= longint'(2 * loop_length) &&
+              since <= longint'(3 * loop_length - 6))
+            record_gap_passes[stop]++;
+        end
+        if (incoming.escalated) note_escalated(stop, incoming, cycle);
+      end
+      if (is_node(stop)) begin
+        if (incoming.valid && incoming.ring_ready && incoming.source == stop && is_ownership_message(incoming))
+          note_window_pass(stop, incoming.line, cycle);
+        if (leaving.valid && leaving.source == stop && is_ownership_message(leaving))
+          note_window_pass(stop, leaving.line, cycle - 2);
+      end
+      if (!bypass && history_count[stop] >= 6) check_answer(stop, leaving, cycle);
+      history[stop][cycle%8] = incoming;
+      if (history_count[stop] < 6) history_count[stop]++;
+
+      if (measuring && leaving.ring_ready && leaving.kind == SlotBlock && !leaving.valid && !leaving.reserved) begin
+        if (cycle - last_free_block[stop] > longest_full_run[stop]) longest_full_run[stop] = cycle - last_free_block[stop];
+        last_free_block[stop] = cycle;
       end
 
       if (!measuring || !leaving.ring_ready) return;
@@ -207,6 +483,11 @@ package lnc_ring_monitor_pkg;
         count++;
       end
       return count == 0 ? 0 : sum / count;
+    endfunction
+
+    // Longest stretch so far without a block slot leaving the stop free
+    static function longint full_run(stop_id_t stop);
+      return now - last_free_block[stop] > longest_full_run[stop] ? now - last_free_block[stop] : longest_full_run[stop];
     endfunction
 
     static function longint block_use(stop_id_t stop);
