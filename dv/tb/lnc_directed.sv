@@ -904,7 +904,11 @@ package lnc_directed_pkg;
       lnc_ring_stats::measuring = 1'b0;
       $display("model_notice: %0d notices from node 5, most reissues %0d", lnc_ring_stats::notices[5],
                lnc_ring_stats::most_reissues_total);
+      $display("model_notice: %0d probes answered inside node 5's windows, %0d of them in the window's last cycle",
+               lnc_ring_stats::window_checks[5], lnc_ring_stats::window_edge_probes[5]);
       check_answered("model_notice_returns_at_window_end");
+      require(lnc_ring_stats::window_edge_probes[5] != 0,
+              "no probe was answered at node 5 one loop after its notice last passed");
     endtask
 
     // M2: the owner misses again on a line its write-back still carries
@@ -1224,12 +1228,15 @@ package lnc_directed_pkg;
       env.set_retry_limit(cfg.retry_limit_reset);
 
       // Blocks in every block slot that passes node 0: with 2-cycle memory
-      // nodes 1 to 3 keep eight home-0 reads each in flight, and nodes 4
-      // to 7 write back home-1 lines, whose blocks pass home 0 and node 0.
-      // Home 0 fills what the write-backs leave. Node 0's owner replies
-      // then leave only through the block grant. The
-      // fill timeout is cut to twice the grant's bound, and the stream runs
-      // well past it after the owned lines are read.
+      // nodes 1 to 3 keep eight home-0 reads each in flight, the bridge
+      // keeps DMA reads of home-0 lines in flight, whose replies pass every
+      // node, and nodes 4 to 7 write back home-1 lines, whose blocks pass
+      // home 0 and node 0. Home 0 fills what the write-backs leave. Node 0's
+      // owner replies then leave only through the block grant. The fill
+      // timeout is cut to twice the grant's bound, and the stream runs well
+      // past it after the owned lines are read. The ring monitor measures
+      // the longest stretch in which no block slot left home 0 empty and
+      // unreserved, which must exceed the timeout for the test to count.
       begin
         addr_t owned[$];
         lnc_core_op stream_ops[$];
@@ -1238,6 +1245,8 @@ package lnc_directed_pkg;
         longint stream_end;
         longint steals_start;
         stop_id_t home0;
+        bit streaming;
+        int unsigned dma_reads;
         home0 = home_stop_id(0);
         timeout = 2 * env.write_back_bound();
         for (int i = 0; i < 8; i++) begin
@@ -1263,7 +1272,21 @@ package lnc_directed_pkg;
             end
           end
         end
-        env.cycles(4 * loop_cycles());
+        streaming = 1'b1;
+        dma_reads = 0;
+        fork
+          while (streaming) begin
+            if (env.dma.pending() < 16) begin
+              lnc_axi_txn txn;
+              txn = env.dma.make(1'b0, 4'(dma_reads % 16), bulk(0), 1, 5, AxiBurstIncr);
+              env.dma.expect_bridge(txn);
+              env.dma.submit(txn);
+              dma_reads++;
+            end
+            env.cycles(1);
+          end
+        join_none
+        env.cycles(20 * loop_cycles());
         steals_start = env.cores[0].cycle;
         foreach (owned[i]) begin
           steals.push_back(make_op(i % 2 ? OpStore : OpLoad, owned[i], 8, 64'h0a52_0000 + 64'(i)));
@@ -1271,12 +1294,17 @@ package lnc_directed_pkg;
         end
         wait_all(steals);
         wait_all(stream_ops);
+        streaming = 1'b0;
         stream_end = env.cores[0].cycle;
+        while (env.dma.pending() != 0) env.cycles(1);
         lnc_ring_stats::measuring = 1'b0;
         env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
         env.set_memory(20, 0, 100);
-        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, stream ran %0d cycles past the owned reads",
-                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], stream_end - steals_start);
+        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, longest stretch without a free one %0d cycles, %0d DMA reads, stream ran %0d cycles past the owned reads",
+                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], lnc_ring_stats::full_run(home0),
+                 dma_reads, stream_end - steals_start);
+        $display("dir_a5: node 0's longest wait from an owner ack to its DataReply %0d cycles (block grant bound %0d)",
+                 lnc_ring_stats::longest_reply_wait[0], env.write_back_bound());
         foreach (steals[i]) begin
           if (steals[i].error)
             env.fail($sformatf("dir_a5: core%0d's access to 0x%010h owned by node 0 ended in Error", 4 + i % 4, owned[i]));
@@ -1286,6 +1314,8 @@ package lnc_directed_pkg;
         end
         require(stream_end - steals_start > 64'(timeout) + 64'(loop_cycles()),
                 "home 0's stream ended before a held reply could time out");
+        require(lnc_ring_stats::full_run(home0) > 64'(timeout) + 64'(loop_cycles()),
+                "a free block slot left home 0 within every fill timeout");
       end
     endtask
 

@@ -97,6 +97,12 @@ package lnc_ring_monitor_pkg;
     static longint window_checks[NumStopIds];
     static longint window_edge_probes[NumStopIds];
 
+    // Owner replies of the nodes: lines acked with data_follows and not yet
+    // sent, and the longest wait from the ack to the insert
+    static line_addr_t reply_line[NumStopIds][$];
+    static longint reply_acked[NumStopIds][$];
+    static longint longest_reply_wait[NumStopIds];
+
     // Free block slots on the link leaving each stop: the longest stretch
     // without an empty block slot that any stop may fill, while measuring
     static longint last_free_block[NumStopIds];
@@ -177,6 +183,7 @@ package lnc_ring_monitor_pkg;
         window_edge_probes[s] = 0;
         last_free_block[s] = now;
         longest_full_run[s] = 0;
+        longest_reply_wait[s] = 0;
       end
       most_reissues_total = 0;
     endfunction
@@ -191,6 +198,8 @@ package lnc_ring_monitor_pkg;
       for (int t = 0; t < int'(Tags); t++) sent_live[stop][t] = 1'b0;
       history_count[stop] = 0;
       records[stop].delete();
+      reply_line[stop].delete();
+      reply_acked[stop].delete();
       foreach (window_last[key]) begin
         if (key >> 48 == longint'(stop)) begin
           window_last[key] = -1000000;
@@ -306,6 +315,10 @@ package lnc_ring_monitor_pkg;
       if (measuring) begin
         if (wrote_ack) acks_written[stop]++;
         if (wrote_nack) nacks_written[stop]++;
+      end
+      if (wrote_ack && leaving.resp.data_follows && is_node(stop)) begin
+        reply_line[stop].push_back(probe.line);
+        reply_acked[stop].push_back(cycle - 1);
       end
 
       for (int i = 0; i < records[stop].size(); i++) begin
@@ -427,6 +440,16 @@ package lnc_ring_monitor_pkg;
           note_window_pass(stop, leaving.line, cycle - 2);
       end
       if (!bypass && history_count[stop] >= 6) check_answer(stop, leaving, cycle);
+      if (leaving.valid && leaving.kind == SlotBlock && leaving.msg == MsgDataReply && leaving.source == stop) begin
+        for (int i = 0; i < reply_line[stop].size(); i++) begin
+          if (reply_line[stop][i] != leaving.line) continue;
+          if (measuring && cycle - 1 - reply_acked[stop][i] > longest_reply_wait[stop])
+            longest_reply_wait[stop] = cycle - 1 - reply_acked[stop][i];
+          reply_line[stop].delete(i);
+          reply_acked[stop].delete(i);
+          break;
+        end
+      end
       history[stop][cycle%8] = incoming;
       if (history_count[stop] < 6) history_count[stop]++;
 
