@@ -1113,7 +1113,59 @@ package lnc_directed_pkg;
         expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 40), "dir_a2");
         expect_value(3, addr + 40'd8, 64'h0a22_0000 + 64'(offset + 40), "dir_a2");
       end
+
+      // The same with the store timed from the ring: node 6's ReadUnique is
+      // seen leaving node 6, and the ring order puts it on the link into
+      // node 1 ten cycles later. Node 1's store follows 0 to 30 cycles after
+      // the insert, one cycle apart, so that it reaches the L2 in every
+      // cycle around node 1's decision and command.
+      for (int delay = 0; delay <= 30; delay++) begin
+        addr_t addr;
+        lnc_core_op store_op;
+        lnc_core_op steal;
+        int unsigned waited;
+        addr = fresh(1, delay & 1);
+        store(1, addr, 64'h0a23_0000);
+        run_op(1, make_op(OpEvict, addr));
+        env.cycles(40);
+        store_op = make_op(OpStore, addr, 8, 64'h0a24_0000 + 64'(delay));
+        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a25_0000 + 64'(delay));
+        env.cores[6].push(steal);
+        waited = 0;
+        while (!lnc_ring_stats::probe_out(6, line_of(addr)) && waited < 1000) begin
+          env.cycles(1);
+          waited++;
+        end
+        require(lnc_ring_stats::probe_out(6, line_of(addr)), "node 6's ReadUnique never left node 6");
+        env.cycles(delay);
+        env.cores[1].push(store_op);
+        while (!store_op.done || !steal.done) env.cycles(1);
+        note(store_op);
+        note(steal);
+        env.cycles(100);
+        expect_value(3, addr, 64'h0a24_0000 + 64'(delay), "dir_a2");
+        expect_value(3, addr + 40'd8, 64'h0a25_0000 + 64'(delay), "dir_a2");
+      end
     endtask
+
+    // Rule 5: a node that won a line acks no probe of another stop to it
+    // until its core has accepted the fill. The ring monitor logs the acks
+    // of the watched line in its own cycle count, which runs a fixed number
+    // of cycles ahead of the core model's, and two cycles of slack cover
+    // the order of the two counts within one edge.
+    function void check_held_fill(int node, lnc_core_op op, longint offset, string test);
+      for (int i = 0; i < lnc_ring_stats::watch_ack_cycle.size(); i++) begin
+        if (int'(lnc_ring_stats::watch_ack_stop[i]) != node || int'(lnc_ring_stats::watch_ack_source[i]) == node) continue;
+        if (lnc_ring_stats::watch_ack_cycle[i] + 2 < op.finished + offset)
+          env.fail($sformatf("%s: node %0d acked a probe of stop %0d to 0x%010h at cycle %0d, before its core accepted the fill at %0d",
+                             test, node, lnc_ring_stats::watch_ack_source[i], op.addr,
+                             lnc_ring_stats::watch_ack_cycle[i] - offset, op.finished));
+      end
+    endfunction
+
+    function longint monitor_offset(int core);
+      return lnc_ring_stats::now - env.cores[core].cycle;
+    endfunction
 
     // A3: a fill held behind an unanswered recall keeps the line protected
     task dir_a3_fill_held_behind_recall();
@@ -1131,7 +1183,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpStore, addr, 8, 64'h0a31_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a32_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr, 64'h0a31_0000 + 64'(offset), "dir_a3");
@@ -1155,7 +1209,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpStore, addr, 8, 64'h0a34_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a35_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr, 64'h0a34_0000 + 64'(offset), "dir_a3");
@@ -1177,7 +1233,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpLoad, addr);
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a37_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr + 40'd8, 64'h0a37_0000 + 64'(offset), "dir_a3");

@@ -103,6 +103,14 @@ package lnc_ring_monitor_pkg;
     static longint reply_acked[NumStopIds][$];
     static longint longest_reply_wait[NumStopIds];
 
+    // Acks written for one line that a test watches: the cycle of the
+    // commit, the stop that wrote it and the probe's source
+    static bit watching;
+    static line_addr_t watch_line;
+    static longint watch_ack_cycle[$];
+    static stop_id_t watch_ack_stop[$];
+    static stop_id_t watch_ack_source[$];
+
     // Free block slots on the link leaving each stop: the longest stretch
     // without an empty block slot that any stop may fill, while measuring
     static longint last_free_block[NumStopIds];
@@ -316,6 +324,11 @@ package lnc_ring_monitor_pkg;
         if (wrote_ack) acks_written[stop]++;
         if (wrote_nack) nacks_written[stop]++;
       end
+      if (wrote_ack && watching && probe.line == watch_line) begin
+        watch_ack_cycle.push_back(cycle - 1);
+        watch_ack_stop.push_back(stop);
+        watch_ack_source.push_back(probe.source);
+      end
       if (wrote_ack && leaving.resp.data_follows && is_node(stop)) begin
         reply_line[stop].push_back(probe.line);
         reply_acked[stop].push_back(cycle - 1);
@@ -506,6 +519,20 @@ package lnc_ring_monitor_pkg;
         count++;
       end
       return count == 0 ? 0 : sum / count;
+    endfunction
+
+    static function void watch(line_addr_t line);
+      watching = 1'b1;
+      watch_line = line;
+      watch_ack_cycle.delete();
+      watch_ack_stop.delete();
+      watch_ack_source.delete();
+    endfunction
+
+    // A probe of the stop to the line is on the ring
+    static function bit probe_out(stop_id_t stop, line_addr_t line);
+      for (int t = 0; t < int'(Tags); t++) if (sent_live[stop][t] && sent_line[stop][t] == line) return 1'b1;
+      return 1'b0;
     endfunction
 
     // Longest stretch so far without a block slot leaving the stop free
