@@ -180,6 +180,30 @@ every test, and it keeps the figures of the measurement tests: probe and
 notice occupancy of every leaving link, block occupancy, first issues,
 reissues, escalated probes, notices, acks and nacks per stop.
 
+Three more rules are checked on the links in every test. Each probe is
+timed from the cycle it leaves its source to the cycle it is on the link
+into every stop, and the delay must be the one that the Ring document's
+order gives, two cycles a stop: the I/O stop, home 0, the first half of
+the nodes, home 1 and the second half. The monitor computes the order from
+the configuration and never asks the design for it. A response field that
+arrives empty at a stop and leaves it with an answer was written by that
+stop, so the monitor knows who acked or nacked every probe. An ack of a
+probe from one source, 6 to ``3 x 3F - 6`` cycles after an escalated probe
+of another source to the same line passed the stop, breaks that
+escalation record. The six cycles at each end cover the exact cycles in
+which a record is written and expires. A home with its four records in
+use records nothing new, so the monitor checks a home's record only if
+fewer than four other escalated probes passed it in the last three loops
+and six cycles. At a node, every probe whose trailing slot passes 1 to
+``3F`` cycles after the node's own ``WriteBack``, ``EvictNotice`` or
+``DataReply`` with ``update_home`` last passed it must be nacked (rules 4
+and 9), unless the field already carries an answer.
+
+For single tests the monitor also keeps the acks of one watched line with
+their cycles, the longest wait of each node's owner reply from its ack to
+its insert, and the longest stretch in which no empty, unreserved block
+slot left each stop.
+
 Bounds
 ~~~~~~
 
@@ -378,7 +402,8 @@ before nodes 0 to 3.
    * - ``dir_r11_block_slots_from_home0``
      - all eight nodes read 48 fresh home-0 lines each at once
      - the link leaving home 0 carries the highest block-slot occupancy of
-       the ring
+       the ring; probes of every node were timed at every stop by the ring
+       monitor's order check
    * - ``dir_d1_partial_write_to_exclusive_l1``
      - an 8-byte DMA write to a line node 3 holds E with its L1 holding it
        modified, and with its L1 holding it clean
@@ -412,7 +437,8 @@ before nodes 0 to 3.
        channel held until a block comes round, node 5 flushes its E line
        and nodes 2, 0 and 6 probe it 0 to 23 cycles later, for four loops
      - no probe returns without an answer (``BAD_RESPONSE`` and the ring
-       monitor)
+       monitor); a probe was answered at node 5 one loop after its notice
+       last passed (the ring monitor's window check)
    * - ``model_request_inside_own_window``
      - node 3 writes a line, flushes it or evicts it from its L2 set, and
        reads it at once; then the same flush and read with the home's write
@@ -421,8 +447,13 @@ before nodes 0 to 3.
        probe returns without an answer
    * - ``model_record_outlives_reissue``
      - retry limit 1, four nodes write one line while four read it, 16
-       rounds
-     - an escalated probe was sent; reissue bound
+       rounds; then ``RESV_WINDOW`` 255, node 3 holds a home-1 line M under
+       an LR, node 0 reads it until it escalates, and nodes 1, 2, 5 and 7
+       read it 0 to 45 cycles (step 3) after the escalated probe passed
+       home 1
+     - an escalated probe was sent; reissue bound; every read returns node
+       3's value; a read passed home 1 in a record's third loop (the ring
+       monitor's record check)
    * - ``model_upgrade_after_acked_flush``
      - nodes 1 and 4 hold a line S, node 1 flushes it and node 4 writes it,
        offsets -12 to 12 in single cycles, on home-0 lines and then on
@@ -442,14 +473,18 @@ before nodes 0 to 3.
      - node 2's value survives
    * - ``dir_a2_core_store_during_owner_reply``
      - node 1's L2 holds a line M without its L1; node 1 stores while node
-       6 writes another word, offsets -40 to 20
+       6 writes another word, offsets -40 to 20; then node 1's store sent 0
+       to 30 cycles after the ring monitor sees node 6's ``ReadUnique``
+       leave node 6
      - both values survive
    * - ``dir_a3_fill_held_behind_recall``
      - node 3 holds line B S and answers recalls slowly, node 0 writes B,
        node 3 writes fresh line A while node 6 writes A, offsets 0 to 40
        with a 120-cycle recall stall and 20 to 140 with a 200-cycle stall;
        then node 3 reads A instead, so that its held fill is an E grant
-     - both values of A survive; no two M holders
+     - both values of A survive; no two M holders; node 3 acks no probe of
+       A before its core has taken the fill (rule 5, from the ring
+       monitor's log of acks)
    * - ``dir_a4_forced_invalidations_recall_blocked``
      - node 3 holds 48 home-0 lines S and holds its recall channel for
        1,500 cycles at a time; nodes 5 to 7 write all of them
@@ -459,10 +494,13 @@ before nodes 0 to 3.
        reads and all eight nodes write the line, 8 rounds; then node 0 holds
        8 lines M, with 2-cycle memory nodes 1 to 3 keep eight home-0 reads
        each in flight and nodes 4 to 7 write and flush home-1 lines, nodes
-       4 to 7 read and write node 0's lines, and
-       ``FILL_TIMEOUT`` is twice the block grant's bound
+       4 to 7 read and write node 0's lines, the bridge keeps 16 DMA reads
+       of home-0 lines in flight, and ``FILL_TIMEOUT`` is twice the block
+       grant's bound
      - reissue bound, no fill timeout, node 0's values read; the stream
-       outlasts the fill timeout after the owned lines are requested
+       outlasts the fill timeout after the owned lines are requested, and
+       no block slot leaves home 0 free and unreserved for longer than the
+       fill timeout and a loop
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -545,8 +583,9 @@ protocol model cover them.
    * - R11
      - ``dir_r11_block_slots_from_home0``
      - ``stop_at_position`` places home 1 after all eight nodes
-     - does not fail; not reworked, because the ports cannot show the ring
-       order (see below)
+     - fails, the ring monitor sees a probe of node 7 on the link into
+       home 1 in the cycle it left node 7, where the ring order puts 14
+       cycles between them
    * - D1
      - ``dir_d1_partial_write_to_exclusive_l1``
      - a core write that hits an E line in the L2 is answered without the
@@ -583,7 +622,8 @@ protocol model cover them.
    * - M3
      - ``model_record_outlives_reissue``
      - the home's escalation records live two loops
-     - does not fail; not reworked (see below)
+     - fails, the ring monitor sees home 1 ack a probe of node 2 to a line
+       48 cycles after an escalated probe of node 4 to it passed
    * - M4
      - ``model_upgrade_after_acked_flush``
      - an acked ``FlushLine`` opens no window at the home
@@ -616,8 +656,9 @@ protocol model cover them.
    * - A5
      - ``dir_a5_owner_reply_behind_home_stream``
      - a node never asks for the block grant
-     - does not fail, also with 2,168 of 2,208 block slots busy on the link
-       into node 0 while the stream ran 6,500 cycles past the owned reads
+     - fails, node 0's owner replies find no block slot, and core 7's
+       ``ReadUnique`` of a line node 0 owns ends in ``Error`` at the fill
+       timeout, which also raises the interrupt
 
 Three rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the
@@ -658,26 +699,38 @@ Slow memory keeps all 64 misses of the cluster open at one home (D6).
   ``dir_a3_fill_held_behind_recall`` still do not fail with the wider
   sweeps. Their windows lie inside the node and last a few cycles, so the
   ports give no sign of whether a sweep reached them.
-- ``dir_a5_owner_reply_behind_home_stream`` still does not fail. Home 0's
-  replies and the write-backs of nodes 4 to 7 left 40 free block slots on
-  the link into node 0 in 6,500 cycles, about one every 165 cycles, and
-  those were enough for node 0's eight replies to leave within a fill
-  timeout of 2,736 cycles. Only a stream that fills every slot for longer
-  than the fill timeout would show the missing block grant, and neither
-  home's replies nor the write-backs did that here.
-- ``dir_r11_block_slots_from_home0`` was not reworked. The ring order
-  changes no value, order or latency at the ports: a probe and the reply it
-  causes together always travel one loop, and the block-slot occupancies of
-  the two orders differ by fractions of a percent, with no figure in the
-  specification to hold them to. A test of the order needs the ring
-  monitor to report the cycle in which a probe first passes each stop, so
-  that the order can be compared with the ring specification.
-- ``model_record_outlives_reissue`` was not reworked. With records of two
-  loops, a plain read acked in the gap costs the escalated request one
-  more nack, and the test would have to repeat that gap for one request
-  often enough to pass the reissue bound. Checking the record itself (no
-  other source's request acked while an escalated request of the line is
-  alive) needs the ring monitor to report acks per line.
+- ``dir_a5_owner_reply_behind_home_stream`` did not fail while home 0's
+  replies and the write-backs of nodes 4 to 7 left about one free block
+  slot every 165 cycles on the link into node 0, which let node 0's
+  replies out without the grant. The bridge now keeps 16 DMA reads of
+  home-0 lines in flight beside them, and their replies pass every node
+  on their way round. On the design no block slot left home 0 free and
+  unreserved for 9,264 cycles, node 0's longest wait from an owner ack to
+  its ``DataReply`` was 122 cycles, and the test requires the stretch to
+  exceed the fill timeout and a loop. On the copy the replies wait until
+  the requesters' fill timeout.
+- ``dir_r11_block_slots_from_home0`` cannot fail at the ports, because
+  the ring order changes no value, order or latency there: a probe and the
+  reply it causes together always travel one loop, and the block-slot
+  occupancies of the two orders differ by fractions of a percent, with no
+  figure in the specification to hold them to. The ring monitor's order
+  check (see `Ring monitor`_) runs in every test, so the copy fails in
+  every test with traffic, and the test requires that probes of every
+  node were timed at every stop.
+- ``model_record_outlives_reissue`` could not show the short record at
+  the ports. With records of two loops, a plain read acked in the gap
+  costs the escalated request one more nack, and the test would have to
+  repeat that gap for one request often enough to pass the reissue bound.
+  The ring monitor's record check sees the ack itself, and it fired on the
+  copy in the first part of the test, the contended line with retry limit
+  1. The test's second part makes the gap on purpose. Node 3 holds a
+  home-1 line M under an LR with a 255-cycle reservation window, so node
+  0's read is nacked until it escalates. Node 3 acks the escalated read
+  and sends the line to home 1, the next stop, which then owns the line
+  again with ``cached`` set and can only nack by the record. Reads of four
+  other nodes follow 0 to 45 cycles after the escalated probe passed home
+  1, and on the design 45 of them passed home 1 in a record's third loop
+  and were all nacked there.
 - ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
   their own checks when run to the end on the copy. The first counted 62
   grant changes and 16 notices from each of nodes 6 and 7, and in the

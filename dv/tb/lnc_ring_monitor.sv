@@ -96,6 +96,9 @@ package lnc_ring_monitor_pkg;
     static longint window_previous[longint];
     static longint window_checks[NumStopIds];
     static longint window_edge_probes[NumStopIds];
+    static longint window_edge_returns[NumStopIds];
+    static longint window_answers_at[64];
+    static longint window_nacks_at[64];
 
     // Owner replies of the nodes: lines acked with data_follows and not yet
     // sent, and the longest wait from the ack to the insert
@@ -189,6 +192,7 @@ package lnc_ring_monitor_pkg;
         record_gap_passes[s] = 0;
         window_checks[s] = 0;
         window_edge_probes[s] = 0;
+        window_edge_returns[s] = 0;
         last_free_block[s] = now;
         longest_full_run[s] = 0;
         longest_reply_wait[s] = 0;
@@ -355,9 +359,16 @@ package lnc_ring_monitor_pkg;
         key = window_key(stop, probe.line);
         opened = window_last[key] < pass + 3 ? window_last[key] : window_previous[key];
         since = pass + 3 - opened;
+        if (since >= 1 && since < 64) begin
+          window_answers_at[since]++;
+          if (wrote_nack) window_nacks_at[since]++;
+        end
         if (since >= 1 && since <= longint'(loop_length)) begin
           window_checks[stop]++;
-          if (since == longint'(loop_length)) window_edge_probes[stop]++;
+          if (since == longint'(loop_length)) begin
+            window_edge_probes[stop]++;
+            if (window_last[key] == pass + 3) window_edge_returns[stop]++;
+          end
           if (!wrote_nack) begin
             violation($sformatf(
                       "ring monitor: node %0d %s a probe of stop %0d to line 0x%010h whose answer came %0d cycles after its ownership message last passed, inside its transfer window",
