@@ -412,10 +412,6 @@ package lnc_cluster_env_pkg;
         $display("ring monitor: %0d stops, most reissues of one request %0d (bound %0d)",
                  lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total,
                  lnc_ring_stats::reissue_bound);
-      for (int since = 18; since <= 30; since++)
-        if (lnc_ring_stats::window_answers_at[since] != 0)
-          $display("ring monitor: window answers %0d cycles after a pass: %0d, nacked %0d", since,
-                   lnc_ring_stats::window_answers_at[since], lnc_ring_stats::window_nacks_at[since]);
       for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].summary();
       for (int h = 0; h < int'(cfg.num_homes); h++) memories[h].summary();
       dma.summary();

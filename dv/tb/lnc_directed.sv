@@ -907,9 +907,6 @@ package lnc_directed_pkg;
       $display("model_notice: %0d probes answered inside node 5's windows, %0d of them in the window's last cycle, %0d of those as the notice came round",
                lnc_ring_stats::window_checks[5], lnc_ring_stats::window_edge_probes[5],
                lnc_ring_stats::window_edge_returns[5]);
-      for (int since = 18; since <= 32; since++)
-        $display("model_notice: window answers %0d cycles after a pass: %0d, nacked %0d", since,
-                 lnc_ring_stats::window_answers_at[since], lnc_ring_stats::window_nacks_at[since]);
       check_answered("model_notice_returns_at_window_end");
       require(lnc_ring_stats::window_edge_probes[5] != 0,
               "no probe was answered at node 5 one loop after its notice last passed");

@@ -97,8 +97,6 @@ package lnc_ring_monitor_pkg;
     static longint window_checks[NumStopIds];
     static longint window_edge_probes[NumStopIds];
     static longint window_edge_returns[NumStopIds];
-    static longint window_answers_at[64];
-    static longint window_nacks_at[64];
 
     // Owner replies of the nodes: lines acked with data_follows and not yet
     // sent, and the longest wait from the ack to the insert
@@ -359,10 +357,6 @@ package lnc_ring_monitor_pkg;
         key = window_key(stop, probe.line);
         opened = window_last[key] < pass + 3 ? window_last[key] : window_previous[key];
         since = pass + 3 - opened;
-        if (since >= 1 && since < 64) begin
-          window_answers_at[since]++;
-          if (wrote_nack) window_nacks_at[since]++;
-        end
         if (since >= 1 && since <= longint'(loop_length)) begin
           window_checks[stop]++;
           if (since == longint'(loop_length)) begin
