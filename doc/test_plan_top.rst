@@ -612,8 +612,9 @@ protocol model cover them.
    * - M1
      - ``model_notice_returns_at_window_end``
      - a node's transfer window lasts one loop
-     - does not fail, also with home 0's write channel held so that the
-       notice comes round about five times per trial
+     - does not fail; node 5 nacks all 117 probes whose answer falls
+       exactly one loop after its notice last passed, as on the design
+       (see below)
    * - M2
      - ``model_request_inside_own_window``
      - the snoop unit reports no MSHR inside a window
@@ -642,12 +643,13 @@ protocol model cover them.
    * - A2
      - ``dir_a2_core_store_during_owner_reply``
      - the L2 sees no snoop lock
-     - does not fail, also with offsets down to -40
+     - does not fail, also with node 1's store timed in single cycles from
+       node 6's insert (see below)
    * - A3
      - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
-     - does not fail, also with the 200-cycle recall stall, offsets 20 to
-       140, and node 3 reading A for an E fill
+     - fails, node 3 acks node 6's probe of A 84 cycles before its core
+       takes the fill (rule 5)
    * - A4
      - ``dir_a4_forced_invalidations_recall_blocked``
      - a mark that finds no free recall entry sets no bit for the scan
@@ -678,6 +680,12 @@ design and on its row's copy with ``make fix-removals`` restricted to the
 row. The outcome column gives those runs. Every reworked test passes on the
 unchanged design.
 
+Some collisions leave no trace at the ports, so the ring monitor checks
+their rules on the links in every test (see `Ring monitor`_). The R11 copy
+fails by the ring order, the M3 copy by the escalation record and the A3
+copy by rule 5, which the monitor's log of acks lets the test check. The
+window check sees the M1 collision, but the copy passes it.
+
 Three means reach most of the collisions. Holding a home's AW and W
 channels keeps its block buffers full, and the tests flush M lines of other
 nodes one at a time until the ring monitor sees a block on the link leaving
@@ -689,16 +697,31 @@ node of the first half is acked before it passes the second half (M4), and
 a ``ReadUnique`` from node 4 passes node 0 before it reaches the home (R2).
 Slow memory keeps all 64 misses of the cluster open at one home (D6).
 
-- ``model_notice_returns_at_window_end`` still does not fail. Node 5's
-  notice came round about five times in each of 24 trials while six
-  probers, sent 0 to 23 cycles after the flush, were nacked, and no probe
-  came back unanswered on the copy either. A probe has to commit at node 5
-  in the very cycle the notice returns, and the ports show neither whether
-  one did nor whether the snoop unit samples its window in that cycle.
-- ``dir_a2_core_store_during_owner_reply`` and
-  ``dir_a3_fill_held_behind_recall`` still do not fail with the wider
-  sweeps. Their windows lie inside the node and last a few cycles, so the
-  ports give no sign of whether a sweep reached them.
+- ``model_notice_returns_at_window_end`` still does not fail, although
+  the ring monitor's window check now sees the collision. In the trials
+  with home 0's writes held, 117 probes were answered by node 5 exactly one
+  loop after its notice last passed, 102 of them in the cycle the notice
+  came round and 15 after its last pass, and node 5 nacked every one, on
+  the design and on the copy alike. So the copy's window of one loop
+  still covers the cycle that rule 9 is about. We also ran the test on a
+  copy whose window is one loop less one cycle, and the window check
+  fired there at once. The window therefore holds one cycle longer than
+  its length in the node, and the one-line change removes that margin
+  rather than the fix. The row is left as it is, since a shorter window
+  than the one the review removed is no longer the fix's removal.
+- ``dir_a2_core_store_during_owner_reply`` still does not fail. Beside the
+  sweep of offsets, node 1's store is now sent 0 to 30 cycles after the
+  ring monitor sees node 6's ``ReadUnique`` leave node 6, one cycle apart,
+  so that it reaches node 1's L2 in every cycle from ten before the probe
+  is on the link into node 1 to twenty after. No value was lost on the
+  copy. The window lies inside the node, so the ports do not show whether
+  another path keeps the store out of it.
+- ``dir_a3_fill_held_behind_recall`` reached its collision before, but its
+  data checks passed on the copy. The ring monitor now logs the acks of
+  line A with their cycles, and the test checks rule 5 itself: node 3
+  acks no probe of another stop to A before its core has taken the fill.
+  On the copy node 3 acked node 6's probe 78 to 84 cycles before that in
+  the first trials.
 - ``dir_a5_owner_reply_behind_home_stream`` did not fail while home 0's
   replies and the write-backs of nodes 4 to 7 left about one free block
   slot every 165 cycles on the link into node 0, which let node 0's
