@@ -728,8 +728,8 @@ Slow memory keeps all 64 misses of the cluster open at one home (D6).
   replies out without the grant. The bridge now keeps 16 DMA reads of
   home-0 lines in flight beside them, and their replies pass every node
   on their way round. On the design no block slot left home 0 free and
-  unreserved for 9,264 cycles, node 0's longest wait from an owner ack to
-  its ``DataReply`` was 122 cycles, and the test requires the stretch to
+  unreserved for 5,568 cycles, node 0's longest wait from an owner ack to
+  its ``DataReply`` was 175 cycles, and the test requires the stretch to
   exceed the fill timeout and a loop. On the copy the replies wait until
   the requesters' fill timeout.
 - ``dir_r11_block_slots_from_home0`` cannot fail at the ports, because

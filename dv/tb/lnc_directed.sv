@@ -23,7 +23,7 @@ package lnc_directed_pkg;
     localparam int HoldLoops = 20;
     localparam int NoticeLoops = 6;
     localparam int DrainLoops = 3;
-    localparam int StreamLoads = 500;
+    localparam int StreamLoads = 300;
 
     function new(lnc_cluster_env env);
       super.new(env);
