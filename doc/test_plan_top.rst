@@ -705,10 +705,11 @@ Slow memory keeps all 64 misses of the cluster open at one home (D6).
   the design and on the copy alike. So the copy's window of one loop
   still covers the cycle that rule 9 is about. We also ran the test on a
   copy whose window is one loop less one cycle, and the window check
-  fired there at once. The window therefore holds one cycle longer than
-  its length in the node, and the one-line change removes that margin
-  rather than the fix. The row is left as it is, since a shorter window
-  than the one the review removed is no longer the fix's removal.
+  fired there at once. The window seems to hold one cycle longer than its
+  length in the node, so the one-line change would remove that margin
+  rather than the fix, which we have not confirmed in the RTL. The row is
+  left as it is, since a window shorter than the one the review removed
+  is no longer the fix's removal.
 - ``dir_a2_core_store_during_owner_reply`` still does not fail. Beside the
   sweep of offsets, node 1's store is now sent 0 to 30 cycles after the
   ring monitor sees node 6's ``ReadUnique`` leave node 6, one cycle apart,
@@ -745,15 +746,15 @@ Slow memory keeps all 64 misses of the cluster open at one home (D6).
   costs the escalated request one more nack, and the test would have to
   repeat that gap for one request often enough to pass the reissue bound.
   The ring monitor's record check sees the ack itself, and it fired on the
-  copy in the first part of the test, the contended line with retry limit
-  1. The test's second part makes the gap on purpose. Node 3 holds a
-  home-1 line M under an LR with a 255-cycle reservation window, so node
-  0's read is nacked until it escalates. Node 3 acks the escalated read
-  and sends the line to home 1, the next stop, which then owns the line
-  again with ``cached`` set and can only nack by the record. Reads of four
-  other nodes follow 0 to 45 cycles after the escalated probe passed home
-  1, and on the design 45 of them passed home 1 in a record's third loop
-  and were all nacked there.
+  copy in the first part of the test, where four nodes contend for one
+  line with a retry limit of 1. The second part makes the gap on purpose.
+  Node 3 holds a home-1 line M under an LR with a 255-cycle reservation
+  window, so node 0's read is nacked until it escalates. Node 3 acks the
+  escalated read and sends the line to home 1, the next stop, which then
+  owns the line again with ``cached`` set and can only nack by the
+  record. Reads of four other nodes follow 0 to 45 cycles after the
+  escalated probe passed home 1. On the design 45 of them passed home 1
+  in a record's third loop, and home 1 acked none of them.
 - ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
   their own checks when run to the end on the copy. The first counted 62
   grant changes and 16 notices from each of nodes 6 and 7, and in the
