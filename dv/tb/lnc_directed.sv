@@ -23,7 +23,7 @@ package lnc_directed_pkg;
     localparam int HoldLoops = 20;
     localparam int NoticeLoops = 6;
     localparam int DrainLoops = 3;
-    localparam int StreamLoads = 500;
+    localparam int StreamLoads = 300;
 
     function new(lnc_cluster_env env);
       super.new(env);
@@ -595,6 +595,7 @@ package lnc_directed_pkg;
     task dir_r11_block_slots_from_home0();
       lnc_core_op ops[$];
       longint busiest;
+      string delays;
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
       for (int i = 0; i < 48; i++) begin
@@ -618,6 +619,19 @@ package lnc_directed_pkg;
       if (lnc_ring_stats::block_use(home_stop_id(0)) < busiest)
         env.fail("dir_r11: a link other than the one leaving home 0 carried more blocks");
       require(lnc_ring_stats::block_busy[home_stop_id(0)] != 0, "no block left home 0");
+
+      // The ring monitor compares the cycle in which each probe reaches a
+      // stop with the order of the Ring document. Every node's probes must
+      // have been timed at every stop.
+      delays = "";
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!lnc_ring_stats::present[s]) continue;
+        delays = {delays, $sformatf(" %0d:%0d", s, lnc_ring_stats::order_first_delay[0][s] - 1)};
+        for (int n = 0; n < int'(nodes); n++)
+          require(lnc_ring_stats::order_first_delay[n][s] != 0,
+                  $sformatf("no probe of node %0d was seen at stop %0d", n, s));
+      end
+      $display("dir_r11: cycles from node 0's link to each stop's link (stop:cycles)%s", delays);
     endtask
 
     // D1: a partial write to an E owner whose L1 holds the line
@@ -890,7 +904,12 @@ package lnc_directed_pkg;
       lnc_ring_stats::measuring = 1'b0;
       $display("model_notice: %0d notices from node 5, most reissues %0d", lnc_ring_stats::notices[5],
                lnc_ring_stats::most_reissues_total);
+      $display("model_notice: %0d probes answered inside node 5's windows, %0d of them in the window's last cycle, %0d of those as the notice came round",
+               lnc_ring_stats::window_checks[5], lnc_ring_stats::window_edge_probes[5],
+               lnc_ring_stats::window_edge_returns[5]);
       check_answered("model_notice_returns_at_window_end");
+      require(lnc_ring_stats::window_edge_probes[5] != 0,
+              "no probe was answered at node 5 one loop after its notice last passed");
     endtask
 
     // M2: the owner misses again on a line its write-back still carries
@@ -962,6 +981,7 @@ package lnc_directed_pkg;
     task model_record_outlives_reissue();
       addr_t addr;
       longint escalated;
+      stop_id_t home1;
       env.set_retry_limit(1);
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -971,6 +991,60 @@ package lnc_directed_pkg;
       escalated = escalated_total();
       $display("model_record: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
       require(escalated != 0, "no request was escalated");
+
+      // Node 3 holds a home-1 line M under an LR with a 255-cycle
+      // reservation window, so node 0's read is nacked until it escalates.
+      // Node 3 acks the escalated read and sends the line with update_home
+      // to home 1, the next stop, which then owns it again with cached set
+      // and answers only by its record. Reads of four other nodes, sent 0 to
+      // 45 cycles after the escalated probe passed home 1, reach it in the
+      // record's third loop, where the ring monitor checks that home 1 does
+      // not ack them.
+      home1 = home_stop_id(1);
+      env.write_reg(lnc_reg_map::Config, 32'(cfg.retry_limit_reset) | (32'd255 << 8) | 32'h1_0000);
+      env.set_bounds(cfg.retry_limit_reset, cfg.fill_timeout_reset);
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int delay = 0; delay <= 45; delay += 3) begin
+        int readers[4] = '{1, 2, 5, 7};
+        logic [63:0] value;
+        longint passes;
+        lnc_core_op lr;
+        lnc_core_op first;
+        lnc_core_op reads[$];
+        int unsigned waited;
+        addr = fresh(1, (delay / 3) % 2);
+        value = 64'h0e30_0000 + 64'(delay);
+        store(3, addr, value);
+        lr = make_op(OpLoadReserved, addr);
+        run_op(3, lr);
+        if (lr.error) env.fail("model_record: node 3's LR ended in Error");
+        passes = lnc_ring_stats::escalated_passes[home1];
+        first = make_op(OpLoad, addr);
+        env.cores[0].push(first);
+        waited = 0;
+        while (lnc_ring_stats::escalated_passes[home1] == passes && waited < 2000) begin
+          env.cycles(1);
+          waited++;
+        end
+        require(lnc_ring_stats::escalated_passes[home1] != passes, "node 0's read never passed home 1 escalated");
+        env.cycles(delay);
+        foreach (readers[r]) begin
+          reads.push_back(make_op(OpLoad, addr));
+          env.cores[readers[r]].push(reads[r]);
+        end
+        reads.push_back(first);
+        wait_all(reads);
+        foreach (reads[r]) begin
+          if (reads[r].result != value)
+            env.fail($sformatf("model_record: a read of 0x%010h returned %0h, expected node 3's %0h", addr,
+                               reads[r].result, value));
+        end
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      $display("model_record: %0d probes of other nodes passed home 1 in a record's third loop, %0d answers checked against records",
+               lnc_ring_stats::record_gap_passes[home1], lnc_ring_stats::record_checks[home1]);
+      require(lnc_ring_stats::record_gap_passes[home1] != 0, "no read passed home 1 in the third loop of a record");
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
@@ -1040,7 +1114,59 @@ package lnc_directed_pkg;
         expect_value(3, addr, 64'h0a21_0000 + 64'(offset + 40), "dir_a2");
         expect_value(3, addr + 40'd8, 64'h0a22_0000 + 64'(offset + 40), "dir_a2");
       end
+
+      // The same with the store timed from the ring: node 6's ReadUnique is
+      // seen leaving node 6, and the ring order puts it on the link into
+      // node 1 ten cycles later. Node 1's store follows 0 to 30 cycles after
+      // the insert, one cycle apart, so that it reaches the L2 in every
+      // cycle around node 1's decision and command.
+      for (int delay = 0; delay <= 30; delay++) begin
+        addr_t addr;
+        lnc_core_op store_op;
+        lnc_core_op steal;
+        int unsigned waited;
+        addr = fresh(1, delay & 1);
+        store(1, addr, 64'h0a23_0000);
+        run_op(1, make_op(OpEvict, addr));
+        env.cycles(40);
+        store_op = make_op(OpStore, addr, 8, 64'h0a24_0000 + 64'(delay));
+        steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a25_0000 + 64'(delay));
+        env.cores[6].push(steal);
+        waited = 0;
+        while (!lnc_ring_stats::probe_out(6, line_of(addr)) && waited < 1000) begin
+          env.cycles(1);
+          waited++;
+        end
+        require(lnc_ring_stats::probe_out(6, line_of(addr)), "node 6's ReadUnique never left node 6");
+        env.cycles(delay);
+        env.cores[1].push(store_op);
+        while (!store_op.done || !steal.done) env.cycles(1);
+        note(store_op);
+        note(steal);
+        env.cycles(100);
+        expect_value(3, addr, 64'h0a24_0000 + 64'(delay), "dir_a2");
+        expect_value(3, addr + 40'd8, 64'h0a25_0000 + 64'(delay), "dir_a2");
+      end
     endtask
+
+    // Rule 5: a node that won a line acks no probe of another stop to it
+    // until its core has accepted the fill. The ring monitor logs the acks
+    // of the watched line in its own cycle count, which runs a fixed number
+    // of cycles ahead of the core model's, and two cycles of slack cover
+    // the order of the two counts within one edge.
+    function void check_held_fill(int node, lnc_core_op op, longint offset, string test);
+      for (int i = 0; i < lnc_ring_stats::watch_ack_cycle.size(); i++) begin
+        if (int'(lnc_ring_stats::watch_ack_stop[i]) != node || int'(lnc_ring_stats::watch_ack_source[i]) == node) continue;
+        if (lnc_ring_stats::watch_ack_cycle[i] + 2 < op.finished + offset)
+          env.fail($sformatf("%s: node %0d acked a probe of stop %0d to 0x%010h at cycle %0d, before its core accepted the fill at %0d",
+                             test, node, lnc_ring_stats::watch_ack_source[i], op.addr,
+                             lnc_ring_stats::watch_ack_cycle[i] - offset, op.finished));
+      end
+    endfunction
+
+    function longint monitor_offset(int core);
+      return lnc_ring_stats::now - env.cores[core].cycle;
+    endfunction
 
     // A3: a fill held behind an unanswered recall keeps the line protected
     task dir_a3_fill_held_behind_recall();
@@ -1058,7 +1184,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpStore, addr, 8, 64'h0a31_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a32_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr, 64'h0a31_0000 + 64'(offset), "dir_a3");
@@ -1082,7 +1210,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpStore, addr, 8, 64'h0a34_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a35_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr, 64'h0a34_0000 + 64'(offset), "dir_a3");
@@ -1104,7 +1234,9 @@ package lnc_directed_pkg;
         env.cycles(30);
         mine = make_op(OpLoad, addr);
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a37_0000 + 64'(offset));
+        lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
+        check_held_fill(3, mine, monitor_offset(3), "dir_a3");
         fast_recalls(3);
         env.cycles(100);
         expect_value(7, addr + 40'd8, 64'h0a37_0000 + 64'(offset), "dir_a3");
@@ -1155,12 +1287,15 @@ package lnc_directed_pkg;
       env.set_retry_limit(cfg.retry_limit_reset);
 
       // Blocks in every block slot that passes node 0: with 2-cycle memory
-      // nodes 1 to 3 keep eight home-0 reads each in flight, and nodes 4
-      // to 7 write back home-1 lines, whose blocks pass home 0 and node 0.
-      // Home 0 fills what the write-backs leave. Node 0's owner replies
-      // then leave only through the block grant. The
-      // fill timeout is cut to twice the grant's bound, and the stream runs
-      // well past it after the owned lines are read.
+      // nodes 1 to 3 keep eight home-0 reads each in flight, the bridge
+      // keeps DMA reads of home-0 lines in flight, whose replies pass every
+      // node, and nodes 4 to 7 write back home-1 lines, whose blocks pass
+      // home 0 and node 0. Home 0 fills what the write-backs leave. Node 0's
+      // owner replies then leave only through the block grant. The fill
+      // timeout is cut to twice the grant's bound, and the stream runs well
+      // past it after the owned lines are read. The ring monitor measures
+      // the longest stretch in which no block slot left home 0 empty and
+      // unreserved, which must exceed the timeout for the test to count.
       begin
         addr_t owned[$];
         lnc_core_op stream_ops[$];
@@ -1169,6 +1304,8 @@ package lnc_directed_pkg;
         longint stream_end;
         longint steals_start;
         stop_id_t home0;
+        bit streaming;
+        int unsigned dma_reads;
         home0 = home_stop_id(0);
         timeout = 2 * env.write_back_bound();
         for (int i = 0; i < 8; i++) begin
@@ -1194,7 +1331,21 @@ package lnc_directed_pkg;
             end
           end
         end
-        env.cycles(4 * loop_cycles());
+        streaming = 1'b1;
+        dma_reads = 0;
+        fork
+          while (streaming) begin
+            if (env.dma.pending() < 16) begin
+              lnc_axi_txn txn;
+              txn = env.dma.make(1'b0, 4'(dma_reads % 16), bulk(0), 1, 5, AxiBurstIncr);
+              env.dma.expect_bridge(txn);
+              env.dma.submit(txn);
+              dma_reads++;
+            end
+            env.cycles(1);
+          end
+        join_none
+        env.cycles(20 * loop_cycles());
         steals_start = env.cores[0].cycle;
         foreach (owned[i]) begin
           steals.push_back(make_op(i % 2 ? OpStore : OpLoad, owned[i], 8, 64'h0a52_0000 + 64'(i)));
@@ -1202,12 +1353,17 @@ package lnc_directed_pkg;
         end
         wait_all(steals);
         wait_all(stream_ops);
+        streaming = 1'b0;
         stream_end = env.cores[0].cycle;
+        while (env.dma.pending() != 0) env.cycles(1);
         lnc_ring_stats::measuring = 1'b0;
         env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
         env.set_memory(20, 0, 100);
-        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, stream ran %0d cycles past the owned reads",
-                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], stream_end - steals_start);
+        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, longest stretch without a free one %0d cycles, %0d DMA reads, stream ran %0d cycles past the owned reads",
+                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], lnc_ring_stats::full_run(home0),
+                 dma_reads, stream_end - steals_start);
+        $display("dir_a5: node 0's longest wait from an owner ack to its DataReply %0d cycles (block grant bound %0d)",
+                 lnc_ring_stats::longest_reply_wait[0], env.write_back_bound());
         foreach (steals[i]) begin
           if (steals[i].error)
             env.fail($sformatf("dir_a5: core%0d's access to 0x%010h owned by node 0 ended in Error", 4 + i % 4, owned[i]));
@@ -1217,6 +1373,8 @@ package lnc_directed_pkg;
         end
         require(stream_end - steals_start > 64'(timeout) + 64'(loop_cycles()),
                 "home 0's stream ended before a held reply could time out");
+        require(lnc_ring_stats::full_run(home0) > 64'(timeout) + 64'(loop_cycles()),
+                "a free block slot left home 0 within every fill timeout");
       end
     endtask
 
