@@ -268,11 +268,13 @@ decides from the completed window:
 
 The new grant holds from the next slot, frame 0, for a whole loop. While a
 grant lives, the master sets ``reserved`` and ``reserved_for`` on the even
-and odd probe slots of one frame per loop. The reserved frame moves on by
-one every loop: the ``k``-th loop after reset (``k`` from 2) reserves frame
-``(k - 2) mod F``. A reservation applies only to inserts, so a reserved
-slot that already holds a message keeps it, and a stamp can outlive the
-grant by up to one loop until the slot passes the master again.
+and odd probe slots of frame 0 in every loop. A reservation applies only
+to inserts, so a reserved slot that already holds a message keeps it, and
+a stamp can outlive the grant by up to one loop until the slot passes the
+master again. Because the frame never changes, a reserved slot that was
+stamped while busy comes round empty once its message has been removed,
+and from the second loop of a grant the holder finds its reserved slots
+empty on every loop in which no message of its own rides them.
 
 A grant ends at most three loops after its stop stops asking: up to one loop
 for its last marked slot to reach the master, the rest of that window, and
@@ -476,8 +478,9 @@ test                what it covers
 ==================  ==========================================================
 
 In every cycle the testbench also checks the reservation stamps of the
-loop: the two probe slots of the probe grant's frame and the block slot of
-frame 0 while the block grant lives, each for its holder, and nothing else.
+loop: the two probe slots of frame 0 while the probe grant lives and the
+block slot of frame 0 while the block grant lives, each for its holder, and
+nothing else.
 Every test in ``dv/ring/tests.list`` runs at both sizes and passes in the
 simulator and in the Verilator build. The agent models of this testbench
 are late agents, so the link view is covered by the node testbench and

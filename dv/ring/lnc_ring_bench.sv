@@ -333,7 +333,7 @@ module lnc_ring_bench #(
       loop_block_grant_valid = u_master.block_grant_valid_q;
       loop_block_grant_stop = u_master.block_grant_stop_q;
     end
-    // Probe grant: the two probe slots of one frame; block grant: block slot of frame 0
+    // Both grants reserve frame 0: its two probe slots and its block slot
     if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
       if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
         fail($sformatf("block slot of frame %0d reserved for %0d", dut_hdr[0].frame,
@@ -354,7 +354,7 @@ module lnc_ring_bench #(
       if (loop_grant_valid && loop_number >= 2) begin
         if (loop_reserved != 2)
           fail($sformatf("%0d probe slots reserved in a granted loop", loop_reserved));
-        if (loop_reserved_frame != int'((loop_number - 2) % Frames)) begin
+        if (loop_reserved_frame != 0) begin
           fail($sformatf("loop %0d reserved frame %0d", loop_number, loop_reserved_frame));
         end
         reserved_loops++;

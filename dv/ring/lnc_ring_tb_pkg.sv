@@ -542,7 +542,6 @@ package lnc_ring_tb_pkg;
     stop_mask_t   present;
     int           phase;
     int           index;
-    int           resv_frame;
     stop_mask_t   seen;
     bit           grant_valid;
     int           grant_stop;
@@ -597,7 +596,6 @@ package lnc_ring_tb_pkg;
       end
       phase = 0;
       index = 0;
-      resv_frame = 0;
       seen = '0;
       grant_valid = 0;
       grant_stop = 0;
@@ -739,11 +737,12 @@ package lnc_ring_tb_pkg;
       frame = index / 3;
       checking = phase != 0;
       fail = checking && !hdr_parity_ok(link);
+      // Both grants reserve frame 0
       if (kind == SlotBlock) begin
         reserve = block_grant_valid && frame == 0;
         reserve_for = block_grant_stop;
       end else begin
-        reserve = grant_valid && frame == resv_frame;
+        reserve = grant_valid && frame == 0;
         reserve_for = grant_stop;
       end
       if (!checking || fail) begin
@@ -809,7 +808,6 @@ package lnc_ring_tb_pkg;
               end
             end
           end
-          resv_frame = (resv_frame + 1) % geometry.frames;
         end
         seen = collected;
         block_seen = block_collected;

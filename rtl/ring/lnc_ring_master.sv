@@ -3,8 +3,8 @@
 // reset the first loop stamps kind and frame into empty slots and the second
 // sets ring_ready. From then on it frees slots that fail parity, collects and
 // clears both starvation masks, and runs two round-robin grants. The probe
-// grant reserves the two probe slots of one frame per loop, moving on a frame
-// every loop, and the block grant reserves the block slot of frame 0.
+// grant reserves the two probe slots of frame 0 and the block grant its block
+// slot, in every loop.
 module lnc_ring_master #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
@@ -28,6 +28,11 @@ module lnc_ring_master #(
   localparam int unsigned NumFrames = Cfg.num_frames;
   localparam frame_t LastFrame = frame_t'(NumFrames - 1);
   localparam frame_t BlockFrame = frame_t'(0);
+  // The probe reservation stays on one frame. A reserved slot that still
+  // carries an older message then comes round empty on the next loop, since
+  // nobody else may fill it, so the holder sends an escalated probe every two
+  // loops and the escalation records never lapse between its passes.
+  localparam frame_t ProbeFrame = frame_t'(0);
 
   if (Padding < 1) begin : g_bad_padding
     $fatal(1, "lnc_ring_master: %0d frames leave %0d padding stages", NumFrames, Padding);
@@ -94,7 +99,6 @@ module lnc_ring_master #(
   // Grant state
   logic             grant_valid_q;
   stop_id_t         grant_stop_q;
-  frame_t           resv_frame_q;
   stop_mask_t       seen_q;
   logic             block_grant_valid_q;
   stop_id_t         block_grant_stop_q;
@@ -122,7 +126,7 @@ module lnc_ring_master #(
       reserve_here = block_grant_valid_q && (frame_q == BlockFrame);
       reserve_for  = reserve_here ? block_grant_stop_q : '0;
     end else begin
-      reserve_here = grant_valid_q && (frame_q == resv_frame_q);
+      reserve_here = grant_valid_q && (frame_q == ProbeFrame);
       reserve_for  = reserve_here ? grant_stop_q : '0;
     end
   end
@@ -254,14 +258,10 @@ module lnc_ring_master #(
       seen_q        <= '0;
       grant_valid_q <= 1'b0;
       grant_stop_q  <= '0;
-      resv_frame_q  <= '0;
     end else begin
       seen_q        <= loop_end ? collected : (seen_q | collected);
       grant_valid_q <= grant_valid_d;
       grant_stop_q  <= grant_stop_d;
-      if (decide) begin
-        resv_frame_q <= (resv_frame_q == LastFrame) ? '0 : resv_frame_q + 1'b1;
-      end
     end
   end
 
@@ -393,8 +393,7 @@ module lnc_ring_master #(
   mst_trailing_clear :
   assert property (clear_resp |-> hdr_d.resp == RespNone);
 
-  // The probe grant reserves the probe slots of one frame, the block grant the
-  // block slot of frame 0
+  // Both grants reserve slots of frame 0
   mst_reserved_stamp :
   assert property (hdr_d.reserved == reserve_here &&
                    (!reserve_here || hdr_d.reserved_for ==
@@ -402,7 +401,7 @@ module lnc_ring_master #(
 
   mst_reserve_probe :
   assert property (kind_q != SlotBlock |->
-                   reserve_here == (grant_valid_q && frame_q == resv_frame_q));
+                   reserve_here == (grant_valid_q && frame_q == ProbeFrame));
 
   mst_reserve_block :
   assert property (kind_q == SlotBlock |->
@@ -432,9 +431,6 @@ module lnc_ring_master #(
 
   mst_grant_loop_aligned :
   assert property (!decide |-> grant_valid_d == grant_valid_q && grant_stop_d == grant_stop_q);
-
-  mst_resv_frame_loop_aligned :
-  assert property (!decide |=> $stable(resv_frame_q));
 
   mst_grant_ends :
   assert property (decide && grant_valid_q && !seen_q[grant_stop_q] |->
