@@ -181,13 +181,16 @@ module lnc_node_req #(
   assign insert_fire = slot_open && (use_held || normal_any[view_parity]);
   assign insert_index = use_held ? held_index[view_parity] : normal_index[view_parity];
 
-  // A request that was just inserted goes behind every other of its parity
+  // A request that was just inserted goes behind every other of its parity.
+  // An escalated request keeps the reserved slot until it is acked, because
+  // the records that hold its line lapse if another held request takes
+  // every second pass of the slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       normal_pointer_q <= '0;
       held_pointer_q   <= '0;
     end else if (insert_fire) begin
-      if (use_held) held_pointer_q[view_parity] <= insert_index + 1'b1;
+      if (use_held) held_pointer_q[view_parity] <= insert_index;
       else normal_pointer_q[view_parity] <= insert_index + 1'b1;
     end
   end
