@@ -8,8 +8,9 @@ its severity, the fix and the test or run that covers it; rows R are from
 the review of the plan, D from a second review, M from the protocol model,
 A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
-landed design and its tests, and P from the protocol model after those
-changes.
+landed design and its tests, P from the protocol model after those
+changes, and F from requests that the random top-level tests saw reissued
+past the bound.
 
 .. list-table::
    :header-rows: 1
@@ -392,3 +393,27 @@ changes.
      - Every snoop command that takes the line or its write permission
        clears the reservation.
      - make model, ``sc_fail_intervening_store``
+   * - F1
+     - The probe grant's reserved frame moved on by one every loop. The
+       slot stamped for the holder often still carried a probe or notice of
+       another stop, and once that message was removed the next stamp went
+       to another frame, which other stops could fill. An escalated request
+       then waited three or more loops between sends, the three-loop
+       records at the home and the owners lapsed, the home acked another
+       node's request, and the escalated request was nacked again for that
+       transfer. An I/O stop ``WritePartial`` was reissued 12 times against
+       the bound of 7 (``random_mixed_formal``, seed 101).
+     - medium
+     - The probe grant reserves the probe slots of frame 0 in every loop, so
+       a reserved slot that was stamped while busy comes round empty and the
+       holder sends every second loop.
+     - ``dir_f1_escalation_in_busy_ring``,
+       ``dir_f1_escalation_in_busy_ring_formal``
+   * - F2
+     - Two held requests of one parity at a node took turns in the reserved
+       slot, so each was sent only every fourth loop and the records that
+       held its line lapsed between sends.
+     - medium
+     - The request engine sends the same held request in every reserved
+       slot of its parity until it is acked.
+     - ``dir_f1_escalation_in_busy_ring_formal``

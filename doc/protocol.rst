@@ -511,12 +511,19 @@ grant below instead.
 
 The master grants one stop at a time, round robin. For the granted stop it
 stamps ``reserved`` and ``reserved_for`` on the even probe slot and the
-odd probe slot of one frame per loop. Only that stop inserts into these
+odd probe slot of frame 0 in every loop. Only that stop inserts into these
 slots, and it sends its held requests there with
 ``escalated`` set. A nacked escalated request waits for the next reserved
 slot, and these reissues are counted. All other slots stay free for every
 stop, notices included. The grant ends when the stop has not requested for
 one loop.
+
+The reservation stays on the same frame for the whole grant. A slot that
+already carries a message when it is stamped keeps it, but once that
+message is removed nobody else may fill the slot, so it reaches the holder
+empty on the next loop at the latest. A stop with several held requests of
+one parity sends the same one in every reserved slot of that parity until
+it is acked, and only then the next.
 
 Every agent that sees an escalated probe records its line and source.
 The record lives three loops (72 cycles) and every escalated pass
@@ -528,6 +535,14 @@ reissued every two loops (one loop for the probe, one frame for the
 response, then the next reserved frame), and a record of two loops would
 expire in the very cycle its next pass arrives. Rule 6 still applies to
 escalated probes.
+
+Both rules on the reserved slot keep that period. When the reserved frame
+moved on by one every loop, the holder's slot often arrived carrying a
+probe or notice of another stop, and when two held requests of one parity
+took turns, each went out only every fourth loop. In both cases the
+records lapsed between two passes, another requester's probe was acked,
+and the escalated request was nacked again for that transfer
+(``random_mixed_formal`` with other seeds).
 
 An LR reservation window never nacks an escalated probe (see `LR, SC and
 AMOs`_).

@@ -463,6 +463,14 @@ before nodes 0 to 3.
        ``FILL_TIMEOUT`` is twice the block grant's bound
      - reissue bound, no fill timeout, node 0's values read; the stream
        outlasts the fill timeout after the owned lines are requested
+   * - ``dir_f1_escalation_in_busy_ring``
+     - retry limit 1, every node stores one line three times a round and
+       the bridge writes 8 bytes of it three times, while every node keeps
+       loads and stores of its own on 16 shared lines in flight; 24 rounds
+       over both homes and parities, in the product and (``_formal``) in
+       the proof configuration
+     - an escalated request goes out again within two loops of its last
+       send (ring monitor); reissue bound; an escalated probe was sent
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -618,8 +626,13 @@ protocol model cover them.
      - a node never asks for the block grant
      - does not fail, also with 2,168 of 2,208 block slots busy on the link
        into node 0 while the stream ran 6,500 cycles past the owned reads
+   * - F2
+     - ``dir_f1_escalation_in_busy_ring_formal``
+     - held requests of one parity take turns in the reserved slot
+     - fails, an escalated request of node 2 waits 48 cycles (four loops)
+       between two sends
 
-Three rows have no one-line change. The D2 fix is a unit of its own, the
+Four rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the
 blocks back to trackers does nothing at a tracker count that covers every
 possible miss (D6), and no single line makes the buffers wait on a
@@ -627,7 +640,12 @@ state-cache fill. The A1 fix is a missing path, since a release has no park
 outcome and takes no lock. Making a release wait needs a new outcome over
 several lines, and a single line that only refuses the release would still
 apply its tag and data writes. The A6 fix changed the throughput budget
-and the test's report, not the RTL.
+and the test's report, not the RTL. The F1 fix took out the register that
+moved the reserved frame on every loop, so undoing it needs that register
+back. On the master before the fix both ``dir_f1`` tests fail, with an
+escalated request of the I/O stop waiting 45 cycles between two sends in
+the proof configuration and one of node 7 waiting 162 cycles in the
+product.
 
 The first run of the table left twelve covering tests that did not fail
 with their fix removed, because their stimulus never reached the collision

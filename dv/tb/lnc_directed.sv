@@ -1220,6 +1220,60 @@ package lnc_directed_pkg;
       end
     endtask
 
+    // F1: escalated requests to one line while every node keeps the probe
+    // slots busy with misses of its own. Each escalated request must go out
+    // again every second loop, or the records that hold the line for it
+    // lapse between its passes and another requester takes the line.
+    task dir_f1_escalation_in_busy_ring();
+      localparam int unsigned Rounds = 24;
+      localparam int unsigned PoolLines = 16;
+      localparam int unsigned Steps = 12;
+      addr_t pool[PoolLines];
+      longint escalated;
+      longint gap_bound;
+      env.set_retry_limit(1);
+      for (int i = 0; i < int'(PoolLines); i++) pool[i] = bulk(i % int'(cfg.num_homes));
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int round = 0; round < int'(Rounds); round++) begin
+        addr_t addr;
+        lnc_core_op ops[$];
+        lnc_axi_txn writes[$];
+        addr = fresh(round % int'(cfg.num_homes), round % 2);
+        for (int i = 0; i < int'(Steps); i++) begin
+          for (int n = 0; n < int'(nodes); n++) begin
+            lnc_core_op op;
+            addr_t line;
+            line = pool[(n * 3 + i + round) % PoolLines];
+            if (i % 4 == 1) op = make_op(OpStore, addr, 8, {32'(round), 16'(n), 16'(i) | 16'h8000});
+            else op = make_op((i + n) % 3 == 0 ? OpStore : OpLoad, line, 8, {32'(round), 16'(n), 16'(i)});
+            env.cores[n].push(op);
+            ops.push_back(op);
+          end
+          if (i % 4 == 2) begin
+            lnc_axi_txn txn;
+            txn = env.dma.make(1'b1, 4'd3, addr + 40'd8, 0, 3, AxiBurstIncr);
+            env.dma.expect_bridge(txn);
+            env.dma.submit_when_free(txn);
+            writes.push_back(txn);
+          end
+        end
+        wait_all(ops);
+        foreach (writes[i]) env.dma.wait_done(writes[i]);
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      escalated = escalated_total();
+      gap_bound = 2 * loop_cycles();
+      $display("dir_f1: %0d escalated probes, most reissues %0d (bound %0d), longest wait between escalated sends %0d cycles (bound %0d)",
+               escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
+               lnc_ring_stats::most_escalated_gap, gap_bound);
+      if (lnc_ring_stats::most_escalated_gap > gap_bound)
+        env.fail($sformatf("dir_f1: an escalated request of stop %0d waited %0d cycles between two sends, over two loops",
+                           lnc_ring_stats::most_escalated_gap_stop, lnc_ring_stats::most_escalated_gap));
+      require(escalated != 0, "no request was escalated");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
@@ -1249,6 +1303,7 @@ package lnc_directed_pkg;
         "dir_a3_fill_held_behind_recall": dir_a3_fill_held_behind_recall();
         "dir_a4_forced_invalidations_recall_blocked": dir_a4_forced_invalidations_recall_blocked();
         "dir_a5_owner_reply_behind_home_stream": dir_a5_owner_reply_behind_home_stream();
+        "dir_f1_escalation_in_busy_ring": dir_f1_escalation_in_busy_ring();
         default: super.run_named(name, size, found);
       endcase
     endtask

@@ -43,6 +43,12 @@ package lnc_ring_monitor_pkg;
     static int unsigned most_reissues_total;
     static longint requests_done[NumStopIds];
 
+    // Cycles between two escalated sends of one request, counted at its stop
+    static longint edges[NumStopIds];
+    static longint run_escalated_edge[NumStopIds][Tags];
+    static longint most_escalated_gap;
+    static stop_id_t most_escalated_gap_stop;
+
     // Own probes that came back, for three cycles until their trailing slot
     static bit return_valid[NumStopIds][3];
     static tag_t return_tag[NumStopIds][3];
@@ -70,6 +76,7 @@ package lnc_ring_monitor_pkg;
         requests_done[s] = 0;
       end
       most_reissues_total = 0;
+      most_escalated_gap = 0;
     endfunction
 
     // A stop in reset forgets its requests
@@ -79,6 +86,7 @@ package lnc_ring_monitor_pkg;
         run_nacks[stop][t] = 0;
       end
       for (int i = 0; i < 3; i++) return_valid[stop][i] = 1'b0;
+      for (int t = 0; t < int'(Tags); t++) run_escalated_edge[stop][t] = -1;
     endfunction
 
     static function void violation(string text);
@@ -106,6 +114,7 @@ package lnc_ring_monitor_pkg;
     // leaving it, after the agent's command
     static function void observe(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
                                  bit bypass);
+      edges[stop]++;
       // Answer to an own probe, in the trailing slot three cycles behind it
       if (return_valid[stop][2]) begin
         tag_t tag;
@@ -153,6 +162,15 @@ package lnc_ring_monitor_pkg;
             if (measuring) first_issues[stop]++;
             run_open[stop][leaving.tag] = 1'b1;
             run_nacks[stop][leaving.tag] = 0;
+            run_escalated_edge[stop][leaving.tag] = -1;
+          end
+          if (leaving.escalated) begin
+            if (measuring && run_escalated_edge[stop][leaving.tag] >= 0 &&
+                edges[stop] - run_escalated_edge[stop][leaving.tag] > most_escalated_gap) begin
+              most_escalated_gap = edges[stop] - run_escalated_edge[stop][leaving.tag];
+              most_escalated_gap_stop = stop;
+            end
+            run_escalated_edge[stop][leaving.tag] = edges[stop];
           end
           run_line[stop][leaving.tag] = leaving.line;
           run_msg[stop][leaving.tag] = leaving.msg;
