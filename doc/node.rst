@@ -273,6 +273,8 @@ fill whose victim needs room in the         the fill waits
 write-back buffer or send queue
 fill whose victim must first be evicted     the eviction takes this pass, the fill
                                             installs in a later one
+fill whose victim has an ``Upgrade`` on     the fill waits and the next victim is
+the ring                                    tried
 owner reply whose line the L1 may hold      parks in its reply slot until the L1
 modified, or whose line has a recall out    answers
 ==========================================  =====================================
@@ -281,6 +283,16 @@ Parked core requests and waiting fills are woken by any event that may
 clear their condition (a snoop command or release passing, a response
 taken, a send, a fill, a lock), so the conditions are not tracked one by
 one.
+
+A victim whose ``Upgrade`` still waits in the table for an MSHR is taken
+like any other. Its recall marks the ``Upgrade`` lost, so it leaves as a
+``ReadUnique``. We do not let such an ``Upgrade`` hold the fill back,
+because the fill keeps its own MSHR and the request engine offers fills
+one at a time: with two MSHRs and two ways, a fill into a set whose two
+lines both wait to be upgraded held the other MSHR's fill behind it, and
+the node stopped until another node's probe took one of the two lines.
+Runs of ``random_mixed_formal`` with seeds other than its listed one
+stalled a node this way for 478 cycles and for good.
 
 Recalls
 ~~~~~~~

@@ -382,13 +382,16 @@ module lnc_l2_table #(
   // Answers from a held fill still to pass the pipeline
   assign answer_left_o = |(valid_q & answer_q);
 
-  // Lines that an Upgrade still needs, or that a fill installed for waiting entries
+  // Lines whose Upgrade is on the ring, or that a fill installed for waiting
+  // entries. An Upgrade still waiting for an MSHR does not keep its copy:
+  // the fill that wants the way holds an MSHR of its own, and with every
+  // MSHR held that way neither could move. The victim's recall marks the
+  // Upgrade lost, so it goes out as a ReadUnique.
   always_comb begin
     victim_upgrade_o = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       if (valid_q[entry] && line[entry] == victim_line_i &&
-          ((msg_q[entry] == MsgUpgrade && phase_q[entry] inside {PhaseNeedMiss, PhaseWaitFill}) ||
-           bound_q[entry])) begin
+          ((msg_q[entry] == MsgUpgrade && phase_q[entry] == PhaseWaitFill) || bound_q[entry])) begin
         victim_upgrade_o = 1'b1;
       end
     end
