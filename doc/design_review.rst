@@ -417,3 +417,17 @@ past the bound.
      - The request engine sends the same held request in every reserved
        slot of its parity until it is acked.
      - ``dir_f1_escalation_in_busy_ring_formal``
+   * - F3
+     - A fill waited while every way of its set held a line whose
+       ``Upgrade`` was queued in the L2 for an MSHR. The fill kept its own
+       MSHR, the request engine offered the other MSHR's fill only after
+       it, and the ``Upgrade`` found no MSHR. With two MSHRs and two ways
+       the node stopped until another node's probe took one of the lines.
+       Meanwhile it nacked an escalated ``ReadShared`` of the fill's line
+       16 times under rule 5 (``random_mixed_formal``, seed 102), and with
+       seed 109 the node stopped for good.
+     - high
+     - Only an ``Upgrade`` on the ring keeps its copy from a fill. The
+       recall of a victim whose ``Upgrade`` still waits for an MSHR marks it
+       lost, and it leaves as a ``ReadUnique``.
+     - ``dir_f3_fill_against_waiting_upgrades_formal``

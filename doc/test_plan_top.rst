@@ -471,6 +471,15 @@ before nodes 0 to 3.
        the proof configuration
      - an escalated request goes out again within two loops of its last
        send (ring monitor); reissue bound; an escalated probe was sent
+   * - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - node 0 holds both lines of one L2 set Read-Only in its L1, shared
+       with node 1; with 200-cycle memory it misses on a third line of the
+       set and then on another line, which takes the second MSHR, and
+       stores to both lines of the set; four trials. Only the proof
+       configuration reaches this, because in the product the eight ways
+       and eight MSHRs need more requests than a core may have open
+     - every request completes within the wait bound; node 1 reads node
+       0's stores; a store was sent as an ``Upgrade``
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -631,6 +640,11 @@ protocol model cover them.
      - held requests of one parity take turns in the reserved slot
      - fails, an escalated request of node 2 waits 48 cycles (four loops)
        between two sends
+   * - F3
+     - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - an ``Upgrade`` waiting for an MSHR keeps its copy from a fill
+     - fails, core 0's misses and ``Upgrade`` requests are still open after
+       2,409 cycles, past the reference model's wait bound
 
 Four rows have no one-line change. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path. Tying the

@@ -1274,6 +1274,61 @@ package lnc_directed_pkg;
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
+    // F3: a fill whose set holds only lines with Upgrades that wait for an
+    // MSHR, while every MSHR is taken by the fill and misses behind it
+    task dir_f3_fill_against_waiting_upgrades();
+      int unsigned ways;
+      int unsigned mshrs;
+      int unsigned upgrades;
+      addr_t shared[$];
+      addr_t other[$];
+      addr_t incoming;
+      lnc_core_op ops[$];
+      ways = cfg.l2_ways;
+      mshrs = cfg.num_mshrs;
+      upgrades = 0;
+      for (int trial = 0; trial < 4; trial++) begin
+        addr_t base;
+        base = fresh(trial % int'(cfg.num_homes), trial % 2);
+        shared.delete();
+        other.delete();
+        ops.delete();
+        for (int way = 0; way < int'(ways); way++) shared.push_back(same_set(base, way));
+        incoming = same_set(base, ways);
+        while (other.size() < mshrs - 1) begin
+          addr_t candidate;
+          candidate = fresh(trial % int'(cfg.num_homes), other.size() % 2);
+          if ((line_of(candidate) % cfg.l2_sets) != (line_of(base) % cfg.l2_sets)) other.push_back(candidate);
+        end
+
+        // Node 0 holds the whole set Read-Only in its L1, shared with node 1
+        foreach (shared[i]) begin
+          lnc_core_op op;
+          load(1, shared[i], op);
+          load(0, shared[i], op);
+        end
+
+        // Slow memory keeps every MSHR busy while the stores ask for Upgrades
+        env.set_memory(200, 0, 100);
+        ops.push_back(make_op(OpLoad, incoming));
+        env.cores[0].push(ops[0]);
+        env.cycles(8);
+        foreach (other[i]) begin
+          ops.push_back(make_op(OpLoad, other[i]));
+          env.cores[0].push(ops[ops.size()-1]);
+        end
+        foreach (shared[i]) begin
+          ops.push_back(make_op(OpStore, shared[i], 8, {32'h0f30_0000 + 32'(trial), 32'(i)}));
+          env.cores[0].push(ops[ops.size()-1]);
+        end
+        wait_all(ops);
+        env.set_memory(20, 0, 100);
+        foreach (ops[i]) if (ops[i].kind == OpStore && ops[i].sent == CoreUpgrade) upgrades++;
+        foreach (shared[i]) expect_value(1, shared[i], {32'h0f30_0000 + 32'(trial), 32'(i)}, "dir_f3");
+      end
+      require(upgrades != 0, "no store was sent as an Upgrade");
+    endtask
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
@@ -1304,6 +1359,7 @@ package lnc_directed_pkg;
         "dir_a4_forced_invalidations_recall_blocked": dir_a4_forced_invalidations_recall_blocked();
         "dir_a5_owner_reply_behind_home_stream": dir_a5_owner_reply_behind_home_stream();
         "dir_f1_escalation_in_busy_ring": dir_f1_escalation_in_busy_ring();
+        "dir_f3_fill_against_waiting_upgrades": dir_f3_fill_against_waiting_upgrades();
         default: super.run_named(name, size, found);
       endcase
     endtask
