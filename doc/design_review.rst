@@ -424,8 +424,9 @@ past the bound.
        it, and the ``Upgrade`` found no MSHR. With two MSHRs and two ways
        the node stopped until another node's probe took one of the lines.
        Meanwhile it nacked an escalated ``ReadShared`` of the fill's line
-       16 times under rule 5 (``random_mixed_formal``, seed 102), and with
-       seed 109 the node stopped for good.
+       16 times under rule 5 (``random_mixed_formal`` with seed 102 and F1
+       fixed), and with seed 109 and F1 and F2 fixed the node stopped for
+       good.
      - high
      - Only an ``Upgrade`` on the ring keeps its copy from a fill. The
        recall of a victim whose ``Upgrade`` still waits for an MSHR marks it
