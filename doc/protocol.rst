@@ -600,6 +600,19 @@ ring, and one for the former owner's ``Upgrade``. It finds none that needs
 ``L + 10`` for eight. The Test&Test&Set target of 16 reissues needs ``L``
 at most 6 with eight nodes, so the reset value of ``RETRY_LIMIT`` is 6.
 
+The model decides at once, so a transfer under way costs the escalated
+request one nack there. In the RTL the transfer lasts until the new
+owner's core has the line. When the home serves it, the home nacks every
+escalated pass while its reply waits for memory (rule 8), and the new
+owner nacks until its core takes the fill (rule 5). The bound therefore
+holds only while such a transfer ends within one escalated period of two
+loops, and neither the home nor the node guarantees that. In the proof
+configuration the period is 24 cycles, shorter than the memory timing of
+``random_mixed``, and a transfer that began just before the record was set
+has cost up to five nacks, so an I/O stop ``WritePartial`` was reissued 8
+or 9 times against the bound of 7. The product's period is 48 cycles, and
+its runs have stayed within their bound of 16.
+
 Where requests meet
 -------------------
 
