@@ -907,8 +907,12 @@ Verilator draws other random values than the simulator from the same seed,
 so the stimulus differs. The L2 fault behind ``random_2`` was then fixed
 (an owner reply that needs the L1's data parks while a recall of its line
 is out), and the four ``formal/cluster`` tests pass in Verilator from
-random state since. ``random_mixed`` has not been diagnosed and is listed
-as a known failure for Verilator. The three benches built in parallel in
+random state since. ``random_mixed`` then passed in Verilator from random
+state on the RTL just before the fixes of review rows F1 to F3 and again
+with them (at most 8 reissues against 16), so the run that failed was not
+traced. Its stop 7 is the stop at which ``dir_f1_escalation_in_busy_ring``
+shows the fault of row F1, an escalated request waiting 162 cycles between
+two sends on the master before the fix. The three benches built in parallel in
 two and a half minutes, and the 46 tests took 1,315 CPU seconds, or 11
 minutes at three jobs on the shared machine, so these runs stay in ``make
 test-verilator-top`` outside CI.
@@ -930,9 +934,14 @@ runs outside CI.
 Status
 ------
 
-On the RTL of this release every test of the top-level list passes in the
-simulator except ``throughput`` (probe-slot utilization), which is listed
-in ``dv/known_failures.list``. In Verilator from random register
-state the CI selection of the ``tb`` list passes except ``random_mixed``,
-and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
-both.
+On the RTL of this release the CI selection of the top-level list passes
+in the simulator except ``random_mixed_formal`` (reissue bound, see the
+Ring protocol document, Reissue bound), and ``throughput`` (probe-slot
+utilization) fails as before. Both are listed in
+``dv/known_failures.list``. The tests of ``dv/outside_ci.list`` were not
+run again on this RTL. In Verilator from random register state
+``random_mixed``, ``dir_f1_escalation_in_busy_ring_formal`` and
+``dir_f3_fill_against_waiting_upgrades_formal`` pass and
+``random_mixed_formal`` fails in the same way; the rest of the Verilator
+selection and the testbench's self-tests were not run again on this
+RTL.
