@@ -31,7 +31,7 @@ module lnc_ring_master #(
   // The probe reservation stays on one frame. A reserved slot that still
   // carries an older message then comes round empty on the next loop, since
   // nobody else may fill it, so the holder sends an escalated probe every two
-  // loops and the escalation records never lapse between its passes.
+  // loops and the escalation records last from one pass to the next.
   localparam frame_t ProbeFrame = frame_t'(0);
 
   if (Padding < 1) begin : g_bad_padding
