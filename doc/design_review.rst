@@ -416,7 +416,7 @@ past the bound.
      - medium
      - The request engine sends the same held request in every reserved
        slot of its parity until it is acked.
-     - ``dir_f1_escalation_in_busy_ring_formal``
+     - ``dir_f1_escalation_in_busy_ring_formal``, ``node_req/held_order``
    * - F3
      - A fill waited while every way of its set held a line whose
        ``Upgrade`` was queued in the L2 for an MSHR. The fill kept its own

@@ -125,10 +125,17 @@ module lnc_node_req_tb;
     int inserts;
     int freed_at;
     int bypassed;
+    int index;
   } request_t;
 
   line_world_t world[line_addr_t];
   request_t requests[line_addr_t];
+
+  // Line of the last escalated insert of each parity
+  bit last_escalated_valid[2];
+  line_addr_t last_escalated_line[2];
+  int most_escalated_streak;
+  int escalated_streak;
 
   // Pending responses and replies of the remote agents
   typedef struct {
@@ -545,6 +552,22 @@ module lnc_node_req_tb;
         fail($sformatf("line %h escalated before the retry limit", line));
       if (probe_seen_valid && probe_seen.line == line && ins.msg == MsgUpgrade)
         fail("Upgrade inserted in the commit cycle of an invalidating probe");
+      // A held request keeps the reserved slot of its parity until it is
+      // acked, so no other held request goes out while it waits
+      if (ins.escalated) begin
+        line_addr_t last;
+        last = last_escalated_line[line[0]];
+        if (last_escalated_valid[line[0]] && last != line && requests.exists(last) &&
+            requests[last].must_escalate && !requests[last].acked && !requests[last].on_ring &&
+            requests[last].freed_at < 0 && !mshr_window[requests[last].index]) begin
+          fail($sformatf("held line %h sent in the reserved slot while held line %h waits", line, last));
+        end
+        escalated_streak = last_escalated_valid[line[0]] && last == line ? escalated_streak + 1 : 1;
+        if (escalated_streak > most_escalated_streak) most_escalated_streak = escalated_streak;
+        last_escalated_valid[line[0]] = 1'b1;
+        last_escalated_line[line[0]] = line;
+      end
+      requests[line].index = int'(mshr_index_t'(ins.tag));
       requests[line].on_ring  = 1'b1;
       requests[line].inserted = 1'b1;
       requests[line].inserts++;
@@ -713,7 +736,6 @@ module lnc_node_req_tb;
     if (h.kind == SlotBlock && h.frame == frame_t'(Cfg.num_frames - 1)) begin
       grant_on = starving_seen_loop;
       starving_seen_loop = 1'b0;
-      reserve_frame = (reserve_frame + 1) % Cfg.num_frames;
     end
     ring_hdr[MasterStage].reserved = 1'b0;
     ring_hdr[MasterStage].reserved_for = '0;
@@ -1140,6 +1162,21 @@ module lnc_node_req_tb;
     wait_idle();
   endtask
 
+  // Two held requests of one parity: the first goes out in every reserved
+  // slot until it is acked, then the second
+  task automatic test_held_order();
+    line_addr_t a = line_of(230, 0, 0);
+    line_addr_t b = line_of(231, 0, 0);
+    rt_cfg.retry_limit = 2;
+    set_world(a, 0, 0, 6);
+    set_world(b, 0, 0, 6);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadUnique, b);
+    wait_idle();
+    if (most_escalated_streak < 3)
+      fail($sformatf("at most %0d escalated sends of one line in a row", most_escalated_streak));
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1170,6 +1207,9 @@ module lnc_node_req_tb;
     done_delay_min = 1;
     done_delay_max = 4;
     most_bypassed = 0;
+    last_escalated_valid = '{0, 0};
+    most_escalated_streak = 0;
+    escalated_streak = 0;
     expect_timeouts = 0;
     expect_notices = 0;
     clear_ring();
@@ -1199,6 +1239,7 @@ module lnc_node_req_tb;
       "fair_issue": test_fair_issue();
       "fill_held": test_fill_held();
       "window_hold": test_window_hold();
+      "held_order": test_held_order();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);
