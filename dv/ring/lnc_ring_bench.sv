@@ -1170,11 +1170,14 @@ module lnc_ring_bench #(
         agents[p].queue(m, cycle);
         waiting[p].push_back(m);
       end
-      if (geometry.is_home(p)) m = board.make_block(p, MsgDataReply, first_node(p), 0, 0);
-      else m = board.make_block(p, write_msg(p), geometry.pos_of[HomeStopBase], 0, 0);
-      m.reserved_only = 1;
-      agents[p].queue(m, cycle);
-      waiting[p].push_back(m);
+      // A home in random traffic rests after each of its blocks and so may
+      // never ask for the block grant, which the block_grant test covers
+      if (!geometry.is_home(p)) begin
+        m = board.make_block(p, write_msg(p), geometry.pos_of[HomeStopBase], 0, 0);
+        m.reserved_only = 1;
+        agents[p].queue(m, cycle);
+        waiting[p].push_back(m);
+      end
     end
 
     // Expected order: stop ids upward from zero
@@ -1182,7 +1185,9 @@ module lnc_ring_bench #(
       foreach (requesters[i]) if (geometry.id_at[requesters[i]] == id) order.push_back(id);
     end
 
-    // Release each stop once its reserved messages are in
+    // Release each stop once its reserved messages are in and it holds the
+    // probe grant. A home has nothing to send, so it holds its bit until
+    // the grant reaches it.
     changes = grant_who.size();
     while (released.size() < requesters.size()) begin
       foreach (requesters[i]) begin
@@ -1195,7 +1200,7 @@ module lnc_ring_bench #(
           list = waiting[p];
           foreach (list[k]) if (!list[k].inserted) done = 0;
         end
-        if (done && !released.exists(p)) begin
+        if (done && !released.exists(p) && grant_valid && int'(grant_stop) == geometry.id_at[p]) begin
           agents[p].force_starving = 0;
           released[p] = cycle;
         end
