@@ -541,8 +541,9 @@ moved on by one every loop, the holder's slot often arrived carrying a
 probe or notice of another stop, and when two held requests of one parity
 took turns, each went out only every fourth loop. In both cases the
 records lapsed between two passes, another requester's probe was acked,
-and the escalated request was nacked again for that transfer
-(``random_mixed_formal`` with other seeds).
+and the escalated request was nacked again for that transfer. The first
+case showed in ``random_mixed_formal`` with other seeds and the second in
+``dir_f1_escalation_in_busy_ring_formal``.
 
 An LR reservation window never nacks an escalated probe (see `LR, SC and
 AMOs`_).

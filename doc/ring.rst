@@ -273,8 +273,7 @@ to inserts, so a reserved slot that already holds a message keeps it, and
 a stamp can outlive the grant by up to one loop until the slot passes the
 master again. Because the frame never changes, a reserved slot that was
 stamped while busy comes round empty once its message has been removed,
-and from the second loop of a grant the holder finds its reserved slots
-empty on every loop in which no message of its own rides them.
+and no other stop can take it from the holder meanwhile.
 
 A grant ends at most three loops after its stop stops asking: up to one loop
 for its last marked slot to reach the master, the rest of that window, and
