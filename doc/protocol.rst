@@ -521,7 +521,8 @@ one loop.
 The reservation stays on the same frame for the whole grant. A slot that
 already carries a message when it is stamped keeps it, but once that
 message is removed nobody else may fill the slot, so it reaches the holder
-empty on the next loop at the latest. A stop with several held requests of
+empty on the following loop. For a probe that is within two loops of the
+stamp. A stop with several held requests of
 one parity sends the same one in every reserved slot of that parity until
 it is acked, and only then the next.
 
