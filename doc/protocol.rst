@@ -611,9 +611,13 @@ holds only while such a transfer ends within one escalated period of two
 loops, and neither the home nor the node guarantees that. In the proof
 configuration the period is 24 cycles, shorter than the memory timing of
 ``random_mixed``, and a transfer that began just before the record was set
-has cost up to five nacks, so an I/O stop ``WritePartial`` was reissued 8
-or 9 times against the bound of 7. The product's period is 48 cycles, and
-its runs have stayed within their bound of 16.
+has cost up to six nacks. ``random_mixed_formal`` with seeds 100 to 115
+and its listed seed reissued a request 8 or 9 times against the bound of 7
+in 10 of these 17 runs. The four that were traced (seeds 12, 105, 106 and
+111, an I/O stop ``WritePartial`` or a node's ``ReadUnique``) all failed
+this way. The product's period is 48 cycles, and its runs
+(``random_mixed`` with seeds 11 and 31 to 33) have stayed within their
+bound of 16.
 
 Where requests meet
 -------------------
