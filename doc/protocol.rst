@@ -511,12 +511,20 @@ grant below instead.
 
 The master grants one stop at a time, round robin. For the granted stop it
 stamps ``reserved`` and ``reserved_for`` on the even probe slot and the
-odd probe slot of one frame per loop. Only that stop inserts into these
+odd probe slot of frame 0 in every loop. Only that stop inserts into these
 slots, and it sends its held requests there with
 ``escalated`` set. A nacked escalated request waits for the next reserved
 slot, and these reissues are counted. All other slots stay free for every
 stop, notices included. The grant ends when the stop has not requested for
 one loop.
+
+The reservation stays on the same frame for the whole grant. A slot that
+already carries a message when it is stamped keeps it, but once that
+message is removed nobody else may fill the slot, so it reaches the holder
+empty on the following loop. For a probe that is within two loops of the
+stamp. A stop with several held requests of
+one parity sends the same one in every reserved slot of that parity until
+it is acked, and only then the next.
 
 Every agent that sees an escalated probe records its line and source.
 The record lives three loops (72 cycles) and every escalated pass
@@ -528,6 +536,15 @@ reissued every two loops (one loop for the probe, one frame for the
 response, then the next reserved frame), and a record of two loops would
 expire in the very cycle its next pass arrives. Rule 6 still applies to
 escalated probes.
+
+Both rules on the reserved slot keep that period. When the reserved frame
+moved on by one every loop, the holder's slot often arrived carrying a
+probe or notice of another stop, and when two held requests of one parity
+took turns, each went out only every fourth loop. In both cases the
+records lapsed between two passes, another requester's probe was acked,
+and the escalated request was nacked again for that transfer. The first
+case showed in ``random_mixed_formal`` with other seeds and the second in
+``dir_f1_escalation_in_busy_ring_formal``.
 
 An LR reservation window never nacks an escalated probe (see `LR, SC and
 AMOs`_).
@@ -584,6 +601,23 @@ ring, and one for the former owner's ``Upgrade``. It finds none that needs
 ``L + (N - 1) + 3`` as the bound, which is ``L + 5`` for three nodes and
 ``L + 10`` for eight. The Test&Test&Set target of 16 reissues needs ``L``
 at most 6 with eight nodes, so the reset value of ``RETRY_LIMIT`` is 6.
+
+The model decides at once, so a transfer under way costs the escalated
+request one nack there. In the RTL the transfer lasts until the new
+owner's core has the line. When the home serves it, the home nacks every
+escalated pass while its reply waits for memory (rule 8), and the new
+owner nacks until its core takes the fill (rule 5). The bound therefore
+holds only while such a transfer ends within one escalated period of two
+loops, and neither the home nor the node guarantees that. In the proof
+configuration the period is 24 cycles, shorter than the memory timing of
+``random_mixed``, and a transfer that began just before the record was set
+has cost up to six nacks. ``random_mixed_formal`` with seeds 100 to 115
+and its listed seed reissued a request 8 or 9 times against the bound of 7
+in 10 of these 17 runs. The four that were traced (seeds 12, 105, 106 and
+111, an I/O stop ``WritePartial`` or a node's ``ReadUnique``) all failed
+this way. The product's period is 48 cycles, and its runs
+(``random_mixed`` with seeds 11 and 31 to 33) have stayed within their
+bound of 16.
 
 Where requests meet
 -------------------

@@ -501,6 +501,23 @@ before nodes 0 to 3.
        outlasts the fill timeout after the owned lines are requested, and
        no block slot leaves home 0 free and unreserved for longer than the
        fill timeout and a loop
+   * - ``dir_f1_escalation_in_busy_ring``
+     - retry limit 1, every node stores one line three times a round and
+       the bridge writes 8 bytes of it three times, while every node keeps
+       loads and stores of its own on 16 shared lines in flight; 24 rounds
+       over both homes and parities, in the product and (``_formal``) in
+       the proof configuration
+     - an escalated request goes out again within two loops of its last
+       send (ring monitor); reissue bound; an escalated probe was sent
+   * - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - node 0 holds both lines of one L2 set Read-Only in its L1, shared
+       with node 1; with 200-cycle memory it misses on a third line of the
+       set and then on another line, which takes the second MSHR, and
+       stores to both lines of the set; four trials. Only the proof
+       configuration reaches this, because in the product the eight ways
+       and eight MSHRs need more requests than a core may have open
+     - every request completes within the wait bound; node 1 reads node
+       0's stores; a store was sent as an ``Upgrade``
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -591,6 +608,12 @@ protocol model cover them.
      - a core write that hits an E line in the L2 is answered without the
        dual-tag change to M
      - fails, memory is written with a value the line never held
+   * - D2
+     - ``dir_d2_home_buffers_drain``
+     - the home takes an incoming block only while none of its request
+       trackers is busy, so blocks wait on trackers again
+     - fails, a read completes with an error at cycle 8,960, the interrupt
+       is raised, and requests then wait past the escalation bound
    * - D3
      - ``dir_d3_recall_before_fill``
      - a fill no longer waits for ``fill_clear``
@@ -668,13 +691,34 @@ protocol model cover them.
      - fails, node 0's owner replies find no block slot, and core 7's
        ``ReadUnique`` of a line node 0 owns ends in ``Error`` at the fill
        timeout, which also raises the interrupt
+   * - F1
+     - ``dir_f1_escalation_in_busy_ring_formal``
+     - the probe grant's reserved frame moves on by one frame every loop
+       (``dv/review/f1.patch``, which puts the removed register back)
+     - see below
+   * - F2
+     - ``dir_f1_escalation_in_busy_ring_formal``
+     - held requests of one parity take turns in the reserved slot
+     - fails, an escalated request of node 2 waits 48 cycles (four loops)
+       between two sends
+   * - F3
+     - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - an ``Upgrade`` waiting for an MSHR keeps its copy from a fill
+     - fails, core 0's misses and ``Upgrade`` requests are still open after
+       2,409 cycles, past the reference model's wait bound
 
-Three rows have no one-line change. The D2 fix is a unit of its own, the
-home's block buffers with their own room check and memory path. Tying the
-blocks back to trackers does nothing at a tracker count that covers every
-possible miss (D6), and no single line makes the buffers wait on a
-state-cache fill. The A6 fix changed the throughput budget
-and the test's report, not the RTL.
+Every row but A6 has its change. The A6 fix changed the throughput budget
+and the test's report, not the RTL. The D2 fix is a unit of its own, the
+home's block buffers with their own room check and memory path, so its
+copy ties the blocks back to the trackers in the strongest form: a block is
+taken only while no tracker is busy. The weaker form, a block refused while
+a ``DataReply`` waits for a block slot, passes the test, because its traffic
+never keeps a reply waiting long (37 blocks were refused and the reply
+waited 12 cycles at most). The F1 fix took out a register, so its row is a
+patch that puts the register back (kind ``patch`` in the table). On the
+master before the fix both ``dir_f1`` tests failed, with an escalated
+request of the I/O stop waiting 45 cycles between two sends in the proof
+configuration and one of node 7 waiting 162 cycles in the product.
 
 The first run of the table left twelve covering tests that did not fail
 with their fix removed, because their stimulus never reached the collision
@@ -956,8 +1000,12 @@ Verilator draws other random values than the simulator from the same seed,
 so the stimulus differs. The L2 fault behind ``random_2`` was then fixed
 (an owner reply that needs the L1's data parks while a recall of its line
 is out), and the four ``formal/cluster`` tests pass in Verilator from
-random state since. ``random_mixed`` has not been diagnosed and is listed
-as a known failure for Verilator. The three benches built in parallel in
+random state since. ``random_mixed`` then passed in Verilator from random
+state on the RTL just before the fixes of review rows F1 to F3 and again
+with them (at most 8 reissues against 16), so the run that failed was not
+traced. Its stop 7 is the stop at which ``dir_f1_escalation_in_busy_ring``
+shows the fault of row F1, an escalated request waiting 162 cycles between
+two sends on the master before the fix. The three benches built in parallel in
 two and a half minutes, and the 46 tests took 1,315 CPU seconds, or 11
 minutes at three jobs on the shared machine, so these runs stay in ``make
 test-verilator-top`` outside CI.
@@ -979,9 +1027,14 @@ runs outside CI.
 Status
 ------
 
-On the RTL of this release every test of the top-level list passes in the
-simulator except ``throughput`` (probe-slot utilization), which is listed
-in ``dv/known_failures.list``. In Verilator from random register
-state the CI selection of the ``tb`` list passes except ``random_mixed``,
-and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
-both.
+On the RTL of this release the CI selection of the top-level list passes
+in the simulator except ``random_mixed_formal`` (reissue bound, see the
+Ring protocol document, Reissue bound), and ``throughput`` (probe-slot
+utilization) fails as before. Both are listed in
+``dv/known_failures.list``. The tests of ``dv/outside_ci.list`` were not
+run again on this RTL. In Verilator from random register state
+``random_mixed``, ``dir_f1_escalation_in_busy_ring_formal`` and
+``dir_f3_fill_against_waiting_upgrades_formal`` pass and
+``random_mixed_formal`` fails in the same way; the rest of the Verilator
+selection and the testbench's self-tests were not run again on this
+RTL.

@@ -333,7 +333,7 @@ module lnc_ring_bench #(
       loop_block_grant_valid = u_master.block_grant_valid_q;
       loop_block_grant_stop = u_master.block_grant_stop_q;
     end
-    // Probe grant: the two probe slots of one frame; block grant: block slot of frame 0
+    // Both grants reserve frame 0: its two probe slots and its block slot
     if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
       if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
         fail($sformatf("block slot of frame %0d reserved for %0d", dut_hdr[0].frame,
@@ -354,7 +354,7 @@ module lnc_ring_bench #(
       if (loop_grant_valid && loop_number >= 2) begin
         if (loop_reserved != 2)
           fail($sformatf("%0d probe slots reserved in a granted loop", loop_reserved));
-        if (loop_reserved_frame != int'((loop_number - 2) % Frames)) begin
+        if (loop_reserved_frame != 0) begin
           fail($sformatf("loop %0d reserved frame %0d", loop_number, loop_reserved_frame));
         end
         reserved_loops++;
@@ -1170,11 +1170,14 @@ module lnc_ring_bench #(
         agents[p].queue(m, cycle);
         waiting[p].push_back(m);
       end
-      if (geometry.is_home(p)) m = board.make_block(p, MsgDataReply, first_node(p), 0, 0);
-      else m = board.make_block(p, write_msg(p), geometry.pos_of[HomeStopBase], 0, 0);
-      m.reserved_only = 1;
-      agents[p].queue(m, cycle);
-      waiting[p].push_back(m);
+      // A home in random traffic rests after each of its blocks and so may
+      // never ask for the block grant, which the block_grant test covers
+      if (!geometry.is_home(p)) begin
+        m = board.make_block(p, write_msg(p), geometry.pos_of[HomeStopBase], 0, 0);
+        m.reserved_only = 1;
+        agents[p].queue(m, cycle);
+        waiting[p].push_back(m);
+      end
     end
 
     // Expected order: stop ids upward from zero
@@ -1182,7 +1185,9 @@ module lnc_ring_bench #(
       foreach (requesters[i]) if (geometry.id_at[requesters[i]] == id) order.push_back(id);
     end
 
-    // Release each stop once its reserved messages are in
+    // Release each stop once its reserved messages are in and it holds the
+    // probe grant. A home has nothing to send, so it holds its bit until
+    // the grant reaches it.
     changes = grant_who.size();
     while (released.size() < requesters.size()) begin
       foreach (requesters[i]) begin
@@ -1195,7 +1200,7 @@ module lnc_ring_bench #(
           list = waiting[p];
           foreach (list[k]) if (!list[k].inserted) done = 0;
         end
-        if (done && !released.exists(p)) begin
+        if (done && !released.exists(p) && grant_valid && int'(grant_stop) == geometry.id_at[p]) begin
           agents[p].force_starving = 0;
           released[p] = cycle;
         end

@@ -1378,6 +1378,115 @@ package lnc_directed_pkg;
       end
     endtask
 
+    // F1: escalated requests to one line while every node keeps the probe
+    // slots busy with misses of its own. Each escalated request must go out
+    // again every second loop, or the records that hold the line for it
+    // lapse between its passes and another requester takes the line.
+    task dir_f1_escalation_in_busy_ring();
+      localparam int unsigned Rounds = 24;
+      localparam int unsigned PoolLines = 16;
+      localparam int unsigned Steps = 12;
+      addr_t pool[PoolLines];
+      longint escalated;
+      longint gap_bound;
+      env.set_retry_limit(1);
+      for (int i = 0; i < int'(PoolLines); i++) pool[i] = bulk(i % int'(cfg.num_homes));
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      for (int round = 0; round < int'(Rounds); round++) begin
+        addr_t addr;
+        lnc_core_op ops[$];
+        lnc_axi_txn writes[$];
+        addr = fresh(round % int'(cfg.num_homes), round % 2);
+        for (int i = 0; i < int'(Steps); i++) begin
+          for (int n = 0; n < int'(nodes); n++) begin
+            lnc_core_op op;
+            addr_t line;
+            line = pool[(n * 3 + i + round) % PoolLines];
+            if (i % 4 == 1) op = make_op(OpStore, addr, 8, {32'(round), 16'(n), 16'(i) | 16'h8000});
+            else op = make_op((i + n) % 3 == 0 ? OpStore : OpLoad, line, 8, {32'(round), 16'(n), 16'(i)});
+            env.cores[n].push(op);
+            ops.push_back(op);
+          end
+          if (i % 4 == 2) begin
+            lnc_axi_txn txn;
+            txn = env.dma.make(1'b1, 4'd3, addr + 40'd8, 0, 3, AxiBurstIncr);
+            env.dma.expect_bridge(txn);
+            env.dma.submit_when_free(txn);
+            writes.push_back(txn);
+          end
+        end
+        wait_all(ops);
+        foreach (writes[i]) env.dma.wait_done(writes[i]);
+      end
+      lnc_ring_stats::measuring = 1'b0;
+      escalated = escalated_total();
+      gap_bound = 2 * loop_cycles();
+      $display("dir_f1: %0d escalated probes, most reissues %0d (bound %0d), longest wait between escalated sends %0d cycles (bound %0d)",
+               escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
+               lnc_ring_stats::most_escalated_gap, gap_bound);
+      if (lnc_ring_stats::most_escalated_gap > gap_bound)
+        env.fail($sformatf("dir_f1: an escalated request of stop %0d waited %0d cycles between two sends, over two loops",
+                           lnc_ring_stats::most_escalated_gap_stop, lnc_ring_stats::most_escalated_gap));
+      require(escalated != 0, "no request was escalated");
+      env.set_retry_limit(cfg.retry_limit_reset);
+    endtask
+
+    // F3: a fill whose set holds only lines with Upgrades that wait for an
+    // MSHR, while every MSHR is taken by the fill and misses behind it
+    task dir_f3_fill_against_waiting_upgrades();
+      int unsigned ways;
+      int unsigned mshrs;
+      int unsigned upgrades;
+      addr_t shared[$];
+      addr_t other[$];
+      addr_t incoming;
+      lnc_core_op ops[$];
+      ways = cfg.l2_ways;
+      mshrs = cfg.num_mshrs;
+      upgrades = 0;
+      for (int trial = 0; trial < 4; trial++) begin
+        addr_t base;
+        base = fresh(trial % int'(cfg.num_homes), trial % 2);
+        shared.delete();
+        other.delete();
+        ops.delete();
+        for (int way = 0; way < int'(ways); way++) shared.push_back(same_set(base, way));
+        incoming = same_set(base, ways);
+        while (other.size() < mshrs - 1) begin
+          addr_t candidate;
+          candidate = fresh(trial % int'(cfg.num_homes), other.size() % 2);
+          if ((line_of(candidate) % cfg.l2_sets) != (line_of(base) % cfg.l2_sets)) other.push_back(candidate);
+        end
+
+        // Node 0 holds the whole set Read-Only in its L1, shared with node 1
+        foreach (shared[i]) begin
+          lnc_core_op op;
+          load(1, shared[i], op);
+          load(0, shared[i], op);
+        end
+
+        // Slow memory keeps every MSHR busy while the stores ask for Upgrades
+        env.set_memory(200, 0, 100);
+        ops.push_back(make_op(OpLoad, incoming));
+        env.cores[0].push(ops[0]);
+        env.cycles(8);
+        foreach (other[i]) begin
+          ops.push_back(make_op(OpLoad, other[i]));
+          env.cores[0].push(ops[ops.size()-1]);
+        end
+        foreach (shared[i]) begin
+          ops.push_back(make_op(OpStore, shared[i], 8, {32'h0f30_0000 + 32'(trial), 32'(i)}));
+          env.cores[0].push(ops[ops.size()-1]);
+        end
+        wait_all(ops);
+        env.set_memory(20, 0, 100);
+        foreach (ops[i]) if (ops[i].kind == OpStore && ops[i].sent == CoreUpgrade) upgrades++;
+        foreach (shared[i]) expect_value(1, shared[i], {32'h0f30_0000 + 32'(trial), 32'(i)}, "dir_f3");
+      end
+      require(upgrades != 0, "no store was sent as an Upgrade");
+    endtask
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
@@ -1407,6 +1516,8 @@ package lnc_directed_pkg;
         "dir_a3_fill_held_behind_recall": dir_a3_fill_held_behind_recall();
         "dir_a4_forced_invalidations_recall_blocked": dir_a4_forced_invalidations_recall_blocked();
         "dir_a5_owner_reply_behind_home_stream": dir_a5_owner_reply_behind_home_stream();
+        "dir_f1_escalation_in_busy_ring": dir_f1_escalation_in_busy_ring();
+        "dir_f3_fill_against_waiting_upgrades": dir_f3_fill_against_waiting_upgrades();
         default: super.run_named(name, size, found);
       endcase
     endtask
