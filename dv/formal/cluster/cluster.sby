@@ -50,9 +50,10 @@ cover: smtbmc yices
 reach: abc bmc3 -a
 
 [script]
-read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
-delete =lnc_clock_gate
+read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --blackboxed-module lnc_sram_1p_array --blackboxed-module lnc_sram_1r1w_array --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
+delete =lnc_clock_gate =lnc_sram_1p_array =lnc_sram_1r1w_array
 read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
+read_verilog -sv lnc_cluster_formal_sram_1p.sv lnc_cluster_formal_sram_1r1w.sv
 blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
@@ -73,11 +74,20 @@ techmap
 opt -fast
 setundef -zero
 opt -fast
+tee -o model_before.stat stat
+async2sync
+dffunmap
+abc -dff -script +strash;&get,-n;&scorr,-k,-v;&put
+techmap
+opt -fast
+tee -o model_after.stat stat
 
 [files]
 rtl ../../../rtl
 lnc_cluster_formal_pkg.sv
 lnc_cluster_formal_clock_gate.sv
+lnc_cluster_formal_sram_1p.sv
+lnc_cluster_formal_sram_1r1w.sv
 lnc_cluster_formal_dut.sv
 lnc_cluster_formal_dut_stub.sv
 lnc_cluster_checks.sv

@@ -1,0 +1,54 @@
+// Proof model of the one-port RAM array. A line-wide array keeps only the
+// two data bits the proof environment can set and reads the rest as zero;
+// every other array is kept whole.
+module lnc_sram_1p_array #(
+    parameter integer Depth = 64,
+    parameter integer Width = 32,
+    parameter integer LaneWidth = Width,
+    parameter integer AddrWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter integer NumLanes = Width / LaneWidth,
+    // Passed on by the front end from the array it stands in for, unused
+    parameter bit ShowUndefined = 1'b0
+) (
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 write_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic [ NumLanes-1:0] wmask_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // Line width and the narrowed data bits of the proof environment
+  localparam integer LineWidth = 512;
+  localparam integer DataBits = 2;
+  localparam integer KeptWidth = (Width == LineWidth) ? DataBits : Width;
+
+  logic [KeptWidth-1:0] memory_q[Depth];
+  logic [KeptWidth-1:0] read_q = '0;
+
+  initial begin
+    for (int row = 0; row < Depth; row++) begin
+      memory_q[row] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && write_i) begin
+      for (int bit_index = 0; bit_index < KeptWidth; bit_index++) begin
+        if (wmask_i[bit_index/LaneWidth]) begin
+          memory_q[addr_i][bit_index] <= wdata_i[bit_index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && !write_i) begin
+      read_q <= memory_q[addr_i];
+    end
+  end
+
+  assign rdata_o = Width'(read_q);
+
+endmodule
