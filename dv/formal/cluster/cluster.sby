@@ -8,6 +8,7 @@ data core_harness
 progress core_harness
 cover core_harness
 reach
+combined core_harness
 
 [options]
 slots: mode prove
@@ -37,6 +38,9 @@ reach: mode bmc
 reach: depth 170
 reach: expect fail
 reach: timeout 14400
+combined: mode bmc
+combined: depth 170
+combined: timeout 14400
 
 [engines]
 slots: smtbmc bitwuzla
@@ -48,6 +52,7 @@ data: abc bmc3
 progress: abc bmc3
 cover: smtbmc yices
 reach: abc bmc3 -a
+combined: abc bmc3
 
 [script]
 read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --blackboxed-module lnc_sram_1p_array --blackboxed-module lnc_sram_1r1w_array --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
@@ -65,6 +70,7 @@ owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*
 data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
 reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* %u %d
+combined: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.block_* lnc_cluster_formal/*.owner_* lnc_cluster_formal/*.data_* %u %u %u %d
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut
