@@ -119,7 +119,10 @@ formal:
 
 # The cluster proofs take far longer than CI's budget; two tasks run at a time
 formal-full: formal
-	cd dv/formal/cluster && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/cluster cluster.sby
+	cd dv/formal/cluster && status=0; \
+	sby -f -j 2 --prefix $(abspath $(BUILD))/formal/cluster cluster.sby || status=1; \
+	python3 reach_points.py $(abspath $(BUILD))/formal/cluster_reach || status=1; \
+	exit $$status
 
 mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

@@ -51,7 +51,7 @@ owner: abc bmc3
 data: abc bmc3
 progress: abc bmc3
 cover: smtbmc yices
-reach: abc bmc3 -a
+reach: abc bmc3
 combined: abc bmc3
 
 [script]
