@@ -68,6 +68,7 @@ def main():
     results = []
     outcome = 1
     run = 0
+    searched = -1
     while True:
         log_path = args.task_dir / f"reach_points_{run}.log"
         status, elapsed, last_frame, found, finished = run_bmc(
@@ -77,6 +78,7 @@ def main():
             index, frame = found
             if index not in reach:
                 print(f"{names[index]} failed in frame {frame}: not a reach point ({log_path})")
+                searched = frame - 1
                 break
             print(f"{names[index]}: reached in frame {frame} ({frame / args.loop:.1f} loops), "
                   f"run {run} took {minutes:.0f} min")
@@ -89,14 +91,15 @@ def main():
             continue
         if finished and status == 0:
             print(f"no further point reached in {args.depth} frames, run {run} took {minutes:.0f} min")
+            searched = args.depth - 1
             outcome = 0 if results else 1
         else:
-            print(f"run {run} stopped ({status}) after frame {last_frame} and {minutes:.0f} min; "
-                  f"no further point reached up to frame {last_frame}")
+            print(f"run {run} stopped ({status}) after frame {last_frame} and {minutes:.0f} min")
+            searched = last_frame
         break
 
     for index in sorted(reach - zeroed):
-        print(f"{names[index]}: not reached")
+        print(f"{names[index]}: not reached up to frame {searched}")
     return outcome
 
 
