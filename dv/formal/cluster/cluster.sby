@@ -8,6 +8,7 @@ data core_harness
 progress core_harness
 cover core_harness
 reach
+combined core_harness
 
 [options]
 slots: mode prove
@@ -37,6 +38,9 @@ reach: mode bmc
 reach: depth 170
 reach: expect fail
 reach: timeout 14400
+combined: mode bmc
+combined: depth 170
+combined: timeout 14400
 
 [engines]
 slots: smtbmc bitwuzla
@@ -47,12 +51,14 @@ owner: abc bmc3
 data: abc bmc3
 progress: abc bmc3
 cover: smtbmc yices
-reach: abc bmc3 -a
+reach: abc bmc3
+combined: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
-delete =lnc_clock_gate
+read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --blackboxed-module lnc_sram_1p_array --blackboxed-module lnc_sram_1r1w_array --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
+delete =lnc_clock_gate =lnc_sram_1p_array =lnc_sram_1r1w_array
 read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
+read_verilog -sv lnc_cluster_formal_sram_1p.sv lnc_cluster_formal_sram_1r1w.sv
 blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
@@ -64,6 +70,7 @@ owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*
 data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
 reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* %u %d
+combined: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.block_* lnc_cluster_formal/*.owner_* lnc_cluster_formal/*.data_* %u %u %u %d
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut
@@ -73,11 +80,20 @@ techmap
 opt -fast
 setundef -zero
 opt -fast
+tee -o model_before.stat stat
+async2sync
+dffunmap
+abc -dff -script +strash;&get,-n;&scorr,-k,-v;&put
+techmap
+opt -fast
+tee -o model_after.stat stat
 
 [files]
 rtl ../../../rtl
 lnc_cluster_formal_pkg.sv
 lnc_cluster_formal_clock_gate.sv
+lnc_cluster_formal_sram_1p.sv
+lnc_cluster_formal_sram_1r1w.sv
 lnc_cluster_formal_dut.sv
 lnc_cluster_formal_dut_stub.sv
 lnc_cluster_checks.sv
