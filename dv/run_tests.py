@@ -16,7 +16,6 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
 TIMES = os.path.join("dv", "test_times.list")
 OUTSIDE_CI = os.path.join("dv", "outside_ci.list")
-EDGE_START_TOPS = {"tb_cluster", "tb_cluster_formal", "tb_cluster_full", "lnc_cluster_formal_tb"}
 
 
 def read_tests(units):
@@ -92,14 +91,15 @@ def stop_all(signum, frame):
     os._exit(128 + signum)
 
 
-def run(command, log, timeout):
+def run(command, log, timeout, extra_env=None):
     """Run in a session of its own, so that a time-out ends the compilers or
     simulators it started as well. Returns the exit code (or "timeout"), the
     wall-clock seconds and the CPU seconds of the process and its children."""
     start = time.time()
     with open(log, "w") as out:
+        env = dict(os.environ, **extra_env) if extra_env else None
         process = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True, env=env)
         expired = threading.Event()
 
         def stop():
@@ -135,24 +135,33 @@ def bench_folder(build, unit, top):
     return os.path.join(build, f"{unit.replace('/', '_')}_{top}")
 
 
+def job_pool(folder, jobs):
+    """A make jobserver that every Verilator build joins, so that the C++
+    compiles of all benches together keep to --jobs. Returns the MAKEFLAGS
+    that name it and the descriptor that keeps it open."""
+    path = os.path.join(os.path.abspath(folder), "jobserver")
+    if os.path.exists(path):
+        os.unlink(path)
+    os.mkfifo(path)
+    # Opened for both reading and writing, so that no make sees it closed
+    handle = os.open(path, os.O_RDWR)
+    os.write(handle, b"+" * (jobs - 1))
+    return f"-j{jobs} --jobserver-auth=fifo:{path}", handle
+
+
 def verilator_build(unit, top, args):
     folder = bench_folder(os.path.join(args.build, "vl"), unit, top)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
-    # Never built for the host's own instruction set
+    # Each generated file is compiled on its own. Verilator otherwise joins
+    # them into one file per build job, and for the cluster bench that is tens
+    # of megabytes of C++ that one optimizing compiler works through alone.
+    # Never built for the host's own instruction set.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
-               "-Mdir", folder, "-o", "simv", "-j", "1", "--build-jobs", str(args.build_jobs),
+               "-Mdir", folder, "-o", "simv", "--verilate-jobs", "1", "--output-groups", "0",
                "--output-split", "20000", "--output-split-cfuncs", "2000"]
-    # A reset made inside the cluster (a synchronizer's output, or a node's
-    # reset behind its clock gate) can start low from a random state and never
-    # fall. --x-initial-edge runs every edge-triggered block once at time 0,
-    # so such a reset acts at once, as a held asynchronous reset does in
-    # silicon. Only the cluster benches hold reset low and assertions off for
-    # that pass.
-    if top in EDGE_START_TOPS:
-        command.append("--x-initial-edge")
     # The compiler cache shares the objects of the Verilator runtime between benches
     make_flags = f"OPT_FAST={args.cxx_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2"
     if shutil.which("ccache"):
@@ -160,7 +169,7 @@ def verilator_build(unit, top, args):
     command += ["-MAKEFLAGS", make_flags]
     if args.coverage:
         command += ["--coverage-line", "--coverage-user"]
-    code, seconds, cpu = run(command, log, args.build_timeout)
+    code, seconds, cpu = run(command, log, args.build_timeout, {"MAKEFLAGS": args.make_jobs})
     print(f"verilator build {unit}/{top}: {seconds:.0f}s, {cpu:.0f} CPU seconds"
           + ("" if code == 0 else f", FAILED ({os.path.relpath(log, ROOT)})"), flush=True)
     return (os.path.join(folder, "simv") if code == 0 else None), log
@@ -223,7 +232,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=2400,
                         help="seconds for one Verilator build")
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="C++ compile jobs of one Verilator build (default: jobs over benches)")
+                        help="C++ compile jobs shared by the Verilator builds (default: --jobs)")
     parser.add_argument("--cxx-opt", default="-O0", choices=["-O0", "-O1", "-O2", "-Os"],
                         help="C++ optimization of the Verilator builds")
     parser.add_argument("--coverage", action="store_true",
@@ -313,8 +322,7 @@ def main():
     binaries = {}
     if args.backend == "verilator":
         pairs = sorted({(test["unit"], test["top"]) for test in tests})
-        if args.build_jobs <= 0:
-            args.build_jobs = max(1, args.jobs // max(1, len(pairs)))
+        args.make_jobs, pool = job_pool(logs, args.build_jobs if args.build_jobs > 0 else args.jobs)
         builder = Scheduler([{"unit": unit, "top": top, "name": f"{unit}/{top}"} for unit, top in pairs],
                             lambda pair: 0.0, False)
 
@@ -330,6 +338,7 @@ def main():
             worker.start()
         for worker in workers:
             worker.join()
+        os.close(pool)
     elif not args.sim_cmd:
         sys.exit("no simulator command: set SIM_RUN or pass --sim-cmd")
 

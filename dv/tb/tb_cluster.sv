@@ -27,26 +27,18 @@ module tb_cluster #(
   logic clk;
   logic rst_n;
 
-  // Reset falls after time 0 and before the first clock edge, so that every
-  // asynchronous reset driven from the port sees an edge, and is held for
-  // ResetCycles edges, well past the two-stage reset synchronizers
+  // Reset starts high and falls after time 0, so that every asynchronous
+  // reset driven from the port sees an edge, and is held for ResetCycles
+  // edges. From a random start an internal reset can already be low and see
+  // no edge (the synchronizer's output, or a node's reset behind a closed
+  // clock gate). Its flops then take it at their first clock edge, which for
+  // a gated node is the second edge of clk, well inside this window.
   localparam int unsigned ResetCycles = 10;
 
-  // In Verilator every edge-triggered block runs once at time 0
-  // (--x-initial-edge), so a reset made inside the cluster that starts low
-  // acts at once, as a held asynchronous reset does in silicon. Reset is
-  // already low for that pass, and assertions are off for it, because it is
-  // no clock edge of the stimulus.
   initial begin
-    clk = 1'b0;
-`ifdef VERILATOR
-    $assertoff;
-    rst_n = 1'b0;
-    #1 $asserton;
-`else
+    clk   = 1'b0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
-`endif
   end
 
   always #5 clk = !clk;

@@ -120,18 +120,13 @@ module lnc_cluster_formal_tb;
     end
   end
 
-  // Reset falls after time 0, so that every asynchronous reset sees an edge.
-  // In Verilator every edge-triggered block runs once at time 0 instead, with
-  // reset already low and assertions off, as in tb_cluster.
+  // Reset starts high and falls after time 0, so that every asynchronous
+  // reset driven from the port sees an edge. An internal reset that starts
+  // low takes effect at its flops' first clock edge, inside the three edges
+  // of reset.
   initial begin
-`ifdef VERILATOR
-    $assertoff;
-    rst_n = 1'b0;
-    #1 $asserton;
-`else
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
-`endif
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (cycles) @(posedge clk);
