@@ -20,19 +20,23 @@ tool-check:
 
 all: lint test elab
 
-# The ring proofs run beside the other checks, because their longest task
-# takes about four minutes of one core
+# The ring proofs and the cluster benches in Verilator run beside the other
+# checks from the start, because the proofs' longest task takes about four
+# minutes of one core and the cluster build about three of eight cores
 ci:
-	@mkdir -p $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal $(BUILD)/test-top
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
+	$(MAKE) --no-print-directory test-verilator-top > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
 	status=0; \
 	$(MAKE) --no-print-directory -k ci-checks || status=1; \
+	wait $$top || status=1; \
+	cat $(BUILD)/test-top/ci.log; \
 	wait $$formal || status=1; \
 	grep -E "DONE|summary: (engine|successful|Elapsed clock)" $(BUILD)/formal/ci.log || true; \
 	if [ $$status -ne 0 ]; then tail -n 40 $(BUILD)/formal/ci.log; fi; \
 	exit $$status
 
-ci-checks: lint elab test mutants
+ci-checks: lint elab test-sim test-verilator mutants
 
 LINT_TARGETS := $(addprefix lint/,$(subst :,/,$(LINT_BUILDS)))
 
@@ -61,7 +65,7 @@ VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --timeout 
 # Verilator runtime, which every bench compiles alike
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-test: test-sim test-verilator
+test: test-sim test-verilator test-verilator-top
 
 test-sim:
 	$(SIM_TESTS) --build $(BUILD)/test --ci --skip-known
@@ -72,12 +76,14 @@ test-full:
 test-known:
 	$(SIM_TESTS) --build $(BUILD)/test-known --known-only --known-timeout $(KNOWN_TIMEOUT)
 
-# The cluster benches' optimized Verilator build takes far longer than CI's
-# budget, so CI runs the unit lists in Verilator only
+# The unit lists in Verilator, built with unoptimized C++ because their
+# builds cost more than their runs
 test-verilator:
 	$(VL_TESTS) --build $(BUILD)/test --skip-units tb formal/cluster --ci --skip-known
 
-# The CI selection of the top-level list in Verilator, from random state
+# The CI selection of the top-level list and the cluster harness list in
+# Verilator, with optimized C++
+VL_CLUSTER_OPT ?= -O2
 test-verilator-top:
 	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
 
@@ -86,7 +92,6 @@ test-verilator-all:
 
 # Line, branch and cover-point counts of every unit list and the CI
 # selection of the top-level list, merged into one report
-VL_CLUSTER_OPT ?= -O0
 coverage:
 	@rm -rf $(BUILD)/coverage/coverage; status=0; \
 	$(VL_TESTS) --build $(BUILD)/coverage --coverage --skip-known --skip-units tb formal/cluster || status=1; \
