@@ -22,7 +22,8 @@ all: lint test elab
 
 # The ring proofs and the cluster benches in Verilator run beside the other
 # checks from the start, because the proofs' longest task takes about four
-# minutes of one core and the cluster build about three of eight cores
+# minutes of one core and the cluster bench's optimized build is the longest
+# single step
 ci:
 	@mkdir -p $(BUILD)/formal $(BUILD)/test-top
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
@@ -83,7 +84,7 @@ test-verilator:
 
 # The CI selection of the top-level list and the cluster harness list in
 # Verilator, with optimized C++
-VL_CLUSTER_OPT ?= -O2
+VL_CLUSTER_OPT ?= -O1
 test-verilator-top:
 	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
 
