@@ -823,15 +823,41 @@ are named in ``dv/outside_ci.list`` and run in CI in the simulator and in
 Verilator only outside CI too, because they hold no RTL that a random start
 could disturb.
 
-The cluster benches are built in Verilator only outside CI. ``make
-test-verilator-top`` runs the CI selection of the top-level list and the
-cluster harness list on them, and ``make test-verilator-all`` every list,
-both with C++ at ``VL_CLUSTER_OPT`` (``-O0``). The cluster bench generates
-about 84 MB of C++ in 177 files. At ``-O0`` it built in 146 to 249 CPU
-seconds (two and a half to five minutes on the shared 8-core machine), and
-a test then runs about as fast as in the simulator. Builds at ``-O1`` and
-``-O2`` had compiled fewer than ten of the files after 20 minutes on the
-same machine and were stopped. ``smoke_full_memory`` is marked
+``make test-verilator-top`` runs the CI selection of the top-level list and
+the cluster harness list in Verilator, in CI, and ``make
+test-verilator-all`` every list. Both build with C++ at ``VL_CLUSTER_OPT``
+(``-O1``). The runner compiles each generated file on its own
+(``--output-groups 0``). Verilator otherwise joins the files of a build
+into one file per build job. The runner used to give each bench one or two
+jobs, so the cluster bench went to one or two compiler runs of tens of
+megabytes each, which is the likely reason why the earlier ``-O1`` and
+``-O2`` builds never finished. The constructors and initial blocks stay at
+``-O0`` (``OPT_SLOW``), and the builds take their compile jobs from one
+make jobserver of ``--jobs`` slots.
+
+The table gives the CPU seconds of each build, Verilator's own pass
+included, from the runner on the shared 8-core machine, at ``-O2`` under a
+load of 50 to 90 and at ``-O1`` under 15 to 70. Under one load the C++
+compile of ``tb_cluster`` alone took 863 CPU seconds at ``-O2`` and 618 at
+``-O1``. ``-O1`` runs the tests as fast as ``-O2`` (two runs of
+``c2c_latency`` took 10.0 CPU seconds each at ``-O1``, and 11.2 and 9.5 at
+``-O2``), so it is the default.
+
+============================  ==========  =====  ============  ============
+bench                         C++         files  ``-O2``       ``-O1``
+============================  ==========  =====  ============  ============
+``tb_cluster``                86 MB       180    926, 923      551
+``tb_cluster_formal``         33 MB       121    486, 540      not measured
+``lnc_cluster_formal_tb``     31 MB       40     254, 260      130
+============================  ==========  =====  ============  ============
+
+A test then runs about ten times faster than in the simulator (``smoke``
+takes 3.4 CPU seconds against 41), so the build is most of the cost. The 51
+tests of the CI selection took 309 CPU seconds at ``-O2``, and the 50 that
+CI now runs took 293 at ``-O1``. CI leaves
+``tb_cluster_formal`` out in Verilator (``dv/outside_ci.list``), because
+its build costs as much as all those runs for two tests of under two CPU
+seconds, which run in CI in the simulator. ``smoke_full_memory`` is marked
 ``+simulator_only`` and never runs in Verilator.
 
 A random start needs care in the cluster, because some of its resets are
@@ -844,42 +870,35 @@ sees an X-to-0 edge on each of these nets when ``rst_ni`` falls. Verilator
 sees no edge, so the flops take the reset only at their first clock edge.
 For a node whose clock gate starts closed that is the second edge of
 ``clk_i``, because the power manager's clock enable is reset at the first
-edge and the gate's latch opens while the clock is low. Most tests used to
-stop there on the core interface's check ``a_reset_quiet``, with the node's
-``rsp_valid`` (the L2's response count) and ``rcl_valid`` (the recall
-unit's valid flop) still at their random start values.
+edge and the gate's latch opens while the clock is low.
 
-The cluster benches are therefore built with ``--x-initial-edge``, which
-runs every edge-triggered block once at time 0, so every reset that starts
-low acts at once. That pass also runs the blocks clocked by ``clk_i`` and
-evaluates every concurrent assertion on the random state, although no
-clock edge has happened. Under ``VERILATOR`` the testbenches therefore
-drive ``rst_ni`` low from time 0 (rather than one time unit later) and
-turn assertions off for time 0 only. The other benches are built without
-the option, because their resets all come from the port.
+The testbenches therefore drive ``rst_ni`` high at time 0 and low one time
+unit later in every simulator, so each reset taken from the port sees an
+edge, and hold it for ten clock edges (three in the cluster harness). By
+the end of the second edge every flop has taken its reset. The core port's
+check ``a_reset_quiet`` starts at the third edge of the first reset, and
+the AXI ports' check, whose agents run on the ungated clock, at the second.
+A later reset falls from high and is checked from its first edge. A
+build without ``--x-initial-edge`` whose testbench held reset low from time
+0 and checked from the second edge stopped ``smoke`` there, on the core
+port's check, for three of four seeds.
 
-With this start, ``make test-verilator-top`` ran the 46 tests of the
-selection (the known failures and the tests of ``dv/outside_ci.list`` are
-left out). 44 passed, and two that pass in the simulator failed:
+From this start, with C++ at ``-O2``, every test of the top-level list that
+runs in Verilator passed but two: ``throughput`` misses its target as in
+the simulator (70.2% probe-slot utilization), and ``random_mixed_formal``
+fails the ring monitor's reissue bound.
 
-===============================  ==========================================================
-test                             first error in Verilator
-===============================  ==========================================================
-``random_mixed``                 the ring monitor's reissue bound, at 486,585: stop 7 tag 2
-                                 line 0x38080 reissued 18 times, over the bound of 16
-``formal/cluster/random_2``      the L2's assertion on an L1 release of line 0 that the L2
-                                 does not hold, at 44,895 (as in ``random_1``)
-===============================  ==========================================================
+===========================  ==========================================================
+test                         first error in Verilator (seed 12)
+===========================  ==========================================================
+``random_mixed_formal``      at 25,865: stop 10 (the I/O stop) tag 0 line 0x23c0
+                             reissued 8 times, over the bound of 7
+===========================  ==========================================================
 
-Verilator draws other random values than the simulator from the same seed,
-so the stimulus differs. The L2 fault behind ``random_2`` was then fixed
-(an owner reply that needs the L1's data parks while a recall of its line
-is out), and the four ``formal/cluster`` tests pass in Verilator from
-random state since. ``random_mixed`` has not been diagnosed and is listed
-as a known failure for Verilator. The three benches built in parallel in
-two and a half minutes, and the 46 tests took 1,315 CPU seconds, or 11
-minutes at three jobs on the shared machine, so these runs stay in ``make
-test-verilator-top`` outside CI.
+It is listed as a known failure for Verilator. ``random_mixed``, which
+failed the same bound from the earlier start (a request of the final flush
+of stop 7 reissued 18 times against 16), passes from this one, and the four
+``formal/cluster`` tests pass. Neither reissue failure has been diagnosed.
 
 ``make coverage`` builds every bench with Verilator's line and user
 coverage, runs every unit list and the CI selection of the top-level list from
@@ -901,6 +920,6 @@ Status
 On the RTL of this release every test of the top-level list passes in the
 simulator except ``throughput`` (probe-slot utilization), which is listed
 in ``dv/known_failures.list``. In Verilator from random register
-state the CI selection of the ``tb`` list passes except ``random_mixed``,
-and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
+state the ``tb`` list passes except ``throughput`` and
+``random_mixed_formal``, and the ``formal/cluster`` tests pass. The testbench's self-tests pass in
 both.

@@ -82,9 +82,12 @@ build), `make elab` (synthesis reads each build and refuses latches,
 combinational loops, undriven and multiply driven nets), `make test` and
 `make mutants` (the mutant table in `dv/mutants/`), while `make formal`
 proves the ring invariants beside them. `make test` runs every test list
-under `dv/` in the simulator, and the unit lists in Verilator from random
-register state. The simulator compiles each bench once a run and starts
-long tests first.
+under `dv/` in the simulator, and in Verilator from random register
+state. In Verilator the unit lists are built with unoptimized C++, and the
+top-level and cluster harness lists (`make test-verilator-top`) with C++ at
+`-O1`. CI starts that build at the beginning, beside the ring proofs,
+because it is the longest single step. The simulator compiles each bench
+once a run and starts long tests first.
 
 CI leaves out the tests below, each named with its reason in
 `dv/outside_ci.list` or `dv/known_failures.list`.
@@ -92,11 +95,11 @@ CI leaves out the tests below, each named with its reason in
 | left out of CI | runs in | why |
 |---|---|---|
 | `tb/smoke_full_memory` | `make test-full` | `smoke` again on the full memory, about 160 CPU seconds of state-region writes |
-| `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full` | product-size sweeps; the same corners run in CI at the proof size |
-| `tb/dma_coherence` | `make test-full` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
-| the known failures | `make test-known`, `make test-full` | they cannot fail CI; each runs for at most 600 seconds and is reported |
+| `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full`, `make test-verilator-all` | product-size sweeps; the same corners run in CI at the proof size |
+| `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
+| the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
 | further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
-| the cluster benches in Verilator | `make test-verilator-top`, `make test-verilator-all` | their build and the CI selection take about 14 minutes of a shared machine |
+| the top-level bench at the proof size (`tb_cluster_formal`) in Verilator | `make test-verilator-all` | its optimized build costs several hundred CPU seconds for two tests of under two seconds; they run in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
 the cluster proofs, `make coverage` counts lines, branches and cover points
@@ -133,11 +136,12 @@ top-level list take most of it.
 Unit testbenches sit in `dv/<unit>/` and the top-level testbench, its
 bus-functional models, the ring monitors and the transaction-level
 reference model in `dv/tb/`. Every test list runs in the simulator with
-assertions on. The unit lists also run in Verilator in CI, from random
-register state. The cluster benches run in Verilator from random state in
-`make test-verilator-top`, outside CI, built with unoptimized C++ because
-an optimized build did not finish in 20 minutes. There all tests of the CI
-selection pass but `tb/random_mixed` (see Known issues).
+assertions on. Every list also runs in Verilator in CI from random
+register state, except the benches and tests named in the table above. The
+testbenches let reset fall after time 0 and hold it until the resets made
+inside the cluster have reached every flop, as `doc/test_plan_top.rst`
+explains. In Verilator all tests of the CI selection pass but
+`tb/random_mixed_formal` (see Known issues).
 
 Every top-level test checks each load against the reference model's
 per-line store order, each request's reissues against the bound of the
@@ -193,7 +197,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
+| `tb/random_mixed_formal`, in Verilator only | from random state a request of the I/O stop is reissued 8 times against the bound of 7; the simulator's run passes; not diagnosed |
 | `l2/l2_atomics_snoops`, in Verilator only | from random state an SC fails while the bench's model holds its reservation live; it appeared with the fix that parks an owner reply while a recall of its line is out, and the simulator's run passes; not diagnosed whether the bench or the L2 is wrong |
 
 Missed targets:
@@ -208,12 +212,15 @@ Missed targets:
   fill base). The layout estimate misses by 358 ps. The same RTL moves by
   about 200 ps between runs, because synthesis stops pushing once the
   clock is out of reach.
-- Forward progress: the reissue-bound failure of `tb/random_mixed` in
-  Verilator breaks the requirement that every request completes within the
-  bound set by retry escalation. `tb/random_mixed_formal` also failed it
-  once (a request of the I/O stop reissued 8 times against the bound of 7)
-  on the design before the last L2 fix, and passes on this release with the
-  same seed. Neither was diagnosed.
+- Forward progress: the reissue-bound failure of `tb/random_mixed_formal`
+  in Verilator breaks the requirement that every request completes within
+  the bound set by retry escalation. The simulator saw the same failure of
+  that test once, on the design before the last L2 fix, and its run passes
+  on this release. `tb/random_mixed` failed it the same way in Verilator
+  (a request of the final flush reissued 18 times against the bound of 16)
+  while the cluster benches started with every edge-triggered block run
+  once at time zero, and passes from the falling reset that they start
+  with now. Neither was diagnosed.
 
 Not built or not run:
 
@@ -260,6 +267,6 @@ Known weaknesses:
 - The testbench's random stimulus shifts with any change to the reference
   model's internals, because objects made in a core's thread draw from
   that thread's generator.
-- The Verilator start of the cluster benches relies on how Verilator
-  5.052 implements `--x-initial-edge` (every edge-triggered block runs once
-  at time zero).
+- In Verilator a reset made inside the cluster that starts low reaches a
+  node behind a closed clock gate only at the second clock edge, so the
+  core port's reset check skips the first two edges of the first reset.
