@@ -153,14 +153,16 @@ def verilator_build(unit, top, args):
     folder = bench_folder(os.path.join(args.build, "vl"), unit, top)
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
-    # Each generated file is compiled on its own. Verilator otherwise joins
-    # them into one file per build job, and for the cluster bench that is tens
-    # of megabytes of C++ that one optimizing compiler works through alone.
-    # Never built for the host's own instruction set.
+    # An optimized build compiles each generated file on its own, because
+    # joined, the cluster bench is tens of megabytes of C++ that one compiler
+    # works through alone. An unoptimized build joins them into one file,
+    # which saves about a fifth of a unit bench's compile. Never built for the
+    # host's own instruction set.
+    groups = "1" if args.cxx_opt == "-O0" else "0"
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
                "-F", os.path.join("dv", unit, "tb.f"), "--top-module", top,
-               "-Mdir", folder, "-o", "simv", "--verilate-jobs", "1", "--output-groups", "0",
+               "-Mdir", folder, "-o", "simv", "--verilate-jobs", "1", "--output-groups", groups,
                "--output-split", "20000", "--output-split-cfuncs", "2000"]
     # The compiler cache shares the objects of the Verilator runtime between benches
     make_flags = f"OPT_FAST={args.cxx_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2"
