@@ -23,11 +23,12 @@ all: lint test elab
 # The ring proofs and the cluster benches in Verilator run beside the other
 # checks from the start, because the proofs' longest task takes about four
 # minutes of one core and the cluster bench's optimized build is the longest
-# single step
+# single step. The cluster benches run at a lower priority, so that they
+# take the cores that the other checks leave idle rather than slow them.
 ci:
 	@mkdir -p $(BUILD)/formal $(BUILD)/test-top
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
-	$(MAKE) --no-print-directory test-verilator-top > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
+	nice -n 10 $(MAKE) --no-print-directory test-verilator-top > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
 	status=0; \
 	$(MAKE) --no-print-directory -k ci-checks || status=1; \
 	wait $$top || status=1; \
