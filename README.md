@@ -109,10 +109,14 @@ of the RTL and runs its covering test, and `make synth` synthesizes the
 full-size design. The tools behind each step are listed in
 `tools/README.rst`.
 
-`make ci` took 7.6 minutes on a clean clone on an idle 8-core machine,
-inside the ten-minute aim, and 15 to 18 minutes on the same machine under
-a load near 55. The ring proofs, run beside the other checks, and the
-top-level list take most of it.
+`make ci` passed on a clean clone in 12.4 minutes on the shared 8-core
+machine, under a load average of 16 to 59 that includes the run itself,
+and used about 4,600 CPU seconds. About 1,200 of them went to the cluster
+benches in Verilator, whose build and tests ended a minute before the
+other checks. Whether it stays inside the ten-minute aim on an idle
+machine, where the release before this one took 7.6 minutes, has not been
+measured. Built at `-O2` and with the proof-size bench included, the same
+run took 31 minutes under a load of 60 to 95.
 
 ## Documents
 
