@@ -85,9 +85,10 @@ proves the ring invariants beside them. `make test` runs every test list
 under `dv/` in the simulator, and in Verilator from random register
 state. In Verilator the unit lists are built with unoptimized C++, and the
 top-level and cluster harness lists (`make test-verilator-top`) with C++ at
-`-O1`. CI starts that build at the beginning, beside the ring proofs,
-because it is the longest single step. The simulator compiles each bench
-once a run and starts long tests first.
+`-O1`. CI starts that build at the beginning, beside the ring proofs and
+at a lower priority than the other checks, so that it fills the cores they
+leave idle. The simulator compiles each bench once a run and starts long
+tests first.
 
 CI leaves out the tests below, each named with its reason in
 `dv/outside_ci.list` or `dv/known_failures.list`.
