@@ -33,8 +33,8 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. All top-level tests pass in the simulator but the
-throughput test, which is listed under Known issues with the other open
-points.
+throughput test and `random_mixed_formal`, which are listed under Known
+issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -188,10 +188,15 @@ CI, unbounded by k-induction at depth 16. The six protocol invariants of
 the requirements are written for the three-node cluster in
 `dv/formal/cluster/`, each also as concurrent SVA bound into the
 formal-configuration cluster bench, where it runs in every simulation of
-that bench. None of the cluster proofs has finished. The deepest bounded
-run found no failure in its first 42 cycles (3.5 ring loops), which reach
-the first core request but no probe answer or fill, and then stopped on a
-crash of the proof engine. The runs are listed in
+that bench. None of the cluster proofs has finished. For the proofs the
+line-wide RAM arrays are replaced by models that keep the two data bits
+the environment drives, and flops proved constant by induction are
+removed, which leaves 18,399 latches in place of about 112,000 state
+bits. The deepest bounded run, all of the probe, block, owner and data
+assertions in one model, found no failure in its first 64 cycles (5.3 ring
+loops). The first probe answer and the first nack come at cycle 42, and no
+fill and none of the four corner cases of the requirements was reached by
+cycle 60. Each step past cycle 50 takes minutes. The runs are listed in
 `dv/formal/cluster/README.rst` (`make formal-full`, outside CI).
 
 ## Known issues
@@ -202,7 +207,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/random_mixed`, in Verilator only | from random state a request of the final flush is reissued 18 times against the bound of 16; the simulator's run passes; not diagnosed |
+| `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
 
 Missed targets:
 
@@ -216,17 +221,28 @@ Missed targets:
   The layout estimate misses by 298 ps. The same RTL moves by about 200 ps
   between runs, because synthesis stops pushing once the clock is out of
   reach.
-- Forward progress: the reissue-bound failure of `tb/random_mixed` in
-  Verilator breaks the requirement that every request completes within the
-  bound set by retry escalation. `tb/random_mixed_formal` also failed it
-  once (a request of the I/O stop reissued 8 times against the bound of 7)
-  on the design before the last L2 fix, and passes on this release with the
-  same seed. Neither was diagnosed.
+- Forward progress: in the proof configuration `tb/random_mixed_formal`
+  breaks the reissue bound of the Ring protocol document (8 or 9 reissues
+  against 7 in 10 of 17 seeds). The four runs traced failed the same way.
+  A transfer of the line that began just before the escalation record was
+  set kept nacking the escalated request, the home while its reply waited
+  for memory and the new owner until its core took the fill. The bound
+  counts such a transfer as one nack, which holds only while the transfer
+  ends within one escalated period of two loops (24 cycles at the proof
+  size, 48 in the product). Neither the home nor a node bounds that time,
+  so the bound as stated needs a protocol decision, which has not been
+  made. The product's `random_mixed` (seeds 11 and 31 to 33) and
+  `tts_lock` stay within their bound of 16. Three causes of over-bound
+  reissues found on the way are fixed (review rows F1 to F3). The earlier
+  Verilator failure of `tb/random_mixed` (18 reissues against 16) was not
+  reproduced from the testbench's new reset start, so it was not traced.
 
 Not built or not run:
 
-- None of the cluster proofs has finished (`make formal-full`), and none
-  has reached a probe answer.
+- None of the cluster proofs has finished (`make formal-full`). The
+  deepest bounded run found no failure in 64 cycles (5.3 loops), past the
+  first probe answers but short of the first fill, and none of the four
+  corner cases of the requirements was reached.
 - Place and route (`make pnr`), the equivalence check of the routed
   netlist and the netlist simulations have not been run. Coverage is not
   gated in CI.
@@ -236,6 +252,28 @@ Known weaknesses:
 - `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
   module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
   each.
+- The request engine offers the L2 one fill at a time, so a slow fill
+  delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
+- The I/O bridge always sends its lowest-index held request, so a newly
+  held request with a lower index can take the reserved slot from one
+  already being escalated.
+- The window of a node's transfer seems to last one cycle past its count
+  (the registered window hold), so the review's one-cycle extension of it
+  (row M1) may now be margin. Its copy passes `make fix-removals`, and a
+  copy one cycle shorter still fails the ring monitor's window check.
+- The ring monitor checks transfer windows of nodes only, not those of the
+  homes or the bridge's `DmaWrite`, and checks node escalation records
+  without an entry limit, since the documents give none.
+- The L2 bench's reservation model lets an SC go either way when a probe
+  takes the line of an LR still in flight, so it would miss an L2 that
+  orders the two wrongly.
+- The snoop unit met the clock by 66 ps on the last synthesis run, inside
+  the 200 ps that runs of the same RTL move by. Its worst path is now the
+  fan-out of the stage-2 probe line.
+- The cluster proofs' RAM models keep only the two low bits of each
+  line-wide word and assume that nothing else is written there. Nothing
+  checks that assumption, and the models take the 512-bit line width as a
+  constant.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
