@@ -163,11 +163,16 @@ section of `doc/test_plan_top.rst`.
 
 `make coverage` measured 98.5% of lines and 97.5% of branches over the
 unit lists and the CI selection of the top-level list, against the
-requirements' 90%, with the assertion sections left out. The cluster
-benches then started from zero state, and the run has not been repeated
-since they start from random state. Three cover points were never hit
-(`cover_fill_exclusive`, `cover_recall_fetch` and the ring bench's
-`cover_reserved_refused`).
+requirements' 90%, with the assertion sections left out, while the cluster
+benches started from zero state. A later run of the same steps from random
+state, with the cluster benches at `-O1`, measured 98.6% of lines and
+97.4% of branches over 277 tests. It left out the atomics unit's three
+tests, whose build failed on a precompiled header that an interrupted
+earlier build had left behind, and `l2/l2_recall_stall` failed in it (seed
+7193, the L2's assertion on an L1 release of line 0x37 that the L2 does not
+hold, at 136,615), although the same test passes in CI's Verilator build.
+Two cover points were never hit (`cover_fill_exclusive` and the ring
+bench's `cover_reserved_refused`).
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
