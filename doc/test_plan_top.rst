@@ -634,10 +634,11 @@ protocol model cover them.
        the design)
    * - M1
      - ``model_notice_returns_at_window_end``
-     - a node's transfer window lasts one loop
-     - does not fail; node 5 nacks all 117 probes whose answer falls
-       exactly one loop after its notice last passed, as on the design
-       (see below)
+     - a node's transfer window lasts one loop less a cycle, which is
+       the window before the fix (see below)
+     - fails, the ring monitor sees node 5 leave probes unanswered 6 and
+       15 cycles after a pass of its notice that no longer renewed the
+       window
    * - M2
      - ``model_request_inside_own_window``
      - the snoop unit reports no MSHR inside a window
@@ -672,9 +673,9 @@ protocol model cover them.
        memory's old value, and the error interrupt is raised
    * - A2
      - ``dir_a2_core_store_during_owner_reply``
-     - the L2 sees no snoop lock
-     - does not fail, also with node 1's store timed in single cycles from
-       node 6's insert (see below)
+     - none (see below); with the L2 seeing no snoop lock the test still
+       passes
+     - no change removes the protection
    * - A3
      - ``dir_a3_fill_held_behind_recall``
      - an MSHR whose fill the L2 has taken no longer counts as owning
@@ -707,8 +708,9 @@ protocol model cover them.
      - fails, core 0's misses and ``Upgrade`` requests are still open after
        2,409 cycles, past the reference model's wait bound
 
-Every row but A6 has its change. The A6 fix changed the throughput budget
-and the test's report, not the RTL. The D2 fix is a unit of its own, the
+Every row but A2 and A6 has its change. Other parts of the L2 now give
+the protection of A2 (see below), and the A6 fix changed the throughput
+budget and the test's report, not the RTL. The D2 fix is a unit of its own, the
 home's block buffers with their own room check and memory path, so its
 copy ties the blocks back to the trackers in the strongest form: a block is
 taken only while no tracker is busy. The weaker form, a block refused while
@@ -732,7 +734,7 @@ Some collisions leave no trace at the ports, so the ring monitor checks
 their rules on the links in every test (see `Ring monitor`_). The R11 copy
 fails by the ring order, the M3 copy by the escalation record and the A3
 copy by rule 5, which the monitor's log of acks lets the test check. The
-window check sees the M1 collision, but the copy passes it.
+window check fails the M1 copy.
 
 Three means reach most of the collisions. Holding a home's AW and W
 channels keeps its block buffers full, and the tests flush M lines of other
@@ -745,26 +747,35 @@ node of the first half is acked before it passes the second half (M4), and
 a ``ReadUnique`` from node 4 passes node 0 before it reaches the home (R2).
 Slow memory keeps all 64 misses of the cluster open at one home (D6).
 
-- ``model_notice_returns_at_window_end`` still does not fail, although
-  the ring monitor's window check now sees the collision. In the trials
-  with home 0's writes held, 117 probes were answered by node 5 exactly one
-  loop after its notice last passed, 102 of them in the cycle the notice
-  came round and 15 after its last pass, and node 5 nacked every one, on
-  the design and on the copy alike. So the copy's window of one loop
-  still covers the cycle that rule 9 is about. We also ran the test on a
-  copy whose window is one loop less one cycle, and the window check
-  fired there at once. The window seems to hold one cycle longer than its
-  length in the node, so the one-line change would remove that margin
-  rather than the fix, which we have not confirmed in the RTL. The row is
-  left as it is, since a window shorter than the one the review removed
-  is no longer the fix's removal.
-- ``dir_a2_core_store_during_owner_reply`` still does not fail. Beside the
-  sweep of offsets, node 1's store is now sent 0 to 30 cycles after the
-  ring monitor sees node 6's ``ReadUnique`` leave node 6, one cycle apart,
-  so that it reaches node 1's L2 in every cycle from ten before the probe
-  is on the link into node 1 to twenty after. No value was lost on the
-  copy. The window lies inside the node, so the ports do not show whether
-  another path keeps the store out of it.
+- ``model_notice_returns_at_window_end`` passed on the copy whose window
+  lasts one loop, although the ring monitor's window check sees the
+  collision (117 probes answered exactly one loop after node 5's notice
+  last passed, every one nacked). The window counter is loaded at the
+  clock edge after the message passes, and the node sees the ring one
+  register behind the link, so a window of ``ring_stages(Cfg)`` cycles
+  still has a count of 1 in the cycle the notice comes round, and the pass
+  renews it. That is the one loop and one cycle that the review asks for,
+  and the ``+ 1`` of the design is a spare cycle. The row's copy therefore
+  takes the window to one loop less a cycle, which closes before the
+  notice returns. On that copy the pass saw a count of 0 and did not renew
+  the window, and the ring monitor reported node 5 leaving probes
+  unanswered after it.
+- ``dir_a2_core_store_during_owner_reply`` passes with the L2 seeing no
+  snoop lock, because two later parts of the L2 cover the same hazard.
+  The L2's request table lets every core request but a plain read reach
+  the compare stage only in the cycle after a hand-over cycle of its
+  line's parity, so a store arrives at t+1, t+4 and so on after a snoop
+  decision at t, never at the decision or the commit (t+2 and t+3) that
+  the lock covers. By t+4 the snoop command is in the L2's first stage,
+  and the ordinary snoop hazard holds the store. And an owner reply that
+  finds the L1 holding the line dirty in its own compare pass parks until
+  the L1 gives the line back. With the lock taken out of a copy, node 1's
+  store reached the compare stage inside the lock's cycles six times, each
+  at t+4, and was held each time. With the alignment also taken out it
+  was answered at t+2 and t+3, and each time the owner reply then parked
+  behind the L1's dirty copy and no value was lost. No one-line change
+  removes the protection, so the row has none. The lock is redundant and
+  stays in the design.
 - ``dir_a3_fill_held_behind_recall`` reached its collision before, but its
   data checks passed on the copy. The ring monitor now logs the acks of
   line A with their cycles, and the test checks rule 5 itself: node 3
