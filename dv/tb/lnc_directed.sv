@@ -1264,6 +1264,24 @@ package lnc_directed_pkg;
     endtask
 
     // A5: an owner reply waits behind home 0's stream while the line is contended
+    // A5: the bridge's reads, kept in class members because a forked
+    // process may see a copy of the task's own variables
+    bit streaming;
+    int unsigned dma_reads;
+
+    task stream_dma_reads();
+      while (streaming) begin
+        if (env.dma.pending() < 16) begin
+          lnc_axi_txn txn;
+          txn = env.dma.make(1'b0, 4'(dma_reads % 16), bulk(0), 1, 5, AxiBurstIncr);
+          env.dma.expect_bridge(txn);
+          env.dma.submit(txn);
+          dma_reads++;
+        end
+        env.cycles(1);
+      end
+    endtask
+
     task dir_a5_owner_reply_behind_home_stream();
       addr_t hot;
       lnc_core_op ops[$];
@@ -1304,8 +1322,6 @@ package lnc_directed_pkg;
         longint stream_end;
         longint steals_start;
         stop_id_t home0;
-        bit streaming;
-        int unsigned dma_reads;
         home0 = home_stop_id(0);
         timeout = 2 * env.write_back_bound();
         for (int i = 0; i < 8; i++) begin
@@ -1334,16 +1350,7 @@ package lnc_directed_pkg;
         streaming = 1'b1;
         dma_reads = 0;
         fork
-          while (streaming) begin
-            if (env.dma.pending() < 16) begin
-              lnc_axi_txn txn;
-              txn = env.dma.make(1'b0, 4'(dma_reads % 16), bulk(0), 1, 5, AxiBurstIncr);
-              env.dma.expect_bridge(txn);
-              env.dma.submit(txn);
-              dma_reads++;
-            end
-            env.cycles(1);
-          end
+          stream_dma_reads();
         join_none
         env.cycles(20 * loop_cycles());
         steals_start = env.cores[0].cycle;
