@@ -62,7 +62,7 @@ and `syn/README.rst` describes the flow and the run.
 | cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
 | bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.2% of the probes passing each node: met |
 | probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.1% utilization (61.8% probes alone) and 2.9% nacks: utilization missed, nacks met |
-| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 9 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
+| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7 | `make synth` | 3 of 13 units miss, worst netlist slack −157 ps in the L2: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
@@ -100,7 +100,8 @@ CI leaves out the tests below, each named with its reason in
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
 | the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
 | further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
-| the top-level bench at the proof size (`tb_cluster_formal`) in Verilator | `make test-verilator-all` | its optimized build costs several hundred CPU seconds for two tests of under two seconds; they run in CI in the simulator |
+| the top-level bench at the proof size (`tb_cluster_formal`) in Verilator | `make test-verilator-all` | its optimized build costs several hundred CPU seconds for four tests of 10 to 17 CPU seconds in the simulator, where they run in CI |
+| the ten longest top-level tests (`random_mixed`, `dir_f1_escalation_in_busy_ring`, `power_sequence` and others named in `dv/outside_ci.list`) in the simulator | `make test-full` | 31 to 75 CPU seconds each in the simulator; they run in CI in Verilator, where they take about a tenth of that |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
 the cluster proofs, `make coverage` counts lines, branches and cover points
@@ -155,11 +156,14 @@ from the retry limit and the grant rules. The reference model keeps each
 line as a set of states with the old value each pending atomic read, so
 eight concurrent AMOs on one line stay exact. The directed tests named in
 `doc/design_review.rst` drive each case of the design review and the
-protocol model to its collision. `make fix-removals` showed 20 of the 26
-covering tests whose fix is a line of RTL failing with that fix taken out
-of a copy. The six that still pass, and the three fixes that no one-line
-change undoes, are listed with what each test saw in the "Fix removals"
-section of `doc/test_plan_top.rst`.
+protocol model to its collision. The fix-removal table takes each fix
+out of a copy of the RTL, with one changed line or, for row F1, a patch,
+and runs its covering test there (`make fix-removals`). Each of its 30
+rows with a change fails its test, as runs of the rows on their own
+showed (@@FIXRM@@). Two rows have no change. The snoop lock of row A2 is
+now redundant, because other parts of the L2 keep a core store out of the
+owner reply's window, and the A6 fix changed a budget, not the RTL. What
+each test saw is in the "Fix removals" section of `doc/test_plan_top.rst`.
 
 `make coverage` measured 98.5% of lines and 97.5% of branches over the
 unit lists and the CI selection of the top-level list, against the
