@@ -452,8 +452,13 @@ module lnc_l2_decide #(
               unmark_epoch = result_epoch[match_way];
             end
           end else begin
+            // An eviction that crosses a sent RecallInvalidate keeps the L1 bit
+            // until the answer clears it. A snoop invalidation meanwhile then still
+            // marks the way, and the ReleaseAck finds it. Other recall kinds leave
+            // the bit set after their answer, so they drop it here as before.
             tag_write = result_match != '0;
-            tag_write_l1 = 1'b0;
+            tag_write_l1 = result_l1[match_way] && answer_hit && answer_sent &&
+                answer_kind == RecallInvalidate;
             tag_write_l1_dirty = 1'b0;
             data_valid = release_kind == ReleaseWriteBack && release_dirty;
             data_write = 1'b1;
