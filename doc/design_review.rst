@@ -360,6 +360,19 @@ past the bound.
        was not modified), so every owner reply rides a block slot under the
        block-slot grant and none waits behind a probe slot.
      - ``snoop_filter``
+   * - E11
+     - A victim recall (``RecallInvalidate``) of a line the L1 held S was
+       sent, and before the core took it the L1 evicted the line, which
+       cleared the L1 bit, and a snoop then invalidated the way. The way
+       then matched nothing, and the core's ``ReleaseAck`` to the recall
+       found no way (the L2's release assertion), or would have been decoded
+       against way 0 while the way was reused. Seen in Verilator from random
+       state with seeds 1234 and 7193 of ``l2_recall_stall``.
+     - high
+     - An L1 eviction that crosses a sent ``RecallInvalidate`` of a valid
+       line keeps the L1 bit until the answer, as the eviction of an
+       already invalid copy did.
+     - ``l2/l2_recall_stall_2`` (in Verilator)
    * - P1
      - A core that never takes its E fill keeps its node nacking under rule
        5, and another requester passes the reissue bound.
