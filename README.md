@@ -266,10 +266,17 @@ Known weaknesses:
 - The I/O bridge always sends its lowest-index held request, so a newly
   held request with a lower index can take the reserved slot from one
   already being escalated.
-- The window of a node's transfer seems to last one cycle past its count
-  (the registered window hold), so the review's one-cycle extension of it
-  (row M1) may now be margin. Its copy passes `make fix-removals`, and a
-  copy one cycle shorter still fails the ring monitor's window check.
+- A node's transfer window is one cycle longer than rule 9 needs, because
+  its counter is loaded after the message passes and the node sees the
+  ring one register behind the link. The one-cycle extension of review row
+  M1 is therefore a spare cycle, which costs some probes a nack.
+- The L2 keeps the snoop lock of review row A2, although its aligned
+  admission of core requests and the parking of owner replies behind a
+  dirty L1 copy now cover that case.
+- An L1 eviction that crosses a sent `RecallShare` or `RecallFetch`,
+  followed by a snoop invalidation of the line, could leave the L2's way
+  matching no `ReleaseAck`, as review row E11 did for `RecallInvalidate`.
+  No test has shown it.
 - The ring monitor checks transfer windows of nodes only, not those of the
   homes or the bridge's `DmaWrite`, and checks node escalation records
   without an entry limit, since the documents give none.
