@@ -1041,6 +1041,20 @@ the stop at which ``dir_f1_escalation_in_busy_ring`` shows the fault of row
 F1, an escalated request waiting 162 cycles between two sends on the master
 before the fix. The four ``formal/cluster`` tests pass.
 
+``dir_a5_owner_reply_behind_home_stream`` ran without end in Verilator
+at first. Its DMA stream ran in a forked process that read a flag declared
+in the test's task, and in Verilator the process never saw the flag drop,
+so the stream and the test's wait for it went on. The flag and the count
+are now members of the test class, as in the other tests that fork, and
+the test takes about 10 CPU seconds in Verilator.
+
+An L2 unit test, ``l2_recall_stall``, failed in Verilator with seed 1234 in
+the ordinary build and with seed 7193 in the coverage build, on the L2's
+assertion on a release of a line it does not hold (review row E11). The
+fix is in this release, and ``l2_recall_stall_2`` runs the test with seed
+1234. It failed before the fix in Verilator only, because the simulator
+draws other values from that seed.
+
 ``make coverage`` builds every bench with Verilator's line and user
 coverage, runs every unit list and the CI selection of the top-level list from
 random state, and merges the results with ``dv/coverage.py``. It prints lines and branches per RTL folder and file against the target of
