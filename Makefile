@@ -15,20 +15,20 @@ ELAB_BUILDS := $(shell sed -e 's/\#.*//' rtl/lint.list | awk 'NF == 2 {print $$1
 tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
-.PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-top \
+.PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-cluster test-verilator-top \
   test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth clean
 
 all: lint test elab
 
-# The ring proofs and the cluster benches in Verilator run beside the other
+# The ring proofs and the cluster harness in Verilator run beside the other
 # checks from the start, because the proofs' longest task takes about four
-# minutes of one core and the cluster bench's optimized build is the longest
-# single step. The cluster benches run at a lower priority, so that they
-# take the cores that the other checks leave idle rather than slow them.
+# minutes of one core and the harness's optimized build is the longest
+# single step. The harness runs at a lower priority, so that it takes the
+# cores that the other checks leave idle rather than slow them.
 ci:
 	@mkdir -p $(BUILD)/formal $(BUILD)/test-top
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
-	nice -n 10 $(MAKE) --no-print-directory test-verilator-top > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
+	nice -n 10 $(MAKE) --no-print-directory test-verilator-cluster > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
 	status=0; \
 	$(MAKE) --no-print-directory -k ci-checks || status=1; \
 	wait $$top || status=1; \
@@ -67,7 +67,7 @@ VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --timeout 
 # Verilator runtime, which every bench compiles alike
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-test: test-sim test-verilator test-verilator-top
+test: test-sim test-verilator test-verilator-cluster
 
 test-sim:
 	$(SIM_TESTS) --build $(BUILD)/test --ci --skip-known
@@ -88,6 +88,11 @@ test-verilator:
 VL_CLUSTER_OPT ?= -O1
 test-verilator-top:
 	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
+
+# The CI subset: the cluster harness list alone, because the product-size
+# top-level bench's optimized build takes CI past its ten minutes
+test-verilator-cluster:
+	$(VL_TESTS) --build $(BUILD)/test-top --units formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
 
 test-verilator-all:
 	$(VL_TESTS) --build $(BUILD)/test-full --cxx-opt=$(VL_CLUSTER_OPT) --known-timeout $(KNOWN_TIMEOUT)

@@ -625,8 +625,11 @@ protocol model cover them.
    * - D5
      - ``dir_d5_escalated_probe_state_cache``
      - escalation records pin no state-cache entry
-     - fails, a ``ReadUnique`` of core 0 is still open after 27,062 cycles,
-       past the reference model's wait bound
+     - does not fail since the fix of row F1: 122 escalated probes, and no
+       request reissued more than twice, so no escalation outlived the
+       state-cache entry. Before that fix a ``ReadUnique`` of core 0 was
+       still open after 27,062 cycles, past the reference model's wait
+       bound. Not reworked
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80

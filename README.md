@@ -158,9 +158,12 @@ eight concurrent AMOs on one line stay exact. The directed tests named in
 `doc/design_review.rst` drive each case of the design review and the
 protocol model to its collision. The fix-removal table takes each fix
 out of a copy of the RTL, with one changed line or, for row F1, a patch,
-and runs its covering test there (`make fix-removals`). Each of its 30
-rows with a change fails its test, as runs of the rows on their own
-showed (@@FIXRM@@). Two rows have no change. The snoop lock of row A2 is
+and runs its covering test there (`make fix-removals`). Run whole on this
+release (7 minutes with three jobs), it showed 29 of the 30 rows with a
+change failing their test. The D5 test passes on its copy since the fix
+of review row F1, because its escalated requests now win within two
+reissues, before the state-cache entry that the fix pins is needed. The
+test has not been reworked. Two rows have no change. The snoop lock of row A2 is
 now redundant, because other parts of the L2 keep a core store out of the
 owner reply's window, and the A6 fix changed a budget, not the RTL. What
 each test saw is in the "Fix removals" section of `doc/test_plan_top.rst`.
