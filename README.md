@@ -84,10 +84,12 @@ combinational loops, undriven and multiply driven nets), `make test` and
 proves the ring invariants beside them. `make test` runs every test list
 under `dv/` in the simulator, and in Verilator from random register
 state. In Verilator the unit lists are built with unoptimized C++, and the
-top-level and cluster harness lists (`make test-verilator-top`) with C++ at
-`-O1`. CI starts that build at the beginning, beside the ring proofs and
-at a lower priority than the other checks, so that it fills the cores they
-leave idle. The simulator compiles each bench once a run and starts long
+cluster benches with C++ at `-O1`. Of the cluster benches CI runs the
+cluster harness list (`formal/cluster`, the proof-size cluster with its
+random core, memory and DMA models) in Verilator, in `make
+test-verilator-cluster`. It starts that build at the beginning, beside the
+ring proofs and at a lower priority than the other checks, so that it
+fills the cores they leave idle. The simulator compiles each bench once a run and starts long
 tests first.
 
 CI leaves out the tests below, each named with its reason in
@@ -100,8 +102,7 @@ CI leaves out the tests below, each named with its reason in
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
 | the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
 | further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
-| the top-level bench at the proof size (`tb_cluster_formal`) in Verilator | `make test-verilator-all` | its optimized build costs several hundred CPU seconds for four tests of 10 to 17 CPU seconds in the simulator, where they run in CI |
-| the ten longest top-level tests (`random_mixed`, `dir_f1_escalation_in_busy_ring`, `power_sequence` and others named in `dv/outside_ci.list`) in the simulator | `make test-full` | 31 to 75 CPU seconds each in the simulator; they run in CI in Verilator, where they take about a tenth of that |
+| the top-level list in Verilator | `make test-verilator-top` (product size), `make test-verilator-all` (both sizes) | the product bench's optimized build costs 550 to 710 CPU seconds, and with it CI took 12 to 13 minutes; every test runs in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
 the cluster proofs, `make coverage` counts lines, branches and cover points
@@ -146,8 +147,10 @@ assertions on. Every list also runs in Verilator in CI from random
 register state, except the benches and tests named in the table above. The
 testbenches let reset fall after time 0 and hold it until the resets made
 inside the cluster have reached every flop, as `doc/test_plan_top.rst`
-explains. In Verilator all tests of the CI selection pass but
-`tb/random_mixed_formal` (see Known issues).
+explains. In Verilator from random state, on the release's RTL less the
+last L2 fix, the product-size CI selection of the top-level list passed
+but `tb/dir_r11_block_slots_from_home0` (see Known issues), and the
+cluster harness list passed.
 
 Every top-level test checks each load against the reference model's
 per-line store order, each request's reissues against the bound of the
@@ -220,6 +223,7 @@ test-known` and stays out of CI.
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
+| `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
 Missed targets:
 
