@@ -147,10 +147,10 @@ assertions on. Every list also runs in Verilator in CI from random
 register state, except the benches and tests named in the table above. The
 testbenches let reset fall after time 0 and hold it until the resets made
 inside the cluster have reached every flop, as `doc/test_plan_top.rst`
-explains. In Verilator from random state, on the release's RTL less the
-last L2 fix, the product-size CI selection of the top-level list passed
-but `tb/dir_r11_block_slots_from_home0` (see Known issues), and the
-cluster harness list passed.
+explains. A run of `make test-verilator-top` from random state, on the
+release's RTL less the last L2 fix, was stopped with one of its 51 tests
+left. Of the others all passed but `tb/dir_r11_block_slots_from_home0`
+(see Known issues).
 
 Every top-level test checks each load against the reference model's
 per-line store order, each request's reissues against the bound of the
