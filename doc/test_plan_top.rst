@@ -1076,13 +1076,12 @@ Status
 ------
 
 On the RTL of this release the CI selection of the top-level list passes
-in the simulator except ``random_mixed_formal`` (reissue bound, see the
-Ring protocol document, Reissue bound), and ``throughput`` (probe-slot
-utilization) fails as before. Both are listed in
-``dv/known_failures.list``. The tests of ``dv/outside_ci.list`` were not
-run again on this RTL. In Verilator from random register state
-``random_mixed``, ``dir_f1_escalation_in_busy_ring_formal`` and
-``dir_f3_fill_against_waiting_upgrades_formal`` pass and
-``random_mixed_formal`` fails in the same way; the rest of the Verilator
-selection and the testbench's self-tests were not run again on this
-RTL.
+in the simulator. ``random_mixed_formal`` (reissue bound, see the Ring
+protocol document, Reissue bound) and ``throughput`` (probe-slot
+utilization) fail and are listed in ``dv/known_failures.list``. The tests
+of ``dv/outside_ci.list`` were not run again on this RTL. In Verilator
+from random register state CI runs the cluster harness list. A run of the
+product-size selection in Verilator, on this RTL less the last L2 fix
+(review row E11), was stopped with one of its 51 tests left, and of the
+others only ``dir_r11_block_slots_from_home0`` failed, on the ring
+monitor's order check (listed for Verilator).
