@@ -277,6 +277,10 @@ Known weaknesses:
   its counter is loaded after the message passes and the node sees the
   ring one register behind the link. The one-cycle extension of review row
   M1 is therefore a spare cycle, which costs some probes a nack.
+- `dir_d5_escalated_probe_state_cache` no longer fails with the fix of
+  review row D5 taken out of a copy. Since the fix of row F1 its escalated
+  requests win within two reissues, before the state-cache entry that D5
+  pins is needed, and the test has not been reworked.
 - The L2 keeps the snoop lock of review row A2, although its aligned
   admission of core requests and the parking of owner replies behind a
   dirty L1 copy now cover that case.
