@@ -112,14 +112,12 @@ of the RTL and runs its covering test, and `make synth` synthesizes the
 full-size design. The tools behind each step are listed in
 `tools/README.rst`.
 
-`make ci` passed on a clean clone in 12.1 and 12.4 minutes in two runs on
-the shared 8-core machine, under load averages of 5 to 59 that include the
-runs themselves, and used 4,600 to 4,800 CPU seconds. About 1,200 of them
-went to the cluster benches in Verilator, whose build and tests ended one
-to two minutes before the other checks. Whether CI stays inside the
-ten-minute aim on an idle machine, where the release before this one took
-7.6 minutes, has not been measured. Built at `-O2` and with the proof-size
-bench included, the same run took 31 minutes under a load of 60 to 95.
+`make ci` passed on a clean clone in 8.8 minutes on the 8-core machine,
+with no other work running: 289 simulator tests, 173 Verilator unit tests
+and the 4 tests of the cluster harness in Verilator passed, 27 mutants
+were killed and the ring proofs passed. With the product-size top-level
+list in Verilator as well, CI took 12 to 13 minutes, so that list runs in
+`make test-verilator-top`.
 
 ## Documents
 
