@@ -22,7 +22,12 @@ module tb_lnc_io_bridge #(
       bridge_inflight: Inflight,
       retry_limit_reset: 4,
       fill_timeout_reset: 4096,
-      resv_window_reset: 8
+      resv_window_reset: 8,
+      reply_entries: 2,
+      request_timer_width: 16,
+      home_reply_buffers: 8,
+      home_block_entries: 4,
+      home_state_fills: 4
   };
   localparam int Stops = num_stops(TbCfg);
   localparam int Loop = 3 * TbCfg.num_frames;

@@ -22,7 +22,12 @@ module tb_lnc_l2;
       bridge_inflight: 16,
       retry_limit_reset: 8,
       fill_timeout_reset: 4096,
-      resv_window_reset: 32
+      resv_window_reset: 32,
+      reply_entries: 2,
+      request_timer_width: 16,
+      home_reply_buffers: 8,
+      home_block_entries: 4,
+      home_state_fills: 4
   };
   localparam int unsigned Lines = 56;
   localparam int unsigned Mshrs = 8;

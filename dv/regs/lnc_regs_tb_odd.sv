@@ -18,7 +18,12 @@ module lnc_regs_tb_odd;
       bridge_inflight: 16,
       retry_limit_reset: 31,
       fill_timeout_reset: 65535,
-      resv_window_reset: 255
+      resv_window_reset: 255,
+      reply_entries: 2,
+      request_timer_width: 16,
+      home_reply_buffers: 8,
+      home_block_entries: 4,
+      home_state_fills: 4
   };
 
   lnc_regs_tb #(.Cfg(OddCfg)) i_tb ();

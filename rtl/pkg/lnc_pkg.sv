@@ -51,6 +51,11 @@ package lnc_pkg;
     int unsigned retry_limit_reset;
     int unsigned fill_timeout_reset;
     int unsigned resv_window_reset;
+    int unsigned reply_entries;
+    int unsigned request_timer_width;
+    int unsigned home_reply_buffers;
+    int unsigned home_block_entries;
+    int unsigned home_state_fills;
   } cfg_t;
 
   localparam cfg_t DefaultCfg = '{
@@ -70,7 +75,12 @@ package lnc_pkg;
     bridge_inflight: 16,
     retry_limit_reset: 6,
     fill_timeout_reset: 4096,
-    resv_window_reset: 32
+    resv_window_reset: 32,
+    reply_entries: 2,
+    request_timer_width: 16,
+    home_reply_buffers: 8,
+    home_block_entries: 4,
+    home_state_fills: 4
   };
 
   // Place-and-route size: L2 reduced to 16 KiB
@@ -91,7 +101,12 @@ package lnc_pkg;
     bridge_inflight: 16,
     retry_limit_reset: 6,
     fill_timeout_reset: 4096,
-    resv_window_reset: 32
+    resv_window_reset: 32,
+    reply_entries: 2,
+    request_timer_width: 16,
+    home_reply_buffers: 8,
+    home_block_entries: 4,
+    home_state_fills: 4
   };
 
   // Proof size: three nodes, one home, four frames, small memory
@@ -112,7 +127,12 @@ package lnc_pkg;
     bridge_inflight: 2,
     retry_limit_reset: 2,
     fill_timeout_reset: 512,
-    resv_window_reset: 8
+    resv_window_reset: 8,
+    reply_entries: 2,
+    request_timer_width: 16,
+    home_reply_buffers: 8,
+    home_block_entries: 4,
+    home_state_fills: 4
   };
 
   // Ring geometry
