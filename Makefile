@@ -16,29 +16,36 @@ tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
 .PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-cluster test-verilator-top \
-  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth clean
+  test-verilator-all coverage coverage-report elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth clean
 
 all: lint test elab
 
-# The ring proofs and the cluster harness in Verilator run beside the other
-# checks from the start, because the proofs' longest task takes about four
-# minutes of one core and the harness's optimized build is the longest
-# single step. The harness runs at a lower priority, so that it takes the
-# cores that the other checks leave idle rather than slow them.
-ci:
-	@mkdir -p $(BUILD)/formal $(BUILD)/test-top
-	@$(MAKE) --no-print-directory formal > $(BUILD)/formal/ci.log 2>&1 & formal=$$!; \
-	nice -n 10 $(MAKE) --no-print-directory test-verilator-cluster > $(BUILD)/test-top/ci.log 2>&1 & top=$$!; \
-	status=0; \
-	$(MAKE) --no-print-directory -k ci-checks || status=1; \
-	wait $$top || status=1; \
-	cat $(BUILD)/test-top/ci.log; \
-	wait $$formal || status=1; \
-	grep -E "DONE|summary: (engine|successful|Elapsed clock)" $(BUILD)/formal/ci.log || true; \
-	if [ $$status -ne 0 ]; then tail -n 40 $(BUILD)/formal/ci.log; fi; \
-	exit $$status
+# The ring proofs and the top-level lists in Verilator start first and run
+# beside the other checks, because the proofs' longest task takes about four
+# minutes of one core and the product bench's optimized build is the longest
+# single step. The top-level lists run at a lower priority, so that they take
+# the cores that the other checks leave idle rather than slow them. Every step
+# leaves its exit status in $(CI_DIR), and the test steps their counts, from
+# which the last line counts each test and each other check.
+CI_DIR = $(BUILD)/ci
+CI_STEPS := lint elab formal tests:test-sim tests:test-verilator tests:test-verilator-top mutants mutants-prove coverage
 
-ci-checks: lint elab test-sim test-verilator mutants
+ci:
+	@rm -rf $(CI_DIR) $(COVERAGE_DATA); mkdir -p $(CI_DIR) $(BUILD)/formal
+	@step() { name=$$1; shift; "$$@"; echo $$? > $(CI_DIR)/$$name.status; }; \
+	step formal $(MAKE) --no-print-directory formal > $(CI_DIR)/formal.log 2>&1 & formal=$$!; \
+	step test-verilator-top nice -n 10 $(MAKE) --no-print-directory test-verilator-top \
+	  SUMMARY=$(abspath $(CI_DIR))/test-verilator-top.summary > $(CI_DIR)/test-verilator-top.log 2>&1 & top=$$!; \
+	for check in lint elab test-sim test-verilator mutants mutants-prove; do \
+	  step $$check $(MAKE) --no-print-directory -k $$check SUMMARY=$(abspath $(CI_DIR))/$$check.summary; \
+	done; \
+	wait $$top; cat $(CI_DIR)/test-verilator-top.log; \
+	wait $$formal; grep -E "DONE|summary: (engine|successful|Elapsed clock)" $(CI_DIR)/formal.log; \
+	grep -qx 0 $(CI_DIR)/formal.status 2>/dev/null || tail -n 40 $(CI_DIR)/formal.log; \
+	step coverage $(MAKE) --no-print-directory coverage-report; \
+	python3 dv/run_tests.py --closing $(CI_DIR) $(CI_STEPS)
+
+ci-checks: lint elab test-sim test-verilator mutants mutants-prove
 
 LINT_TARGETS := $(addprefix lint/,$(subst :,/,$(LINT_BUILDS)))
 
@@ -59,15 +66,22 @@ $(LINT_TARGETS): lint/%:
 KNOWN_TIMEOUT ?= 600
 TEST_TIMEOUT ?= 900
 SIM_TESTS = SIM_RUN="$(SIM_RUN)" SIM_CACHE_OPTION="$(SIM_CACHE_OPTION)" \
-  python3 dv/run_tests.py --backend sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(UNITS),--units $(UNITS))
+  python3 dv/run_tests.py --backend sim --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(UNITS),--units $(UNITS)) \
+  $(if $(SUMMARY),--summary $(SUMMARY))
 VL_TESTS = python3 dv/run_tests.py --backend verilator --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
-  $(if $(UNITS),--units $(UNITS))
+  $(if $(UNITS),--units $(UNITS)) $(if $(SUMMARY),--summary $(SUMMARY))
+
+# The Verilator runs of CI are coverage builds, each test leaving its data in
+# $(COVERAGE_DATA). COVERAGE=0 builds without it.
+COVERAGE ?= 1
+COVERAGE_DATA = $(BUILD)/coverage/data
+VL_COVERAGE = $(if $(filter 1,$(COVERAGE)),--coverage --coverage-dir $(COVERAGE_DATA))
 
 # A compiler cache lets the Verilator builds share the objects of the
 # Verilator runtime, which every bench compiles alike
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
-test: test-sim test-verilator test-verilator-cluster
+test: test-sim test-verilator test-verilator-top
 
 test-sim:
 	$(SIM_TESTS) --build $(BUILD)/test --ci --skip-known
@@ -81,31 +95,35 @@ test-known:
 # The unit lists in Verilator, built with unoptimized C++ because their
 # builds cost more than their runs
 test-verilator:
-	$(VL_TESTS) --build $(BUILD)/test --skip-units tb formal/cluster --ci --skip-known
+	$(VL_TESTS) --build $(BUILD)/test --skip-units tb formal/cluster --ci --skip-known $(VL_COVERAGE)
 
 # The CI selection of the top-level list and the cluster harness list in
 # Verilator, with optimized C++
 VL_CLUSTER_OPT ?= -O1
 test-verilator-top:
-	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
+	$(VL_TESTS) --build $(BUILD)/test-top --units tb formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT) \
+	  $(VL_COVERAGE)
 
-# The CI subset: the cluster harness list alone, because the product-size
-# top-level bench's optimized build takes CI past its ten minutes
+# The cluster harness list alone
 test-verilator-cluster:
-	$(VL_TESTS) --build $(BUILD)/test-top --units formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT)
+	$(VL_TESTS) --build $(BUILD)/test-top --units formal/cluster --ci --skip-known --cxx-opt=$(VL_CLUSTER_OPT) \
+	  $(VL_COVERAGE)
 
 test-verilator-all:
 	$(VL_TESTS) --build $(BUILD)/test-full --cxx-opt=$(VL_CLUSTER_OPT) --known-timeout $(KNOWN_TIMEOUT)
 
-# Line, branch and cover-point counts of every unit list and the CI
-# selection of the top-level list, merged into one report
+# Lines, branches and cover points of CI's Verilator runs, merged and held
+# against the target by dv/coverage.py. make ci gates the data of its own
+# runs, and make coverage runs the same Verilator steps first.
 coverage:
-	@rm -rf $(BUILD)/coverage/coverage; status=0; \
-	$(VL_TESTS) --build $(BUILD)/coverage --coverage --skip-known --skip-units tb formal/cluster || status=1; \
-	$(VL_TESTS) --build $(BUILD)/coverage --coverage --skip-known --ci --units tb formal/cluster \
-	  --cxx-opt=$(VL_CLUSTER_OPT) || status=1; \
-	python3 dv/coverage.py $(BUILD)/coverage/coverage || status=1; \
+	@rm -rf $(COVERAGE_DATA); status=0; \
+	$(MAKE) --no-print-directory test-verilator COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory test-verilator-top COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
+
+coverage-report:
+	python3 dv/coverage.py $(COVERAGE_DATA)
 
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for build in $(ELAB_BUILDS); do \
@@ -140,7 +158,7 @@ mutants:
 	SIM_RUN="$(SIM_RUN)" SIM_BUILD="$(SIM_BUILD)" python3 dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
 
 mutants-prove:
-	BUILD=$(BUILD) bash dv/mutants/prove.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/mutants/prove.sh
 
 mutants-draw:
 	bash dv/mutants/draw.sh $(UNITS)

@@ -10,6 +10,15 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
+PRODUCT = os.path.join("rtl", "cluster.f")
+
+# What the figures leave out, and why. The report prints this table.
+EXCLUSIONS = [
+    ("lines between `ifndef SYNTHESIS and its `endif",
+     "assertions, cover points and their helpers, which are not built into the chip"),
+    ("files outside rtl/", "testbenches, models and proof harnesses, which are not part of the design"),
+]
 
 
 def read_points(path):
@@ -70,6 +79,41 @@ def checking_lines(path):
     return excluded
 
 
+def read_filelist(path):
+    """Source files of a .f list, with its -F and -f lists read in turn"""
+    files = []
+    folder = os.path.dirname(path)
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//", 1)[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith(("-F ", "-f ")):
+                files += read_filelist(os.path.normpath(os.path.join(folder, line[3:].strip())))
+            elif not line.startswith("-"):
+                files.append(os.path.normpath(os.path.join(folder, line)))
+    return files
+
+
+def source_covers():
+    """Cover points written in the testbenches and the RTL: (file, label)
+    pairs, and the places of any that have no label"""
+    found = set()
+    unnamed = []
+    for top in ("dv", "rtl"):
+        for path in sorted(glob.glob(os.path.join(ROOT, top, "**", "*.sv"), recursive=True)):
+            text = open(path, errors="replace").read()
+            text = re.sub(r"//[^\n]*", "", text)
+            text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group(0).count("\n"), text, flags=re.DOTALL)
+            name = os.path.relpath(path, ROOT)
+            for match in COVER.finditer(text):
+                if match.group(1):
+                    found.add((name, match.group(1)))
+                else:
+                    unnamed.append(f"{name}:{text.count(chr(10), 0, match.start()) + 1}")
+    return found, unnamed
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -83,8 +127,15 @@ def main():
     inputs = [path for path in inputs if os.path.basename(path) != "merged.dat"]
     if not inputs:
         sys.exit(f"no coverage files in {args.folder}")
+    # Each test that ran leaves a .run file before it starts
+    runs = sorted(glob.glob(os.path.join(args.folder, "*.run")))
+    missing = [os.path.basename(path)[:-4] for path in runs if not os.path.exists(path[:-4] + ".dat")]
     merged = os.path.join(args.folder, "merged.dat")
-    subprocess.run(["verilator_coverage", "--write", merged] + inputs, check=True)
+    if os.path.exists(merged):
+        os.unlink(merged)
+    result = subprocess.run(["verilator_coverage", "--write", merged] + inputs)
+    if result.returncode != 0 or not os.path.exists(merged):
+        sys.exit(f"verilator_coverage could not merge the files of {args.folder} (exit {result.returncode})")
 
     # Each point counts once, hit if any instance of its module hit it
     lines = {}
@@ -131,7 +182,9 @@ def main():
     branch_files = table(branches, lambda path: path)
 
     report.append(f"Coverage of {len(inputs)} tests, target {TARGET:.0f}% of lines and branches")
-    report.append("Lines inside `ifndef SYNTHESIS (assertions and their helpers) are left out.")
+    report.append("Left out of the figures:")
+    for what, reason in EXCLUSIONS:
+        report.append(f"  {what}: {reason}")
     report.append("")
     report.append(f"{'unit or file':52s} {'lines':>17s} {'branches':>17s}")
 
@@ -153,17 +206,48 @@ def main():
         state = "met" if percent(hit, total) >= TARGET else "below the target"
         report.append(f"{name}: {percent(hit, total):.1f}% against {TARGET:.0f}%, {state}")
 
+    problems = []
+    for name, (total, hit) in (("lines", total_lines), ("branches", total_branches)):
+        if percent(hit, total) < TARGET:
+            problems.append(f"{name} at {percent(hit, total):.1f}%, under {TARGET:.0f}%")
+
+    # Every RTL file of the product that holds a module must have been built
+    for path in read_filelist(PRODUCT):
+        text = open(os.path.join(ROOT, path), errors="replace").read()
+        if re.search(r"^\s*module\b", text, re.MULTILINE) and not any(key[0] == path for key in lines):
+            problems.append(f"{path}: no line of it in the coverage data")
+
+    # Every cover point written in the sources must be in the data, and hit
+    written, unnamed = source_covers()
+    for place in unnamed:
+        problems.append(f"{place}: cover property without a label, which the report cannot name")
     report.append("")
     report.append("Cover points")
-    if not covers:
-        report.append("  none found in the coverage files")
-    for (path, name), count in sorted(covers.items()):
+    for key in sorted(written | set(covers)):
+        path, name = key
+        if key not in covers:
+            report.append(f"  {path}: {name:40s}        -  not in the coverage data")
+            problems.append(f"cover point {name} ({path}) not in the coverage data")
+            continue
+        count = covers[key]
         report.append(f"  {path}: {name:40s} {count:8d}" + ("" if count else "  not hit"))
+        if not count:
+            problems.append(f"cover point {name} ({path}) not hit")
+    hit_points = sum(1 for count in covers.values() if count)
+    report.append(f"cover points: {hit_points} of {len(written | set(covers))} hit")
+
+    for name in missing:
+        problems.append(f"test {name.replace('__', '/')} ran but left no coverage file")
+    report.append("")
+    for problem in problems:
+        report.append(f"FAILED: {problem}")
+    report.append("coverage: " + ("failed" if problems else "passed"))
 
     text = "\n".join(report) + "\n"
     with open(os.path.join(args.folder, "report.txt"), "w") as handle:
         handle.write(text)
     print(text, end="")
+    sys.exit(1 if problems else 0)
 
 
 if __name__ == "__main__":

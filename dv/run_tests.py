@@ -150,8 +150,16 @@ def job_pool(folder, jobs):
 
 
 def verilator_build(unit, top, args):
-    folder = bench_folder(os.path.join(args.build, "vl"), unit, top)
+    folder = bench_folder(os.path.join(args.build, "vl_coverage" if args.coverage else "vl"), unit, top)
+    # A build that was stopped can leave a precompiled header cut short, which
+    # make then takes as up to date. Only a finished build leaves its stamp, so
+    # a folder without one is built again from empty.
+    stamp = os.path.join(folder, "build.done")
+    if os.path.isdir(folder) and not os.path.exists(stamp):
+        shutil.rmtree(folder)
     os.makedirs(folder, exist_ok=True)
+    if os.path.exists(stamp):
+        os.unlink(stamp)
     log = os.path.join(folder, "build.log")
     # An optimized build compiles each generated file on its own, because
     # joined, the cluster bench is tens of megabytes of C++ that one compiler
@@ -172,6 +180,8 @@ def verilator_build(unit, top, args):
     if args.coverage:
         command += ["--coverage-line", "--coverage-user"]
     code, seconds, cpu = run(command, log, args.build_timeout, {"MAKEFLAGS": args.make_jobs})
+    if code == 0:
+        open(stamp, "w").close()
     print(f"verilator build {unit}/{top}: {seconds:.0f}s, {cpu:.0f} CPU seconds"
           + ("" if code == 0 else f", FAILED ({os.path.relpath(log, ROOT)})"), flush=True)
     return (os.path.join(folder, "simv") if code == 0 else None), log
@@ -222,7 +232,52 @@ class Scheduler:
                 self.lock.notify_all()
 
 
+def closing(folder, steps):
+    """The closing line of make ci. Every test of a test step counts once, and
+    every other check counts as one. A step is a test step when its name is
+    given as tests:NAME. A step that left no exit status, or a test step that
+    left no counts, failed."""
+    passed = failed = 0
+    for step in steps:
+        tests, _, name = step.rpartition(":")
+        try:
+            with open(os.path.join(folder, name + ".status")) as handle:
+                status = int(handle.read().strip())
+        except (OSError, ValueError):
+            print(f"{name}: no exit status, so it did not run to its end")
+            failed += 1
+            continue
+        if not tests:
+            print(f"{name}: " + ("passed" if status == 0 else f"FAILED (exit {status})"))
+            passed += status == 0
+            failed += status != 0
+            continue
+        try:
+            with open(os.path.join(folder, name + ".summary")) as handle:
+                step_passed, step_failed, step_skipped = (int(word) for word in handle.read().split())
+        except (OSError, ValueError):
+            print(f"{name}: no test counts (exit {status})")
+            failed += 1
+            continue
+        print(f"{name}: {step_passed} passed, {step_failed} failed, {step_skipped} skipped")
+        passed += step_passed
+        failed += step_failed
+        if status != 0 and step_failed == 0:
+            print(f"{name}: exit {status} without a failed test")
+            failed += 1
+    print(f"{passed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+def write_summary(path, passed, failed, skipped):
+    if path:
+        with open(path, "w") as handle:
+            handle.write(f"{passed} {failed} {skipped}\n")
+
+
 def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--closing":
+        closing(sys.argv[2], sys.argv[3:])
     parser = argparse.ArgumentParser()
     parser.add_argument("--backend", choices=["sim", "verilator"], default="sim")
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_RUN", ""))
@@ -239,6 +294,10 @@ def main():
                         help="C++ optimization of the Verilator builds")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator: count line, branch and cover points, one data file a test")
+    parser.add_argument("--coverage-dir",
+                        help="folder for the coverage files (default: coverage under --build)")
+    parser.add_argument("--summary", metavar="FILE",
+                        help="write the counts of passed, failed and skipped tests to FILE")
     parser.add_argument("--zero-state", action="store_true",
                         help="Verilator: start every register from zero instead of a random value")
     parser.add_argument("--known-timeout", type=int, default=60,
@@ -310,10 +369,14 @@ def main():
     for test, reason in left_out:
         print(f"{args.backend:9s} {test['name']:48s}   SKIPPED ({reason})")
     if not tests:
+        write_summary(args.summary, 0, 0, len(left_out))
         print(f"0 passed, 0 failed, {len(left_out)} skipped")
         return
     logs = os.path.join(args.build, args.backend)
     os.makedirs(logs, exist_ok=True)
+    coverage_dir = os.path.abspath(args.coverage_dir or os.path.join(args.build, "coverage"))
+    if args.coverage:
+        os.makedirs(coverage_dir, exist_ok=True)
 
     times = read_times()
 
@@ -361,12 +424,20 @@ def main():
             start = "+verilator+rand+reset+0" if args.zero_state else "+verilator+rand+reset+2"
             command = [binary, f"+verilator+seed+{test['seed']}", start] + test["args"]
             if args.coverage:
-                data = os.path.join(args.build, "coverage", test["name"].replace("/", "__") + ".dat")
-                os.makedirs(os.path.dirname(data), exist_ok=True)
+                # The .run file tells the coverage report that this test's data must exist
+                data = os.path.join(coverage_dir, test["name"].replace("/", "__") + ".dat")
+                for stale in (data, data[:-4] + ".run"):
+                    if os.path.exists(stale):
+                        os.unlink(stale)
+                with open(data[:-4] + ".run", "w") as handle:
+                    handle.write(test["name"] + "\n")
                 command.append(f"+verilator+coverage+file+{data}")
         limit = args.known_timeout if test["name"] in known else args.timeout
         code, seconds, cpu = run(command, log, limit)
-        return verdict(code, log), seconds, cpu, log
+        problem = verdict(code, log)
+        if problem is None and args.backend == "verilator" and args.coverage and not os.path.exists(data):
+            problem = "no coverage file written"
+        return problem, seconds, cpu, log
 
     scheduler = Scheduler(tests, expected, args.backend == "sim" and bool(args.sim_cache_option))
     results = {}
@@ -420,6 +491,7 @@ def main():
         print(f"{name} passes but is listed as a known failure: take it off the list")
     skipped = len(left_out)
     failed = counts["failed"] + len(fixed)
+    write_summary(args.summary, counts["passed"], failed, skipped)
     print(f"{counts['passed']} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
     sys.exit(1 if failed else 0)
 

@@ -5,6 +5,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 build=${BUILD:-build}/mutants-prove
+case "$build" in /*) ;; *) build="$root/$build" ;; esac
 mkdir -p "$build"
 status=0
 
@@ -16,7 +17,7 @@ while IFS=$'\t' read -r id top nomatch files; do
   file=$(cut -f3 <<< "$row"); line=$(cut -f4 <<< "$row")
   old=$(cut -f6 <<< "$row"); new=$(cut -f7 <<< "$row")
 
-  work="$root/$build/$id"
+  work="$build/$id"
   rm -rf "$work"; mkdir -p "$work/gate"
   cp -r rtl "$work/gate/"
   if [ "$(sed -n "${line}p" "$work/gate/$file")" != "$old" ]; then
@@ -39,10 +40,10 @@ while IFS=$'\t' read -r id top nomatch files; do
     fi
     printf '[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n'
   } > "$work/proof.eqy"
-  if (cd "$work" && eqy -f proof.eqy -j "$(nproc)" -d run > eqy.log 2>&1); then
+  if (cd "$work" && eqy -f proof.eqy -j "${JOBS:-$(nproc)}" -d run > eqy.log 2>&1); then
     echo "mutant $id: proved equivalent"
   else
-    echo "mutant $id: not proved (see $build/$id/eqy.log)"; status=1
+    echo "mutant $id: not proved (see $work/eqy.log)"; status=1
   fi
 done < dv/mutants/equivalent.tsv
 exit $status
