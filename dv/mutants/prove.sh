@@ -38,6 +38,10 @@ while IFS=$'\t' read -r id top nomatch files; do
       for signal in ${nomatch//,/ }; do printf 'gold-nomatch %s\ngate-nomatch %s\n' "$signal" "$signal"; done
       printf '\n'
     fi
+    # One partition for the whole top. Split by output bit, the ring stop
+    # gives about 2,150 partitions that each start a solver, about 40 minutes
+    # on two cores, where the one partition takes a few minutes of one.
+    printf '[collect %s]\ngroup *\n\n' "$top"
     printf '[strategy sby]\nuse sby\ndepth 5\nengine smtbmc bitwuzla\n'
   } > "$work/proof.eqy"
   if (cd "$work" && eqy -f proof.eqy -j "${JOBS:-$(nproc)}" -d run > eqy.log 2>&1); then
