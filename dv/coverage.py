@@ -18,6 +18,7 @@ EXCLUSIONS = [
     ("lines between `ifndef SYNTHESIS and its `endif",
      "assertions, cover points and their helpers, which are not built into the chip"),
     ("files outside rtl/", "testbenches, models and proof harnesses, which are not part of the design"),
+    ("cover points under `ifdef FORMAL", "built only by the cluster proofs (make formal-full), not by any simulation"),
 ]
 
 
@@ -95,23 +96,64 @@ def read_filelist(path):
     return files
 
 
+def simulation_defines():
+    """Macros a simulation build can see: Verilator's own, those of the
+    file lists and those the sources define"""
+    defined = {"VERILATOR"}
+    for path in glob.glob(os.path.join(ROOT, "dv", "**", "*.f"), recursive=True):
+        defined.update(re.findall(r"\+define\+(\w+)", open(path, errors="replace").read()))
+    for top in ("dv", "rtl"):
+        for path in glob.glob(os.path.join(ROOT, top, "**", "*.sv*"), recursive=True):
+            defined.update(re.findall(r"^\s*`define\s+(\w+)", open(path, errors="replace").read(), re.MULTILINE))
+    return defined
+
+
+def built_text(text, defined):
+    """The text with the lines of `ifdef branches that no simulation builds
+    blanked, such as the proof-only parts under `ifdef FORMAL"""
+    kept = []
+    stack = []
+    for line in text.split("\n"):
+        word = line.strip().split()
+        directive = word[0] if word else ""
+        name = word[1] if len(word) > 1 else ""
+        if directive in ("`ifdef", "`ifndef"):
+            taken = (name in defined) == (directive == "`ifdef")
+            stack.append([taken, taken])
+        elif directive == "`elsif" and stack:
+            stack[-1][1] = not stack[-1][0] and name in defined
+            stack[-1][0] = stack[-1][0] or stack[-1][1]
+        elif directive == "`else" and stack:
+            stack[-1][1] = not stack[-1][0]
+        elif directive == "`endif" and stack:
+            stack.pop()
+        active = all(branch for _, branch in stack)
+        kept.append(line if active and not directive.startswith("`") else "")
+    return "\n".join(kept)
+
+
 def source_covers():
-    """Cover points written in the testbenches and the RTL: (file, label)
-    pairs, and the places of any that have no label"""
+    """Cover points that the simulation builds hold: (file, label) pairs,
+    the places of any that have no label, and the proof-only ones"""
     found = set()
     unnamed = []
+    proof_only = set()
+    defined = simulation_defines()
     for top in ("dv", "rtl"):
-        for path in sorted(glob.glob(os.path.join(ROOT, top, "**", "*.sv"), recursive=True)):
+        for path in sorted(glob.glob(os.path.join(ROOT, top, "**", "*.sv*"), recursive=True)):
             text = open(path, errors="replace").read()
+            name = os.path.relpath(path, ROOT)
+            everything = {match.group(1) for match in COVER.finditer(re.sub(r"//[^\n]*", "", text))}
+            text = built_text(text, defined)
             text = re.sub(r"//[^\n]*", "", text)
             text = re.sub(r"/\*.*?\*/", lambda match: "\n" * match.group(0).count("\n"), text, flags=re.DOTALL)
-            name = os.path.relpath(path, ROOT)
             for match in COVER.finditer(text):
                 if match.group(1):
                     found.add((name, match.group(1)))
                 else:
                     unnamed.append(f"{name}:{text.count(chr(10), 0, match.start()) + 1}")
-    return found, unnamed
+            proof_only.update((name, label) for label in everything - {label for _, label in found} if label)
+    return found, unnamed, proof_only
 
 
 def percent(hit, total):
@@ -130,6 +172,8 @@ def main():
     # Each test that ran leaves a .run file before it starts
     runs = sorted(glob.glob(os.path.join(args.folder, "*.run")))
     missing = [os.path.basename(path)[:-4] for path in runs if not os.path.exists(path[:-4] + ".dat")]
+    # verilator_coverage passes over a line it cannot read, so every file is read here first
+    empty = [os.path.basename(path) for path in inputs if not read_points(path)]
     merged = os.path.join(args.folder, "merged.dat")
     if os.path.exists(merged):
         os.unlink(merged)
@@ -211,14 +255,21 @@ def main():
         if percent(hit, total) < TARGET:
             problems.append(f"{name} at {percent(hit, total):.1f}%, under {TARGET:.0f}%")
 
-    # Every RTL file of the product that holds a module must have been built
+    # Every RTL file of the product with a process outside its checking lines
+    # must be in the data. Verilator counts no line of a continuous assignment
+    # or an instance, so a file of those alone has no points.
     for path in read_filelist(PRODUCT):
-        text = open(os.path.join(ROOT, path), errors="replace").read()
-        if re.search(r"^\s*module\b", text, re.MULTILINE) and not any(key[0] == path for key in lines):
+        if path not in excluded:
+            excluded[path] = checking_lines(path)
+        with open(os.path.join(ROOT, path), errors="replace") as handle:
+            numbered = enumerate(handle, 1)
+            has_process = any(re.match(r"\s*always", line.split("//")[0]) and number not in excluded[path]
+                              for number, line in numbered)
+        if has_process and not any(key[0] == path for key in lines):
             problems.append(f"{path}: no line of it in the coverage data")
 
     # Every cover point written in the sources must be in the data, and hit
-    written, unnamed = source_covers()
+    written, unnamed, proof_only = source_covers()
     for place in unnamed:
         problems.append(f"{place}: cover property without a label, which the report cannot name")
     report.append("")
@@ -235,7 +286,13 @@ def main():
             problems.append(f"cover point {name} ({path}) not hit")
     hit_points = sum(1 for count in covers.values() if count)
     report.append(f"cover points: {hit_points} of {len(written | set(covers))} hit")
+    if proof_only:
+        report.append("Proof-only cover points, which no simulation builds and make formal-full reaches:")
+        for path, name in sorted(proof_only):
+            report.append(f"  {path}: {name}")
 
+    for name in empty:
+        problems.append(f"{name} holds no coverage point")
     for name in missing:
         problems.append(f"test {name.replace('__', '/')} ran but left no coverage file")
     report.append("")
