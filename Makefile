@@ -20,8 +20,8 @@ tool-check:
 
 all: lint test elab
 
-# The ring proofs and the top-level lists in Verilator start first and run
-# beside the other checks, because the proofs' longest task takes about four
+# The ring proofs, the mutant proofs and the top-level lists in Verilator
+# start first and run beside the other checks, because the proofs each take
 # minutes of one core and the product bench's optimized build is the longest
 # single step. The top-level lists run at a lower priority, so that they take
 # the cores that the other checks leave idle rather than slow them. Every step
@@ -34,11 +34,13 @@ ci:
 	@rm -rf $(CI_DIR) $(COVERAGE_DATA); mkdir -p $(CI_DIR) $(BUILD)/formal
 	@step() { name=$$1; shift; "$$@"; echo $$? > $(CI_DIR)/$$name.status; }; \
 	step formal $(MAKE) --no-print-directory formal > $(CI_DIR)/formal.log 2>&1 & formal=$$!; \
+	step mutants-prove $(MAKE) --no-print-directory mutants-prove > $(CI_DIR)/mutants-prove.log 2>&1 & prove=$$!; \
 	step test-verilator-top nice -n 10 $(MAKE) --no-print-directory test-verilator-top \
 	  SUMMARY=$(abspath $(CI_DIR))/test-verilator-top.summary > $(CI_DIR)/test-verilator-top.log 2>&1 & top=$$!; \
-	for check in lint elab test-sim test-verilator mutants mutants-prove; do \
+	for check in lint elab test-sim test-verilator mutants; do \
 	  step $$check $(MAKE) --no-print-directory -k $$check SUMMARY=$(abspath $(CI_DIR))/$$check.summary; \
 	done; \
+	wait $$prove; cat $(CI_DIR)/mutants-prove.log; \
 	wait $$top; cat $(CI_DIR)/test-verilator-top.log; \
 	wait $$formal; grep -E "DONE|summary: (engine|successful|Elapsed clock)" $(CI_DIR)/formal.log; \
 	grep -qx 0 $(CI_DIR)/formal.status 2>/dev/null || tail -n 40 $(CI_DIR)/formal.log; \
