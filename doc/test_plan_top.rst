@@ -1058,19 +1058,71 @@ fix is in this release, and ``l2_recall_stall_2`` runs the test with seed
 1234. It failed before the fix in Verilator only, because the simulator
 draws other values from that seed.
 
-``make coverage`` builds every bench with Verilator's line and user
-coverage, runs every unit list and the CI selection of the top-level list from
-random state, and merges the results with ``dv/coverage.py``. It prints lines and branches per RTL folder and file against the target of
-90% and the count of each cover point of ``tb_cluster``. Lines between
-```ifndef SYNTHESIS`` and its ```endif`` are left out, because they hold
-assertions and their helpers, which are not built into the chip. A case
-item counts as a branch. The cover points are ``cover property``
-statements at the cluster's ports (fills in each state, Upgrades answered
-with data, SC failures, error responses, each recall and release kind,
-every core waiting, DMA reads, writes, FIXED bursts and error responses,
-memory read errors and the interrupt), so the report reads them from the
-coverage data rather than from the testbench's own counters. Coverage
-runs outside CI.
+Coverage
+--------
+
+CI measures coverage on its own Verilator runs rather than running the
+tests again for it. ``make test-verilator`` and ``make test-verilator-top``
+build every bench with Verilator's line and user coverage, and each test
+writes its counts to ``build/coverage/data``, beside a marker written when
+it starts. At the end of ``make ci``, ``dv/coverage.py`` merges the files
+and checks them. ``make coverage`` runs the same two Verilator steps and
+the same check outside CI, and ``COVERAGE=0`` builds the Verilator benches
+without coverage.
+
+A coverage build costs little. On the L2 bench at ``-O0`` the two builds
+took 73 CPU seconds against 58 for plain ones, and the tests ran in the
+same time. The product bench's coverage build at ``-O1`` took 612 CPU
+seconds in CI, against 551 for the plain build in the table above, under
+another load.
+
+The check fails CI on any of these:
+
+==============  ==========================================================================
+check           fails when
+==============  ==========================================================================
+lines           under 90% of the RTL's lines were run
+branches        under 90% of the RTL's branches were taken (``if`` and ``else`` arms,
+                case items and both sides of a conditional operator)
+cover points    a labelled ``cover property`` in ``dv/`` or ``rtl/`` is missing from the
+                data or was never hit, or a ``cover property`` has no label
+RTL files       a file of ``rtl/cluster.f`` that holds a module has no line in the data
+data            a test that started left no coverage file, a line of the merged file
+                cannot be read, or the merge fails
+==============  ==========================================================================
+
+A line or branch counts as covered when any instance of its module hit
+it. Three things are left out, and the report lists them:
+
+==============================================  ==============================================
+left out                                        because
+==============================================  ==============================================
+lines between ```ifndef SYNTHESIS`` and         they hold assertions, cover points and their
+its ```endif``                                  helpers, which are not built into the chip
+files outside ``rtl/``                          testbenches, models and proof harnesses are
+                                                not part of the design
+cover points under ```ifdef FORMAL``            only the cluster proofs build them
+                                                (``make formal-full``), no simulation does
+==============================================  ==============================================
+
+The cover points at the cluster's ports sit in ``tb_cluster.sv``: fills in
+each state, Upgrades answered with data, SC failures, error responses,
+each recall and release kind, every core waiting, DMA reads, writes, FIXED
+bursts and error responses, memory read errors and the interrupt. The
+cluster harness adds its own (agents ready, requests, fills, answers,
+nacks and the four corner cases of the requirements) and the ring proof
+bench its grant and reservation cases. The report reads them from the coverage data rather
+than from the testbench's own counters. Because the check finds the
+cover points in the sources, one in a bench that CI no longer builds in
+Verilator fails it. Verilator counts no line of a continuous assignment or
+an instance, so the RTL file check asks only for files that hold a process.
+
+In CI on this release the unit lists and the product-size top-level list
+in Verilator (223 tests) covered 98.6% of the RTL's lines (4,468 of 4,532)
+and 97.2% of its branches (1,652 of 1,700). Of the 32 cover points that
+the simulations build, 30 were hit. ``cover_fill_exclusive`` in
+``tb_cluster.sv`` and ``cover_reserved_refused`` in the ring proof bench
+were not, so the coverage check fails CI.
 
 Status
 ------

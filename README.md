@@ -77,20 +77,32 @@ Run every check that CI runs with
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on every listed
-build), `make elab` (synthesis reads each build and refuses latches,
-combinational loops, undriven and multiply driven nets), `make test` and
-`make mutants` (the mutant table in `dv/mutants/`), while `make formal`
-proves the ring invariants beside them. `make test` runs every test list
-under `dv/` in the simulator, and in Verilator from random register
-state. In Verilator the unit lists are built with unoptimized C++, and the
-cluster benches with C++ at `-O1`. Of the cluster benches CI runs the
-cluster harness list (`formal/cluster`, the proof-size cluster with its
-random core, memory and DMA models) in Verilator, in `make
-test-verilator-cluster`. It starts that build at the beginning, beside the
-ring proofs and at a lower priority than the other checks, so that it
-fills the cores they leave idle. The simulator compiles each bench once a run and starts long
-tests first.
+which runs the steps below and ends with one line, `N passed, N failed`.
+That line counts each simulator and Verilator test once and each other
+step as one, and `make ci` exits non-zero when any of them failed. On a
+failure make prints its own error line after it, on standard error.
+
+| step | what it checks |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every build of `rtl/lint.list` |
+| `make elab` | synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make formal` | the ring invariants, proved in SymbiYosys |
+| `make test-sim` | every test list in the simulator |
+| `make test-verilator` | the unit lists in Verilator from random register state, C++ at `-O0` |
+| `make test-verilator-top` | the product-size top-level list and the cluster harness list in Verilator from random register state, C++ at `-O1` |
+| `make mutants` | the mutant table in `dv/mutants/` |
+| `make mutants-prove` | the two surviving mutants proved equivalent to the RTL |
+| `make coverage-report` | lines, branches and cover points of the Verilator runs |
+
+Every Verilator run is a coverage build, so the last step gates the data
+that the tests have already written. It fails below 90% of the RTL's lines
+or branches, on a cover point that was not hit, and on coverage data that
+is missing or cannot be read. `doc/test_plan_top.rst` (Coverage) lists what
+the figures leave out and why. The ring proofs and the top-level lists in
+Verilator start first and run beside the other steps, the Verilator lists
+at a lower priority, because the product bench's optimized build is the
+longest single step. The simulator compiles each bench once a run and
+starts long tests first.
 
 CI leaves out the tests below, each named with its reason in
 `dv/outside_ci.list` or `dv/known_failures.list`.
@@ -101,23 +113,29 @@ CI leaves out the tests below, each named with its reason in
 | `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full`, `make test-verilator-all` | product-size sweeps; the same corners run in CI at the proof size |
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
 | the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
-| further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
-| the top-level list in Verilator | `make test-verilator-top` (product size), `make test-verilator-all` (both sizes) | the product bench's optimized build costs 550 to 710 CPU seconds, and with it CI took 12 to 13 minutes; every test runs in CI in the simulator |
+| further sizes of a unit bench, the proof-size top-level bench and the testbench's self-tests, in Verilator | `make test-verilator-all` | a build costs far more than the runs; they run in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
-the cluster proofs, `make coverage` counts lines, branches and cover points
-in Verilator over every unit list and the CI selection of the top-level
-list, `make fix-removals` takes each fix of the design review out of a copy
-of the RTL and runs its covering test, and `make synth` synthesizes the
-full-size design. The tools behind each step are listed in
+the cluster proofs, `make coverage` the Verilator steps and the coverage
+gate alone, `make fix-removals` takes each fix of the design review out of
+a copy of the RTL and runs its covering test, and `make synth` synthesizes
+the full-size design. The tools behind each step are listed in
 `tools/README.rst`.
 
-`make ci` passed on a clean clone in 8.8 minutes on the 8-core machine,
-with no other work running: 289 simulator tests, 173 Verilator unit tests
-and the 4 tests of the cluster harness in Verilator passed, 27 mutants
-were killed and the ring proofs passed. With the product-size top-level
-list in Verilator as well, CI took 12 to 13 minutes, so that list runs in
-`make test-verilator-top`.
+`make ci` took 23.3 minutes on a clean build folder of the 8-core machine,
+measured under load. Other engineers' jobs kept the load average between
+53 and 117 during the run (78 on average), and CI ran at `nice -n 5`. An
+earlier run, with the mutant proofs after the other steps rather than
+beside them, took 21.7 minutes under a load of 44 to 110. The longest path was the product-size top-level list in
+Verilator, whose coverage build took 20 minutes of wall time (657 CPU
+seconds), while the other steps ended after 21 minutes. In that run 289
+simulator tests, 173 Verilator unit tests and 50 top-level and cluster
+harness tests in Verilator passed, 27 mutants were killed, the two
+equivalent mutants and the ring invariants were proved, and coverage came
+to 98.6% of lines and 97.2% of branches. Two of the 32 cover points were
+not hit (`cover_fill_exclusive` in `dv/tb/tb_cluster.sv` and
+`cover_reserved_refused` in the ring proof bench), so CI failed on the
+coverage step alone and ended with `517 passed, 1 failed`.
 
 ## Documents
 
