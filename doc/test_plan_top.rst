@@ -44,11 +44,11 @@ Models
 =====================  ==========================================================================
 model                  behaviour
 =====================  ==========================================================================
-core and L1            holds lines I, S, E or M, goes E to M on a store without telling the node,
-                       issues ReadShared, ReadUnique, Upgrade, CleanLine, FlushLine, AMO, LR and
-                       SC, evicts to a capacity (WriteBack for M, Evict for S and E), answers every
-                       recall from the L1 as it stands after a set delay (4 cycles in the latency
-                       test), applies random ready on the response and recall channels
+core and L1            holds lines I, S or M, issues ReadShared, ReadUnique, Upgrade, CleanLine,
+                       FlushLine, AMO, LR and SC, one request a line or, in the same-line tests,
+                       up to four, evicts to a capacity (WriteBack for M, Evict for S), answers
+                       every recall from the L1 as it stands after a set delay (4 cycles in the
+                       latency test), applies random ready on the response and recall channels
 AXI4 memory            sparse memory, read latency (20 cycles in the throughput test) plus random
                        extra, random ready on AW, W and AR, random gaps between response beats,
                        one beat per cycle, responses of different IDs reordered, injected SLVERR
@@ -67,6 +67,29 @@ RLAST on the right beat, no response without a transaction, no valid or
 ready during reset, known control after reset, the APB4 setup and
 access phases, exactly one wait state per transfer, and no ``PSEL`` while
 the block is in reset.
+
+Seeds
+~~~~~
+
+Each test runs with the seed of its line in ``dv/tb/tests.list``, which
+the runner passes to the simulator. The testbench draws one 64-bit test
+seed from it when it builds its environment, before any model exists, and
+prints it (``tb_cluster: stimulus seed N``).
+``+stimulus_seed=N`` sets it directly, to repeat a run's core stimulus.
+
+Every core model has two generators of its own, seeded with a hash of the
+test seed, the core number and a purpose. One draws the operations that a
+random workload makes for that core (address, size, kind and data in
+``random_op``, and the private or shared choice of ``stream``), the other
+the core's port timing (response and recall ready, recall answer delay and
+the L1 victim). They are SplitMix64 generators written in the testbench, so
+a core's numbers depend on its seed alone. Objects that the reference
+model or the other models create no longer shift them, and neither does a
+change to another core's stimulus.
+
+The DMA master, the memory models and the directed tests still draw from
+their thread's generator (``$urandom``), so their numbers can move when
+the code running in that thread changes.
 
 Reference model
 ---------------

@@ -113,6 +113,7 @@ package lnc_cluster_env_pkg;
     virtual lnc_core_if core_vifs[MaxNodes];
     virtual lnc_axi_if clock_vif;
     int unsigned failures;
+    logic [63:0] stimulus_seed;
 
     // Cluster reset from a test: tb_cluster holds rst_ni low for reset_length
     // cycles while reset_request is set
@@ -127,6 +128,12 @@ package lnc_cluster_env_pkg;
     function new(cfg_t cfg, virtual lnc_core_if core_vifs[MaxNodes],
                  virtual lnc_axi_if mem_vifs[MaxHomes], virtual lnc_axi_if dma_vif,
                  virtual lnc_apb_if apb_vif);
+      logic [63:0] seed_value;
+      // The first draw of the test's thread, before any model exists, so
+      // that it depends on the simulator's seed alone
+      stimulus_seed = {$urandom, $urandom};
+      if ($value$plusargs("stimulus_seed=%d", seed_value)) stimulus_seed = seed_value;
+      $display("tb_cluster: stimulus seed %0d", stimulus_seed);
       this.cfg = cfg;
       this.core_vifs = core_vifs;
       clock_vif = dma_vif;
@@ -134,6 +141,7 @@ package lnc_cluster_env_pkg;
       for (int n = 0; n < int'(cfg.num_nodes); n++) begin
         cores[n] = new(n, cfg, core_vifs[n]);
         cores[n].ref_model = ref_model;
+        cores[n].seed(stimulus_seed);
       end
       for (int h = 0; h < int'(cfg.num_homes); h++) begin
         memories[h] = new($sformatf("memory%0d", h), cfg, mem_vifs[h]);

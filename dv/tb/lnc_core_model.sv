@@ -19,6 +19,55 @@ package lnc_core_model_pkg;
     OpSwap
   } core_op_kind_e;
 
+  // Random numbers of one core's stimulus or port timing. The generator is
+  // our own (SplitMix64), so that its sequence depends on its seed alone and
+  // not on the objects that other code makes in the same thread.
+  class lnc_random;
+    logic [63:0] state;
+
+    function new(logic [63:0] seed = 64'h1);
+      state = seed;
+    endfunction
+
+    static function logic [63:0] mix(logic [63:0] value);
+      logic [63:0] z;
+      z = value;
+      z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+      z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+      return z ^ (z >> 31);
+    endfunction
+
+    // Seed of one stream: the test's seed, a core and a purpose
+    static function logic [63:0] derive(logic [63:0] test_seed, int unsigned core, int unsigned purpose);
+      return mix(mix(test_seed ^ 64'h9e37_79b9_7f4a_7c15) + 64'(core) * 64'h1_0001 + 64'(purpose));
+    endfunction
+
+    function logic [63:0] next64();
+      state = state + 64'h9e37_79b9_7f4a_7c15;
+      return mix(state);
+    endfunction
+
+    function logic [31:0] next32();
+      logic [63:0] value;
+      value = next64();
+      return value[63:32];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit <= 1) return 0;
+      return int'(next32() % limit);
+    endfunction
+
+    function int unsigned pick(int unsigned low, int unsigned high);
+      if (high <= low) return low;
+      return low + below(high - low + 1);
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
   // One access of the core's pending_ops
   class lnc_core_op;
     core_op_kind_e kind;
@@ -27,6 +76,10 @@ package lnc_core_model_pkg;
     logic [63:0] data;
     amo_op_e amo;
     int unsigned pause;
+
+    // A request kind the test asks for, sent as soon as the L1 state allows
+    bit force_request;
+    core_op_e request;
 
     // Results
     bit done;
@@ -50,6 +103,8 @@ package lnc_core_model_pkg;
       this.data = data;
       amo = AmoAdd;
       pause = 0;
+      force_request = 1'b0;
+      request = CoreReadShared;
       done = 1'b0;
       error = 1'b0;
       hit = 1'b0;
@@ -102,10 +157,17 @@ package lnc_core_model_pkg;
     int unsigned answer_delay_max;
     lnc_backpressure rsp_ready;
     lnc_backpressure rcl_ready;
+    int unsigned same_line_limit;
+
+    // Own generators: one for the operations a test draws for this core,
+    // one for the port's ready and answer timing
+    lnc_random stimulus;
+    lnc_random timing;
 
     // L1 contents and requests in flight
     lnc_l1_line l1[line_addr_t];
-    bit busy[line_addr_t];
+    int unsigned busy[line_addr_t];
+    longint recall_taken[line_addr_t];
     int unsigned releasing[line_addr_t];
     lnc_core_request outstanding[int];
     int free_ids[$];
@@ -137,6 +199,9 @@ package lnc_core_model_pkg;
       answer_delay_max = 6;
       rsp_ready = new(100);
       rcl_ready = new(100);
+      same_line_limit = 1;
+      stimulus = new(lnc_random::derive(64'h1, node, 0));
+      timing = new(lnc_random::derive(64'h1, node, 1));
       pause_left = 0;
       for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
       ops_done = 0;
@@ -152,6 +217,22 @@ package lnc_core_model_pkg;
     function void set_backpressure(int unsigned ready_percent);
       rsp_ready = new(ready_percent);
       rcl_ready = new(ready_percent);
+    endfunction
+
+    function void seed(logic [63:0] test_seed);
+      stimulus = new(lnc_random::derive(test_seed, node, 0));
+      timing = new(lnc_random::derive(test_seed, node, 1));
+    endfunction
+
+    // A channel's ready of this cycle, drawn from the core's own timing
+    function bit draw_ready(lnc_backpressure channel);
+      if (channel.ready_percent >= 100 || channel.stalled >= channel.max_stall ||
+          timing.chance(channel.ready_percent)) begin
+        channel.stalled = 0;
+        return 1'b1;
+      end
+      channel.stalled++;
+      return 1'b0;
     endfunction
 
     function void set_answer_delay(int unsigned low, int unsigned high);
@@ -204,6 +285,7 @@ package lnc_core_model_pkg;
       l1.delete();
       busy.delete();
       releasing.delete();
+      recall_taken.delete();
       free_ids.delete();
       for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
       pause_left = 0;
@@ -252,7 +334,7 @@ package lnc_core_model_pkg;
       if (!l1.exists(line) && l1.size() >= l1_lines) begin
         line_addr_t victims[$];
         foreach (l1[other]) if (!busy.exists(other)) victims.push_back(other);
-        if (victims.size() > 0) evict(victims[$urandom%victims.size()]);
+        if (victims.size() > 0) evict(victims[timing.below(victims.size())]);
       end
       entry = new();
       entry.state = state;
@@ -299,6 +381,7 @@ package lnc_core_model_pkg;
       line_data_t data;
       int unsigned delay;
       recalls++;
+      recall_taken[recall.line] = cycle;
       old_state = holds(recall.line) ? l1[recall.line].state : LineI;
       data = copy_of(recall.line);
       dirty = old_state == LineM;
@@ -307,7 +390,7 @@ package lnc_core_model_pkg;
         RecallShare: new_state = (old_state == LineI) ? LineI : LineS;
         default: new_state = old_state;
       endcase
-      delay = pick(answer_delay_min, answer_delay_max);
+      delay = timing.pick(answer_delay_min, answer_delay_max);
       queue_release(dirty ? ReleaseData : ReleaseAck, recall.line, dirty, data, delay);
       if (new_state == LineI) begin
         if (l1.exists(recall.line)) l1.delete(recall.line);
@@ -332,9 +415,20 @@ package lnc_core_model_pkg;
       if (ref_model != null) ref_model.core_response(node, response, copy_of(line));
       outstanding.delete(int'(response.id));
       free_ids.push_back(int'(response.id));
-      busy.delete(line);
+      if (busy.exists(line)) begin
+        busy[line]--;
+        if (busy[line] == 0) busy.delete(line);
+      end
       op.fill_state = response.state;
       op.answer = response.kind;
+
+      // The L1 cannot merge a fill into a line it has written, so a node
+      // that sends one before recalling the line loses the core's stores
+      if (response.kind == RspFill && response.state != LineI && holds(line) &&
+          l1[line].state == LineM && l1[line].data !== response.data) begin
+        $error("core%0d: %s filled %s over the L1's modified copy of line 0x%010h", node, op.describe(),
+               state_name(response.state), addr_of(line));
+      end
 
       if (response.kind == RspError) begin
         op.error = 1'b1;
@@ -395,18 +489,58 @@ package lnc_core_model_pkg;
       op.sent = kind;
       outstanding[id] = record;
       request_queue.push_back(record);
-      busy[record.line] = 1'b1;
+      if (!busy.exists(record.line)) busy[record.line] = 0;
+      busy[record.line]++;
       misses++;
       return 1'b1;
+    endfunction
+
+    // What the L1 may hold while the core sends a request: ReadShared,
+    // ReadUnique, CleanLine and FlushLine need a modified line written back,
+    // Upgrade needs an S copy, and the atomics need the line given back
+    function bit may_send(core_op_e kind, line_addr_t line);
+      line_state_e state;
+      state = holds(line) ? l1[line].state : LineI;
+      case (kind)
+        CoreUpgrade: return state == LineS;
+        CoreAmo, CoreLoadReserved, CoreStoreConditional: return state == LineI;
+        default: return !(state inside {LineE, LineM});
+      endcase
+    endfunction
+
+    function void store_hit(lnc_core_op op);
+      op.hit = 1'b1;
+      if (op.kind == OpSwap) swap_bytes(op);
+      else store_bytes(op);
+      hits++;
+      finish(op);
+    endfunction
+
+    // A request kind chosen by the test. A store still hits a writable
+    // line, and an Upgrade whose S copy is gone goes out as ReadUnique.
+    function bit try_forced(lnc_core_op op, line_addr_t line);
+      core_op_e kind;
+      kind = op.request;
+      if (kind inside {CoreReadUnique, CoreUpgrade} && holds(line) && l1[line].state inside {LineE, LineM}) begin
+        store_hit(op);
+        return 1'b1;
+      end
+      if (kind == CoreUpgrade && !holds(line)) kind = CoreReadUnique;
+      if (may_send(kind, line)) return send(op, kind);
+      // The line is given back first, and never while a request of the
+      // core to it is open, because a grant could then cross the release
+      if (!busy.exists(line)) evict(line);
+      return 1'b0;
     endfunction
 
     // Try one operation; returns 1 once it has completed or been sent
     function bit try_issue(lnc_core_op op);
       line_addr_t line;
       line = line_of(op.addr);
-      if (busy.exists(line)) return 1'b0;
+      if (busy.exists(line) && (same_line_limit <= 1 || busy[line] >= same_line_limit)) return 1'b0;
       // The core port takes no request for a line whose release is still queued
       if (releasing.exists(line)) return 1'b0;
+      if (op.force_request) return try_forced(op, line);
       case (op.kind)
         OpLoad: begin
           if (holds(line)) begin
@@ -421,16 +555,13 @@ package lnc_core_model_pkg;
         end
         OpStore, OpSwap: begin
           if (holds(line) && l1[line].state inside {LineE, LineM}) begin
-            op.hit = 1'b1;
-            if (op.kind == OpSwap) swap_bytes(op);
-            else store_bytes(op);
-            hits++;
-            finish(op);
+            store_hit(op);
             return 1'b1;
           end
           return send(op, holds(line) ? CoreUpgrade : CoreReadUnique);
         end
         OpEvict: begin
+          if (busy.exists(line)) return 1'b0;
           if (holds(line)) evict(line);
           finish(op);
           return 1'b1;
@@ -438,7 +569,7 @@ package lnc_core_model_pkg;
         default: begin
           // Atomics and maintenance go to the node once the L1 has given the line back
           if (holds(line)) begin
-            evict(line);
+            if (!busy.exists(line)) evict(line);
             return 1'b0;
           end
           case (op.kind)
@@ -523,8 +654,8 @@ package lnc_core_model_pkg;
         next.rel_valid = release_queue.size() > 0 && release_queue[0].ready_cycle <= cycle;
         if (next.rel_valid) next.rel = release_queue[0].release_item;
       end
-      next.rsp_ready = rsp_ready.ready();
-      next.rcl_ready = rcl_ready.ready();
+      next.rsp_ready = draw_ready(rsp_ready);
+      next.rcl_ready = draw_ready(rcl_ready);
       vif.req <= next;
     endfunction
 

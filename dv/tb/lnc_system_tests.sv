@@ -383,7 +383,7 @@ package lnc_system_tests_pkg;
       lnc_core_op ops[$];
       for (int n = 0; n < int'(nodes); n++) begin
         for (int unsigned i = 0; i < per_core; i++) begin
-          ops.push_back(random_op(env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
+          ops.push_back(random_op(n, env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
           env.cores[n].push(ops[ops.size()-1]);
         end
       end

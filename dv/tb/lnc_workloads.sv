@@ -83,24 +83,27 @@ package lnc_workloads_pkg;
                cover_error_response);
     endfunction
 
-    // Random operation over an address window
-    function lnc_core_op random_op(addr_t base, addr_t span, int unsigned store_percent, bit atomics);
+    // Random operation of one core over an address window, drawn from that
+    // core's own generator
+    function lnc_core_op random_op(int core, addr_t base, addr_t span, int unsigned store_percent, bit atomics);
+      lnc_random draw;
       lnc_core_op op;
       int unsigned roll;
       int unsigned size;
       addr_t addr;
-      size = 1 << pick(0, 3);
-      addr = base + (addr_t'({$urandom, $urandom}) % span);
-      roll = pick(0, 99);
+      draw = env.cores[core].stimulus;
+      size = 1 << draw.pick(0, 3);
+      addr = base + (addr_t'(draw.next64()) % span);
+      roll = draw.pick(0, 99);
       if (!atomics || roll < 80) begin
-        op = make_op(chance(store_percent) ? OpStore : OpLoad, addr, size, random_word());
+        op = make_op(draw.chance(store_percent) ? OpStore : OpLoad, addr, size, draw.next64());
       end else if (roll < 86) begin
-        op = make_op(OpAmo, addr, chance(50) ? 8 : 4, random_word() & 64'hff);
-        op.amo = amo_op_e'(pick(0, 8) == 0 ? AmoSwap : (chance(50) ? AmoAdd : AmoMaxu));
+        op = make_op(OpAmo, addr, draw.chance(50) ? 8 : 4, draw.next64() & 64'hff);
+        op.amo = amo_op_e'(draw.pick(0, 8) == 0 ? AmoSwap : (draw.chance(50) ? AmoAdd : AmoMaxu));
       end else if (roll < 90) begin
         op = make_op(OpLoadReserved, addr, 8);
       end else if (roll < 93) begin
-        op = make_op(OpStoreConditional, addr, 8, random_word());
+        op = make_op(OpStoreConditional, addr, 8, draw.next64());
       end else if (roll < 95) begin
         op = make_op(OpClean, addr);
       end else if (roll < 97) begin
@@ -118,11 +121,11 @@ package lnc_workloads_pkg;
       for (int n = 0; n < int'(nodes); n++) begin
         for (int unsigned i = 0; i < per_core; i++) begin
           lnc_core_op op;
-          if (private_split && chance(private_percent)) begin
-            op = random_op(env.plan.private_base + addr_t'(n) * env.plan.private_span, env.plan.private_span,
+          if (private_split && env.cores[n].stimulus.chance(private_percent)) begin
+            op = random_op(n, env.plan.private_base + addr_t'(n) * env.plan.private_span, env.plan.private_span,
                            store_percent, atomics);
           end else begin
-            op = random_op(base, span, store_percent, atomics);
+            op = random_op(n, base, span, store_percent, atomics);
           end
           ops[n].push_back(op);
         end
@@ -293,7 +296,7 @@ package lnc_workloads_pkg;
         for (int unsigned i = 0; i < per_core; i++) begin
           for (int n = 0; n < int'(nodes); n++) begin
             while (env.cores[n].pending_ops.size() > 24) @(posedge env.clock_vif.clk_i);
-            env.cores[n].push(random_op(env.plan.random_base, env.plan.random_span, 30, 1'b0));
+            env.cores[n].push(random_op(n, env.plan.random_base, env.plan.random_span, 30, 1'b0));
           end
           pushed = i + 1;
         end
