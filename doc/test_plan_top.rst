@@ -1088,7 +1088,7 @@ random state, and merges the results with ``dv/coverage.py``. It prints lines an
 ```ifndef SYNTHESIS`` and its ```endif`` are left out, because they hold
 assertions and their helpers, which are not built into the chip. A case
 item counts as a branch. The cover points are ``cover property``
-statements at the cluster's ports (fills in each state, Upgrades answered
+statements at the cluster's ports (fills in states I, S and M, Upgrades answered
 with data, SC failures, error responses, each recall and release kind,
 every core waiting, DMA reads, writes, FIXED bursts and error responses,
 memory read errors and the interrupt), so the report reads them from the

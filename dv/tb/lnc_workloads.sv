@@ -18,7 +18,6 @@ package lnc_workloads_pkg;
 
     // Cover points counted over a test and printed at its end
     int unsigned cover_upgrade_with_data;
-    int unsigned cover_fill_exclusive;
     int unsigned cover_fill_stale;
     int unsigned cover_sc_fail;
     int unsigned cover_error_response;
@@ -28,7 +27,6 @@ package lnc_workloads_pkg;
       cfg = env.cfg;
       nodes = cfg.num_nodes;
       cover_upgrade_with_data = 0;
-      cover_fill_exclusive = 0;
       cover_fill_stale = 0;
       cover_sc_fail = 0;
       cover_error_response = 0;
@@ -47,10 +45,7 @@ package lnc_workloads_pkg;
       if (op.error) cover_error_response++;
       if (op.sent == CoreUpgrade && op.answer == RspFill) cover_upgrade_with_data++;
       if (op.kind == OpStoreConditional && op.sc_fail) cover_sc_fail++;
-      if (!op.hit && op.kind inside {OpLoad, OpStore}) begin
-        if (op.fill_state inside {LineE, LineM}) cover_fill_exclusive++;
-        if (op.kind == OpLoad && op.fill_state == LineI && !op.error) cover_fill_stale++;
-      end
+      if (!op.hit && op.kind == OpLoad && op.fill_state == LineI && !op.error) cover_fill_stale++;
     endfunction
 
     task run_op(int core, lnc_core_op op);
@@ -78,9 +73,8 @@ package lnc_workloads_pkg;
     endfunction
 
     function void print_cover(string test);
-      $display("%s cover: fills E/M %0d, stale fills %0d, Upgrades answered with data %0d, SC failures %0d, error responses %0d",
-               test, cover_fill_exclusive, cover_fill_stale, cover_upgrade_with_data, cover_sc_fail,
-               cover_error_response);
+      $display("%s cover: stale fills %0d, Upgrades answered with data %0d, SC failures %0d, error responses %0d",
+               test, cover_fill_stale, cover_upgrade_with_data, cover_sc_fail, cover_error_response);
     endfunction
 
     // Random operation of one core over an address window, drawn from that
@@ -586,7 +580,6 @@ package lnc_workloads_pkg;
     task corner_notice_cross_probe();
       int unsigned index;
       lnc_core_op op;
-      int unsigned exclusive_before;
       index = 0;
       for (int owner = 0; owner < int'(nodes); owner++) begin
         int other;
@@ -598,7 +591,6 @@ package lnc_workloads_pkg;
           lnc_core_op evict;
           lnc_core_op probe;
           addr = line_addr(env.plan.directed(3), index++);
-          exclusive_before = cover_fill_exclusive;
           load(owner, addr, op);
           // The node holds a fresh line E, but the L1 is never given E
           if (op.fill_state != LineS) begin

@@ -117,7 +117,6 @@ module tb_cluster #(
 
   // Cover points of the test plan, seen at the ports
   logic [Nodes-1:0] fill_modified;
-  logic [Nodes-1:0] fill_exclusive;
   logic [Nodes-1:0] fill_shared;
   logic [Nodes-1:0] fill_use_once;
   logic [Nodes-1:0] upgrade_with_data;
@@ -141,7 +140,6 @@ module tb_cluster #(
     assign release_taken = rst_n && core_req[n].rel_valid && core_rsp[n].rel_ready;
 
     assign fill_modified[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineM;
-    assign fill_exclusive[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineE;
     assign fill_shared[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineS;
     assign fill_use_once[n] = response && core_rsp[n].rsp.kind == RspFill && core_rsp[n].rsp.state == LineI;
     assign upgrade_with_data[n] = response && core_rsp[n].rsp.kind == RspFill &&
@@ -185,7 +183,6 @@ module tb_cluster #(
   end
 
   cover_fill_modified: cover property (@(posedge clk) |fill_modified);
-  cover_fill_exclusive: cover property (@(posedge clk) |fill_exclusive);
   cover_fill_shared: cover property (@(posedge clk) |fill_shared);
   cover_fill_use_once: cover property (@(posedge clk) |fill_use_once);
   cover_upgrade_with_data: cover property (@(posedge clk) |upgrade_with_data);
