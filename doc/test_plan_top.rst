@@ -445,9 +445,12 @@ before nodes 0 to 3.
        node 0's lines
      - ``NODE_C2C_FILLS`` of node 4 nonzero; no fill timeout
    * - ``dir_d5_escalated_probe_state_cache``
-     - retry limit 1, four nodes write one line while four others read
-       lines 4 MiB apart, which fall in one state-cache set
-     - an escalated probe was sent; reissue bound
+     - retry limit 2; nodes 4 and 5 read 384 home-0 lines of the three
+       entries that share a state-cache set with the written lines, each
+       line once per node, two reads open per node; nodes 0 to 3 write 64
+       fresh lines of the fourth entry of the set, four at a time
+     - an escalated probe was sent; home 0 nacked probes for state-cache
+       misses (``HOME_NACKS_STATE_MISS``); reissue bound
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read
@@ -648,11 +651,8 @@ protocol model cover them.
    * - D5
      - ``dir_d5_escalated_probe_state_cache``
      - escalation records pin no state-cache entry
-     - does not fail since the fix of row F1: 122 escalated probes, and no
-       request reissued more than twice, so no escalation outlived the
-       state-cache entry. Before that fix a ``ReadUnique`` of core 0 was
-       still open after 27,062 cycles, past the reference model's wait
-       bound. Not reworked
+     - fails, node 5's read of a line of another entry of the set is
+       reissued 19 times against the bound of 12 (see below)
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
@@ -840,6 +840,25 @@ Slow memory keeps all 64 misses of the cluster open at one home (D6).
   record. Reads of four other nodes follow 0 to 45 cycles after the
   escalated probe passed home 1. On the design 45 of them passed home 1
   in a record's third loop, and home 1 acked none of them.
+- ``dir_d5_escalated_probe_state_cache`` stopped failing with the fix of
+  row F1, because its escalated requests then won within two reissues,
+  before the state-cache entry was needed again (122 escalated probes,
+  at most 2 reissues). Its four readers made 72 reads of the set's other
+  entries in six short rounds. The test now keeps the set missing for its
+  whole run. The state cache holds two entries of a set, and the set of
+  the written lines has three other entries in a 16 MiB memory, so two
+  nodes reading lines of those three entries evict a way with most of
+  their reads. At a retry
+  limit of 2 such a read usually gets in at its second try, while a
+  request that escalates keeps its line's entry only by the pin. On the
+  design the run sent 551 escalated probes, home 0 nacked 954 probes for
+  state-cache misses, and no request was reissued more than 4 times
+  against the bound of 12. On the copy node 5's read of line
+  ``0xe02100`` was reissued 19 times. More thrash did not make a better
+  test. With four reading nodes and eight reads each, or with a retry
+  limit of 1, the writes of nodes 0 to 3 were still open after 27,062
+  cycles on the design as well, so the test could not tell the copy
+  from the design (see `Status`_).
 - ``dir_r5_notice_under_grant`` and ``dir_d4_block_slot_starvation`` pass
   their own checks when run to the end on the copy. The first counted 62
   grant changes and 16 notices from each of nodes 6 and 7, and in the
@@ -1108,3 +1127,13 @@ product-size selection in Verilator, on this RTL less the last L2 fix
 (review row E11), was stopped with one of its 51 tests left, and of the
 others only ``dir_r11_block_slots_from_home0`` failed, on the ring
 monitor's order check (listed for Verilator).
+
+Two runs made while ``dir_d5_escalated_probe_state_cache`` was reworked
+kept requests open past the wait bound on the design, with the state
+cache's pins in place. In both, nodes 0 to 3 wrote fresh lines of one
+home-0 state-cache entry with a retry limit of 1 while other nodes read
+lines of the three other entries of its set. With nodes 4 to 7 keeping
+eight reads open each, eight of node 7's reads and the four writes were
+still open after 27,062 cycles. With nodes 4 and 5 keeping two reads open
+each, the four writes were. Neither run was traced, and neither stimulus
+is in a test.

@@ -736,35 +736,87 @@ package lnc_directed_pkg;
       require(c2c[4] != 0, "node 4 took no fill from node 0");
     endtask
 
-    // D5: an escalated probe beside state-cache misses at its home
+    // D5: escalated probes whose state-cache entry the rest of its set
+    // keeps evicting. Home 0's state cache has two ways, and lines 4 MiB
+    // apart fall in one set, so the set holds the entry of the written lines
+    // and three others. Nodes 4 and 5 keep reading lines of those three
+    // entries, and a read that misses the state cache evicts a way. Nodes 0
+    // to 3 write fresh lines of the first entry. With a retry limit of 2 most
+    // reads get in on their second try, and a request that escalates is
+    // nacked on every pass once its entry is evicted between two passes,
+    // unless the record's pin keeps the entry.
+    localparam int unsigned D5Rounds = 16;
+    localparam int unsigned D5ThrashLines = 96;
+    localparam int unsigned D5RetryLimit = 2;
+    // More thrash than this (four nodes with eight reads each, or a retry
+    // limit of 1) kept escalated requests waiting past the wait bound with
+    // the pin in place as well
+    localparam int unsigned D5ThrashNodes = 2;
+    localparam int unsigned D5ThrashOpen = 2;
+
+    function addr_t home0_line(addr_t base, int unsigned index);
+      // Lines alternate between the homes in pairs
+      return base + addr_t'((index / 2) * 4 + index % 2) * LineBytes;
+    endfunction
+
     task dir_d5_escalated_probe_state_cache();
       addr_t hot;
       longint escalated;
-      env.set_retry_limit(1);
+      logic [31:0] state_nacks;
+      logic [31:0] state_misses;
+      lnc_core_op thrash[$];
+      int unsigned open_before[MaxNodes];
+      hot = env.plan.dma_base;
+      if (line_home(cfg, line_of(hot)) != 0 || !in_memory(cfg, hot + 40'hc0_0000) ||
+          in_state_region(cfg, hot + 40'hc0_0000))
+        env.fail("dir_d5: the lines picked are not plain home-0 memory");
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+        open_before[n] = env.cores[n].max_outstanding;
+        env.cores[n].max_outstanding = D5ThrashOpen;
+      end
+      env.set_retry_limit(D5RetryLimit);
+      env.clear_counters();
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
-      // Lines 4 MiB apart map to one state-cache set of the home
-      hot = env.plan.dma_base + 40'h40;
-      fork
-        contend(hot, 10, 4, 1'b0);
-        for (int round = 0; round < 6; round++) begin
-          lnc_core_op ops[$];
-          for (int n = 4; n < int'(nodes); n++) begin
-            for (int k = 1; k < 4; k++) begin
-              addr_t addr;
-              addr = hot + addr_t'(k) * 40'h40_0000 + addr_t'(round * 4 + n) * 40'h100;
-              if (!in_memory(cfg, addr) || in_state_region(cfg, addr)) continue;
-              ops.push_back(make_op(OpLoad, addr));
-              env.cores[n].push(ops[ops.size()-1]);
-            end
+
+      // Every thrash line is read by each thrash node in turn, so each read
+      // is a probe that the home must look up
+      for (int pass = 0; pass < 4; pass++) begin
+        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+          for (int unsigned i = 0; i < D5ThrashLines; i++) begin
+            addr_t addr;
+            addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000, (i / 3 + 32 * ((n + pass) % 4)) % 128);
+            thrash.push_back(make_op(OpLoad, addr));
+            env.cores[n].push(thrash[thrash.size()-1]);
           end
-          wait_all(ops);
         end
-      join
+      end
+      env.cycles(100);
+
+      for (int round = 0; round < int'(D5Rounds); round++) begin
+        lnc_core_op writes[$];
+        for (int n = 0; n < 4; n++) begin
+          writes.push_back(make_op(OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
+          env.cores[n].push(writes[n]);
+        end
+        wait_all(writes);
+      end
+      wait_all(thrash);
       lnc_ring_stats::measuring = 1'b0;
+      env.freeze_counters();
+      env.read_reg('h218, state_nacks);
+      env.read_reg('h214, state_misses);
+      env.write_reg(lnc_reg_map::CounterControl, 32'h1);
       escalated = escalated_total();
-      $display("dir_d5: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      $display("dir_d5: %0d escalated probes, most reissues %0d (bound %0d), home 0: %0d state-cache misses, %0d nacks for them",
+               escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound, state_misses,
+               state_nacks);
+      for (int n = 0; n < int'(nodes); n++)
+        $display("dir_d5: node %0d sent %0d escalated probes, most reissues %0d", n, lnc_ring_stats::escalated[n],
+                 lnc_ring_stats::most_reissues[n]);
       require(escalated != 0, "no request was escalated");
+      require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) env.cores[n].max_outstanding = open_before[n];
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
