@@ -350,6 +350,98 @@ set-pressure variants of the two eviction corner tests load 9 lines at a
 stride of ``l2_sets`` lines. If the L2 indexes its sets another way, those
 variants still run but may not evict the line.
 
+Requests of one core to one line
+--------------------------------
+
+The Interface document lets a core keep several requests to one line open,
+each with its own id, and the node may perform and answer them in any
+order. In the same-line tests the core model keeps up to four requests to
+a line open. It sends a request only while the L1 state allows it, as the
+table shows, and otherwise first writes a modified line back or gives the
+line up. It never gives a line back while a request of its own to that
+line is open, because an ``Upgrade`` could then be granted without data
+after the core had dropped its copy. An atomic and an ``Upgrade`` of one
+line therefore never go out together. A fill that would overwrite a line
+the L1 holds modified with other data is an error, since the L1 cannot
+merge it and would lose the core's stores.
+
+==============================================  ==========================================
+request                                         L1 state while it is sent
+==============================================  ==========================================
+``ReadShared``, ``ReadUnique``, ``CleanLine``,  I or S (a modified line is written back
+``FlushLine``                                   first)
+``Upgrade``                                     S (without a copy it goes out as
+                                                ``ReadUnique``)
+AMO, LR, SC                                     I (the line is given back first)
+==============================================  ==========================================
+
+Each matrix test sends every ordered pair of the eight request kinds from
+one core to one line, the second request 0 to 8 cycles after the first,
+which makes 576 cases. Eight cases run at a time, one on each core and each
+on a fresh line, and the next round starts when all of them are done. A
+pair with an ``Upgrade`` starts with the line S in the core's L1. On even
+delays a second node shares the line, so that the ``Upgrade`` goes round
+the ring, and on odd delays the node holds the line E and answers from its
+L2. A pair with an SC and no LR before it starts with a completed LR, so
+that the SC can succeed. The second request writes the same word as the
+first on even delays and the next word on odd ones.
+
+==============================  ======================================================================
+test                            beside each pair
+==============================  ======================================================================
+``same_line_plain``             nothing
+``same_line_write_in_flight``   another node stores to a third word of the line, pushed with the first
+                                request or two cycles after it
+``same_line_held_fill``         the core holds another line S, another node stores to that line, and
+                                the core takes one recall every 200 cycles from then on. The pair
+                                starts 30 cycles later, so the fill of its first request reaches the
+                                node while the older recall is still unanswered and waits behind it
+``same_line_plain_formal``      ``same_line_plain`` in the proof configuration, three cases at a time
+==============================  ======================================================================
+
+Every request must complete within the wait bound and none may end in
+``Error``, and the reference model checks every load and grant as in the
+other tests. Once a round has settled for two loops, every L1 copy of the
+round's lines must hold a value that the reference model allows for the
+line, so a fill that lands after a later write of the same core is caught
+even when no load reads it. Each test prints, for each pair, in how many
+of the nine cases both requests were accepted before either was answered,
+and fails if a pair that the table allows to be open together never was.
+``same_line_held_fill`` counts the first requests with a fill or grant
+whose answer came only after the older recall had been taken, more than
+60 cycles after the request, and requires at least half of them.
+
+A round that is still open when the reference model's wait bound has
+passed is reported with its open requests. The cluster is then reset, so
+that every model drops what was in flight, and the next round starts. After
+four hung rounds the test stops and names the cases it did not run.
+``+same_line_first=K`` runs only the pairs whose first request is kind
+``K``, counted from 0 in the order of the matrix (``ReadShared``,
+``ReadUnique``, ``Upgrade``, AMO, LR, SC, ``CleanLine``, ``FlushLine``),
+which helps to find the pairs that hang.
+
+On the RTL of this release all four matrix tests hang, and so does
+``dir_b2_read_after_write_back``. Runs of ``same_line_plain`` limited to
+one first request each showed these pairs hang at every delay, with no
+data error in the pairs that completed:
+
+- a ``ReadShared`` or an AMO, then a ``CleanLine`` or ``FlushLine``.
+  Neither request completes;
+- a ``ReadUnique`` or ``Upgrade``, then a ``ReadShared``, ``ReadUnique``
+  or ``Upgrade``. The first completes and leaves the L1 holding the line
+  M, and the second never completes. This is the wait for an L1
+  write-back named in the README's known weaknesses.
+
+With another node's write in flight, a ``ReadShared`` and then a
+``ReadUnique`` hung once as well (the ``ReadShared`` and the other node's
+write stayed open). ``dir_b1_amo_after_held_fill`` passes. In each of its
+24 trials the read's fill, S with the old value, reached core 0 right
+after the recall of Y was taken and before the AMO was answered, and the
+AMO's result was read back. ``dir_b2_read_after_write_back`` does not reach
+the case of row B2. In its write-back trials the node answered the read
+without recalling X, and its first trial with the store miss and the read
+sent together hangs.
+
 Directed tests of the design review
 -----------------------------------
 
@@ -544,6 +636,23 @@ before nodes 0 to 3.
        and eight MSHRs need more requests than a core may have open
      - every request completes within the wait bound; node 1 reads node
        0's stores; a store was sent as an ``Upgrade``
+   * - ``dir_b1_amo_after_held_fill``
+     - core 0 holds line Y S and takes one recall every 200 cycles, node 5
+       writes Y, and 30 cycles later core 0 reads a fresh line X (its node
+       wins X in E) and sends an AMOADD of 1 to X 0 to 88 cycles after the
+       read; 24 trials over both homes
+     - the AMO returns the line's first value; core 0 and core 6 then read
+       the AMO's result; no L1 copy of X holds another value; an AMO was
+       sent while the read's fill waited behind the recall of Y
+   * - ``dir_b2_read_after_write_back``
+     - core 0 holds X M in its L1, writes it back and reads it at once,
+       answering recalls every 60 cycles, while node 5 writes another word
+       of X -10 to 80 cycles later; then the same with core 0's store miss
+       and read of X sent together
+     - core 0 reads its own written-back value; a later store of core 0
+       and node 5's store both survive; no L1 copy of X holds another
+       value; core 0 answered a recall of X while its read and node 5's
+       write were open
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and

@@ -12,8 +12,9 @@ package lnc_system_tests_pkg;
   import lnc_ring_monitor_pkg::*;
   import lnc_workloads_pkg::*;
   import lnc_directed_pkg::*;
+  import lnc_same_line_tests_pkg::*;
 
-  class lnc_system_tests extends lnc_directed;
+  class lnc_system_tests extends lnc_same_line_tests;
 
     function new(lnc_cluster_env env);
       super.new(env);

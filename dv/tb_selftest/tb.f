@@ -13,6 +13,7 @@
 ../tb/lnc_cluster_env.sv
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
+../tb/lnc_same_line_tests.sv
 ../tb/lnc_system_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
