@@ -33,8 +33,9 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. All top-level tests pass in the simulator but the
-throughput test and `random_mixed_formal`, which are listed under Known
-issues with the other open points.
+throughput test, `random_mixed_formal` and the tests of several requests
+of one core to one line, which are listed under Known issues with the
+other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -161,10 +162,10 @@ protocol model to its collision. The fix-removal table takes each fix
 out of a copy of the RTL, with one changed line or, for row F1, a patch,
 and runs its covering test there (`make fix-removals`). Run whole on this
 release (7 minutes with three jobs), it showed 29 of the 30 rows with a
-change failing their test. The D5 test passes on its copy since the fix
-of review row F1, because its escalated requests now win within two
-reissues, before the state-cache entry that the fix pins is needed. The
-test has not been reworked. Two rows have no change. The snoop lock of row A2 is
+change failing their test. The D5 test passed on its copy in that run,
+because since the fix of review row F1 its escalated requests won before
+the state-cache entry that the fix pins was needed. It has been reworked
+since and fails on its copy. Two rows have no change. The snoop lock of row A2 is
 now redundant, because other parts of the L2 keep a core store out of the
 owner reply's window, and the A6 fix changed a budget, not the RTL. What
 each test saw is in the "Fix removals" section of `doc/test_plan_top.rst`.
@@ -179,8 +180,9 @@ tests, whose build failed on a precompiled header that an interrupted
 earlier build had left behind, and `l2/l2_recall_stall` failed in it (seed
 7193, the L2's assertion on an L1 release of line 0x37 that the L2 does not
 hold, at 136,615), although the same test passes in CI's Verilator build.
-Two cover points were never hit (`cover_fill_exclusive` and the ring
-bench's `cover_reserved_refused`).
+Two cover points were never hit (`cover_fill_exclusive`, since removed
+because the core port never gives E, and the ring bench's
+`cover_reserved_refused`).
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
@@ -220,6 +222,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
+| `tb/same_line_plain`, `tb/same_line_write_in_flight`, `tb/same_line_held_fill`, `tb/same_line_plain_formal`, `tb/dir_b2_read_after_write_back` | requests of one core to one line hang in the node, which waits for an L1 write-back (see Known weaknesses) or, after a `ReadShared` or an AMO, never answers a `CleanLine` or `FlushLine` |
 | `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
 | `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
@@ -275,10 +278,11 @@ Known weaknesses:
   its counter is loaded after the message passes and the node sees the
   ring one register behind the link. The one-cycle extension of review row
   M1 is therefore a spare cycle, which costs some probes a nack.
-- `dir_d5_escalated_probe_state_cache` no longer fails with the fix of
-  review row D5 taken out of a copy. Since the fix of row F1 its escalated
-  requests win within two reissues, before the state-cache entry that D5
-  pins is needed, and the test has not been reworked.
+- With a retry limit of 1 and other nodes reading lines of the three
+  other entries of one home-0 state-cache set, escalated writes to lines
+  of the fourth entry stayed open past the wait bound, with the records'
+  pins in place. Not traced; see the Status section of
+  `doc/test_plan_top.rst`.
 - The L2 keeps the snoop lock of review row A2, although its aligned
   admission of core requests and the parking of owner replies behind a
   dirty L1 copy now cover that case.
@@ -303,8 +307,8 @@ Known weaknesses:
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
 - A core request for a line that the L1 may hold modified waits for the
-  L1's write-back, so a core that sent two requests for one line at once
-  could deadlock. The core models never do.
+  L1's write-back, so a core that sends two requests for one line at once
+  can deadlock. The same-line tests do, and fail (above).
 - An owner that gives a clean line up sends a clean `WriteBack`, which
   costs a block slot and a memory write where a notice would have done.
 - The snoop unit's registered window hold assumes that a window opens
@@ -328,9 +332,9 @@ Known weaknesses:
   two watched lines in one run), so their data property is weak there.
 - `dv/l2/tb_lnc_l2_crossing.sv` repeats about 60 lines of the L2 bench's
   set-up.
-- The testbench's random stimulus shifts with any change to the reference
-  model's internals, because objects made in a core's thread draw from
-  that thread's generator.
+- The random numbers of the DMA master and the memory models still come
+  from their threads' generators, so they shift when the code in those
+  threads changes. Each core's stimulus has generators of its own.
 - In Verilator a reset made inside the cluster that starts low reaches a
   node behind a closed clock gate only at the second clock edge, so the
   core port's reset check skips the first two edges of the first reset.
