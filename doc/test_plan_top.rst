@@ -384,7 +384,10 @@ delays a second node shares the line, so that the ``Upgrade`` goes round
 the ring, and on odd delays the node holds the line E and answers from its
 L2. A pair with an SC and no LR before it starts with a completed LR, so
 that the SC can succeed. The second request writes the same word as the
-first on even delays and the next word on odd ones.
+first on even delays and the next word on odd ones. The proof
+configuration's memory leaves the tests' region only 64 lines, so there
+the lines are used again once the region has run out, and a pair may then
+start on a line that another core still holds.
 
 ==============================  ======================================================================
 test                            beside each pair

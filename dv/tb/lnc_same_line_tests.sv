@@ -67,6 +67,19 @@ package lnc_same_line_tests_pkg;
       return (core + 1 + step % (int'(nodes) - 1)) % int'(nodes);
     endfunction
 
+    // A fresh line of the tests' region. The proof configuration's memory
+    // holds only 64 lines of it, so there the lines are used again once the
+    // region has run out.
+    function addr_t case_line(int home, int parity);
+      addr_t addr;
+      addr = fresh(home, parity);
+      if (addr >= env.plan.directed(7) || !in_memory(cfg, addr) || in_state_region(cfg, addr)) begin
+        next_fresh[0] = 0;
+        addr = fresh(home, parity);
+      end
+      return addr;
+    endfunction
+
     function void set_same_line(int unsigned limit);
       for (int n = 0; n < int'(nodes); n++) env.cores[n].same_line_limit = limit;
     endfunction
@@ -234,8 +247,8 @@ package lnc_same_line_tests_pkg;
           item.first_kind = kinds[pair / NumKinds];
           item.second_kind = kinds[pair % NumKinds];
           item.delay = index % (MaxDelay + 1);
-          item.line_base = fresh(index % 2, (index / 2) % 2);
-          item.other_line = fresh((index + 1) % 2, (index / 2 + 1) % 2);
+          item.line_base = case_line(index % 2, (index / 2) % 2);
+          item.other_line = case_line((index + 1) % 2, (index / 2 + 1) % 2);
           items.push_back(item);
           index++;
         end
@@ -319,7 +332,8 @@ package lnc_same_line_tests_pkg;
         env.cycles(2 * loop_cycles() + 20);
         foreach (items[i]) begin
           if (!items[i].first.done || !items[i].second.done) continue;
-          check_copies(test, items[i].line_base);
+          check_copies($sformatf("%s: %s then %s %0d cycles later", test, core_op_name(items[i].first_kind),
+                                 core_op_name(items[i].second_kind), items[i].delay), items[i].line_base);
           if (variant == SameHeldFill && items[i].first.accepted >= 0 &&
               items[i].first_kind inside {CoreReadShared, CoreReadUnique, CoreUpgrade}) begin
             longint recalled;
