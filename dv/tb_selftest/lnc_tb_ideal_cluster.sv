@@ -276,6 +276,18 @@ module lnc_tb_ideal_cluster #(
     end
   endtask
 
+  // A core may keep several requests to one line open, so the fill of an
+  // earlier one can reach its L1 after it sent this one. Its own copy is
+  // recalled where the request needs the line back or its latest data.
+  task automatic recall_own(int node, line_addr_t line, core_op_e op);
+    if (dir[line][node] == LineI) return;
+    case (op)
+      CoreReadShared, CoreReadUnique, CoreUpgrade: if (dir[line][node] == LineM) recall(node, line, RecallShare);
+      CoreCleanLine: recall(node, line, RecallShare);
+      default: recall(node, line, RecallInvalidate);
+    endcase
+  endtask
+
   task automatic respond(int node, core_response_t value);
     core_q[node].rsp_valid <= 1'b1;
     core_q[node].rsp <= value;
@@ -299,6 +311,7 @@ module lnc_tb_ideal_cluster #(
       return;
     end
     recall_others(node, line, RecallInvalidate, 1'b0);
+    recall_own(node, line, request.op);
     fetch(line, error);
     if (error) begin
       value.kind = RspError;
@@ -358,6 +371,7 @@ module lnc_tb_ideal_cluster #(
       CoreCleanLine: recall_others(node, line, RecallShare, 1'b1);
       default: recall_others(node, line, RecallInvalidate, fault == 1);
     endcase
+    recall_own(node, line, request.op);
     fetch(line, error);
     if (error) begin
       value.kind = RspError;
