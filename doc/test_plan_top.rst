@@ -417,33 +417,54 @@ whose answer came only after the older recall had been taken, more than
 A round that is still open when the reference model's wait bound has
 passed is reported with its open requests. The cluster is then reset, so
 that every model drops what was in flight, and the next round starts. After
-four hung rounds the test stops and names the cases it did not run.
+four hung rounds the test stops and names the cases it did not run, unless
+``+same_line_hung_rounds=N`` allows more.
 ``+same_line_first=K`` runs only the pairs whose first request is kind
 ``K``, counted from 0 in the order of the matrix (``ReadShared``,
 ``ReadUnique``, ``Upgrade``, AMO, LR, SC, ``CleanLine``, ``FlushLine``),
 which helps to find the pairs that hang.
 
 On the RTL of this release all four matrix tests hang, and so does
-``dir_b2_read_after_write_back``. Runs of ``same_line_plain`` limited to
-one first request each showed these pairs hang at every delay, with no
-data error in the pairs that completed:
+``dir_b2_read_after_write_back``. Two runs in the proof configuration that
+went on past every hung round (``+same_line_hung_rounds=1000``), one plain
+and one with held fills, and runs of ``same_line_plain`` limited to each of
+the first six request kinds found no data error in the pairs that
+completed. The runs with ``ReadUnique`` and ``Upgrade`` first stopped after
+four hung rounds. These pairs hung:
 
-- a ``ReadShared`` or an AMO, then a ``CleanLine`` or ``FlushLine``.
-  Neither request completes;
-- a ``ReadUnique`` or ``Upgrade``, then a ``ReadShared``, ``ReadUnique``
-  or ``Upgrade``. The first completes and leaves the L1 holding the line
-  M, and the second never completes. This is the wait for an L1
-  write-back named in the README's known weaknesses.
+- a ``CleanLine`` or ``FlushLine`` after a ``ReadShared``, ``ReadUnique``,
+  AMO, LR, ``CleanLine`` or ``FlushLine`` at every delay, and after an
+  ``Upgrade`` at three to nine of the nine delays. Neither request
+  completes.
+- a ``ReadShared``, ``ReadUnique``, AMO, LR, ``CleanLine`` or
+  ``FlushLine`` after a ``CleanLine`` or ``FlushLine`` at every delay, and
+  an ``Upgrade`` after a ``FlushLine`` at six or seven.
+- a ``ReadShared``, ``ReadUnique`` or ``Upgrade`` after a ``ReadUnique`` at
+  every delay, and after an ``Upgrade`` at three to nine. The first
+  request completes and leaves the L1 holding the line M, and the second
+  never completes. This is the wait for an L1 write-back that the README
+  names among the known weaknesses.
 
-With another node's write in flight, a ``ReadShared`` and then a
-``ReadUnique`` hung once as well (the ``ReadShared`` and the other node's
-write stayed open). ``dir_b1_amo_after_held_fill`` passes. In each of its
-24 trials the read's fill, S with the old value, reached core 0 right
-after the recall of Y was taken and before the AMO was answered, and the
-AMO's result was read back. ``dir_b2_read_after_write_back`` does not reach
-the case of row B2. In its write-back trials the node answered the read
+Every pair with an SC first completed in the product (72 cases in 1,933
+cycles). With another node's write in flight, a ``ReadShared`` whose
+``ReadUnique`` of the same line, sent 7 cycles later, completed first hung
+as well. The fill of the first request came only after the older recall
+in 36 of 48 cases of ``same_line_held_fill`` and 70 of 114 of its proof
+configuration run. ``dir_b1_amo_after_held_fill`` passes. In each of its 24
+trials the read's fill, S with the old value, reached core 0 12 to 19
+cycles after the recall of Y was taken and before the AMO was answered,
+and the AMO's result was read back. ``dir_b2_read_after_write_back`` does not reach the
+case of row B2. In its write-back trials the node answered the read
 without recalling X, and its first trial with the store miss and the read
 sent together hangs.
+
+The copy check and ``dir_b1_amo_after_held_fill`` were also run on the
+testbench's behavioural stand-in (``dv/tb_selftest``). Before it recalled a
+requester's own L1 copy, its core kept an S copy of the value before a
+later AMO of the same core, and both reported that copy, as they would
+on a node without the fix of row B1. The stand-in serves one request at a
+time, so no pair is ever open together there and the collision checks
+fail, while every data check passes.
 
 Directed tests of the design review
 -----------------------------------

@@ -62,7 +62,7 @@ package lnc_same_line_tests_pkg;
       };
     endfunction
 
-    // Another core, step places on; never the core itself at any size
+    // A core other than the given one, whatever the number of nodes
     function int other_core(int core, int step);
       return (core + 1 + step % (int'(nodes) - 1)) % int'(nodes);
     endfunction
@@ -215,6 +215,8 @@ package lnc_same_line_tests_pkg;
       int first_only;
       int unsigned hung_rounds;
       int unsigned hung_limit;
+      int unsigned run;
+      longint start;
       bit complete;
       string hung[$];
       // A run may be cut to the pairs of one first request for a diagnosis
@@ -227,6 +229,8 @@ package lnc_same_line_tests_pkg;
       held_candidates = 0;
       cases = NumKinds * NumKinds * (MaxDelay + 1);
       index = 0;
+      run = 0;
+      start = env.ref_model.cycle;
       while (index < cases && hung_rounds < hung_limit) begin
         lnc_same_line_case items[$];
         lnc_core_op setup[$];
@@ -251,6 +255,7 @@ package lnc_same_line_tests_pkg;
           item.other_line = case_line((index + 1) % 2, (index / 2 + 1) % 2);
           items.push_back(item);
           index++;
+          run++;
         end
 
         foreach (items[i]) prepare(items[i], setup);
@@ -350,6 +355,7 @@ package lnc_same_line_tests_pkg;
         end
       end
       set_same_line(1);
+      $display("%s: %0d cases in %0d cycles", test, run, env.ref_model.cycle - start);
       foreach (hung[i]) $display("%s: never completed: %s", test, hung[i]);
       if (index < cases)
         env.fail($sformatf("%s: stopped after %0d hung rounds, %0d of %0d cases not run", test, hung_rounds,
