@@ -427,10 +427,10 @@ which helps to find the pairs that hang.
 On the RTL of this release all four matrix tests hang, and so does
 ``dir_b2_read_after_write_back``. Two runs in the proof configuration that
 went on past every hung round (``+same_line_hung_rounds=1000``), one plain
-and one with held fills, and runs of ``same_line_plain`` limited to each of
-the first six request kinds found no data error in the pairs that
-completed. The runs with ``ReadUnique`` and ``Upgrade`` first stopped after
-four hung rounds. These pairs hung:
+and one with held fills, and runs of ``same_line_plain`` limited to each
+first request kind but ``CleanLine`` found no data error in the pairs that
+completed. The product runs with ``ReadUnique`` and ``Upgrade`` first
+stopped after four hung rounds. These pairs hung:
 
 - a ``CleanLine`` or ``FlushLine`` after a ``ReadShared``, ``ReadUnique``,
   AMO, LR, ``CleanLine`` or ``FlushLine`` at every delay, and after an
