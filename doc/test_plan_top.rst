@@ -446,7 +446,10 @@ stopped after four hung rounds. These pairs hung:
   names among the known weaknesses.
 
 Every pair with an SC first completed in the product (72 cases in 1,933
-cycles). With another node's write in flight, a ``ReadShared`` whose
+cycles). The rounds that completed took about 250 cycles each in
+``same_line_plain`` and 670 in ``same_line_held_fill``, so a run without a
+hang should need about 18,000 and 48,000 cycles for its 72 rounds, which
+has not been measured. With another node's write in flight, a ``ReadShared`` whose
 ``ReadUnique`` of the same line, sent 7 cycles later, completed first hung
 as well. The fill of the first request came only after the older recall
 in 36 of 48 cases of ``same_line_held_fill`` and 70 of 114 of its proof
