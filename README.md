@@ -222,7 +222,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/same_line_plain`, `tb/same_line_write_in_flight`, `tb/same_line_held_fill`, `tb/same_line_plain_formal`, `tb/dir_b2_read_after_write_back` | requests of one core to one line hang in the node, which waits for an L1 write-back (see Known weaknesses) or, after a `ReadShared` or an AMO, never answers a `CleanLine` or `FlushLine` |
+| `tb/same_line_plain`, `tb/same_line_write_in_flight`, `tb/same_line_held_fill`, `tb/same_line_plain_formal`, `tb/dir_b2_read_after_write_back` | requests of one core to one line hang in the node, which waits for an L1 write-back (see Known weaknesses), and a `CleanLine` or `FlushLine` open together with most other requests of the core to the line never completes, nor does the other request |
 | `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
 | `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
