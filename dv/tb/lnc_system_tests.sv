@@ -12,8 +12,9 @@ package lnc_system_tests_pkg;
   import lnc_ring_monitor_pkg::*;
   import lnc_workloads_pkg::*;
   import lnc_directed_pkg::*;
+  import lnc_same_line_tests_pkg::*;
 
-  class lnc_system_tests extends lnc_directed;
+  class lnc_system_tests extends lnc_same_line_tests;
 
     function new(lnc_cluster_env env);
       super.new(env);
@@ -383,7 +384,7 @@ package lnc_system_tests_pkg;
       lnc_core_op ops[$];
       for (int n = 0; n < int'(nodes); n++) begin
         for (int unsigned i = 0; i < per_core; i++) begin
-          ops.push_back(random_op(env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
+          ops.push_back(random_op(n, env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
           env.cores[n].push(ops[ops.size()-1]);
         end
       end
