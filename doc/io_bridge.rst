@@ -275,9 +275,21 @@ opens when it acks the bridge's write.
 
 The bridge asks for the probe grant when an operation has been nacked the
 retry limit times (``CONFIG.RETRY_LIMIT``), or has waited more than that
-many loops for a probe slot, and sends the held operation escalated in its
-reserved probe slots. A staged ``DmaWrite`` that has waited one loop for a
-block slot asks for the block grant, as the Ring document describes.
+many loops for a probe slot. Such an operation is held, and its reissue
+count stays frozen while it waits. In a reserved probe slot the bridge sends
+one held operation of the slot's parity escalated, the lowest slot number
+first, and from then on that operation keeps every reserved slot of its
+parity until it is acked, however often it is nacked. Other held operations
+of that parity wait behind it, even those with a lower slot number. Without
+that rule a lower slot held later took the reserved slot and restarted the
+wait of the one already escalated, which could then starve. A staged
+``DmaWrite`` that has waited one loop for a block slot asks for the block
+grant, as the Ring document describes.
+
+The bridge keeps no escalation records of its own. It never acks another
+stop's probe, because as an owner it nacks every probe to the line until its
+``DmaWrite`` has left and its window has closed, so a record would change
+none of its answers. The homes keep the records for three loops.
 
 Ring-side verification
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -316,6 +328,9 @@ test                   what it covers
 ``write_partial``      partial writes, node owners that write back first
 ``nack_reissue``       30% nacks from homes and nodes
 ``escalation``         75% nacks and a retry limit of 2, escalated probes
+``escalation_order``   as ``escalation``, with 60% of escalated probes nacked as
+                       well, so that lower slots are held while a higher one is
+                       escalated
 ``transient_owner``    eight hot lines, node reads racing writes, homes leaving
                        ``DmaWrite`` on the ring, owner and window nacks
 ``per_id_order``       two IDs on twelve lines, same-ID write order
@@ -327,7 +342,14 @@ test                   what it covers
 ``small_reset``        four slots, two resets
 =====================  ==============================================================
 
-All fourteen tests pass in the simulator and in the Verilator build.
+The testbench follows the bridge's escalated probes of each parity from
+the first escalated pass to the ack, and fails if a reserved slot of that
+parity carries another operation in between. In ``escalation_order`` it
+also requires passes in which a lower slot of the same parity was held,
+which is the order that starved before. A copy of the bridge that always
+sends its lowest held slot failed that check in its first loops.
+
+All fifteen tests pass in the simulator and in the Verilator build.
 
 Structure and timing
 --------------------

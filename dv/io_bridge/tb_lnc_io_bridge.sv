@@ -135,7 +135,9 @@ module tb_lnc_io_bridge #(
   int unsigned retry_limit = 4;
   int unsigned valid_percent = 80;
   int unsigned ready_percent = 80;
+  int unsigned escalated_nack = 0;
   bit expect_escalation = 0;
+  bit expect_held_order = 0;
   bit expect_window_nack = 0;
   bit expect_owner_nack = 0;
   longint unsigned watchdog = 400000;
@@ -227,6 +229,8 @@ module tb_lnc_io_bridge #(
   int node_probes = 0;
   int node_nacked = 0;
   int bridge_escalated = 0;
+  int escalated_resent = 0;
+  int held_below = 0;
   int bridge_probes = 0;
   int window_nacks = 0;
   int owner_nacks = 0;
@@ -276,7 +280,7 @@ module tb_lnc_io_bridge #(
       end
       if (dirty.exists(line) && dirty[line]) return;
       write = 1'b1;
-      if (!probe.escalated && $urandom_range(99) < home_nack) begin
+      if ($urandom_range(99) < (probe.escalated ? escalated_nack : home_nack)) begin
         resp.nack = 1'b1;
         return;
       end
@@ -309,7 +313,7 @@ module tb_lnc_io_bridge #(
           node_window[int'(id)][line] = '1;
           return;
         end
-        if (!probe.escalated && $urandom_range(99) < node_nack) begin
+        if ($urandom_range(99) < (probe.escalated ? escalated_nack : node_nack)) begin
           resp.nack = 1'b1;
           return;
         end
@@ -501,7 +505,18 @@ module tb_lnc_io_bridge #(
   longint unsigned bridge_owner_from[longint unsigned];
   longint unsigned bridge_last_pass[longint unsigned];
 
+  // Escalated operation of each parity, by tag, from its first escalated
+  // pass to the ack read three cycles after it returns
+  bit              escalation_live[2];
+  tag_t            escalation_tag[2];
+  bit              escalation_returned[2];
+  longint unsigned escalation_return_cycle[2];
+
   function automatic void bridge_reset();
+    foreach (escalation_live[p]) begin
+      escalation_live[p] = 0;
+      escalation_returned[p] = 0;
+    end
     foreach (bridge_seen[i]) bridge_seen[i] = '{valid: 0, line: 0, must: 0, may: 0};
     bridge_msg.delete();
     bridge_returned.delete();
@@ -523,12 +538,44 @@ module tb_lnc_io_bridge #(
       // Ownership and windows from the bridge's own messages
       if (c.insert && v.valid && !v.hdr.valid && is_probe_kind(v.hdr.kind)) begin
         bridge_probes++;
-        if (c.insert_hdr.escalated) bridge_escalated++;
+        if (c.insert_hdr.escalated) begin
+          automatic int parity = int'(c.insert_hdr.line[0]);
+          bridge_escalated++;
+          if (escalation_live[parity] && escalation_tag[parity] != c.insert_hdr.tag) begin
+            $display("ERROR: escalated slot %0d of parity %0d replaced by slot %0d before its ack",
+                     escalation_tag[parity], parity, c.insert_hdr.tag);
+            errors++;
+          end
+          // A lower slot of the same parity that is held as well shows that
+          // the two were held in the opposite order to their indices
+          if (escalation_live[parity]) begin
+            escalated_resent++;
+            for (int i = 0; i < int'(c.insert_hdr.tag); i++) begin
+              if (u_dut.held_ok[parity][i]) begin
+                held_below++;
+                break;
+              end
+            end
+          end
+          escalation_live[parity] = 1;
+          escalation_tag[parity] = c.insert_hdr.tag;
+        end
         bridge_msg[c.insert_hdr.line] = c.insert_hdr.msg;
       end
       if (v.valid && v.hdr.valid && is_probe_kind(v.hdr.kind) && v.hdr.source == IoId &&
           c.remove) begin
         bridge_returned[v.hdr.line] = cycle;
+        if (v.hdr.escalated && escalation_live[int'(v.hdr.line[0])] &&
+            escalation_tag[int'(v.hdr.line[0])] == v.hdr.tag) begin
+          escalation_returned[int'(v.hdr.line[0])] = 1;
+          escalation_return_cycle[int'(v.hdr.line[0])] = cycle;
+        end
+      end
+      foreach (escalation_returned[p]) begin
+        if (escalation_returned[p] && cycle == escalation_return_cycle[p] + 3) begin
+          escalation_returned[p] = 0;
+          if (v.hdr.resp.ack && !v.hdr.resp.nack) escalation_live[p] = 0;
+        end
       end
       foreach (bridge_returned[l]) begin
         if (cycle == bridge_returned[l] + 3) begin
@@ -909,9 +956,11 @@ module tb_lnc_io_bridge #(
     void'($value$plusargs("ids=%d", ids));
     void'($value$plusargs("max_len=%d", max_len));
     void'($value$plusargs("retry_limit=%d", retry_limit));
+    void'($value$plusargs("escalated_nack=%d", escalated_nack));
     void'($value$plusargs("valid_percent=%d", valid_percent));
     void'($value$plusargs("ready_percent=%d", ready_percent));
     expect_escalation = $test$plusargs("expect_escalation");
+    expect_held_order = $test$plusargs("expect_held_order");
     expect_window_nack = $test$plusargs("expect_window_nack");
     expect_owner_nack = $test$plusargs("expect_owner_nack");
 
@@ -998,6 +1047,10 @@ module tb_lnc_io_bridge #(
       $display("ERROR: no escalated bridge probe seen");
       errors++;
     end
+    if (expect_held_order && held_below == 0) begin
+      $display("ERROR: no escalated pass with a lower slot of its parity held");
+      errors++;
+    end
     if (expect_window_nack && window_nacks == 0) begin
       $display("ERROR: no nack from the bridge's transfer window");
       errors++;
@@ -1012,6 +1065,8 @@ module tb_lnc_io_bridge #(
     end
     $display("bursts %0d, read beats %0d, bridge probes %0d (escalated %0d), node probes %0d",
              issued, read_beats, bridge_probes, bridge_escalated, node_probes);
+    $display("escalated passes repeated %0d, with a lower slot of the parity held %0d",
+             escalated_resent, held_below);
     $display("nacks: node probes %0d, bridge owner %0d, bridge window %0d, partial owner %0d",
              node_nacked, owner_nacks, window_nacks, partial_owner_nacks);
     $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d", dma_left,

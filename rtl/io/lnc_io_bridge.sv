@@ -177,19 +177,34 @@ module lnc_io_bridge #(
     end
   end
 
+  // Escalated operation of each parity. Once sent escalated it keeps every
+  // reserved slot of its parity until it is acked, so a lower slot held later
+  // cannot take the slot from it and restart its wait.
+  logic   [1:0] escalation_valid_q;
+  index_t [1:0] escalation_index_q;
+  logic   [1:0] escalation_keep;
+  index_t [1:0] held_index;
+  logic   [1:0] held_ready;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      escalation_keep[p] = escalation_valid_q[p];
+      held_index[p] = escalation_keep[p] ? escalation_index_q[p] : held_pick_q[p];
+      held_ready[p] = (escalation_keep[p] || held_any_q[p]) && held_ok[p][held_index[p]];
+    end
+  end
+
   // Probe insertion
   logic   normal_ready;
-  logic   held_ready;
   logic   use_held;
   logic   probe_fire;
   index_t probe_index;
 
   assign normal_ready = normal_any_q[view_parity] &&
       normal_ok[view_parity][normal_pick_q[view_parity]];
-  assign held_ready = held_any_q[view_parity] && held_ok[view_parity][held_pick_q[view_parity]];
-  assign use_held = slot_mine && held_ready;
+  assign use_held = slot_mine && held_ready[view_parity];
   assign probe_fire = probe_open && (use_held || normal_ready);
-  assign probe_index = use_held ? held_pick_q[view_parity] : normal_pick_q[view_parity];
+  assign probe_index = use_held ? held_index[view_parity] : normal_pick_q[view_parity];
 
   slot_hdr_t probe_hdr;
 
@@ -232,6 +247,22 @@ module lnc_io_bridge #(
     end else begin
       resp_pending_q <= {resp_pending_q[1:0], return_fire};
       resp_index_q   <= {resp_index_q[1:0], return_index};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escalation_valid_q <= '0;
+      escalation_index_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (probe_fire && use_held && view_parity == p[0]) begin
+          escalation_valid_q[p] <= 1'b1;
+          escalation_index_q[p] <= probe_index;
+        end else if (resp_read && resp_ack && resp_index == escalation_index_q[p]) begin
+          escalation_valid_q[p] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -698,6 +729,33 @@ module lnc_io_bridge #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     probe_fire && state_q[probe_index] == StHeld |-> slot_mine)
   else $error("lnc_io_bridge: held operation outside a reserved slot");
+
+  // One escalated operation per parity, kept until its ack
+  for (genvar p = 0; p < 2; p++) begin : g_escalation_checks
+    bridge_escalation_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      escalation_valid_q[p] |-> escalated_q[escalation_index_q[p]] &&
+          line_q[escalation_index_q[p]][0] == p[0] &&
+          state_q[escalation_index_q[p]] inside {StHeld, StInFlight, StResponse})
+    else $error("lnc_io_bridge: escalated operation of parity %0d left without an ack", p);
+
+    bridge_escalation_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      probe_fire && use_held && view_parity == p[0] && escalation_valid_q[p] |->
+          probe_index == escalation_index_q[p])
+    else $error("lnc_io_bridge: reserved slot of parity %0d given to another operation", p);
+  end
+
+  // A held operation that is not being sent keeps its reissue count
+  for (genvar i = 0; i < NumSlots; i++) begin : g_held_checks
+    bridge_held_count_frozen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[i] == StHeld && !(probe_fire && probe_index == index_t'(i)) |=>
+          retries_q[i] == $past(
+        retries_q[i]
+    ))
+    else $error("lnc_io_bridge: reissue count of held slot %0d changed while it waited", i);
+  end
 
   bridge_probe_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
