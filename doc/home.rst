@@ -143,9 +143,9 @@ never asks for the probe grant, because it sends no probes.
 Incoming blocks and notices
 ---------------------------
 
-Each block buffer holds one taken message until its data is in memory and
-its bits are written. A buffer needs no tracker and no block slot, so every
-taken message drains.
+Every taken message gets a block buffer. The buffer holds it until its
+write has been handed to the memory port and its bits are written. A buffer
+needs no tracker and no block slot, so every taken message drains.
 
 =================  ==================  =============  ===============
 message            memory              ``dirty``      ``cached``
@@ -169,6 +169,18 @@ repeating until the lookup hits, and writes the bits one cycle after the
 hit. The buffer stays valid, and its line busy, until both are done. When
 every buffer is full we take nothing, and the message comes round again.
 Its sender's window restarts as it passes, so this is safe.
+
+Note that a buffer is freed when the memory port accepts its write, not when
+the write completes. The data then waits in the port's queues, and the write
+keeps its tag until the port reports the completion. A read of the line that
+follows is ordered behind it by the port's read-after-write check. So with
+the AXI write channel held, a home takes up to eight messages that write
+memory (four in the buffers and four holding write tags), and notices and
+clean reply copies on top of those while their state-cache lookups hit.
+After that, every write-back, DMA write and dirty reply for the home comes
+round again until the channel moves. An assertion checks that the writes
+taken and not yet completed always equal the buffers waiting to write plus
+the busy write tags, and never exceed eight.
 
 A ``DataReply`` addressed to our own stop matches no request. It is removed
 and counted as ``unmatched_block``.
@@ -292,6 +304,9 @@ test                   what it covers
 ``block_grant``        a stream from the bridge fills every block slot that reaches the
                        home for 10 of every 16 loops, so replies leave only through the
                        block grant
+``write_hold``         the default trackers, 64 lines, write-backs and DMA writes
+                       at every agent, and the AXI write channel held four times for
+                       12 loops each
 ``full_random``        the default 80 trackers, 32 lines
 ``full_hot_slow``      the default trackers, three lines, slow memory
 =====================  ==============================================================
@@ -302,3 +317,9 @@ reply may wait longer than the Ring document's bound with no other stop in
 the rotation, six loops, and in ``block_grant`` the home must ask for the
 grant. A copy of the home that never asks failed both checks. A full set of
 escalation records is not covered.
+
+The bench counts the taken messages that write memory and the line writes
+the memory model has completed. The difference may never exceed eight, and
+in ``write_hold`` it must reach eight and some write-back or DMA write must
+come round during a hold. A copy of the home whose write tags were never
+marked busy failed the occupancy assertion in that test.

@@ -176,6 +176,18 @@ module tb_lnc_home_bench #(
   int fillers_sent, fillers_removed;
   int reply_wait, reply_wait_max;
 
+  // Write channel holds. The Home document gives four block buffers and four
+  // block write tags, and a taken block that writes memory holds one of the
+  // two until the memory has answered its write.
+  localparam int IntakeBuffers = 4;
+  localparam int IntakeWriteTags = 4;
+  int hold_loops;
+  int hold_count;
+  int holds_done;
+  int writes_taken;
+  int writes_held_max;
+  int hold_left;
+
   // Home events against what the stop port shows
   int event_count[string];
   int port_count[string];
@@ -777,8 +789,10 @@ module tb_lnc_home_bench #(
         end
         if (cmd.remove || take) begin
           take_block(index, hdr, view_data);
+          if (hdr.msg != MsgDataReply || hdr.dirty) writes_taken++;
         end else begin
           count_left++;
+          if (u_mem.hold_writes && hdr.msg != MsgDataReply) hold_left++;
         end
       end else if (cmd.remove && hdr.kind == SlotBlock) begin
         report($sformatf("home removed a block that is not its own"));
@@ -931,6 +945,13 @@ module tb_lnc_home_bench #(
         end
       end
       if (events.read_error) seen_read_errors++;
+      if (writes_taken - u_mem.line_writes_done > writes_held_max) begin
+        writes_held_max = writes_taken - u_mem.line_writes_done;
+      end
+      if (writes_taken - u_mem.line_writes_done > IntakeBuffers + IntakeWriteTags) begin
+        report($sformatf("home holds %0d writes, more than %0d buffers and %0d write tags",
+                         writes_taken - u_mem.line_writes_done, IntakeBuffers, IntakeWriteTags));
+      end
       count_home_events();
       for (int k = 0; k < Stages; k++) stage[k] = ring_q[k];
       for (int a = 0; a < Agents; a++) begin
@@ -1073,6 +1094,8 @@ module tb_lnc_home_bench #(
     end
     stamp = Stages - MasterStage - 1;
     model_init_done = 0;
+    writes_taken = 0;
+    u_mem.hold_writes = 0;
     rst_n = 1'b1;
   endtask
 
@@ -1097,6 +1120,21 @@ module tb_lnc_home_bench #(
     repeat (Loop * 4) @(negedge clk);
   endtask
 
+  // Write channel holds, spread over the traffic phase of a run without resets
+  initial begin
+    wait (generate_ops);
+    if (hold_loops > 0) begin
+      for (int h = 0; h < hold_count; h++) begin
+        repeat (cycles / (hold_count + 1)) @(negedge clk);
+        if (!generate_ops) break;
+        u_mem.hold_writes = 1;
+        repeat (hold_loops * Loop) @(negedge clk);
+        u_mem.hold_writes = 0;
+        holds_done++;
+      end
+    end
+  end
+
   // Watchdog
   initial begin
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 400000;
@@ -1118,6 +1156,8 @@ module tb_lnc_home_bench #(
     if (!$value$plusargs("write_errors=%d", write_errors)) write_errors = 0;
     if (!$value$plusargs("ready=%d", u_mem.ready_percent)) u_mem.ready_percent = 80;
     if (!$value$plusargs("latency=%d", u_mem.latency)) u_mem.latency = 10;
+    if (!$value$plusargs("write_hold=%d", hold_loops)) hold_loops = 0;
+    if (!$value$plusargs("holds=%d", hold_count)) hold_count = 1;
     if (num_lines > MaxLines) num_lines = MaxLines;
 
     // Lines of home 0 below the state region, spread over many state-cache entries
@@ -1195,6 +1235,15 @@ module tb_lnc_home_bench #(
     end
     generate_ops = 0;
     wait_quiet(40000);
+    if (hold_loops > 0) begin
+      if (holds_done < hold_count) report($sformatf("%0d of %0d write holds ran", holds_done,
+                                                      hold_count));
+      if (hold_left == 0) report("no write-back or DMA write came round during a write hold");
+      if (writes_held_max < IntakeBuffers + IntakeWriteTags) begin
+        report($sformatf("the holds filled %0d of %0d buffers and write tags", writes_held_max,
+                         IntakeBuffers + IntakeWriteTags));
+      end
+    end
 
     // Memory against the reference; lines still held M are newer than memory by design
     for (int l = 0; l < num_lines; l++) begin
@@ -1220,6 +1269,8 @@ module tb_lnc_home_bench #(
                        6 * Loop));
     end
     $display("fillers %0d, longest reply wait %0d cycles", fillers_sent, reply_wait_max);
+    $display("write holds %0d of %0d loops, writes held at most %0d, blocks left in holds %0d",
+             holds_done, hold_loops, writes_held_max, hold_left);
 
     $display("acks %0d nacks %0d silent %0d completed %0d", count_ack, count_nack, count_silent,
              count_completed);

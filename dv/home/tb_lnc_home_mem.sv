@@ -24,6 +24,9 @@ module tb_lnc_home_mem #(
   bit read_poison[line_addr_t];
   bit write_poison[line_addr_t];
   int state_writes_done = 0;
+  int line_writes_done = 0;
+  // Holds AW and W ready low
+  bit hold_writes = 0;
   int data_reads = 0;
 
   beat_t beats[logic [AddrWidth-1:0]];
@@ -87,6 +90,7 @@ module tb_lnc_home_mem #(
       beats[beat_addr] = old_beat;
     end
     if (in_state_region(Cfg, ax.addr)) state_writes_done++;
+    else line_writes_done++;
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -100,6 +104,7 @@ module tb_lnc_home_mem #(
       w_ready  <= 1'b0;
       ar_ready <= 1'b0;
       state_writes_done = 0;
+      line_writes_done = 0;
     end else begin
       cycle++;
       if (axi_req_i.aw_valid && aw_ready) aw_queue.push_back(axi_req_i.aw);
@@ -132,8 +137,8 @@ module tb_lnc_home_mem #(
           r_beat <= r_beat + 1;
         end
       end
-      aw_ready <= ($urandom_range(99) < ready_percent) && aw_queue.size() < 8;
-      w_ready  <= ($urandom_range(99) < ready_percent) && aw_queue.size() > 0;
+      aw_ready <= ($urandom_range(99) < ready_percent) && aw_queue.size() < 8 && !hold_writes;
+      w_ready  <= ($urandom_range(99) < ready_percent) && aw_queue.size() > 0 && !hold_writes;
       ar_ready <= $urandom_range(99) < ready_percent;
     end
   end

@@ -269,6 +269,39 @@ module lnc_home_blocks #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_stage_q[1] |-> result_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    update_q |-> valid_q[update_entry_q] && update_pending_q[update_entry_q]);
+  // Writes held by the home. A taken block that writes memory sits in its
+  // buffer until the write is handed to the memory port, and then holds a
+  // write tag until the write completes, so the home never holds more writes
+  // than it has buffers and tags.
+  localparam int unsigned HeldWidth = $clog2(Entries + WriteTags + 1) + 1;
+
+  typedef logic [HeldWidth-1:0] held_count_t;
+
+  held_count_t writes_held_q;
+  held_count_t writes_placed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_held_q <= '0;
+    end else begin
+      writes_held_q <= writes_held_q + held_count_t'(alloc_valid_i && alloc_write_i) -
+          held_count_t'(done_mine);
+    end
+  end
+
+  always_comb begin
+    writes_placed = '0;
+    for (int i = 0; i < Entries; i++) begin
+      writes_placed = writes_placed + held_count_t'(valid_q[i] && write_pending_q[i]);
+    end
+    for (int t = 0; t < WriteTags; t++) begin
+      writes_placed = writes_placed + held_count_t'(tag_busy_q[t]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_held_q == writes_placed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   writes_held_q <= held_count_t'(Entries + WriteTags));
   // Every taken block leaves its entry once written and accounted
   for (genvar i = 0; i < Entries; i++) begin : g_drain
     assert property (@(posedge clk_i) disable iff (!rst_ni)
