@@ -323,3 +323,8 @@ the memory model has completed. The difference may never exceed eight, and
 in ``write_hold`` it must reach eight and some write-back or DMA write must
 come round during a hold. A copy of the home whose write tags were never
 marked busy failed the occupancy assertion in that test.
+
+The top-level test ``home_write_hold`` holds the write channel of home 0
+for 20 loops, four times, under write-backs and DMA writes. It checks that
+the memory took no write burst during a hold, and the reference model and
+the reissue bound are checked as in every top-level test.
