@@ -328,3 +328,12 @@ The top-level test ``home_write_hold`` holds the write channel of home 0
 for 20 loops, four times, under write-backs and DMA writes. It checks that
 the memory took no write burst during a hold, and the reference model and
 the reissue bound are checked as in every top-level test.
+
+In the top-level testbench a monitor bound into every home
+(``lnc_home_slot_bind.sv``) counts, while the ring figures are measured, the
+block slots that leave the home empty while it owes a reply, that is from
+the ack of a read until its ``DataReply`` is inserted. Each such slot has one
+cause: the slot was reserved for the block grant's holder, no reply was
+staged yet, or something else. The throughput test prints the counts next
+to its utilization figures, together with what every holder did with the
+reserved slots that reached it.

@@ -10,6 +10,7 @@ package lnc_workloads_pkg;
   import lnc_core_model_pkg::*;
   import lnc_cluster_env_pkg::*;
   import lnc_ring_monitor_pkg::*;
+  import lnc_home_slot_pkg::*;
 
   class lnc_workloads;
     lnc_cluster_env env;
@@ -349,6 +350,7 @@ package lnc_workloads_pkg;
         $display("throughput: block-slot occupancy on the link leaving home %0d: %0d.%02d%%", h, occupancy / 100,
                  occupancy % 100);
       end
+      lnc_home_slot_stats::print("throughput");
       $display("throughput: %0d probes issued (%0d reissues), %0d nacked, nack rate %0d.%02d%% (target at most 10%%)",
                issued, lnc_ring_stats::total_reissues(), nacks, nacks * 100 / issued,
                (nacks * 10000 / issued) % 100);

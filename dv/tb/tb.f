@@ -5,6 +5,7 @@ lnc_core_if.sv
 lnc_apb_if.sv
 lnc_ref_model.sv
 lnc_ring_monitor.sv
+lnc_home_slot_bind.sv
 lnc_axi_mem_model.sv
 lnc_dma_master.sv
 lnc_apb_driver.sv

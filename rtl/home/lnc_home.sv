@@ -553,6 +553,7 @@ module lnc_home #(
   logic reply_read_error;
   addr_t reply_error_addr;
   logic staged;
+  logic reply_pending;
   slot_hdr_t staged_hdr;
   line_data_t staged_data;
   logic insert;
@@ -585,7 +586,8 @@ module lnc_home #(
       .insert_valid_o   (staged),
       .insert_hdr_o     (staged_hdr),
       .insert_data_o    (staged_data),
-      .insert_done_i    (insert)
+      .insert_done_i    (insert),
+      .pending_o        (reply_pending)
   );
 
   // A block slot may be refilled in the pass that empties it
@@ -767,6 +769,8 @@ module lnc_home #(
   // Taken blocks always find an entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) (take_o || block_alloc) |-> block_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(notice_take && block_here));
+  // A staged reply still holds its tracker
+  assert property (@(posedge clk_i) disable iff (!rst_ni) staged |-> reply_pending);
   // Every nack has exactly one cause
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.valid && decide.answer |-> decide.resp.nack == (decide.cause != NackNone));

@@ -41,7 +41,9 @@ module lnc_home_replies #(
     output logic                                 insert_valid_o,
     output lnc_pkg::slot_hdr_t                   insert_hdr_o,
     output lnc_pkg::line_data_t                  insert_data_o,
-    input  logic                                 insert_done_i
+    input  logic                                 insert_done_i,
+    // Some acked read still owes its DataReply
+    output logic                                 pending_o
 );
 
   import lnc_pkg::*;
@@ -160,6 +162,7 @@ module lnc_home_replies #(
   end
 
   assign free_count_o = free_count_q;
+  assign pending_o = tracker_valid_q != '0;
 
   // Ordering table compare
   always_comb begin
