@@ -294,6 +294,17 @@ and the probe grant never touches block slots. The two grants are
 independent and can be held by different stops at once. The master reports
 a change of the block grant with ``events_o.block_grant_change``.
 
+When the block slot of frame 0 comes back to the master holding a block
+that the holder itself sent, the master leaves it unreserved for that pass.
+The holder has just used its reservation and is resting (see below), so it
+does not need the slot again in this loop. Without this rule the slot kept
+its reservation for the whole pass, so a home that took the holder's
+write-back could not refill it, and the homes upstream of the holder saw it
+go by empty after the block had been removed. In the throughput test the
+holders are mostly nodes 0 and 4, which sit right behind the homes and find
+few empty block slots, and those passes cost each home about one block slot
+in sixty.
+
 A stop that inserts a block into a block slot reserved for it, or inserts a
 block while it is asking, rests for two loops (``2 x 3F`` cycles): during
 that time the stop sets no ``block_starving`` bit, whatever its agent asks.
@@ -319,6 +330,10 @@ closes
 the reserved slot reaches the stop, empty by the  2
 second loop
 ================================================  ==============
+
+A pass that the master leaves unreserved after the holder's own block
+changes none of these steps, because the holder then rests, and a block
+that waits at a resting stop is counted from the end of its rest.
 
 The bound is ``(6 + 5R) x L`` cycles. For the product (eleven stops,
 ``R = 10``, ``L = 24``) it is 56 loops, or 1,344 cycles. For ``FormalCfg``
@@ -479,7 +494,8 @@ test                what it covers
 In every cycle the testbench also checks the reservation stamps of the
 loop: the two probe slots of frame 0 while the probe grant lives and the
 block slot of frame 0 while the block grant lives, each for its holder, and
-nothing else.
+nothing else. The block slot of frame 0 may go out unreserved only when it
+came back holding a block of the holder.
 Every test in ``dv/ring/tests.list`` runs at both sizes and passes in the
 simulator and in the Verilator build. The agent models of this testbench
 are late agents, so the link view is covered by the node testbench and

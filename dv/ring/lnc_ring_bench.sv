@@ -144,6 +144,8 @@ module lnc_ring_bench #(
   int           loop_reserved;
   int           loop_reserved_frame;
   int           loop_block_reserved;
+  int           loop_block_skipped;
+  int           block_skipped_loops;
   bit           loop_grant_valid;
   int           loop_grant_stop;
   bit           loop_block_grant_valid;
@@ -328,12 +330,20 @@ module lnc_ring_bench #(
     if (index == 0) begin
       loop_reserved = 0;
       loop_block_reserved = 0;
+      loop_block_skipped = 0;
       loop_grant_valid = grant_valid;
       loop_grant_stop = grant_stop;
       loop_block_grant_valid = u_master.block_grant_valid_q;
       loop_block_grant_stop = u_master.block_grant_stop_q;
     end
-    // Both grants reserve frame 0: its two probe slots and its block slot
+    // Both grants reserve frame 0: its two probe slots and its block slot,
+    // unless that block slot comes back holding a block of the holder
+    if (!dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock && dut_hdr[0].frame == 0 &&
+        dut_hdr[0].valid && loop_block_grant_valid &&
+        int'(dut_hdr[0].source) == loop_block_grant_stop) begin
+      loop_block_skipped++;
+      block_skipped_loops++;
+    end
     if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
       if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
         fail($sformatf("block slot of frame %0d reserved for %0d", dut_hdr[0].frame,
@@ -362,7 +372,7 @@ module lnc_ring_bench #(
         fail("probe slots reserved in a loop without a grant");
       end
       if (loop_block_grant_valid && loop_number >= 2) begin
-        if (loop_block_reserved != 1)
+        if (loop_block_reserved + loop_block_skipped != 1)
           fail($sformatf("%0d block slots reserved in a block-granted loop", loop_block_reserved));
         block_reserved_loops++;
       end else if (loop_block_reserved != 0) begin
@@ -953,8 +963,8 @@ module lnc_ring_bench #(
       end
     end
     if (u_master.block_grant_valid_q) fail("block grant still held at the end");
-    $display("block_grant: %0d block grant changes, %0d reserved block loops",
-             count_block_grant_change, block_reserved_loops);
+    $display("block_grant: %0d block grant changes, %0d reserved block loops, %0d left unreserved after the holder's block",
+             count_block_grant_change, block_reserved_loops, block_skipped_loops);
   endtask
 
   // Dirty replies: the nearer taker marks the block, the farther removes it

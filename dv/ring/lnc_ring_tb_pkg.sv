@@ -737,9 +737,11 @@ package lnc_ring_tb_pkg;
       frame = index / 3;
       checking = phase != 0;
       fail = checking && !hdr_parity_ok(link);
-      // Both grants reserve frame 0
+      // Both grants reserve frame 0. A block slot coming back with a block
+      // of the block grant's holder stays unreserved on that pass.
       if (kind == SlotBlock) begin
-        reserve = block_grant_valid && frame == 0;
+        reserve = block_grant_valid && frame == 0 &&
+            !(checking && !fail && link.valid && int'(link.source) == block_grant_stop);
         reserve_for = block_grant_stop;
       end else begin
         reserve = grant_valid && frame == 0;

@@ -3,8 +3,9 @@
 // reset the first loop stamps kind and frame into empty slots and the second
 // sets ring_ready. From then on it frees slots that fail parity, collects and
 // clears both starvation masks, and runs two round-robin grants. The probe
-// grant reserves the two probe slots of frame 0 and the block grant its block
-// slot, in every loop.
+// grant reserves the two probe slots of frame 0 in every loop, and the block
+// grant its block slot, except when that slot comes back with a block the
+// holder sent.
 module lnc_ring_master #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
@@ -119,11 +120,19 @@ module lnc_ring_master #(
   assign hdr_in = slot_i.hdr;
   assign parity_fail = checking && !hdr_parity_ok(hdr_in);
   assign restamp = !checking || parity_fail;
+  // A reserved block slot that comes back holding a block of the holder was
+  // used by it a loop ago, and a stop rests for two loops after such an
+  // insert. We leave that pass unreserved, so the stop that takes the block
+  // can refill the slot.
+  logic block_used;
+
+  assign block_used = !restamp && hdr_in.valid && hdr_in.source == block_grant_stop_q;
+
   always_comb begin
     reserve_here = 1'b0;
     reserve_for  = '0;
     if (kind_q == SlotBlock) begin
-      reserve_here = block_grant_valid_q && (frame_q == BlockFrame);
+      reserve_here = block_grant_valid_q && (frame_q == BlockFrame) && !block_used;
       reserve_for  = reserve_here ? block_grant_stop_q : '0;
     end else begin
       reserve_here = grant_valid_q && (frame_q == ProbeFrame);
@@ -405,7 +414,7 @@ module lnc_ring_master #(
 
   mst_reserve_block :
   assert property (kind_q == SlotBlock |->
-                   reserve_here == (block_grant_valid_q && frame_q == BlockFrame));
+                   reserve_here == (block_grant_valid_q && frame_q == BlockFrame && !block_used));
 
   mst_block_grant_present :
   assert property (block_grant_valid_q |-> StopsPresent[block_grant_stop_q]);

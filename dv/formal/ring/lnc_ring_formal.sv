@@ -327,6 +327,12 @@ module lnc_ring_formal #(
   assign master_decide = master_checking && entering == position_t'(Loop - 1);
   assign block_collected = master_checking ? (master_in.hdr.block_starving & StopsPresent) : '0;
   assign block_keep = block_valid && block_seen[block_holder];
+
+  // A block slot that enters holding a block of the holder is not reserved
+  logic block_used;
+
+  assign block_used = master_checking && master_in.hdr.valid && hdr_parity_ok(master_in.hdr) &&
+      master_in.hdr.source == block_holder;
   assign block_candidates = ((block_seen & block_priority) != '0) ?
       (block_seen & block_priority) : block_seen;
 
@@ -370,7 +376,7 @@ module lnc_ring_formal #(
       expect_probe_grant    <= '0;
       expect_probe_holder   <= '0;
     end else begin
-      expect_block_reserved[0] <= block_valid && entering == position_t'(2);
+      expect_block_reserved[0] <= block_valid && entering == position_t'(2) && !block_used;
       expect_block_holder[0]   <= block_holder;
       expect_probe_grant[0]    <= grant_valid;
       expect_probe_holder[0]   <= grant_stop;

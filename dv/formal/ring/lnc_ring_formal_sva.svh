@@ -31,7 +31,7 @@
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    edges >= edge_count_t'(Padding) && master_out.hdr.kind == SlotBlock &&
                    master_out.hdr.frame == '0 |->
-                   master_out.hdr.reserved == $past(block_valid, Padding) &&
+                   master_out.hdr.reserved == $past(block_valid && !block_used, Padding) &&
                    (!master_out.hdr.reserved ||
                     master_out.hdr.reserved_for == $past(block_holder, Padding)));
 
