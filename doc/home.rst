@@ -9,7 +9,8 @@ the state region and are read through the home state cache
 (``lnc_home_state``), which has its own document. Around the cache we have
 four pieces of our own: a three-stage probe pipeline, reply trackers with
 their read buffers (``lnc_home_replies``), buffers for incoming blocks and
-notices (``lnc_home_blocks``), and the escalation records.
+notices (``lnc_home_blocks``), and the transfer windows and escalation
+records (``lnc_home_records``).
 
 Ports
 -----

@@ -4,5 +4,6 @@ home/lnc_home_state_pkg.sv
 home/lnc_home_state_fill.sv
 home/lnc_home_state.sv
 home/lnc_home_blocks.sv
+home/lnc_home_records.sv
 home/lnc_home_replies.sv
 home/lnc_home.sv

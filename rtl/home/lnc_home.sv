@@ -40,11 +40,6 @@ module lnc_home #(
 
   localparam stop_id_t StopId = home_stop_id(HomeIndex);
   localparam int unsigned Loop = ring_stages(Cfg);
-  localparam int unsigned WindowLength = Loop + 1;
-  localparam int unsigned RecordLength = 3 * Loop;
-  localparam int unsigned WindowEntries = 2 * Cfg.num_frames + 2;
-  localparam int unsigned TimerWidth = $clog2(RecordLength + 1);
-  localparam int unsigned WindowIndexWidth = $clog2(WindowEntries);
   localparam int unsigned Trackers = Cfg.home_trackers;
   localparam int unsigned CountWidth = $clog2(Trackers + 1);
   localparam int unsigned StateFills = 4;
@@ -54,8 +49,6 @@ module lnc_home #(
   localparam int unsigned WriteTagBase = StateTagBase + StateFills;
   localparam int unsigned BlockWaitWidth = $clog2(Loop);
 
-  typedef logic [TimerWidth-1:0] timer_t;
-  typedef logic [WindowIndexWidth-1:0] window_index_t;
   typedef logic [CountWidth-1:0] count_t;
 
   typedef struct packed {
@@ -147,117 +140,35 @@ module lnc_home #(
   logic record_other2_q;
   logic record_mine2_q;
 
-  // Transfer windows, allocated in turn
-  logic [WindowEntries-1:0] window_live;
-  line_addr_t window_line_q[WindowEntries];
-  timer_t window_timer_q[WindowEntries];
-  window_index_t window_next_q;
-  logic window_open;
-
-  always_comb begin
-    window_hit = 1'b0;
-    for (int i = 0; i < WindowEntries; i++) begin
-      window_live[i] = window_timer_q[i] != '0;
-      if (window_live[i] && window_line_q[i] == probe1_q.line) begin
-        window_hit = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < WindowEntries; i++) begin
-        window_timer_q[i] <= '0;
-      end
-      window_next_q <= '0;
-    end else begin
-      for (int i = 0; i < WindowEntries; i++) begin
-        if (window_live[i]) begin
-          window_timer_q[i] <= window_timer_q[i] - 1'b1;
-        end
-      end
-      if (window_open) begin
-        window_timer_q[window_next_q] <= timer_t'(WindowLength);
-        window_next_q <= (window_next_q == window_index_t'(WindowEntries - 1)) ?
-            '0 : window_next_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (window_open) begin
-      window_line_q[window_next_q] <= decide3_q.line;
-    end
-  end
-
-  // Escalation records
-  logic [EscalationRecords-1:0] record_live;
-  line_addr_t [EscalationRecords-1:0] record_line_q;
-  stop_id_t record_source_q[EscalationRecords];
-  timer_t record_timer_q[EscalationRecords];
+  // Transfer windows and escalation records
   logic record_seen;
-  logic record_match;
-  logic [EscalationRecords-1:0] record_refresh;
-  logic record_free_found;
+  logic window_open;
+  logic [EscalationRecords-1:0] record_live;
+  line_addr_t [EscalationRecords-1:0] record_line;
   logic [$clog2(EscalationRecords+1)-1:0] record_count;
-  int unsigned record_free_index;
 
   assign record_seen = probe_here && hdr.escalated;
 
-  always_comb begin
-    record_match = 1'b0;
-    record_free_found = 1'b0;
-    record_free_index = 0;
-    record_count = '0;
-    record_other = 1'b0;
-    record_mine = 1'b0;
-    for (int i = 0; i < EscalationRecords; i++) begin
-      record_live[i] = record_timer_q[i] != '0;
-      record_refresh[i] = record_live[i] && record_line_q[i] == hdr.line &&
-          record_source_q[i] == hdr.source;
-      record_match = record_match || record_refresh[i];
-      record_count = record_count + record_live[i];
-      if (record_live[i] && record_line_q[i] == probe1_q.line) begin
-        if (record_source_q[i] == probe1_q.source) begin
-          record_mine = 1'b1;
-        end else begin
-          record_other = 1'b1;
-        end
-      end
-    end
-    for (int i = EscalationRecords - 1; i >= 0; i--) begin
-      if (!record_live[i]) begin
-        record_free_found = 1'b1;
-        record_free_index = i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < EscalationRecords; i++) begin
-        record_timer_q[i] <= '0;
-      end
-    end else begin
-      for (int i = 0; i < EscalationRecords; i++) begin
-        if (record_seen && record_refresh[i]) begin
-          record_timer_q[i] <= timer_t'(RecordLength);
-        end else if (record_live[i]) begin
-          record_timer_q[i] <= record_timer_q[i] - 1'b1;
-        end
-      end
-      if (record_seen && !record_match && record_free_found) begin
-        record_timer_q[record_free_index] <= timer_t'(RecordLength);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (record_seen && !record_match && record_free_found) begin
-      record_line_q[record_free_index]   <= hdr.line;
-      record_source_q[record_free_index] <= hdr.source;
-    end
-  end
+  lnc_home_records #(
+      .Cfg              (Cfg),
+      .EscalationRecords(EscalationRecords)
+  ) u_records (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .seen_escalated_i(record_seen),
+      .seen_line_i     (hdr.line),
+      .seen_source_i   (hdr.source),
+      .check_line_i    (probe1_q.line),
+      .check_source_i  (probe1_q.source),
+      .window_hit_o    (window_hit),
+      .record_other_o  (record_other),
+      .record_mine_o   (record_mine),
+      .window_open_i   (window_open),
+      .window_line_i   (decide3_q.line),
+      .record_live_o   (record_live),
+      .record_line_o   (record_line),
+      .record_count_o  (record_count)
+  );
 
   // Probe stage 2 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -338,7 +249,7 @@ module lnc_home #(
       .update_dirty_i  (state_update_dirty),
       .update_cached_i (state_update_cached),
       .pin_valid_i     (pin_valid),
-      .pin_line_i      (record_line_q),
+      .pin_line_i      (record_line),
       .mem_cmd_valid_o (state_mem_valid),
       .mem_cmd_ready_i (state_mem_ready),
       .mem_cmd_o       (state_mem_cmd),
@@ -761,8 +672,6 @@ module lnc_home #(
   // Tracker bounds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    acked && decide3_q.allocate |-> free_count != '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   window_open |-> window_timer_q[window_next_q] == '0);
   // The slot kind tells the two lookup sources apart
   assert property (@(posedge clk_i) disable iff (!rst_ni) probe_here |-> !block_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_lookup_valid |-> block_slot);

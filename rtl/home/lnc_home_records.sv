@@ -1,0 +1,163 @@
+// Transfer windows and escalation records of a home. An ack that takes
+// ownership away from the home opens a window on its line for one loop and a
+// cycle, and an escalated probe creates or refreshes a record of its line and
+// source for three loops. A probe in stage 1 is compared against both, one
+// comparator per entry.
+module lnc_home_records #(
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned EscalationRecords = 4,
+    localparam int unsigned CountWidth = $clog2(EscalationRecords + 1)
+) (
+    input  logic                                        clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                        rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Escalated probe for one of our lines at the stop
+    input  logic                                        seen_escalated_i,
+    input  lnc_pkg::line_addr_t                         seen_line_i,
+    input  lnc_pkg::stop_id_t                           seen_source_i,
+    // Probe in stage 1
+    input  lnc_pkg::line_addr_t                         check_line_i,
+    input  lnc_pkg::stop_id_t                           check_source_i,
+    output logic                                        window_hit_o,
+    output logic                                        record_other_o,
+    output logic                                        record_mine_o,
+    // Ack that opens a window
+    input  logic                                        window_open_i,
+    input  lnc_pkg::line_addr_t                         window_line_i,
+    // Live records, which pin their state-cache entries and hold back trackers
+    output logic                [EscalationRecords-1:0] record_live_o,
+    output lnc_pkg::line_addr_t [EscalationRecords-1:0] record_line_o,
+    output logic                [       CountWidth-1:0] record_count_o
+);
+
+  import lnc_pkg::*;
+
+  localparam int unsigned Loop = ring_stages(Cfg);
+  localparam int unsigned WindowLength = Loop + 1;
+  localparam int unsigned RecordLength = 3 * Loop;
+  localparam int unsigned WindowEntries = 2 * Cfg.num_frames + 2;
+  localparam int unsigned TimerWidth = $clog2(RecordLength + 1);
+  localparam int unsigned WindowIndexWidth = $clog2(WindowEntries);
+
+  typedef logic [TimerWidth-1:0] timer_t;
+  typedef logic [WindowIndexWidth-1:0] window_index_t;
+
+  // Transfer windows, allocated in turn
+  logic [WindowEntries-1:0] window_live;
+  line_addr_t window_line_q[WindowEntries];
+  timer_t window_timer_q[WindowEntries];
+  window_index_t window_next_q;
+
+  always_comb begin
+    window_hit_o = 1'b0;
+    for (int i = 0; i < WindowEntries; i++) begin
+      window_live[i] = window_timer_q[i] != '0;
+      if (window_live[i] && window_line_q[i] == check_line_i) begin
+        window_hit_o = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < WindowEntries; i++) begin
+        window_timer_q[i] <= '0;
+      end
+      window_next_q <= '0;
+    end else begin
+      for (int i = 0; i < WindowEntries; i++) begin
+        if (window_live[i]) begin
+          window_timer_q[i] <= window_timer_q[i] - 1'b1;
+        end
+      end
+      if (window_open_i) begin
+        window_timer_q[window_next_q] <= timer_t'(WindowLength);
+        window_next_q <= (window_next_q == window_index_t'(WindowEntries - 1)) ?
+            '0 : window_next_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (window_open_i) begin
+      window_line_q[window_next_q] <= window_line_i;
+    end
+  end
+
+  // Escalation records
+  logic [EscalationRecords-1:0] record_live;
+  line_addr_t [EscalationRecords-1:0] record_line_q;
+  stop_id_t record_source_q[EscalationRecords];
+  timer_t record_timer_q[EscalationRecords];
+  logic record_match;
+  logic [EscalationRecords-1:0] record_refresh;
+  logic record_free_found;
+  int unsigned record_free_index;
+
+  always_comb begin
+    record_match = 1'b0;
+    record_free_found = 1'b0;
+    record_free_index = 0;
+    record_count_o = '0;
+    record_other_o = 1'b0;
+    record_mine_o = 1'b0;
+    for (int i = 0; i < EscalationRecords; i++) begin
+      record_live[i] = record_timer_q[i] != '0;
+      record_refresh[i] = record_live[i] && record_line_q[i] == seen_line_i &&
+          record_source_q[i] == seen_source_i;
+      record_match = record_match || record_refresh[i];
+      record_count_o = record_count_o + record_live[i];
+      if (record_live[i] && record_line_q[i] == check_line_i) begin
+        if (record_source_q[i] == check_source_i) begin
+          record_mine_o = 1'b1;
+        end else begin
+          record_other_o = 1'b1;
+        end
+      end
+    end
+    for (int i = EscalationRecords - 1; i >= 0; i--) begin
+      if (!record_live[i]) begin
+        record_free_found = 1'b1;
+        record_free_index = i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < EscalationRecords; i++) begin
+        record_timer_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < EscalationRecords; i++) begin
+        if (seen_escalated_i && record_refresh[i]) begin
+          record_timer_q[i] <= timer_t'(RecordLength);
+        end else if (record_live[i]) begin
+          record_timer_q[i] <= record_timer_q[i] - 1'b1;
+        end
+      end
+      if (seen_escalated_i && !record_match && record_free_found) begin
+        record_timer_q[record_free_index] <= timer_t'(RecordLength);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seen_escalated_i && !record_match && record_free_found) begin
+      record_line_q[record_free_index]   <= seen_line_i;
+      record_source_q[record_free_index] <= seen_source_i;
+    end
+  end
+
+  assign record_live_o = record_live;
+  assign record_line_o = record_line_q;
+
+  // Checks
+
+  // At most two acks commit in a frame, so an entry has expired before reuse
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   window_open_i |-> window_timer_q[window_next_q] == '0);
+
+endmodule
