@@ -347,7 +347,7 @@ the first escalated pass to the ack, and fails if a reserved slot of that
 parity carries another operation in between. In ``escalation_order`` it
 also requires passes in which a lower slot of the same parity was held,
 which is the order that starved before. A copy of the bridge that always
-sends its lowest held slot failed that check in its first loops.
+sends its lowest held slot failed that check.
 
 All fifteen tests pass in the simulator and in the Verilator build.
 
