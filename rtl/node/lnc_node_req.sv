@@ -102,6 +102,7 @@ module lnc_node_req #(
   retry_t     [NumMshrs-1:0] retries_q;
   timer_t     [NumMshrs-1:0] timer_q;
   line_data_t [NumMshrs-1:0] data_q;
+  msg_e       [NumMshrs-1:0] msg_now;
 
   // Slot classification
   logic                      view_probe;
@@ -155,7 +156,7 @@ module lnc_node_req #(
 
   always_comb begin
     for (int i = 0; i < NumMshrs; i++) begin
-      upgrade_hold[i] = msg_q[i] == MsgUpgrade && probe_seen_valid_i &&
+      upgrade_hold[i] = msg_now[i] == MsgUpgrade && probe_seen_valid_i &&
           probe_seen_i.line == line_q[i];
       for (int p = 0; p < 2; p++) begin
         normal_ok[p][i] = state_q[i] == StQueued && line_q[i][0] == p[0] &&
@@ -200,7 +201,7 @@ module lnc_node_req #(
   always_comb begin
     insert_hdr = '0;
     insert_hdr.valid = 1'b1;
-    insert_hdr.msg = msg_q[insert_index];
+    insert_hdr.msg = msg_now[insert_index];
     insert_hdr.line = line_q[insert_index];
     insert_hdr.source = StopId;
     insert_hdr.tag = mshr_tag(insert_index, generation_q[insert_index]);
@@ -373,7 +374,7 @@ module lnc_node_req #(
     for (int i = NumMshrs - 1; i >= 0; i--) begin
       line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
       mergeable[i] = line_live[i] && !miss_maintenance &&
-          !(msg_q[i] inside {MsgCleanLine, MsgFlushLine}) &&
+          !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
           !(state_q[i] inside {StNotice, StFilling});
       if (state_q[i] == StIdle) begin
         any_free   = 1'b1;
@@ -389,10 +390,46 @@ module lnc_node_req #(
   assign alloc_fire   = miss_valid_i && miss_ready_o && !any_live;
   assign merge_fire   = miss_valid_i && miss_ready_o && any_live;
 
-  logic alloc_converted;
+  // Message of the miss taken in the last cycle
+  // The L2 settles a miss's message late in the cycle that offers it, so
+  // the message is registered here and written into its MSHR a cycle after
+  // the allocation or merge. Meanwhile msg_now shows it, from flops only.
+  logic   taken_valid_q;
+  logic   taken_alloc_q;
+  logic   taken_converted_q;
+  index_t taken_index_q;
+  msg_e   taken_msg_q;
 
-  assign alloc_converted = miss_i.msg == MsgUpgrade && probe_seen_valid_i &&
-      !probe_seen_i.nacked && probe_seen_i.line == miss_i.line;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_valid_q     <= 1'b0;
+      taken_alloc_q     <= 1'b0;
+      taken_converted_q <= 1'b0;
+      taken_index_q     <= '0;
+      taken_msg_q       <= MsgReadShared;
+    end else begin
+      taken_valid_q <= alloc_fire || merge_fire;
+      taken_alloc_q <= alloc_fire;
+      taken_converted_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
+          probe_seen_i.line == miss_i.line;
+      taken_index_q <= alloc_fire ? free_index : merge_index;
+      taken_msg_q <= miss_i.msg;
+    end
+  end
+
+  // A merged ReadUnique turns a ReadShared that is not on the ring yet into
+  // a ReadUnique
+  always_comb begin
+    msg_now = msg_q;
+    if (taken_valid_q && taken_alloc_q) begin
+      msg_now[taken_index_q] = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
+          MsgReadUnique : taken_msg_q;
+    end else if (taken_valid_q && taken_msg_q == MsgReadUnique &&
+                 msg_q[taken_index_q] == MsgReadShared &&
+                 state_q[taken_index_q] inside {StQueued, StHeld}) begin
+      msg_now[taken_index_q] = MsgReadUnique;
+    end
+  end
 
   // Fill selection, held until the L2 takes it. The L2's admission and
   // compare stage read the fill's line and state, so these are registered
@@ -422,9 +459,9 @@ module lnc_node_req #(
 
   // State of the picked fill, leaving out the stale mark
   always_comb begin
-    if (error_q[ready_index] || msg_q[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
+    if (error_q[ready_index] || msg_now[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
       ready_state = LineI;
-    end else if (msg_q[ready_index] != MsgReadShared) begin
+    end else if (msg_now[ready_index] != MsgReadShared) begin
       ready_state = LineM;
     end else if (exclusive_q[ready_index]) begin
       ready_state = LineE;
@@ -534,7 +571,7 @@ module lnc_node_req #(
       retries_q[resp_index] + 1'b1;
   assign resp_hold = escalated_q[resp_index] || resp_retries >= rt_cfg_i.retry_limit;
   assign resp_wants_data = resp.data_follows ||
-      msg_q[resp_index] inside {MsgReadShared, MsgReadUnique};
+      msg_now[resp_index] inside {MsgReadShared, MsgReadUnique};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,28 +591,22 @@ module lnc_node_req #(
     end else begin
       for (int i = 0; i < NumMshrs; i++) begin
         if (timer_q[i] != '1) timer_q[i] <= timer_q[i] + 1'b1;
+        msg_q[i] <= msg_now[i];
 
         // Copy lost before insertion, stale read fill
         if (probe_seen_valid_i && !probe_seen_i.nacked && probe_seen_i.line == line_q[i]) begin
-          if (msg_q[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+          if (msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
             msg_q[i] <= MsgReadUnique;
           end
-          if (msg_q[i] == MsgReadShared &&
+          if (msg_now[i] == MsgReadShared &&
               state_q[i] inside {StInFlight, StResponse, StWon, StReady, StFilling}) begin
             stale_q[i] <= 1'b1;
           end
         end
 
-        if (merge_fire && mergeable[i] && merge_index == index_t'(i) &&
-            msg_q[i] == MsgReadShared && miss_i.msg == MsgReadUnique &&
-            state_q[i] inside {StQueued, StHeld}) begin
-          msg_q[i] <= MsgReadUnique;
-        end
-
         if (alloc_fire && free_index == index_t'(i)) begin
           state_q[i]      <= StQueued;
           line_q[i]       <= miss_i.line;
-          msg_q[i]        <= alloc_converted ? MsgReadUnique : miss_i.msg;
           generation_q[i] <= !generation_q[i];
           exclusive_q[i]  <= 1'b0;
           escalated_q[i]  <= 1'b0;
@@ -606,18 +637,18 @@ module lnc_node_req #(
             state_q[i] <= StQueued;
           end
           if (retries_q[i] != RetryMax) retries_q[i] <= retries_q[i] + 1'b1;
-          if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+          if (msg_now[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
         end
 
         if (resp_read && resp_index == index_t'(i)) begin
           if (resp_ack) begin
             acked_q[i]     <= 1'b1;
-            exclusive_q[i] <= resp.exclusive || msg_q[i] inside {MsgReadUnique, MsgUpgrade};
+            exclusive_q[i] <= resp.exclusive || msg_now[i] inside {MsgReadUnique, MsgUpgrade};
             timer_q[i]     <= '0;
             state_q[i]     <= resp_wants_data ? StWon : StReady;
           end else begin
             retries_q[i] <= resp_retries;
-            if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+            if (msg_now[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
             if (resp_hold) begin
               state_q[i]     <= StHeld;
               escalated_q[i] <= 1'b1;
@@ -665,7 +696,7 @@ module lnc_node_req #(
       mshr_view_o[i] = '0;
       mshr_view_o[i].valid = state_q[i] != StIdle;
       mshr_view_o[i].line = line_q[i];
-      mshr_view_o[i].msg = msg_q[i];
+      mshr_view_o[i].msg = msg_now[i];
       mshr_view_o[i].exclusive = exclusive_q[i];
       mshr_view_o[i].escalated = escalated_q[i];
       unique case (state_q[i])
