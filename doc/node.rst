@@ -66,6 +66,9 @@ miss                    ``lnc_l2``            ``lnc_node_req``                  
                                                                                 ready while it can do neither. The payload is held
                                                                                 until taken, except that a pending Upgrade whose
                                                                                 copy is lost turns into ReadUnique while offered.
+                                                                                The L2 settles the message late in the cycle, so
+                                                                                the request engine registers it and writes it
+                                                                                into the MSHR a cycle after the allocation.
 fill                    ``lnc_node_req``      ``lnc_l2``                        ``fill_t``. Data or an Upgrade grant with the
                                                                                 state to keep. State I means the data serves the
                                                                                 waiting accesses only (stale fill).
@@ -122,6 +125,11 @@ directory update        ``lnc_l2``            ``lnc_node_snoop``                
                                                                                 Every install, eviction and core-side state
                                                                                 change, for the dual tags and the presence
                                                                                 filter.
+notice starving         ``lnc_node``          ``lnc_node_req``                  Two bits, a level from a register: the staged
+                                                                                notice of each parity has waited more than the
+                                                                                retry limit in loops. The request engine then
+                                                                                leaves the node's reserved slot of that parity to
+                                                                                the notice (see `The ring port`_).
 block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
@@ -175,6 +183,20 @@ register or the notice register of the line's parity. The snoop unit's
 owner replies are always blocks (see the Ring protocol document), so only
 the L2 and the request engine can fill a notice register, and the snoop
 unit's reply buffer has no path into them.
+
+The request engine has the first claim on every empty probe slot, and a
+staged notice takes an empty slot of its parity that the engine leaves.
+A node that keeps many misses of one parity in flight can therefore hold
+its own notice back for a long time, and a notice of an E line keeps the
+line's window open meanwhile, so other requesters are nacked. Each notice
+register counts the loops it has waited. Past the retry limit the node
+sets its ``starving`` bit and tells the request engine, which from then on
+leaves the reserved slot of that parity to the notice. Only an escalated
+request that has already gone out in that slot keeps it, so the notice
+follows once that request is acked. For example, with the retry limit at
+8, a notice that finds no slot for nine loops asks for the grant, and once
+the master grants the node it leaves in the first reserved slot of its
+parity.
 
 The L2 pipeline
 ---------------

@@ -506,8 +506,8 @@ Every request counts its reissues. When the count reaches the retry limit
 (``CONFIG.RETRY_LIMIT``) the stop sets its ``starving`` bit and holds the
 request, without reissuing and with the count frozen. A stop that has
 waited more than the retry limit in loops for a free probe slot asks in
-the same way. A block that waits for a block slot uses the block-slot
-grant below instead.
+the same way, for a request or for a notice. A block that waits for a
+block slot uses the block-slot grant below instead.
 
 The master grants one stop at a time, round robin. For the granted stop it
 stamps ``reserved`` and ``reserved_for`` on the even probe slot and the
@@ -521,10 +521,22 @@ one loop.
 The reservation stays on the same frame for the whole grant. A slot that
 already carries a message when it is stamped keeps it, but once that
 message is removed nobody else may fill the slot, so it reaches the holder
-empty on the following loop. For a probe that is within two loops of the
-stamp. A stop with several held requests of
-one parity sends the same one in every reserved slot of that parity until
-it is acked, and only then the next.
+empty on the following loop, within two loops of the stamp.
+
+A node escalates one request of each parity at a time. The first held
+request that goes out in a reserved slot keeps the reserved slot of its
+parity until it is acked, even while the node's own transfer window holds
+it back, and the node's other held requests of that parity wait. A node
+starts a new escalation only once its ``starving`` bit has stood for
+eight cycles. The bit then rides a slot that reaches the master inside the
+window of its next decision, which keeps the grant for the request's later
+passes. Without that wait a reserved slot
+stamped for a grant that was just ending could carry the first pass, and
+the second would wait for the grant to come round again. A notice that
+has waited more than the retry limit in loops takes the node's reserved
+slot of its parity ahead of a new escalation and of any other request, but
+not ahead of an escalation that has already gone out. The Node document
+describes the notice's wait.
 
 Every agent that sees an escalated probe records its line and source.
 The record lives three loops (72 cycles) and every escalated pass

@@ -33,6 +33,7 @@ module lnc_node_req_tb;
   mshr_view_t [NumMshrs-1:0] mshr_view;
   logic [NumMshrs-1:0] mshr_stale;
   logic [NumMshrs-1:0] mshr_window;
+  logic [1:0] notice_starving;
   logic probe_seen_valid;
   probe_seen_t probe_seen;
   stop_view_t view;
@@ -64,6 +65,7 @@ module lnc_node_req_tb;
       .mshr_view_o       (mshr_view),
       .mshr_stale_o      (mshr_stale),
       .mshr_window_i     (mshr_window),
+      .notice_starving_i (notice_starving),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
       .view_i            (view),
@@ -182,6 +184,10 @@ module lnc_node_req_tb;
   int fill_ready_percent;
   bit block_parity[2];
   bit grant_on;
+  bit grant_withheld;
+  int starving_run;
+  int steady_skips;
+  int reserved_left[2];
   bit starving_seen_loop;
   int grant_loop_cycle;
   int reserve_frame;
@@ -509,6 +515,16 @@ module lnc_node_req_tb;
 
       // Insertion
       if (cmd.insert) check_insert(h);
+      else if (is_probe_kind(h.kind) && !h.valid && h.reserved && h.reserved_for == Me) begin
+        reserved_left[h.kind == SlotProbeOdd]++;
+        if (!escalation_open(h.kind == SlotProbeOdd) && starving_run < 2) begin
+          foreach (requests[line]) begin
+            if (line[0] == (h.kind == SlotProbeOdd) && requests[line].must_escalate &&
+                !requests[line].on_ring && !requests[line].acked && requests[line].freed_at < 0)
+              steady_skips++;
+          end
+        end
+      end
 
       // Blocks addressed here
       if (h.valid && h.kind == SlotBlock && h.msg == MsgDataReply && h.dest == Me) check_block(h);
@@ -516,6 +532,7 @@ module lnc_node_req_tb;
         fail("take or remove of a block not addressed here");
       cmd_snap  = cmd;
       take_snap = take;
+      starving_run = cmd.starving ? starving_run + 1 : 0;
     end else begin
       cmd_snap  = StopCmdIdle;
       take_snap = 1'b0;
@@ -523,6 +540,14 @@ module lnc_node_req_tb;
   end
 
 
+
+  // The model's escalation of one parity: sent once and not yet acked
+  function automatic bit escalation_open(bit parity);
+    line_addr_t last;
+    last = last_escalated_line[parity];
+    return last_escalated_valid[parity] && requests.exists(last) && requests[last].must_escalate &&
+        !requests[last].acked && requests[last].freed_at < 0;
+  endfunction
 
   function automatic void check_insert(slot_hdr_t h);
     slot_hdr_t  ins;
@@ -553,15 +578,26 @@ module lnc_node_req_tb;
       if (probe_seen_valid && probe_seen.line == line && ins.msg == MsgUpgrade)
         fail("Upgrade inserted in the commit cycle of an invalidating probe");
       // A held request keeps the reserved slot of its parity until it is
-      // acked, so no other held request goes out while it waits
+      // acked, even while its own window holds it back, so no other held
+      // request goes out meanwhile. A starving notice of the node comes
+      // before a new escalation and before any normal request.
+      if (h.reserved && !ins.escalated && (notice_starving[line[0]] || escalation_open(line[0])))
+        fail($sformatf("line %h sent in a reserved slot kept for %s", line,
+                       notice_starving[line[0]] ? "a starving notice" : "an escalated request"));
       if (ins.escalated) begin
         line_addr_t last;
         last = last_escalated_line[line[0]];
-        if (last_escalated_valid[line[0]] && last != line && requests.exists(last) &&
-            requests[last].must_escalate && !requests[last].acked && !requests[last].on_ring &&
-            requests[last].freed_at < 0 && !mshr_window[requests[last].index]) begin
+        if (escalation_open(line[0]) && last != line) begin
           fail($sformatf("held line %h sent in the reserved slot while held line %h waits", line, last));
         end
+        if (!escalation_open(line[0]) && notice_starving[line[0]])
+          fail($sformatf("held line %h escalated ahead of a starving notice", line));
+        // A new escalation waits until the request rides a slot that the
+        // master's next decision sees, two cycles with the command register,
+        // so the grant stays for its later passes
+        if (!escalation_open(line[0]) && starving_run < 2)
+          fail($sformatf("held line %h escalated after only %0d cycles of starvation request", line,
+                         starving_run));
         escalated_streak = last_escalated_valid[line[0]] && last == line ? escalated_streak + 1 : 1;
         if (escalated_streak > most_escalated_streak) most_escalated_streak = escalated_streak;
         last_escalated_valid[line[0]] = 1'b1;
@@ -623,7 +659,7 @@ module lnc_node_req_tb;
     if (cmd_snap.resp_write && is_probe_kind(ring_hdr[0].kind)) ring_hdr[0].resp = cmd_snap.resp;
     if (cmd_snap.resp_write) trail_expected[0] = 1'b0;
     if (take_snap) ring_hdr[0].requester_taken = 1'b1;
-    if (cmd_snap.starving) begin
+    if (cmd_snap.starving || notice_starving != '0) begin
       ring_hdr[0].starving[Me] = 1'b1;
     end
     if (cmd_snap.insert && !ring_hdr[0].valid && is_probe_kind(ring_hdr[0].kind)) begin
@@ -734,7 +770,7 @@ module lnc_node_req_tb;
     if (h.starving[Me]) starving_seen_loop = 1'b1;
     ring_hdr[MasterStage].starving = '0;
     if (h.kind == SlotBlock && h.frame == frame_t'(Cfg.num_frames - 1)) begin
-      grant_on = starving_seen_loop;
+      grant_on = starving_seen_loop && !grant_withheld;
       starving_seen_loop = 1'b0;
     end
     ring_hdr[MasterStage].reserved = 1'b0;
@@ -1177,6 +1213,138 @@ module lnc_node_req_tb;
       fail($sformatf("at most %0d escalated sends of one line in a row", most_escalated_streak));
   endtask
 
+  // The first escalated request keeps the reserved slot while its own
+  // window holds it back, and a second held request of its parity waits
+  task automatic test_held_window();
+    line_addr_t a = line_of(240, 0, 0);
+    line_addr_t b = line_of(241, 0, 1);
+    int left_before;
+    rt_cfg.retry_limit = 2;
+    set_world(a, 0, 0, 5);
+    set_world(b, 0, 0, 5);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadUnique, b, 30);
+    while (!(requests.exists(a) && requests[a].inserts > 2 && !requests[a].on_ring &&
+             requests.exists(b) && requests[b].must_escalate && !requests[b].on_ring))
+      @(posedge clk);
+    #2 mshr_window[requests[a].index] = 1'b1;
+    left_before = reserved_left[0];
+    repeat (8 * Stages) @(posedge clk);
+    if (reserved_left[0] - left_before < 3)
+      fail($sformatf("only %0d reserved slots passed while A was held back",
+                     reserved_left[0] - left_before));
+    if (requests[b].acked) fail("B acked while A kept the reserved slot");
+    #2 mshr_window = '0;
+    wait_idle();
+  endtask
+
+  // An escalated request keeps its count while it waits for the grant
+  task automatic test_held_frozen();
+    line_addr_t a = line_of(250, 1, 0);
+    int inserts;
+    rt_cfg.retry_limit = 2;
+    grant_withheld = 1'b1;
+    set_world(a, 0, 0, 4);
+    queue_miss(MsgReadUnique, a);
+    while (!(requests.exists(a) && requests[a].must_escalate && !requests[a].on_ring)) @(posedge clk);
+    repeat (Stages) @(posedge clk);
+    inserts = requests[a].inserts;
+    for (int i = 0; i < 10 * Stages; i++) begin
+      @(negedge clk);
+      if (!cmd.starving) fail("held request without the starvation bit");
+      if (mshr_view[requests[a].index].phase != MshrHeld || !mshr_view[requests[a].index].escalated)
+        fail("held request not shown as held and escalated");
+    end
+    if (requests[a].inserts != inserts) fail("held request sent without the grant");
+    grant_withheld = 1'b0;
+    wait_idle();
+  endtask
+
+  // A starving notice of the node takes the reserved slots of its parity
+  // ahead of normal requests and new escalations, and behind an open one
+  task automatic test_notice_grant();
+    line_addr_t a = line_of(260, 0, 0);
+    line_addr_t b = line_of(261, 0, 1);
+    line_addr_t c = line_of(262, 0, 0);
+    line_addr_t first;
+    line_addr_t second;
+    int left_before;
+    int inserts;
+    // Only the reserved even slots are free
+    block_parity[0] = 1'b1;
+    set_world(a);
+    set_world(b);
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgReadShared, b);
+    #2 notice_starving[0] = 1'b1;
+    left_before = reserved_left[0];
+    repeat (8 * Stages) @(posedge clk);
+    if (reserved_left[0] - left_before < 4)
+      fail($sformatf("only %0d reserved slots left to the notice", reserved_left[0] - left_before));
+    if (requests[a].inserted || requests[b].inserted) fail("normal request sent ahead of the notice");
+    #2 notice_starving[0] = 1'b0;
+    wait_idle();
+
+    // An escalation that is open keeps its slot, a new one waits
+    block_parity[0] = 1'b0;
+    rt_cfg.retry_limit = 1;
+    set_world(a, 0, 0, 4);
+    set_world(c, 0, 0, 4);
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, c);
+    while (!(escalation_open(0) && requests.exists(a) && requests.exists(c) &&
+             requests[a].must_escalate && requests[c].must_escalate))
+      @(posedge clk);
+    first = last_escalated_line[0];
+    second = first == a ? c : a;
+    #2 notice_starving[0] = 1'b1;
+    block_parity[0] = 1'b1;
+    inserts = requests[first].inserts;
+    while (!requests[first].acked) @(posedge clk);
+    if (requests[first].inserts == inserts) fail("escalated request not sent while the notice starved");
+    left_before = reserved_left[0];
+    repeat (6 * Stages) @(posedge clk);
+    if (reserved_left[0] - left_before < 3)
+      fail($sformatf("only %0d reserved slots left to the notice after the escalation",
+                     reserved_left[0] - left_before));
+    if (requests[second].acked) fail("new escalation sent ahead of the starving notice");
+    #2 notice_starving[0] = 1'b0;
+    block_parity[0] = 1'b0;
+    wait_idle();
+  endtask
+
+  // Escalations that follow each other, so that a request is often held
+  // while the grant of an earlier one is ending
+  task automatic test_escalation_mix();
+    rt_cfg.retry_limit = 1;
+    for (int n = 0; n < 40; n++) begin
+      line_addr_t line;
+      line = line_of(300 + n, $urandom_range(1), $urandom_range(1));
+      set_world(line, $urandom_range(3) == 0, 0, $urandom_range(3, 1));
+      queue_miss($urandom_range(1) ? MsgReadShared : MsgReadUnique, line, cycle + $urandom_range(n * 20));
+    end
+    wait_idle(60000);
+  endtask
+
+  // A request held just after an escalation ends meets reserved slots of a
+  // grant that is ending, and waits for a steady starvation request
+  task automatic test_escalation_steady();
+    rt_cfg.retry_limit = 1;
+    for (int round = 0; round < Stages; round++) begin
+      line_addr_t a = line_of(400 + round, 0, round % 2);
+      line_addr_t b = line_of(440 + round, 1, round % 2);
+      set_world(a, 0, 0, 2);
+      set_world(b, 0, 0, 1);
+      queue_miss(MsgReadUnique, a);
+      while (!(requests.exists(a) && requests[a].acked)) @(posedge clk);
+      repeat (round) @(posedge clk);
+      queue_miss(MsgReadShared, b);
+      wait_idle();
+    end
+    $display("reserved slots passed over by a held request that was not yet steady: %0d", steady_skips);
+    if (steady_skips == 0) fail("no held request met the reserved slot of an ending grant");
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1193,6 +1361,11 @@ module lnc_node_req_tb;
     probe_seen_valid = 1'b0;
     probe_seen = '0;
     mshr_window = '0;
+    notice_starving = '0;
+    grant_withheld = 1'b0;
+    starving_run = 0;
+    steady_skips = 0;
+    reserved_left = '{0, 0};
     send_ready = 1'b0;
     rt_cfg = '{
         retry_limit: RetryCountWidth'(Cfg.retry_limit_reset),
@@ -1240,6 +1413,11 @@ module lnc_node_req_tb;
       "fill_held": test_fill_held();
       "window_hold": test_window_hold();
       "held_order": test_held_order();
+      "held_window": test_held_window();
+      "held_frozen": test_held_frozen();
+      "notice_grant": test_notice_grant();
+      "escalation_mix": test_escalation_mix();
+      "escalation_steady": test_escalation_steady();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

@@ -1324,6 +1324,36 @@ module tb_lnc_node_snoop;
         named(seen_closed[sent_cycle+WindowCycles+2], "window closed after that loop");
         named(ref_state[a] == LineS, "A kept in S");
       end
+      "escalation_record_three_loops": begin
+        // Escalated ReadUniques to A and C from node 6, nacked upstream, so
+        // the owner only records them. A loop is 24 cycles. Node 7's
+        // ReadShared to C is nacked inside three loops and acked after
+        // them. A is sent again two loops later, which restarts its record,
+        // so node 7 is nacked until three loops after that pass.
+        install(a, 2, LineM);
+        install(c, 3, LineM);
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadUnique, a, 4'd6, 1'b1);
+        script_field[t+3] = Nack;
+        put_probe(t + 3, MsgReadUnique, c, 4'd6, 1'b1);
+        script_field[t+6] = Nack;
+        put_probe(t + 69, MsgReadShared, c, 4'd7);
+        put_probe(t + 48, MsgReadUnique, a, 4'd6, 1'b1);
+        script_field[t+51] = Nack;
+        put_probe(t + 93, MsgReadShared, a, 4'd7);
+        put_probe(t + 117, MsgReadShared, a, 4'd7);
+        put_probe(t + 84, MsgReadShared, c, 4'd7);
+        put_probe(t + 129, MsgReadShared, a, 4'd7);
+        wait_until(t + 140);
+        named(seen_write[t+72] && seen_resp[t+72] == Nack, "C nacked for node 7 inside three loops");
+        named(seen_write[t+87] && seen_resp[t+87] == AckData, "C acked for node 7 after three loops");
+        named(seen_write[t+96] && seen_resp[t+96] == Nack,
+              "A nacked for node 7 past three loops of the first pass");
+        named(seen_write[t+120] && seen_resp[t+120] == Nack,
+              "A nacked for node 7 inside three loops of the second pass");
+        named(seen_write[t+132] && seen_resp[t+132] == AckData,
+              "A acked for node 7 after three loops of the second pass");
+      end
       default: $fatal(1, "unknown case %s", case_name);
     endcase
   endtask

@@ -12,6 +12,7 @@ package lnc_system_tests_pkg;
   import lnc_ring_monitor_pkg::*;
   import lnc_workloads_pkg::*;
   import lnc_directed_pkg::*;
+  import lnc_notice_tests_pkg::*;
 
   class lnc_system_tests extends lnc_directed;
 
@@ -519,6 +520,7 @@ package lnc_system_tests_pkg;
         "power_sequence": power_sequence(size);
         "power_down_grant_holder": power_down_grant_holder();
         "model_drain_with_circulating_writeback": model_drain_with_circulating_writeback();
+        "dir_b3_notice_starved": lnc_notice_tests::dir_b3_notice_starved(this);
         default: super.run_named(name, size, found);
       endcase
     endtask

@@ -12,6 +12,7 @@ lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
+lnc_notice_tests.sv
 lnc_system_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv

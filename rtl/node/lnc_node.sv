@@ -117,6 +117,9 @@ module lnc_node #(
   stop_cmd_t request_cmd;
   logic request_take;
 
+  // Staged notices past their wait limit, which the reserved slots serve
+  logic [1:0] notice_starving_q;
+
   // Cold start: one tag walk per request, since a held clear restarts the walk
   logic cold_q;
   logic cold_start;
@@ -221,6 +224,7 @@ module lnc_node #(
       .mshr_view_o       (mshr_view),
       .mshr_stale_o      (mshr_stale),
       .mshr_window_i     (mshr_window),
+      .notice_starving_i (notice_starving_q),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
       .view_i            (view_i),
@@ -395,33 +399,41 @@ module lnc_node #(
 
   // Wait for a slot
   // A notice asks for the probe grant after the retry limit in loops, the
-  // staged block asks for the block grant after one loop.
-  logic [LoopCycleWidth-1:0] wait_cycles_q;
-  logic [LoopCountWidth-1:0] wait_loops_q;
-  logic send_starving_q;
+  // staged block asks for the block grant after one loop. Each parity's
+  // notice is counted on its own, so one insert does not restart the other.
+  logic [1:0][LoopCycleWidth-1:0] wait_cycles_q;
+  logic [1:0][LoopCountWidth-1:0] wait_loops_q;
   logic send_waiting;
   logic [LoopCycleWidth-1:0] block_wait_q;
   logic block_starving_q;
 
   assign send_waiting = notice_valid_q != '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      send_starving_q <= 1'b0;
-    end else if (notice_insert || !send_waiting) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      send_starving_q <= 1'b0;
-    end else begin
-      if (wait_cycles_q == LoopCycleWidth'(LoopCycles - 1)) begin
-        wait_cycles_q <= '0;
-        if (wait_loops_q != '1) wait_loops_q <= wait_loops_q + 1'b1;
+  for (genvar parity = 0; parity < 2; parity++) begin : g_notice_wait
+    logic sent;
+
+    assign sent = notice_insert && notice_parity == 1'(parity);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_cycles_q[parity]     <= '0;
+        wait_loops_q[parity]      <= '0;
+        notice_starving_q[parity] <= 1'b0;
+      end else if (sent || !notice_valid_q[parity]) begin
+        wait_cycles_q[parity]     <= '0;
+        wait_loops_q[parity]      <= '0;
+        notice_starving_q[parity] <= 1'b0;
       end else begin
-        wait_cycles_q <= wait_cycles_q + 1'b1;
+        if (wait_cycles_q[parity] == LoopCycleWidth'(LoopCycles - 1)) begin
+          wait_cycles_q[parity] <= '0;
+          if (wait_loops_q[parity] != '1) wait_loops_q[parity] <= wait_loops_q[parity] + 1'b1;
+        end else begin
+          wait_cycles_q[parity] <= wait_cycles_q[parity] + 1'b1;
+        end
+        if (wait_loops_q[parity] > LoopCountWidth'(rt_cfg_i.retry_limit)) begin
+          notice_starving_q[parity] <= 1'b1;
+        end
       end
-      if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) send_starving_q <= 1'b1;
     end
   end
 
@@ -446,7 +458,7 @@ module lnc_node #(
 
   always_comb begin
     cmd_d = request_cmd;
-    cmd_d.starving = request_cmd.starving || send_starving_q;
+    cmd_d.starving = request_cmd.starving || notice_starving_q != '0;
     cmd_d.block_starving = block_starving_q;
     if (snoop_resp_write) begin
       cmd_d.resp_write = 1'b1;
@@ -534,6 +546,14 @@ module lnc_node #(
                      line_parity(notice_hdr_q[parity].line) == 1'(parity))
     else $error("lnc_node: staged notice in the wrong parity register");
   end
+
+  // A starving notice gives way in its reserved slot only to an escalated
+  // request
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   slot_free && view_probe && view_i.hdr.reserved &&
+                   notice_starving_q[notice_parity] && notice_valid_q[notice_parity] |->
+                   notice_insert || request_cmd.insert_hdr.escalated)
+  else $error("lnc_node: starving notice left out of its reserved slot");
 
   // A source is taken only into a free staging register
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -38,6 +38,8 @@ module lnc_node_req #(
     output mshr_view_t            [NumMshrs-1:0] mshr_view_o,
     output logic                  [NumMshrs-1:0] mshr_stale_o,
     input  logic                  [NumMshrs-1:0] mshr_window_i,
+    // Staged notice of each parity past its wait limit
+    input  logic                  [         1:0] notice_starving_i,
     input  logic                                 probe_seen_valid_i,
     // Only the line and the nack of a passing probe matter here, and the view's
     // valid already covers its parity check
@@ -173,26 +175,67 @@ module lnc_node_req #(
     end
   end
 
+  // Escalation of each parity, one request at a time
+  // The first held request sent in a reserved slot keeps that parity's
+  // reserved slot until it is acked, even while its own window holds it
+  // back. Its passes come two loops apart and the records that hold its
+  // line live three, so any other use of the slot lets them lapse.
+  logic [1:0] escalation_valid_q;
+  index_t [1:0] escalation_index_q;
+  logic [NumMshrs-1:0] escalation_live;
+  logic [1:0] escalation_locked;
+  logic starving_steady;
+
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_escalation_live
+    assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : g_escalation_locked
+    assign escalation_locked[p] = escalation_valid_q[p] && escalation_live[escalation_index_q[p]];
+  end
+
   // Probe insertion
+  // A reserved slot takes the locked request, else a starving notice of the
+  // node, else a new escalation, and a normal request only while no
+  // escalation of its parity is open.
+  logic   locked;
   logic   use_held;
+  logic   use_normal;
   logic   insert_fire;
   index_t insert_index;
 
-  assign use_held = slot_mine && held_any[view_parity];
-  assign insert_fire = slot_open && (use_held || normal_any[view_parity]);
-  assign insert_index = use_held ? held_index[view_parity] : normal_index[view_parity];
+  assign locked = escalation_locked[view_parity];
+  assign use_held = slot_mine && (locked ? held_ok[view_parity][escalation_index_q[view_parity]] :
+      held_any[view_parity] && !notice_starving_i[view_parity] && starving_steady);
+  assign use_normal = normal_any[view_parity] &&
+      (!slot_mine || (!locked && !notice_starving_i[view_parity]));
+  assign insert_fire = slot_open && (use_held || use_normal);
+  assign insert_index = !use_held ? normal_index[view_parity] :
+      locked ? escalation_index_q[view_parity] : held_index[view_parity];
 
-  // A request that was just inserted goes behind every other of its parity.
-  // An escalated request keeps the reserved slot until it is acked, because
-  // the records that hold its line lapse if another held request takes
-  // every second pass of the slot.
+  // A request that was just inserted goes behind every other of its parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       normal_pointer_q <= '0;
       held_pointer_q   <= '0;
     end else if (insert_fire) begin
-      if (use_held) held_pointer_q[view_parity] <= insert_index;
+      if (use_held) held_pointer_q[view_parity] <= insert_index + 1'b1;
       else normal_pointer_q[view_parity] <= insert_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escalation_valid_q <= '0;
+      escalation_index_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (!escalation_locked[p]) escalation_valid_q[p] <= 1'b0;
+      end
+      if (insert_fire && use_held) begin
+        escalation_valid_q[view_parity] <= 1'b1;
+        escalation_index_q[view_parity] <= insert_index;
+      end
     end
   end
 
@@ -325,7 +368,7 @@ module lnc_node_req #(
   always_comb begin
     starving_d = wait_starving_q;
     for (int i = 0; i < NumMshrs; i++) begin
-      if (escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse}) starving_d = 1'b1;
+      if (escalation_live[i]) starving_d = 1'b1;
     end
   end
 
@@ -333,6 +376,26 @@ module lnc_node_req #(
     if (!rst_ni) starving_q <= 1'b0;
     else starving_q <= starving_d;
   end
+
+  // A new escalation starts only once the request has stood for a few
+  // cycles. It then rides a slot that reaches the master inside the window
+  // of the next decision, which keeps the grant for the later passes. A
+  // reserved slot stamped for a grant that is ending would otherwise carry
+  // the first pass, and the second would wait for the grant to come round
+  // again. The command register and the end of the master's window need
+  // two cycles, and eight leave a margin.
+  localparam int unsigned SteadyCycles = 8;
+  localparam int unsigned SteadyWidth = $clog2(SteadyCycles + 1);
+
+  logic [SteadyWidth-1:0] steady_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) steady_count_q <= '0;
+    else if (!starving_q) steady_count_q <= '0;
+    else if (!starving_steady) steady_count_q <= steady_count_q + 1'b1;
+  end
+
+  assign starving_steady = steady_count_q == SteadyWidth'(SteadyCycles);
 
   // An unmatched reply that the home still needs is only marked, so the
   // home keeps its copy of dirty data
@@ -755,6 +818,27 @@ module lnc_node_req #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     insert_fire && state_q[insert_index] == StHeld |-> slot_mine && use_held)
   else $error("lnc_node_req: held request outside a reserved slot");
+
+  // One escalated request of each parity on the ring or awaiting its answer
+  for (genvar p = 0; p < 2; p++) begin : g_one_escalation
+    logic [NumMshrs-1:0] escalated_out;
+
+    for (genvar i = 0; i < NumMshrs; i++) begin : g_out
+      assign escalated_out[i] = escalated_q[i] && line_q[i][0] == p[0] &&
+          state_q[i] inside {StInFlight, StResponse};
+    end
+
+    mshr_one_escalation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(escalated_out) <= 1)
+    else $error("lnc_node_req: two escalated requests of parity %0d out at once", p);
+
+    // The locked request alone uses the reserved slot of its parity
+    mshr_locked_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      insert_fire && slot_mine && view_parity == p[0] && escalation_locked[p] |->
+      insert_index == escalation_index_q[p])
+    else $error("lnc_node_req: reserved slot taken from the escalated request");
+  end
 
   // Every returned probe has its response read exactly three cycles later
   mshr_resp_once :
