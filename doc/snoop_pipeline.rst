@@ -316,6 +316,16 @@ a window, every MSHR that is free in that cycle is held in the next one,
 since the miss will occupy one of them. A window that closes releases the
 hold one cycle late.
 
+The register is therefore right only because no window opens on a line
+in the cycle before a miss of that line could go out from an MSHR, or
+while one is queued. An assertion at the end of ``lnc_node_snoop``
+(``window_hold_in_time``) checks this in every cycle: an MSHR that is
+queued or held and whose line has a live window in either half must
+already be held by the register. The snoop unit's random testbench keeps
+to the same rule, so it shows a queued or held MSHR only for a line that
+the node neither owns nor holds a window on, and it does not install a
+line in E or M while such an MSHR waits for it.
+
 Only the insert of a message that carries ownership releases a held window
 or restarts its count. The node reports every insert with its line only,
 and a data reply without ``update_home`` (to a ``ReadOnce`` or a

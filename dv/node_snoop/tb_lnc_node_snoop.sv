@@ -678,14 +678,32 @@ module tb_lnc_node_snoop;
   endfunction
 
   // Stimulus for cycle n+1
+  // An MSHR that can still go out, which the random traffic shows only for
+  // a line that the node neither owns nor holds a window on. In the node
+  // the L2 misses only on lines it does not own, and the request engine's
+  // own hold covers the window.
+  function automatic bit mshr_may_issue(line_addr_t line);
+    foreach (mshr_view[index]) begin
+      if (mshr_view[index].valid && mshr_view[index].line == line &&
+          mshr_view[index].phase inside {MshrQueued, MshrHeld}) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drive_next();
     bit stage_busy;
+    bit fill_owned;
+    line_addr_t fill_line;
     int next;
     int phase;
     stop_view_t slot;
     probe_t probe;
     next = n + 1;
     phase = next % 3;
+    fill_owned = 1'b0;
+    fill_line = '0;
     slot = '0;
     slot.valid = 1'b1;
     slot.parity_ok = 1'b1;
@@ -801,15 +819,15 @@ module tb_lnc_node_snoop;
           };
         end
       end else if (!window_live(line, next)) begin
+        line_state_e state;
         way = free_way(line);
+        state = line_state_e'($urandom_range(1, 3));
+        if (state != LineS && mshr_may_issue(line)) state = LineS;
         if (way >= 0) begin
           dir_update_valid <= 1'b1;
-          dir_update <= '{
-              op: DirFill,
-              line: line,
-              way: way_t'(way),
-              state: line_state_e'($urandom_range(1, 3))
-          };
+          dir_update <= '{op: DirFill, line: line, way: way_t'(way), state: state};
+          fill_owned = state != LineS;
+          fill_line = line;
         end
       end
     end
@@ -828,6 +846,12 @@ module tb_lnc_node_snoop;
       entry.msg = msg_e'($urandom_range(0, 2));
       entry.phase = mshr_phase_e'($urandom_range(0, 5));
       entry.exclusive = $urandom_range(0, 1);
+      if (entry.valid && entry.phase inside {MshrQueued, MshrHeld} &&
+          ((ref_state.exists(entry.line) && ref_state[entry.line] inside {LineE, LineM}) ||
+           (fill_owned && fill_line == entry.line) || window_live(entry.line, next) ||
+           window_live(entry.line, next + 1))) begin
+        entry.phase = MshrInFlight;
+      end
       mshr_view[index] <= entry;
     end
     if (random_traffic && $urandom_range(0, 63) == 0) begin

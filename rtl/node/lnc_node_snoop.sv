@@ -515,6 +515,24 @@ module lnc_node_snoop #(
     ) == 1'(half))
     else $error("lnc_node_snoop: lock of line %h in half %0d", snoop_lock_o[half].line, half);
   end
+
+  // The registered window hold is never a cycle late for an MSHR that could
+  // go out. A window opens at a commit or a hand-over, several cycles before
+  // a miss of its line can reach an MSHR, and a miss taken in a cycle is
+  // looked up in that cycle.
+  for (genvar index = 0; index < Mshrs; index++) begin : g_hold_checks
+    window_hold_in_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     mshr_view_i[index].valid &&
+                     mshr_view_i[index].phase inside {MshrQueued, MshrHeld} &&
+                     (mshr_window[0][index] || mshr_window[1][index]) |-> mshr_window_q[index])
+    else
+      $error(
+          "lnc_node_snoop: MSHR %0d of line %h not held in the first cycle of its window",
+          index,
+          mshr_view_i[index].line
+      );
+  end
 `endif
 
 endmodule

@@ -309,7 +309,8 @@ Known weaknesses:
   costs a block slot and a memory write where a notice would have done.
 - The snoop unit's registered window hold assumes that a window opens
   several cycles before a miss of that line can reach an MSHR. The
-  argument is in `doc/snoop_pipeline.rst`, and no assertion checks it.
+  argument is in `doc/snoop_pipeline.rst`. An assertion checks it in
+  simulation, and no proof covers it.
 - The snoop unit restarts a transfer window only for messages that carry
   ownership, by remembering the line of the last data reply it handed to
   the node. This relies on the node staging one block at a time, which an
