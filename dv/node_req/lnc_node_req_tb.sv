@@ -1345,6 +1345,23 @@ module lnc_node_req_tb;
     if (steady_skips == 0) fail("no held request met the reserved slot of an ending grant");
   endtask
 
+  // A ReadUnique that merges into a ReadShared around the cycle it goes
+  // out. The message changes only while the request is still off the
+  // ring, so the fill matches the probe that was acked.
+  task automatic test_merge_at_insert();
+    for (int delay = 0; delay < 6; delay++) begin
+      for (int offset = 1; offset < 5; offset++) begin
+        line_addr_t line = line_of(520 + delay * 8 + offset, offset % 2, 0);
+        set_world(line);
+        repeat (delay) @(posedge clk);
+        queue_miss(MsgReadShared, line, cycle + 2);
+        queue_miss(MsgReadUnique, line, cycle + 2 + offset);
+        wait_idle();
+      end
+    end
+    if (merges < 12) fail($sformatf("only %0d misses merged", merges));
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1418,6 +1435,7 @@ module lnc_node_req_tb;
       "notice_grant": test_notice_grant();
       "escalation_mix": test_escalation_mix();
       "escalation_steady": test_escalation_steady();
+      "merge_at_insert": test_merge_at_insert();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);
