@@ -23,6 +23,10 @@ The atomics unit (``lnc_node_amo``) sits beside the L2 pipeline, inside
 ``lnc_l2``. It computes every read-modify-write on a line that the node owns and keeps
 the LR reservation.
 
+The request engine keeps its probe issue in a module of its own,
+``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
+the escalation of each parity and the starvation request.
+
 Ports of ``lnc_node``
 ---------------------
 

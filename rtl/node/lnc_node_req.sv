@@ -69,7 +69,6 @@ module lnc_node_req #(
   localparam int unsigned IndexWidth = MshrIndexWidth;
   localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
   localparam int unsigned TimerWidth = 16;
-  localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
   localparam logic [TimerWidth-1:0] LostProbeCycles = TimerWidth'(LoopCycles + 2);
   localparam logic [RetryCountWidth-1:0] RetryMax = '1;
 
@@ -110,14 +109,12 @@ module lnc_node_req #(
   logic                      view_probe;
   logic                      view_parity;
   logic                      view_block;
-  logic                      slot_open;
   logic                      slot_mine;
 
   assign view_probe  = view_i.valid && is_probe_kind(view_i.hdr.kind);
   assign view_parity = view_i.hdr.kind == SlotProbeOdd;
   assign view_block  = view_i.valid && view_i.hdr.kind == SlotBlock && view_i.hdr.valid;
   assign slot_mine   = view_i.hdr.reserved && view_i.hdr.reserved_for == StopId;
-  assign slot_open   = view_probe && !view_i.hdr.valid && (!view_i.hdr.reserved || slot_mine);
 
   // Tag of each MSHR: index with a generation bit on top
   function automatic tag_t mshr_tag(index_t index, logic generation);
@@ -145,99 +142,47 @@ module lnc_node_req #(
     return pick;
   endfunction
 
-  // Probe candidates by parity, normal and held
-  logic [NumMshrs-1:0] upgrade_hold;
-  logic [1:0][NumMshrs-1:0] normal_ok;
-  logic [1:0][NumMshrs-1:0] held_ok;
-  logic [1:0] normal_any;
-  logic [1:0] held_any;
-  index_t [1:0] normal_index;
-  index_t [1:0] held_index;
-  index_t [1:0] normal_pointer_q;
-  index_t [1:0] held_pointer_q;
-
-  always_comb begin
-    for (int i = 0; i < NumMshrs; i++) begin
-      upgrade_hold[i] = msg_now[i] == MsgUpgrade && probe_seen_valid_i &&
-          probe_seen_i.line == line_q[i];
-      for (int p = 0; p < 2; p++) begin
-        normal_ok[p][i] = state_q[i] == StQueued && line_q[i][0] == p[0] &&
-            !mshr_window_i[i] && !upgrade_hold[i];
-        held_ok[p][i] = state_q[i] == StHeld && line_q[i][0] == p[0] &&
-            !mshr_window_i[i] && !upgrade_hold[i];
-      end
-    end
-    for (int p = 0; p < 2; p++) begin
-      normal_any[p] = |normal_ok[p];
-      held_any[p] = |held_ok[p];
-      normal_index[p] = rotate_pick(normal_ok[p], normal_pointer_q[p]);
-      held_index[p] = rotate_pick(held_ok[p], held_pointer_q[p]);
-    end
-  end
-
-  // Escalation of each parity, one request at a time
-  // The first held request sent in a reserved slot keeps that parity's
-  // reserved slot until it is acked, even while its own window holds it
-  // back. Its passes come two loops apart and the records that hold its
-  // line live three, so any other use of the slot lets them lapse.
-  logic [1:0] escalation_valid_q;
-  index_t [1:0] escalation_index_q;
+  // Probe issue
+  logic [NumMshrs-1:0] queued;
+  logic [NumMshrs-1:0] held;
+  logic [NumMshrs-1:0] line_parity_bits;
+  logic [NumMshrs-1:0] blocked;
   logic [NumMshrs-1:0] escalation_live;
-  logic [1:0] escalation_locked;
-  logic starving_steady;
+  logic insert_fire;
+  index_t insert_index;
+  logic use_held;
+  logic starving_q;
 
-  for (genvar i = 0; i < NumMshrs; i++) begin : g_escalation_live
+  // An Upgrade waits out the commit cycle of an invalidating probe to its
+  // line, which may still turn it into a ReadUnique
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_issue_state
+    assign queued[i] = state_q[i] == StQueued;
+    assign held[i] = state_q[i] == StHeld;
+    assign line_parity_bits[i] = line_q[i][0];
+    assign blocked[i] = mshr_window_i[i] ||
+        (msg_now[i] == MsgUpgrade && probe_seen_valid_i && probe_seen_i.line == line_q[i]);
     assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
   end
 
-  for (genvar p = 0; p < 2; p++) begin : g_escalation_locked
-    assign escalation_locked[p] = escalation_valid_q[p] && escalation_live[escalation_index_q[p]];
-  end
-
-  // Probe insertion
-  // A reserved slot takes the locked request, else a starving notice of the
-  // node, else a new escalation, and a normal request only while no
-  // escalation of its parity is open.
-  logic   locked;
-  logic   use_held;
-  logic   use_normal;
-  logic   insert_fire;
-  index_t insert_index;
-
-  assign locked = escalation_locked[view_parity];
-  assign use_held = slot_mine && (locked ? held_ok[view_parity][escalation_index_q[view_parity]] :
-      held_any[view_parity] && !notice_starving_i[view_parity] && starving_steady);
-  assign use_normal = normal_any[view_parity] &&
-      (!slot_mine || (!locked && !notice_starving_i[view_parity]));
-  assign insert_fire = slot_open && (use_held || use_normal);
-  assign insert_index = !use_held ? normal_index[view_parity] :
-      locked ? escalation_index_q[view_parity] : held_index[view_parity];
-
-  // A request that was just inserted goes behind every other of its parity
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      normal_pointer_q <= '0;
-      held_pointer_q   <= '0;
-    end else if (insert_fire) begin
-      if (use_held) held_pointer_q[view_parity] <= insert_index + 1'b1;
-      else normal_pointer_q[view_parity] <= insert_index + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      escalation_valid_q <= '0;
-      escalation_index_q <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (!escalation_locked[p]) escalation_valid_q[p] <= 1'b0;
-      end
-      if (insert_fire && use_held) begin
-        escalation_valid_q[view_parity] <= 1'b1;
-        escalation_index_q[view_parity] <= insert_index;
-      end
-    end
-  end
+  lnc_node_req_issue #(
+      .Cfg   (Cfg),
+      .StopId(StopId)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .view_i            (view_i),
+      .rt_cfg_i          (rt_cfg_i),
+      .queued_i          (queued),
+      .held_i            (held),
+      .parity_i          (line_parity_bits),
+      .blocked_i         (blocked),
+      .escalation_live_i (escalation_live),
+      .notice_starving_i (notice_starving_i),
+      .insert_fire_o     (insert_fire),
+      .insert_index_o    (insert_index),
+      .insert_escalated_o(use_held),
+      .starving_o        (starving_q)
+  );
 
   slot_hdr_t insert_hdr;
 
@@ -327,75 +272,6 @@ module lnc_node_req #(
   logic block_unmatched;
 
   assign block_unmatched = block_for_us && !block_seen_before && !block_match && !block_early;
-
-  // Wait for a free probe slot, counted in loops
-  logic [$clog2(LoopCycles)-1:0] wait_cycles_q;
-  logic [LoopCountWidth-1:0] wait_loops_q;
-  logic wait_starving_q;
-  logic any_queued;
-
-  always_comb begin
-    any_queued = 1'b0;
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (state_q[i] == StQueued) any_queued = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      wait_starving_q <= 1'b0;
-    end else if (insert_fire || !any_queued) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      wait_starving_q <= 1'b0;
-    end else begin
-      if (wait_cycles_q == ($clog2(LoopCycles))'(LoopCycles - 1)) begin
-        wait_cycles_q <= '0;
-        if (wait_loops_q != '1) wait_loops_q <= wait_loops_q + 1'b1;
-      end else begin
-        wait_cycles_q <= wait_cycles_q + 1'b1;
-      end
-      if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) wait_starving_q <= 1'b1;
-    end
-  end
-
-  // Starvation request, kept up while an escalated request is unresolved
-  logic starving_q;
-  logic starving_d;
-
-  always_comb begin
-    starving_d = wait_starving_q;
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (escalation_live[i]) starving_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) starving_q <= 1'b0;
-    else starving_q <= starving_d;
-  end
-
-  // A new escalation starts only once the request has stood for a few
-  // cycles. It then rides a slot that reaches the master inside the window
-  // of the next decision, which keeps the grant for the later passes. A
-  // reserved slot stamped for a grant that is ending would otherwise carry
-  // the first pass, and the second would wait for the grant to come round
-  // again. The command register and the end of the master's window need
-  // two cycles, and eight leave a margin.
-  localparam int unsigned SteadyCycles = 8;
-  localparam int unsigned SteadyWidth = $clog2(SteadyCycles + 1);
-
-  logic [SteadyWidth-1:0] steady_count_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) steady_count_q <= '0;
-    else if (!starving_q) steady_count_q <= '0;
-    else if (!starving_steady) steady_count_q <= steady_count_q + 1'b1;
-  end
-
-  assign starving_steady = steady_count_q == SteadyWidth'(SteadyCycles);
 
   // An unmatched reply that the home still needs is only marked, so the
   // home keeps its copy of dirty data
@@ -832,12 +708,6 @@ module lnc_node_req #(
     assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(escalated_out) <= 1)
     else $error("lnc_node_req: two escalated requests of parity %0d out at once", p);
 
-    // The locked request alone uses the reserved slot of its parity
-    mshr_locked_slot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      insert_fire && slot_mine && view_parity == p[0] && escalation_locked[p] |->
-      insert_index == escalation_index_q[p])
-    else $error("lnc_node_req: reserved slot taken from the escalated request");
   end
 
   // Every returned probe has its response read exactly three cycles later

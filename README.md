@@ -263,9 +263,8 @@ Not built or not run:
 
 Known weaknesses:
 
-- `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
-  module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
-  each.
+- `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600 lines of logic each,
+  the size at which a module is to be split.
 - The request engine offers the L2 one fill at a time, so a slow fill
   delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
 - The I/O bridge always sends its lowest-index held request, so a newly
