@@ -509,6 +509,15 @@ before nodes 0 to 3.
        the proof configuration
      - an escalated request goes out again within two loops of its last
        send (ring monitor); reissue bound; an escalated probe was sent
+   * - ``dir_b3_notice_starved``
+     - node 3 holds four L2 sets of even E lines, then loads new lines of
+       those sets between even misses of its own, so its evictions stage
+       notices while its request engine takes the free even slots; nodes 0
+       to 2, upstream of it, keep even misses of their own in flight
+     - each notice of node 3 is inserted within the retry limit plus four
+       loops of being staged; a notice went out in the node's reserved
+       slot after asking for the grant; no other stop held the grant and
+       node 3 sent no escalated probe meanwhile
    * - ``dir_f3_fill_against_waiting_upgrades_formal``
      - node 0 holds both lines of one L2 set Read-Only in its L1, shared
        with node 1; with 200-cycle memory it misses on a third line of the
