@@ -198,9 +198,9 @@ sets its ``starving`` bit and tells the request engine, which from then on
 leaves the reserved slot of that parity to the notice. Only an escalated
 request that has already gone out in that slot keeps it, so the notice
 follows once that request is acked. For example, with the retry limit at
-8, a notice that finds no slot for nine loops asks for the grant, and once
-the master grants the node it leaves in the first reserved slot of its
-parity.
+its reset value of 6, a notice that finds no slot for seven loops asks for
+the grant, and once the master grants the node it leaves in the first
+reserved slot of its parity.
 
 The L2 pipeline
 ---------------
