@@ -13,6 +13,7 @@ lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
+lnc_notice_tests.sv
 lnc_same_line_tests.sv
 lnc_system_tests.sv
 lnc_home_tests.sv

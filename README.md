@@ -284,9 +284,8 @@ Not built or not run:
 
 Known weaknesses:
 
-- `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
-  module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
-  each.
+- `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600 lines of logic each,
+  the size at which a module is to be split.
 - The request engine offers the L2 one fill at a time, so a slow fill
   delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
 - The I/O bridge always sends its lowest-index held request, so a newly
@@ -331,7 +330,8 @@ Known weaknesses:
   costs a block slot and a memory write where a notice would have done.
 - The snoop unit's registered window hold assumes that a window opens
   several cycles before a miss of that line can reach an MSHR. The
-  argument is in `doc/snoop_pipeline.rst`, and no assertion checks it.
+  argument is in `doc/snoop_pipeline.rst`. An assertion checks it in
+  simulation, and no proof covers it.
 - The snoop unit restarts a transfer window only for messages that carry
   ownership, by remembering the line of the last data reply it handed to
   the node. This relies on the node staging one block at a time, which an
