@@ -72,9 +72,9 @@ requests, and the node accepts a release without waiting for anything but
 its L2 array. The core must also take every response without waiting for
 any of its own requests. Until the core has taken a fill of M or a grant,
 the node nacks every other agent's probe to the line, so a response held
-back delays every other requester of that line, and the reissue bound of
-the protocol specification holds only for a core that takes its
-responses within a few cycles. Fills carry the state the L1 may keep (I,
+back delays every other requester of that line. The reissue bound of the
+protocol specification holds only for a core that keeps to the limits
+given under `Environment limits`_. Fills carry the state the L1 may keep (I,
 S or M). A fill with state I returns data for the waiting access only.
 
 The request and release channels are not ordered against each other, so
@@ -289,6 +289,33 @@ IDs are independent. Between a read and a write to the same line the
 order is free in AXI; the bridge orders them by when each took its
 buffer. A write is complete, and its B response sent, once its data is
 ordered at the home, so every load that starts after B sees it.
+
+Environment limits
+------------------
+
+The reissue bound of the protocol specification is a formula of the
+configuration and of the following limits on the cores and the memories.
+The cluster stays coherent whatever the latencies are, but the bound holds
+only while the environment keeps to these values. Cycles are those of
+``clk_i``, and a cycle in which the cluster holds a ready low or has not
+yet sent its write data does not count.
+
+==========================  =======  ==================================================
+limit                       cycles   counted from, to
+==========================  =======  ==================================================
+core fill acceptance        32       response valid, to its transfer
+core recall answer          64       recall valid, to the valid of its answer on the
+                                     release channel
+memory read latency         256      first cycle of ``ar_valid``, to the transfer of
+                                     the last R beat
+memory write acceptance     256      first cycle of ``aw_valid``, to the transfer of
+                                     the B response
+==========================  =======  ==================================================
+
+The bound also uses the size of the core's L1, taken as at most 512
+lines (32 KiB), because an L2 may owe a recall for every line that the L1
+holds and a fill waits for the recalls owed ahead of it. A core with a
+smaller L1 gets a tighter bound.
 
 Registers
 ---------

@@ -578,46 +578,121 @@ slot.
 Reissue bound
 ~~~~~~~~~~~~~
 
-After the grant, an escalated request can still be nacked by:
+A request is reissued at most ``L`` times before it escalates, where ``L``
+is the retry limit, so its first ``L + 1`` sends can all be nacked. After
+the grant it is sent in the reserved slot of its parity, once every two
+loops, until it is acked. The bound is therefore
 
-- a transfer that was under way when the record was set (the window of the
-  old owner and rule 5 at the new owner), once;
-- an owner that evicts the line while the record lives, once for the
-  window and once more if the home leaves the ``WriteBack`` or notice on
-  the ring;
-- a pending ``Upgrade`` of another node (rule 6), at most once per other
-  node, since the nacked ``Upgrade`` returns as ``ReadUnique`` and the
-  record keeps that from winning;
-- a line busy in the home's ordering table or an owner's full reply
-  buffer, while a block waits for a block slot. An owner's replies all
-  ride block slots (see `Owner actions`_), so this wait ends within the
-  block-slot grant's bound and never depends on a probe slot coming free.
+.. code-block:: text
 
-The protocol model, with three nodes and a retry limit of 2, finds a
-request that needs 4 escalated reissues: one for a transfer under way, one
-for the owner's clean, one for the home leaving that ``WriteBack`` on the
-ring, and one for the former owner's ``Upgrade``. It finds none that needs
-5. For ``N`` nodes and retry limit ``L`` we therefore take
-``L + (N - 1) + 3`` as the bound, which is ``L + 5`` for three nodes and
-``L + 10`` for eight. The Test&Test&Set target of 16 reissues needs ``L``
-at most 6 with eight nodes, so the reset value of ``RETRY_LIMIT`` is 6.
+   R = L + 1 + E
 
-The model decides at once, so a transfer under way costs the escalated
-request one nack there. In the RTL the transfer lasts until the new
-owner's core has the line. When the home serves it, the home nacks every
-escalated pass while its reply waits for memory (rule 8), and the new
-owner nacks until its core takes the fill (rule 5). The bound therefore
-holds only while such a transfer ends within one escalated period of two
-loops, and neither the home nor the node guarantees that. In the proof
-configuration the period is 24 cycles, shorter than the memory timing of
-``random_mixed``, and a transfer that began just before the record was set
-has cost up to six nacks. ``random_mixed_formal`` with seeds 100 to 115
-and its listed seed reissued a request 8 or 9 times against the bound of 7
-in 10 of these 17 runs. The four that were traced (seeds 12, 105, 106 and
-111, an I/O stop ``WritePartial`` or a node's ``ReadUnique``) all failed
-this way. The product's period is 48 cycles, and its runs
-(``random_mixed`` with seeds 11 and 31 to 33) have stayed within their
-bound of 16.
+where ``E`` counts the nacks that an escalated request can still meet. We
+take ``E`` as the sum of one term per cause below, each cause costing at
+most one nack per escalated pass while it lasts. A cause that lasts ``T``
+cycles meets at most ``n(T) = floor(T / 2P) + 1`` passes, with ``P = 3F``
+cycles per loop.
+
+The terms use the configuration and the environment limits of the
+Interface document (section Environment limits):
+
+==========  ===================================================================
+symbol      meaning
+==========  ===================================================================
+``N``       nodes (``Cfg.num_nodes``)
+``S``       stops, the nodes, the homes and the I/O stop
+``P``       cycles per loop, ``3 x Cfg.num_frames``
+``L``       retry limit (``CONFIG.RETRY_LIMIT``)
+``G``       block grant bound, ``(6 + 5(S - 1)) x P`` (Ring document, Block
+            grant)
+``K``       recall rounds ahead of a fill, ``ceil(min(C, Cfg.l2_sets x
+            Cfg.l2_ways) / 4)``, because the four recall entries of an L2 send
+            recalls for at most every line the L1 holds
+``Tf``      core fill acceptance
+``Tr``      core recall answer
+``C``       lines one core's L1 holds
+``Tm``      memory read latency
+``Tw``      memory write acceptance
+==========  ===================================================================
+
+================================================  =========================================================
+cause of a nack to an escalated probe             term
+================================================  =========================================================
+other starving stops ahead in the probe grant's   0, because a held request is not reissued and its count
+rotation                                          stays frozen until its grant
+a transfer of the line under way when the         ``n(H + G + 2P + K(Tr + P) + Tf)`` with
+escalation record was set                         ``H = max(Tw + 2Tm + P, Tr + P)``
+the home's state-cache miss (rule 8)              ``n(Tw + Tm + P)``
+an owner with no free reply place                 ``n(G + Tr + 2P)``
+an owner whose replies wait behind a notice       ``n((L + 6)P)``
+pending ``Upgrade`` requests (rule 6)             ``N - 1``
+the old owner's window (rule 4)                   ``n(2P + 2Tw)``
+an LR/SC reservation window                       0, because an escalated probe breaks the reservation
+================================================  =========================================================
+
+The terms come from the following reasoning.
+
+A transfer under way when the record was set is served by the home or by
+a node owner. The home's reply waits for a write of the line that the
+memory port still holds (``Tw``), for a free read place behind reads that
+each end within ``Tm``, and for its own read. A node owner's reply waits
+for one recall round trip. The reply then waits for a block slot
+(``G``) and travels to the requester. The fill there waits behind the
+recalls that earlier probes left owing (``K`` rounds of one recall
+answer and one pass of the L2 each), and the new owner nacks under rule 5
+until its core takes the fill (``Tf``). We allow one loop for the fixed
+pipelines of the home, the memory port and the L2 wherever a term crosses
+them.
+
+The home pins the line's state-cache entry for a live record, so a
+state-cache miss costs only the first pass: the write of a dirty victim
+entry and one read. An owner whose reply places are all taken nacks until
+the escalated reply place is free, which happens when the reply in it
+leaves, within the block grant's bound and, where the L1 holds the line
+modified, one recall round trip. A notice waits at most ``L`` loops for a
+free probe slot before its stop asks for the probe grant, then up to
+three loops for the grant and two for its reserved slot. Every other node
+can hold one ``Upgrade`` that nacks one pass, because sharers downstream
+of that nack keep their copies, and the ``Upgrade`` then returns as
+``ReadUnique`` and loses to the record. The old owner's window lasts one
+loop and one cycle after its ownership message last passed. A
+``WriteBack`` that a full home leaves on the ring comes round once a loop
+until a block buffer frees, which takes one memory write once the home's
+earlier writes have been taken, so we count ``2Tw`` and two loops.
+
+A reservation window never nacks an escalated probe (see `LR, SC and
+AMOs`_), and the escalation record lives three loops (`Escalation`_), so
+neither adds to ``E``.
+
+Evaluated with the limits that the Interface document states:
+
+=======================================  =========  ===========
+term                                     product    FormalCfg
+=======================================  =========  ===========
+``P``                                    24         12
+``G``                                    1,344      312
+``K``                                    128        2
+transfer under way                       281        55
+state-cache miss                         12         22
+reply place                              31         17
+notice                                   7          5
+pending ``Upgrade`` requests             7          2
+old owner's window                       12         23
+``E``                                    350        124
+``R`` (``L`` = 6 and 2)                  357        127
+=======================================  =========  ===========
+
+The recall rounds dominate the product's figure. With the L1 that the
+core models keep in the top-level tests (at most 72 lines), and their
+latencies, the product's bound is about 100 and the proof
+configuration's about 70. Each test evaluates the formula with its own
+models' limits (Top-level test plan, section Bounds).
+
+The protocol model, with three nodes, a retry limit of 2 and no memory
+or core latency, finds a request that needs 4 escalated reissues and none
+that needs 5. The formula gives at least that for every configuration.
+The Test&Test&Set target of 16 reissues is a separate requirement,
+measured on the product configuration by ``tts_lock``.
 
 Where requests meet
 -------------------
