@@ -180,6 +180,13 @@ every test, and it keeps the figures of the measurement tests: probe and
 notice occupancy of every leaving link, block occupancy, first issues,
 reissues, escalated probes, notices, acks and nacks per stop.
 
+Every stop's monitor reports its two links at each clock edge, in reset
+or not, and the monitor uses them only once all stops have reported. It
+first takes the inserts and answers at every stop, then what arrived at
+every stop, so a probe that leaves one stop and is on the link into the
+next in the same cycle is known as sent whatever order the simulator runs
+the per-stop processes in.
+
 Three more rules are checked on the links in every test. Each probe is
 timed from the cycle it leaves its source to the cycle it is on the link
 into every stop, and the delay must be the one that the Ring document's
@@ -207,15 +214,54 @@ slot left each stop.
 Bounds
 ~~~~~~
 
-The reissue bound is that of the protocol specification,
-``L + (N - 1) + 3`` for retry limit ``L`` and ``N`` nodes, which is 16 for
-the product at the reset value ``L = 6`` and 7 at ``FormalCfg``
-(``L = 2``, three nodes). Tests that write ``CONFIG`` move the bound with
-it.
+The reissue bound is the formula of the protocol specification (section
+Reissue bound). ``dv/common/lnc_reissue_bound_pkg.sv`` holds it as the
+function ``reissue_bound``, with plain integer arguments so that the
+cluster proofs can call it too. The environment takes the configuration,
+the retry limit that the test has written and the limits that its models
+keep at that moment, and evaluates the function every cycle. The ring
+monitor gives each request the largest value in force from its first
+issue to its ack and fails a request whose nacks exceed it.
+
+The models hold to their limits as follows, so that no limit is taken from
+what the design did:
+
+=====================  ==================================================================
+limit                  how the model keeps it
+=====================  ==================================================================
+fill acceptance        the response ready of the core model is low for at most its stall
+                       limit (16 cycles unless a test sets another), so a response is
+                       taken within that limit plus one
+recall answer          recall ready as above, then the answer is valid within the
+                       largest answer delay of the model
+L1 lines               the L1 size of the core model plus its requests in flight
+memory read latency    each burst gets a deadline from the first cycle of its address
+                       valid. Near a deadline the memory model answers the burst with
+                       the earliest deadline among the oldest of each ID, without gaps,
+                       ready or not
+memory write           the same from the write address, with W ready forced high
+acceptance
+=====================  ==================================================================
+
+Cycles in which the design holds a ready low, or has not sent the write
+data, move the deadline on. A burst answered after its deadline is an
+error of the memory model and fails the test. A core limit that a test
+lowers stays in force for as many cycles as it was long, and a memory
+limit while a burst taken under it is open. A model held without limit
+(a home's write channels held shut in three of the model tests) gives no
+finite bound, and the monitor counts the requests that ran during the
+hold and prints their number instead of checking them. The DMA master's
+pace does not enter the bound, because the bridge sends a write's probe
+only once all its beats are in.
+
+With the core models at their defaults and ``random_mixed``'s memory
+timing the bound is about 100 for the product and 71 at ``FormalCfg``.
+The Test&Test&Set target of 16 reissues is checked separately by
+``tts_lock``.
 
 The escalation bound on a request's wait, from its request handshake to
 its response handshake, is built from the retry limit and the grant rules
-with ``P = 3F`` cycles per loop, ``E = N + 2`` escalated reissues, ``M``
+with ``P = 3F`` cycles per loop, ``E`` escalated nacks of the formula, ``M``
 MSHRs per node, ``B`` bridge operations in flight and ``R`` stops that
 can request the grant (the nodes and the bridge):
 
@@ -228,20 +274,23 @@ waiting at most ``L + 1`` loops for a free probe slot
 flying one loop and a frame
 the starving bit reaches the master and its window     ``2P``                          48       24
 ends
-every requesting stop, this one included, holds the    ``((NM + B)(E + 1) + 3R)P``     21,768   720
-grant for at most one reserved frame per loop for
-each of its held requests' ``E + 1`` sends, plus the
-three loops a grant takes to end
+every requesting stop, this one included, holds the    ``((NM + B)2(E + 1) + 3R)P``    380,808  13,392
+grant for each of its held requests' ``E + 1`` sends,
+two loops apart, plus the three loops a grant takes
+to end
 the acked fill, after which the request ends in an     ``FILL_TIMEOUT``                4,096    512
 error
 memory latency, recall answers and the models'         1,000                           1,000    1,000
 response backpressure
-total                                                                                  28,277   2,409
+total                                                                                  387,317  15,081
 =====================================================  ==============================  =======  =========
 
-The bound is loose because it takes every other stop's every request as
-escalated at once. It catches a request that is never served, not a slow
-one; the reissue bound is the tight check.
+The figures take ``E`` as 98 for the product with the core and memory
+models at their defaults and 68 at ``FormalCfg`` with the timing of
+``random_mixed``, and the environment computes the bound again whenever
+the models' limits change. The bound is loose because it takes every other
+stop's every request as escalated at once, so it catches a request that
+is never served, not a slow one.
 
 
 The recall bound (``+recall_grace``, 2,000 cycles) exists because the

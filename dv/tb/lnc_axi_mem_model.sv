@@ -5,6 +5,7 @@ package lnc_axi_mem_model_pkg;
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
   import lnc_ref_model_pkg::*;
+  import lnc_reissue_bound_pkg::Unlimited;
 
   class lnc_axi_error_rule;
     addr_t low;
@@ -19,6 +20,9 @@ package lnc_axi_mem_model_pkg;
     axi_w_t beats[$];
     logic [1:0] resp;
     longint due;
+    longint start;
+    longint deadline;
+    bit checked;
     int unsigned beat;
     bit presented;
     axi_data_t data;
@@ -40,6 +44,7 @@ package lnc_axi_mem_model_pkg;
     bit commit_at_response;
     bit snapshot_reads;
     bit reorder_ids;
+    bit keep_limits;
     int unsigned max_outstanding;
     lnc_backpressure aw_ready;
     lnc_backpressure w_ready;
@@ -56,12 +61,23 @@ package lnc_axi_mem_model_pkg;
     lnc_axi_mem_burst b_current;
     lnc_axi_mem_burst r_current;
 
+    // Deadlines of the addresses not yet taken, and of those of aw_queue
+    longint ar_since;
+    longint aw_since;
+    longint ar_limit;
+    longint aw_limit;
+    longint aw_deadlines[$];
+    longint aw_starts[$];
+
     // Statistics
     int unsigned read_bursts;
     int unsigned write_bursts;
     int unsigned error_responses;
     int unsigned peak_outstanding;
     longint last_activity;
+    int unsigned late_responses;
+    longint latest_read;
+    longint latest_write;
 
     function new(string name, cfg_t cfg, virtual lnc_axi_if vif);
       this.name = name;
@@ -76,6 +92,7 @@ package lnc_axi_mem_model_pkg;
       commit_at_response = 1'b1;
       snapshot_reads = 1'b0;
       reorder_ids = 1'b1;
+      keep_limits = 1'b0;
       max_outstanding = 64;
       aw_ready = new(100);
       w_ready = new(100);
@@ -87,6 +104,11 @@ package lnc_axi_mem_model_pkg;
       error_responses = 0;
       peak_outstanding = 0;
       last_activity = 0;
+      late_responses = 0;
+      latest_read = 0;
+      latest_write = 0;
+      ar_since = -1;
+      aw_since = -1;
     endfunction
 
     // Random ready on every channel and gaps between response beats
@@ -95,6 +117,40 @@ package lnc_axi_mem_model_pkg;
       w_ready = new(ready_percent);
       ar_ready = new(ready_percent);
       response_gap_percent = gap_percent;
+    endfunction
+
+    // Latency limits of the Interface document, kept whatever the settings.
+    // A read ends with its last beat and a write with its B response,
+    // counted from the first cycle of the address valid. Cycles in which the
+    // home holds back data or a ready are not counted.
+
+    function longint stall_cycles(lnc_backpressure channel);
+      return channel.ready_percent >= 100 ? 1 : longint'(channel.max_stall) + 1;
+    endfunction
+
+    // Beats that can be queued ahead of a response once it is urgent
+    function longint read_drain();
+      return 2 * longint'(cfg.mem_outstanding) + 6;
+    endfunction
+
+    function longint write_drain();
+      return 3 * longint'(cfg.mem_outstanding) + 8;
+    endfunction
+
+    function longint read_limit();
+      return stall_cycles(ar_ready) + read_latency + extra_latency + read_drain() + 2;
+    endfunction
+
+    function longint write_limit();
+      return stall_cycles(aw_ready) + ((write_latency == 0) ? 1 : write_latency) + extra_latency +
+          write_drain() + 2;
+    endfunction
+
+    // The limits hold for a home's traffic, bursts of one line with at most
+    // Cfg.mem_outstanding of them open, and only where the environment asks
+    // for them
+    function bit within_shape(lnc_axi_mem_burst burst);
+      return keep_limits && burst.ax.len <= 1 && outstanding() <= cfg.mem_outstanding + 1;
     endfunction
 
     // Answer the next count bursts that touch [low, high] with resp
@@ -171,18 +227,87 @@ package lnc_axi_mem_model_pkg;
       end
     endfunction
 
-    // The oldest burst of each ID may respond; pick one of them
-    function int choose(lnc_axi_mem_burst queue[$]);
+    // The oldest burst of each ID may respond; pick one of them. Near a
+    // deadline the head with the earliest deadline goes first, due or not,
+    // so the limit holds.
+    function int choose(lnc_axi_mem_burst queue[$], bit urgent);
       int heads[$];
+      int earliest;
       bit seen[axi_id_t];
+      earliest = -1;
       foreach (queue[i]) begin
         if (seen.exists(queue[i].ax.id)) continue;
         seen[queue[i].ax.id] = 1'b1;
+        if (earliest < 0 || queue[i].deadline < queue[earliest].deadline) earliest = i;
         if (queue[i].due <= cycle) heads.push_back(i);
         if (!reorder_ids) break;
       end
+      if (urgent) return earliest;
       if (heads.size() == 0) return -1;
       return heads[$urandom%heads.size()];
+    endfunction
+
+    // A limit stays in force while a burst taken under it is open
+    function longint read_limit_in_force();
+      longint limit;
+      limit = read_limit();
+      if (ar_since >= 0 && ar_limit > limit) limit = ar_limit;
+      if (r_current != null && r_current.deadline - r_current.start > limit)
+        limit = r_current.deadline - r_current.start;
+      foreach (reads[i]) if (reads[i].deadline - reads[i].start > limit) limit = reads[i].deadline - reads[i].start;
+      return limit;
+    endfunction
+
+    function longint write_limit_in_force();
+      longint limit;
+      limit = write_limit();
+      if (aw_since >= 0 && aw_limit > limit) limit = aw_limit;
+      if (b_current != null && b_current.deadline - b_current.start > limit)
+        limit = b_current.deadline - b_current.start;
+      foreach (writes[i])
+        if (writes[i].deadline - writes[i].start > limit) limit = writes[i].deadline - writes[i].start;
+      foreach (aw_deadlines[i])
+        if (aw_deadlines[i] - aw_starts[i] > limit) limit = aw_deadlines[i] - aw_starts[i];
+      return limit;
+    endfunction
+
+    // A burst of one ID never has an earlier deadline than an older one,
+    // which only a lowered limit could give it
+    function void keep_id_order(lnc_axi_mem_burst burst, lnc_axi_mem_burst queue[$],
+                                lnc_axi_mem_burst current);
+      if (current != null && current.ax.id == burst.ax.id && current.deadline > burst.deadline)
+        burst.deadline = current.deadline;
+      foreach (queue[i])
+        if (queue[i].ax.id == burst.ax.id && queue[i].deadline > burst.deadline) burst.deadline = queue[i].deadline;
+    endfunction
+
+    function longint read_slack();
+      longint slack;
+      slack = Unlimited;
+      if (r_current != null) slack = r_current.deadline - cycle;
+      foreach (reads[i]) if (reads[i].deadline - cycle < slack) slack = reads[i].deadline - cycle;
+      return slack;
+    endfunction
+
+    function longint write_slack();
+      longint slack;
+      slack = Unlimited;
+      if (b_current != null) slack = b_current.deadline - cycle;
+      foreach (writes[i]) if (writes[i].deadline - cycle < slack) slack = writes[i].deadline - cycle;
+      foreach (aw_deadlines[i]) if (aw_deadlines[i] - cycle < slack) slack = aw_deadlines[i] - cycle;
+      return slack;
+    endfunction
+
+    function void finish_burst(lnc_axi_mem_burst burst, bit write);
+      longint taken;
+      taken = cycle - burst.start;
+      if (burst.checked && cycle > burst.deadline) begin
+        late_responses++;
+        $error("%s: %s of 0x%010h answered %0d cycles after its deadline", name, write ? "write" : "read",
+               burst.ax.addr, cycle - burst.deadline);
+      end
+      if (write && taken > latest_write) latest_write = taken;
+      if (!write && taken > latest_read) latest_read = taken;
     endfunction
 
     function int unsigned outstanding();
@@ -197,6 +322,8 @@ package lnc_axi_mem_model_pkg;
       bit ar_fire;
       bit b_fire;
       bit r_fire;
+      bit read_urgent;
+      bit write_urgent;
       cycle++;
       next = vif.rsp;
       aw_fire = vif.req.aw_valid && vif.rsp.aw_ready;
@@ -206,7 +333,37 @@ package lnc_axi_mem_model_pkg;
       r_fire = vif.rsp.r_valid && vif.req.r_ready;
       if (aw_fire || w_fire || ar_fire || b_fire || r_fire) last_activity = cycle;
 
-      if (aw_fire) aw_queue.push_back(vif.req.aw);
+      // Deadlines run from the first cycle of an address valid, and stand
+      // still while the home holds back a response or its write data
+      if (vif.req.ar_valid && ar_since < 0) begin
+        ar_since = cycle;
+        ar_limit = 0;
+      end
+      if (vif.req.aw_valid && aw_since < 0) begin
+        aw_since = cycle;
+        aw_limit = 0;
+      end
+      // A waiting address keeps the longest limit it has seen
+      if (ar_since >= 0 && read_limit() > ar_limit) ar_limit = read_limit();
+      if (aw_since >= 0 && write_limit() > aw_limit) aw_limit = write_limit();
+      if (vif.rsp.r_valid && !vif.req.r_ready) begin
+        if (r_current != null) r_current.deadline++;
+        foreach (reads[i]) reads[i].deadline++;
+      end
+      if (vif.rsp.b_valid && !vif.req.b_ready) begin
+        if (b_current != null) b_current.deadline++;
+        foreach (writes[i]) writes[i].deadline++;
+      end
+      if (aw_queue.size() > 0 && !vif.req.w_valid) begin
+        foreach (aw_deadlines[i]) aw_deadlines[i]++;
+      end
+
+      if (aw_fire) begin
+        aw_queue.push_back(vif.req.aw);
+        aw_deadlines.push_back(aw_since + aw_limit);
+        aw_starts.push_back(aw_since);
+        aw_since = -1;
+      end
       if (w_fire) w_queue.push_back(vif.req.w);
       if (ar_fire) begin
         lnc_axi_mem_burst burst;
@@ -214,10 +371,15 @@ package lnc_axi_mem_model_pkg;
         burst.ax = vif.req.ar;
         burst.resp = decide_resp(vif.req.ar, 1'b0);
         burst.due = cycle + read_latency - 1 + pick(0, extra_latency);
+        burst.start = ar_since;
+        burst.deadline = ar_since + ar_limit;
+        burst.checked = within_shape(burst);
+        keep_id_order(burst, reads, r_current);
         burst.beat = 0;
         burst.presented = 1'b0;
         reads.push_back(burst);
         read_bursts++;
+        ar_since = -1;
       end
 
       if (b_fire && b_current.resp != AxiRespOkay) error_responses++;
@@ -225,12 +387,16 @@ package lnc_axi_mem_model_pkg;
         error_responses++;
       if (b_fire) begin
         if (commit_at_response && b_current.resp == AxiRespOkay) commit(b_current);
+        finish_burst(b_current, 1'b1);
         b_current = null;
       end
       if (r_fire) begin
         r_current.beat++;
         r_current.presented = 1'b0;
-        if (r_current.beat > r_current.ax.len) r_current = null;
+        if (r_current.beat > r_current.ax.len) begin
+          finish_burst(r_current, 1'b0);
+          r_current = null;
+        end
       end
 
       // Assemble write bursts whose data has all arrived
@@ -238,17 +404,23 @@ package lnc_axi_mem_model_pkg;
         lnc_axi_mem_burst burst;
         burst = new();
         burst.ax = aw_queue.pop_front();
+        burst.deadline = aw_deadlines.pop_front();
+        keep_id_order(burst, writes, b_current);
+        burst.checked = within_shape(burst);
+        burst.start = aw_starts.pop_front();
         for (int n = 0; n <= int'(burst.ax.len); n++) burst.beats.push_back(w_queue.pop_front());
         burst.resp = decide_resp(burst.ax, 1'b1);
         burst.due  = cycle + ((write_latency == 0) ? 1 : write_latency) + pick(0, extra_latency);
         writes.push_back(burst);
         write_bursts++;
       end
+      read_urgent = keep_limits && read_slack() <= read_drain();
+      write_urgent = keep_limits && write_slack() <= write_drain();
 
       // Write responses
-      if (b_current == null && !chance(response_gap_percent)) begin
+      if (b_current == null && (write_urgent || !chance(response_gap_percent))) begin
         int index;
-        index = choose(writes);
+        index = choose(writes, write_urgent);
         if (index >= 0) begin
           b_current = writes[index];
           writes.delete(index);
@@ -264,14 +436,14 @@ package lnc_axi_mem_model_pkg;
       // Read data, one beat per cycle
       if (r_current == null) begin
         int index;
-        index = choose(reads);
+        index = choose(reads, read_urgent);
         if (index >= 0) begin
           r_current = reads[index];
           reads.delete(index);
         end
       end
       next.r_valid = 1'b0;
-      if (r_current != null && (r_current.presented || !chance(response_gap_percent))) begin
+      if (r_current != null && (r_current.presented || read_urgent || !chance(response_gap_percent))) begin
         if (!r_current.presented) begin
           // A snapshot read takes the whole burst from memory at its first beat
           if (snapshot_reads && r_current.beat == 0) begin
@@ -293,7 +465,7 @@ package lnc_axi_mem_model_pkg;
 
       // Ready to accept more
       next.aw_ready = aw_ready.ready() && outstanding() < max_outstanding;
-      next.w_ready  = w_ready.ready();
+      next.w_ready  = w_ready.ready() || write_urgent;
       next.ar_ready = ar_ready.ready() && outstanding() < max_outstanding;
       if (outstanding() > peak_outstanding) peak_outstanding = outstanding();
       vif.rsp <= next;
@@ -304,6 +476,10 @@ package lnc_axi_mem_model_pkg;
       idle = '0;
       vif.rsp <= idle;
       aw_queue.delete();
+      aw_deadlines.delete();
+      aw_starts.delete();
+      ar_since = -1;
+      aw_since = -1;
       w_queue.delete();
       writes.delete();
       reads.delete();
@@ -333,8 +509,9 @@ package lnc_axi_mem_model_pkg;
     endfunction
 
     function void summary();
-      $display("%s: %0d read bursts, %0d write bursts, %0d error responses, peak %0d outstanding",
-               name, read_bursts, write_bursts, error_responses, peak_outstanding);
+      $display("%s: %0d read bursts, %0d write bursts, %0d error responses, peak %0d outstanding, longest read %0d and write %0d cycles, %0d late",
+               name, read_bursts, write_bursts, error_responses, peak_outstanding, latest_read, latest_write,
+               late_responses);
     endfunction
   endclass
 

@@ -10,6 +10,7 @@ package lnc_cluster_env_pkg;
   import lnc_apb_driver_pkg::*;
   import lnc_core_model_pkg::*;
   import lnc_ring_monitor_pkg::*;
+  import lnc_reissue_bound_pkg::*;
 
   // Register offsets from the register map of the interface specification
   class lnc_reg_map;
@@ -119,6 +120,27 @@ package lnc_cluster_env_pkg;
     bit reset_request;
     int unsigned reset_length;
     int unsigned retry_limit;
+    int unsigned fill_timeout;
+    bit timeout_given;
+
+    // Environment limits of the Interface document as the models keep them
+    // now. A core's limit that was lowered stays in force for as many cycles
+    // as it was long, and a memory's while a burst taken under it is open.
+    // The L1 keeps the most lines it has been allowed.
+    longint fill_accept_limit;
+    longint recall_answer_limit;
+    longint l1_limit;
+    longint mem_read_limit;
+    longint mem_write_limit;
+    longint fill_accept_until;
+    longint recall_answer_until;
+    longint limits_cycle;
+
+    // Largest limits of the test, for the summary
+    longint most_fill_accept;
+    longint most_recall_answer;
+    longint most_mem_read;
+    longint most_mem_write;
 
     // Self-test of the checks: the stand-in carries a planted fault, and
     // the test passes only if the reference model reports it
@@ -138,6 +160,7 @@ package lnc_cluster_env_pkg;
       for (int h = 0; h < int'(cfg.num_homes); h++) begin
         memories[h] = new($sformatf("memory%0d", h), cfg, mem_vifs[h]);
         memories[h].ref_model = ref_model;
+        memories[h].keep_limits = 1'b1;
       end
       dma = new("dma", cfg, dma_vif);
       dma.ref_model = ref_model;
@@ -147,8 +170,88 @@ package lnc_cluster_env_pkg;
       expect_violation = 1'b0;
       reset_request = 1'b0;
       reset_length = 0;
+      fill_accept_limit = 0;
+      recall_answer_limit = 0;
+      l1_limit = 0;
+      mem_read_limit = 0;
+      mem_write_limit = 0;
+      fill_accept_until = 0;
+      recall_answer_until = 0;
+      limits_cycle = 0;
+      most_fill_accept = 0;
+      most_recall_answer = 0;
+      most_mem_read = 0;
+      most_mem_write = 0;
       set_bounds(cfg.retry_limit_reset, cfg.fill_timeout_reset);
     endfunction
+
+    function longint stall_cycles(lnc_backpressure channel);
+      return channel.ready_percent >= 100 ? 1 : longint'(channel.max_stall) + 1;
+    endfunction
+
+    function int limit_arg(longint cycles);
+      return cycles >= Unlimited ? int'(Unlimited) : int'(cycles);
+    endfunction
+
+    // Reissue bound of the Protocol document for this configuration and the
+    // limits the models have kept so far
+    function longint reissue_bound_now();
+      return reissue_bound(cfg.num_nodes, num_stops(cfg), cfg.num_frames, retry_limit,
+                           cfg.l2_sets * cfg.l2_ways, limit_arg(fill_accept_limit),
+                           limit_arg(recall_answer_limit), limit_arg(l1_limit),
+                           limit_arg(mem_read_limit), limit_arg(mem_write_limit));
+    endfunction
+
+    function void hold_limit(longint current, ref longint held, ref longint expiry);
+      if (current >= held || limits_cycle > expiry) begin
+        held = current;
+        expiry = current >= Unlimited ? Unlimited : limits_cycle + current;
+      end
+    endfunction
+
+    // A core takes a response or a recall within its ready stall, answers a
+    // recall within its answer delay, and holds at most l1_lines lines plus
+    // the lines of its requests in flight
+    function void sample_limits();
+      longint fill;
+      longint recall;
+      longint read;
+      longint write;
+      limits_cycle++;
+      fill = 0;
+      recall = 0;
+      read = 0;
+      write = 0;
+      for (int n = 0; n < int'(cfg.num_nodes); n++) begin
+        longint lines;
+        if (stall_cycles(cores[n].rsp_ready) > fill) fill = stall_cycles(cores[n].rsp_ready);
+        if (stall_cycles(cores[n].rcl_ready) + cores[n].answer_delay_max > recall)
+          recall = stall_cycles(cores[n].rcl_ready) + cores[n].answer_delay_max;
+        lines = longint'(cores[n].l1_lines) + cores[n].max_outstanding;
+        if (lines > l1_limit) l1_limit = lines;
+      end
+      hold_limit(fill, fill_accept_limit, fill_accept_until);
+      hold_limit(recall, recall_answer_limit, recall_answer_until);
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        if (memories[h].read_limit_in_force() > read) read = memories[h].read_limit_in_force();
+        if (memories[h].write_limit_in_force() > write) write = memories[h].write_limit_in_force();
+      end
+      mem_read_limit = read;
+      mem_write_limit = write;
+      if (fill_accept_limit > most_fill_accept) most_fill_accept = fill_accept_limit;
+      if (recall_answer_limit > most_recall_answer) most_recall_answer = recall_answer_limit;
+      if (mem_read_limit > most_mem_read) most_mem_read = mem_read_limit;
+      if (mem_write_limit > most_mem_write) most_mem_write = mem_write_limit;
+      lnc_ring_stats::reissue_bound = reissue_bound_now();
+      if (!timeout_given) ref_model.request_timeout = request_wait_bound(retry_limit, fill_timeout);
+    endfunction
+
+    task watch_limits();
+      forever begin
+        sample_limits();
+        @(posedge clock_vif.clk_i);
+      end
+    endtask
 
     // Escalation bounds from the retry limit and the grant rules; the test
     // plan gives the arithmetic
@@ -159,20 +262,24 @@ package lnc_cluster_env_pkg;
       longint before_grant;
       longint grant_queue;
       loop = 3 * cfg.num_frames;
-      escalated = (cfg.num_nodes - 1) + 3;
+      escalated = escalated_nacks(cfg.num_nodes, num_stops(cfg), cfg.num_frames, limit,
+                                  cfg.l2_sets * cfg.l2_ways, limit_arg(fill_accept_limit),
+                                  limit_arg(recall_answer_limit), limit_arg(l1_limit),
+                                  limit_arg(mem_read_limit), limit_arg(mem_write_limit));
+      if (escalated >= Unlimited) return Unlimited;
       requesters = cfg.num_nodes + (cfg.io_present ? 1 : 0);
       before_grant = (limit + 1) * ((limit + 2) * loop + 3);
       grant_queue = ((longint'(cfg.num_nodes) * cfg.num_mshrs +
-                      (cfg.io_present ? cfg.bridge_inflight : 0)) * (escalated + 1) +
+                      (cfg.io_present ? cfg.bridge_inflight : 0)) * 2 * (escalated + 1) +
                      3 * requesters) * loop;
       return before_grant + 2 * loop + grant_queue + fill_timeout + 1000;
     endfunction
 
-    function void set_bounds(int unsigned limit, int unsigned fill_timeout);
+    function void set_bounds(int unsigned limit, int unsigned timeout);
       retry_limit = limit;
-      lnc_ring_stats::reissue_bound = limit + (cfg.num_nodes - 1) + 3;
+      fill_timeout = timeout;
       lnc_ring_stats::retry_limit = limit;
-      ref_model.request_timeout = request_wait_bound(limit, fill_timeout);
+      sample_limits();
     endfunction
 
     // CONFIG with a new retry limit; the other fields keep their reset values
@@ -209,6 +316,10 @@ package lnc_cluster_env_pkg;
     endfunction
 
     task start();
+      timeout_given = $test$plusargs("request_timeout=");
+      fork
+        watch_limits();
+      join_none
       for (int n = 0; n < int'(cfg.num_nodes); n++) begin
         automatic int node = n;
         fork
@@ -408,10 +519,21 @@ package lnc_cluster_env_pkg;
     endtask
 
     function void summary(string test);
-      if (lnc_ring_stats::stops > 0)
-        $display("ring monitor: %0d stops, most reissues of one request %0d (bound %0d)",
-                 lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total,
-                 lnc_ring_stats::reissue_bound);
+      if (lnc_ring_stats::stops > 0) begin
+        $display("ring monitor: %0d stops, most reissues of one request %0d (bound %0d), largest bound of a request %0d",
+                 lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
+                 lnc_ring_stats::most_run_bound);
+        $display("environment limits, largest in force: fill acceptance %0d, recall answer %0d, L1 lines %0d, memory read %0d, memory write %0d cycles",
+                 most_fill_accept, most_recall_answer, l1_limit, most_mem_read, most_mem_write);
+        if (lnc_ring_stats::unbounded_runs != 0)
+          $display("ring monitor: %0d requests ran while a model was held without limit and had no bound",
+                   lnc_ring_stats::unbounded_runs);
+      end
+      for (int h = 0; h < int'(cfg.num_homes); h++) begin
+        if (memories[h].late_responses != 0)
+          fail($sformatf("memory%0d answered %0d bursts past its own latency limit", h,
+                         memories[h].late_responses));
+      end
       for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].summary();
       for (int h = 0; h < int'(cfg.num_homes); h++) memories[h].summary();
       dma.summary();

@@ -445,7 +445,7 @@ package lnc_directed_pkg;
       env.freeze_counters();
       escalated = escalated_total();
       $display("dir_r7: %0d escalated probes", escalated);
-      check_max_reissues("dir_r7", env.retry_limit + (nodes - 1) + 3);
+      check_max_reissues("dir_r7", int'(lnc_ring_stats::reissue_bound));
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
       require(escalated != 0, "no request was escalated");
       env.set_retry_limit(cfg.retry_limit_reset);

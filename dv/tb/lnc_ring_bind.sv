@@ -16,9 +16,10 @@ module lnc_ring_stop_monitor #(
 
   initial lnc_ring_stats::attach(StopId, Cfg);
 
+  // Every stop reports at every edge, in reset or not; the monitor uses the
+  // views once all stops have reported
   always @(posedge clk_i) begin
-    if (!rst_ni) lnc_ring_stats::reset(StopId);
-    else lnc_ring_stats::observe(StopId, slot_i.hdr, slot_o.hdr, bypass_i, cycle);
+    lnc_ring_stats::sample(StopId, slot_i.hdr, slot_o.hdr, bypass_i, !rst_ni, cycle);
     cycle++;
   end
 

@@ -24,7 +24,11 @@ package lnc_ring_monitor_pkg;
     static int unsigned stops;
     static bit measuring;
     static bit quiet;
-    static int unsigned reissue_bound;
+    // Bound in force now, and the largest in force over each open request
+    static longint reissue_bound;
+    static longint run_bound[NumStopIds][Tags];
+    static longint most_run_bound;
+    static longint unbounded_runs;
     static int unsigned retry_limit;
     static int unsigned bound_violations;
     static string first_violation;
@@ -52,6 +56,11 @@ package lnc_ring_monitor_pkg;
     static msg_e run_msg[NumStopIds][Tags];
     static int unsigned most_reissues[NumStopIds];
     static int unsigned most_reissues_total;
+
+    // Nacks of escalated sends: per open request, and the most of one
+    // finished request of each stop
+    static int unsigned run_escalated_nacks[NumStopIds][Tags];
+    static int unsigned most_escalated_nacks[NumStopIds];
     static longint requests_done[NumStopIds];
 
     // Cycles between two escalated sends of one request, counted at its stop
@@ -63,6 +72,7 @@ package lnc_ring_monitor_pkg;
     // Own probes that came back, for three cycles until their trailing slot
     static bit return_valid[NumStopIds][3];
     static tag_t return_tag[NumStopIds][3];
+    static bit return_escalated[NumStopIds][3];
 
     // Ring geometry of the Ring document: the stops follow the master as
     // the I/O stop, home 0, the first half of the nodes, home 1 and the
@@ -187,6 +197,7 @@ package lnc_ring_monitor_pkg;
         nacks[s] = 0;
         bad_responses[s] = 0;
         most_reissues[s] = 0;
+        most_escalated_nacks[s] = 0;
         requests_done[s] = 0;
         order_checks[s] = 0;
         for (int t = 0; t < NumStopIds; t++) order_first_delay[s][t] = 0;
@@ -203,6 +214,8 @@ package lnc_ring_monitor_pkg;
       end
       most_reissues_total = 0;
       most_escalated_gap = 0;
+      most_run_bound = 0;
+      unbounded_runs = 0;
     endfunction
 
     // A stop in reset forgets its requests
@@ -210,6 +223,7 @@ package lnc_ring_monitor_pkg;
       for (int t = 0; t < int'(Tags); t++) begin
         run_open[stop][t] = 1'b0;
         run_nacks[stop][t] = 0;
+        run_escalated_nacks[stop][t] = 0;
       end
       for (int i = 0; i < 3; i++) return_valid[stop][i] = 1'b0;
       for (int t = 0; t < int'(Tags); t++) sent_live[stop][t] = 1'b0;
@@ -235,15 +249,23 @@ package lnc_ring_monitor_pkg;
     static function void finish_run(stop_id_t stop, tag_t tag);
       int unsigned count;
       count = run_nacks[stop][tag];
+      if (run_escalated_nacks[stop][tag] > most_escalated_nacks[stop])
+        most_escalated_nacks[stop] = run_escalated_nacks[stop][tag];
       run_open[stop][tag] = 1'b0;
       run_nacks[stop][tag] = 0;
+      run_escalated_nacks[stop][tag] = 0;
       if (count > most_reissues[stop]) most_reissues[stop] = count;
       if (count > most_reissues_total) most_reissues_total = count;
       if (measuring) requests_done[stop]++;
-      if (reissue_bound != 0 && count > reissue_bound) begin
-        violation($sformatf(
-                  "ring monitor: stop %0d tag %0d line 0x%010h was reissued %0d times, over the bound of %0d",
-                  stop, tag, {run_line[stop][tag], 6'h0}, count, reissue_bound));
+      if (run_bound[stop][tag] >= lnc_reissue_bound_pkg::Unlimited) begin
+        unbounded_runs++;
+      end else begin
+        if (run_bound[stop][tag] > most_run_bound) most_run_bound = run_bound[stop][tag];
+        if (count > run_bound[stop][tag]) begin
+          violation($sformatf(
+                    "ring monitor: stop %0d tag %0d line 0x%010h was reissued %0d times, over the bound of %0d",
+                    stop, tag, {run_line[stop][tag], 6'h0}, count, run_bound[stop][tag]));
+        end
       end
     endfunction
 
@@ -380,16 +402,58 @@ package lnc_ring_monitor_pkg;
       end
     endfunction
 
-    // One clock edge at one stop: the link into the stop and the link
-    // leaving it, after the agent's command
-    static function void observe(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
-                                 bit bypass, longint cycle);
-      bit incoming_probe;
-      if (!placed) place_stops();
-      now = cycle;
-      incoming_probe = incoming.valid && incoming.ring_ready && is_probe_kind(incoming.kind) &&
-                       incoming.msg != MsgEvictNotice;
+    // Views of every stop at one clock edge, gathered before any is used.
+    // A probe leaves one stop and reaches the next in the same cycle, so the
+    // order of the per-stop calls must not decide what the next one sees.
+    static bit sampled[NumStopIds];
+    static int unsigned samples;
+    static longint sample_cycle;
+    static slot_hdr_t sample_in[NumStopIds];
+    static slot_hdr_t sample_out[NumStopIds];
+    static bit sample_bypass[NumStopIds];
+    static bit sample_reset[NumStopIds];
 
+    // One clock edge at one stop: the link into the stop, the link leaving
+    // it after the agent's command, and the stop's reset
+    static function void sample(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving, bit bypass,
+                                bit in_reset, longint cycle);
+      if (samples != 0 && cycle != sample_cycle) evaluate();
+      if (sampled[stop]) violation($sformatf("ring monitor: stop %0d sampled twice at edge %0d", stop, cycle));
+      sample_cycle = cycle;
+      sampled[stop] = 1'b1;
+      samples++;
+      sample_in[stop] = incoming;
+      sample_out[stop] = leaving;
+      sample_bypass[stop] = bypass;
+      sample_reset[stop] = in_reset;
+      if (samples == stops) evaluate();
+    endfunction
+
+    // Inserts at every stop first, then what arrived at every stop
+    static function void evaluate();
+      if (!placed) place_stops();
+      now = sample_cycle;
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!sampled[s]) continue;
+        if (sample_reset[s]) reset(stop_id_t'(s));
+        else observe_inserts(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s], sample_cycle);
+      end
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!sampled[s] || sample_reset[s]) continue;
+        observe_arrivals(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s], sample_cycle);
+      end
+      for (int s = 0; s < NumStopIds; s++) begin
+        if (!sampled[s]) continue;
+        for (int t = 0; t < int'(Tags); t++)
+          if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
+        sampled[s] = 1'b0;
+      end
+      samples = 0;
+    endfunction
+
+    // Answers to the stop's own probes and the probes it inserted
+    static function void observe_inserts(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
+                                         bit bypass, longint cycle);
       edges[stop]++;
       // Answer to an own probe, in the trailing slot three cycles behind it
       if (return_valid[stop][2]) begin
@@ -404,12 +468,16 @@ package lnc_ring_monitor_pkg;
             if (incoming.resp.ack == incoming.resp.nack) bad_responses[stop]++;
           end
           run_nacks[stop][tag]++;
+          if (return_escalated[stop][2]) run_escalated_nacks[stop][tag]++;
         end
       end
       return_valid[stop][2] = return_valid[stop][1];
       return_tag[stop][2] = return_tag[stop][1];
+      return_escalated[stop][2] = return_escalated[stop][1];
       return_valid[stop][1] = return_valid[stop][0];
       return_tag[stop][1] = return_tag[stop][0];
+      return_escalated[stop][1] = return_escalated[stop][0];
+      return_escalated[stop][0] = incoming.escalated;
       return_valid[stop][0] = !bypass && incoming.ring_ready && incoming.valid &&
                               is_probe_kind(incoming.kind) && incoming.source == stop &&
                               incoming.msg != MsgEvictNotice;
@@ -438,6 +506,8 @@ package lnc_ring_monitor_pkg;
             if (measuring) first_issues[stop]++;
             run_open[stop][leaving.tag] = 1'b1;
             run_nacks[stop][leaving.tag] = 0;
+            run_escalated_nacks[stop][leaving.tag] = 0;
+            run_bound[stop][leaving.tag] = reissue_bound;
             run_escalated_edge[stop][leaving.tag] = -1;
           end
           if (leaving.escalated) begin
@@ -455,8 +525,14 @@ package lnc_ring_monitor_pkg;
           sent_line[stop][leaving.tag] = leaving.line;
         end
       end
+    endfunction
 
-      // Ring order, records and windows
+    // Ring order, records and windows, and the occupancy of the link
+    static function void observe_arrivals(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
+                                          bit bypass, longint cycle);
+      bit incoming_probe;
+      incoming_probe = incoming.valid && incoming.ring_ready && is_probe_kind(incoming.kind) &&
+                       incoming.msg != MsgEvictNotice;
       if (incoming_probe) check_order(stop, incoming, cycle);
       if (incoming_probe && !bypass && incoming.source != stop) begin
         for (int i = 0; i < records[stop].size(); i++) begin

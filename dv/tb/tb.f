@@ -4,6 +4,7 @@ lnc_axi_if.sv
 lnc_core_if.sv
 lnc_apb_if.sv
 lnc_ref_model.sv
+../common/lnc_reissue_bound_pkg.sv
 lnc_ring_monitor.sv
 lnc_axi_mem_model.sv
 lnc_dma_master.sv

@@ -5,6 +5,7 @@
 ../tb/lnc_core_if.sv
 ../tb/lnc_apb_if.sv
 ../tb/lnc_ref_model.sv
+../common/lnc_reissue_bound_pkg.sv
 ../tb/lnc_ring_monitor.sv
 ../tb/lnc_axi_mem_model.sv
 ../tb/lnc_dma_master.sv
