@@ -572,6 +572,53 @@ Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
 ``dir_r7_starving_stops_hold`` and by the ring monitor in every test.
 
+Tests of the reissue bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test meets one cause of the formula's table with an escalated
+request, with the retry limit at 1 so that requests escalate early, and
+the ring monitor holds every request to the formula with the limits in
+force. A test also requires that it reached its cause, and reports the
+escalated probes, the requests nacked after their first escalated send
+and the most reissues beside the bound. The tests are in
+``dv/tb/lnc_bound_tests.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - reached when
+   * - ``bound_transfer_slow_memory_and_core``
+     - 12 pairs of nodes store to a fresh line 6 to 15 cycles apart, with
+       200-cycle memory reads, 180-cycle writes, responses taken 32 cycles
+       after their valid and recalls answered 64 cycles after theirs; in
+       the product and (``_formal``) in the proof configuration
+     - an escalated store was nacked
+   * - ``bound_reply_places_full``
+     - node 2 holds 8 lines M in its L1 and takes recalls only every 151
+       cycles; the other nodes read or write 7 of them, then one more node
+       writes the eighth, 4 rounds
+     - node 2 nacked, and the last store was nacked after it escalated
+   * - ``bound_notice_behind_upstream_traffic``
+     - node 5 flushes an E line while the other nodes but 7 keep 12 misses
+       each of the line's parity in flight, and node 7 stores to the line 0
+       to 2 cycles later, 8 rounds
+     - a store sent before node 5's notice escalated. The notice never
+       waited more than 5 cycles, because a stop that removes its own probe
+       leaves the slot to the next stop, and an owner's replies never wait
+       behind a notice
+   * - ``bound_staggered_upgrades``
+     - every node reads a line, then every node stores to it one after the
+       other, 1 to 25 cycles apart, as at the release of a Test&Test&Set
+       lock, 32 rounds; also ``_formal``
+     - an escalated request was nacked
+   * - ``bound_lr_spin``
+     - node 1 owns a line and keeps taking LRs of it with a 255-cycle
+       reservation window while node 6 stores to it, 6 rounds
+     - every store escalated. The window may not nack an escalated probe,
+       so no escalated nack is needed
+
 Fix removals
 ~~~~~~~~~~~~
 

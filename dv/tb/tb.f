@@ -14,6 +14,7 @@ lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
 lnc_system_tests.sv
+lnc_bound_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

@@ -15,6 +15,7 @@
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
 ../tb/lnc_system_tests.sv
+../tb/lnc_bound_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv
