@@ -30,10 +30,14 @@ rises.
 Every test ends the same way. The cores give back their L1 lines, one core
 after another issues a FlushLine for every line the test touched, the
 memory ports go quiet, and then the memory image is compared with the
-reference model line by line. A flush completes before its WriteBack
-reaches memory, and the WriteBack may wait for a block slot up to the
-block grant's bound, so the memory ports must stay idle for that bound
-plus one loop (1,368 cycles in the product) before the comparison.
+reference model line by line. A FlushLine is done once no cache holds
+the line, not once memory has it (Interface document, Responses), so its
+WriteBack may still wait for a block slot up to the block grant's bound
+and travel one loop to its home. The memory ports must therefore stay
+idle for that bound plus two loops, one for the travel and one for the
+home and its memory port (1,392 cycles in the product), before the
+comparison. A write that the memory has taken but not answered keeps its
+port busy, so the wait also covers the write acceptance.
 ``ERROR_STATUS`` and the error counters are read last. A test passes when
 none of this, no reference model check and no protocol assertion has
 failed, and it then prints ``TEST PASSED``.
@@ -104,8 +108,14 @@ An AMO, LR or SC that is misaligned, outside memory or in a home's state
 region must end in ``Error``, and the model opens no write for it. Any
 other ``Error`` is a violation unless the test injects memory errors. A
 request that ends in ``Error`` read and wrote nothing, and the line is
-checked on as before. The line may also go back to the value memory last
-took, because a fill timeout returns the line to the home with that data.
+checked on as before. An error that follows a memory read error leaves the
+line as it was, because only a home that owns the line reads it from
+memory, and memory then holds its value. After any other error, a fill
+timeout, the line may also go back to the value memory last took, because
+the requester hands an E or M grant back to the home with an
+``EvictNotice`` and the home serves what memory holds (Protocol document,
+Errors and timeouts). The memory models tell the reference model of each
+line read they answer with an error.
 A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in

@@ -99,15 +99,17 @@ interface lnc_axi_if (
         req.ar.lock
     );
 
-  // No valid and no known-unknown control while in reset or after it. The
-  // reset check starts at the second edge because a two-state simulator
-  // shows register values from before the first reset edge.
-  bit reset_edge_seen = 1'b0;
-  always @(posedge clk_i) if (!rst_ni) reset_edge_seen <= 1'b1;
+  // No valid and no known-unknown control while in reset or after it
+  lnc_tb_reset_settle #(
+    .Edges(1)
+  ) u_reset_settle (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+  );
 
   a_reset_quiet :
   assert property (@(posedge clk_i)
-                                  !rst_ni && reset_edge_seen |-> !req.aw_valid && !req.w_valid && !req.ar_valid &&
+                                  !rst_ni && u_reset_settle.settled |-> !req.aw_valid && !req.w_valid && !req.ar_valid &&
                                   !rsp.b_valid && !rsp.r_valid)
   else $error("%s: valid asserted during reset", name);
   a_known :

@@ -394,6 +394,7 @@ package lnc_axi_mem_model_pkg;
         r_current.beat++;
         r_current.presented = 1'b0;
         if (r_current.beat > r_current.ax.len) begin
+          if (r_current.resp != AxiRespOkay && ref_model != null) ref_model.memory_read_error(line_of(r_current.ax.addr));
           finish_burst(r_current, 1'b0);
           r_current = null;
         end

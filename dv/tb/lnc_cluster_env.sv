@@ -377,10 +377,9 @@ package lnc_cluster_env_pkg;
       end
     endtask
 
-    // A flush completes at its ack, and its WriteBack may then wait for a
-    // block slot for up to the block grant's bound of (6 + 5R) loops, R
-    // being the other stops that may ask, and travel one more loop to its
-    // home. Memory must stay idle that long before it is compared.
+    // A WriteBack may wait for a block slot for up to the block grant's
+    // bound of (6 + 5R) loops, R being the other stops that may ask, and
+    // travel one more loop to its home
     function int unsigned write_back_bound();
       int unsigned stops;
       int unsigned loop;
@@ -389,8 +388,18 @@ package lnc_cluster_env_pkg;
       return (6 + 5 * (stops - 1)) * loop + loop;
     endfunction
 
-    // The quiet time counts only from the call on: memory that was idle
-    // before a late WriteBack reaches it does not end the wait.
+    // A FlushLine is done once no cache holds the line, not once memory has
+    // it (Interface document, Responses), so after the last flush a
+    // WriteBack can still be on its way. Memory is compared once no memory
+    // has had a command open for that way and one more loop for the home
+    // and its memory port. The write's own acceptance is covered because a
+    // memory with a command open is not idle. The quiet time counts only
+    // from the call on: memory that was idle before a late WriteBack
+    // reaches it does not end the wait.
+    function int unsigned memory_settle_bound();
+      return write_back_bound() + 3 * cfg.num_frames;
+    endfunction
+
     task wait_memory_idle(int unsigned quiet_cycles, int unsigned limit);
       int unsigned waited;
       bit idle;
@@ -508,7 +517,7 @@ package lnc_cluster_env_pkg;
         end
       end
       wait_quiet({test, " final flush"}, 400000);
-      wait_memory_idle(write_back_bound(), 100000);
+      wait_memory_idle(memory_settle_bound(), 100000);
 
       ref_model.report_outstanding();
       ref_model.check_no_holders();

@@ -30,19 +30,19 @@ interface lnc_core_if (
   assert property (p_hold(rsp.rcl_valid, req.rcl_ready, 1024'(rsp.rcl)))
   else $error("core%0d: recall changed or dropped before it was accepted", node);
 
-  // Nothing is accepted or offered while the cluster is in reset. From a
-  // random start the node's reset can already be low, and behind a closed
-  // clock gate its flops take it only at the second edge of the clock, so
-  // the check of the first reset starts at the third edge. A later reset
-  // falls from high and is checked from its first edge.
-  localparam int unsigned SettleEdges = 2;
-
-  int unsigned reset_edges = 0;
-  always @(posedge clk_i) if (!rst_ni && reset_edges < SettleEdges) reset_edges <= reset_edges + 1;
+  // Nothing is accepted or offered while the cluster is in reset. The
+  // node's flops sit behind a clock gate, so the first reset is checked
+  // from its third edge.
+  lnc_tb_reset_settle #(
+    .Edges(2)
+  ) u_reset_settle (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni)
+  );
 
   a_reset_quiet :
   assert property (@(posedge clk_i)
-                                  !rst_ni && reset_edges == SettleEdges |-> !rsp.req_ready && !rsp.rel_ready && !rsp.rsp_valid &&
+                                  !rst_ni && u_reset_settle.settled |-> !rsp.req_ready && !rsp.rel_ready && !rsp.rsp_valid &&
                                   !rsp.rcl_valid)
   else $error("core%0d: port active during reset", node);
   a_known :

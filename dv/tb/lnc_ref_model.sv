@@ -218,6 +218,10 @@ package lnc_ref_model_pkg;
     lnc_ref_ticket open_dma[int];
     int next_dma_key;
 
+    // Line reads that a memory answered with an error and no request has
+    // yet ended on
+    int unsigned read_errors[line_addr_t];
+
     // Last LR per core: line and completion cycle
     bit reserved[MaxNodes];
     line_addr_t reserved_line[MaxNodes];
@@ -761,7 +765,12 @@ package lnc_ref_model_pkg;
         if (op == CoreStoreConditional) reserved[core] = 1'b0;
         if (ticket.observer != null) unwatch(entry, ticket.observer);
         if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
-        restore_memory(entry);
+        // A read error comes from a home that owned the line, so memory held
+        // its value and the error changes nothing. Any other error is a fill
+        // timeout, after which the home owns the line again with what memory
+        // last took.
+        if (read_errors.exists(ticket.line) && read_errors[ticket.line] != 0) read_errors[ticket.line]--;
+        else restore_memory(entry);
         return;
       end
 
@@ -1025,6 +1034,13 @@ package lnc_ref_model_pkg;
       open_dma.delete(ticket.key);
     endfunction
 
+    // A line read that the memory answered with an error
+    function void memory_read_error(line_addr_t line);
+      if (in_state_region(cfg, addr_of(line))) return;
+      if (!read_errors.exists(line)) read_errors[line] = 0;
+      read_errors[line]++;
+    endfunction
+
     // Memory side: every committed line must be a value the line once had
     function void memory_write(line_addr_t line, line_data_t value);
       lnc_ref_line entry;
@@ -1052,15 +1068,18 @@ package lnc_ref_model_pkg;
 
     function void restart();
       lines.delete();
+      read_errors.delete();
       open_requests.delete();
       open_dma.delete();
       for (int c = 0; c < MaxNodes; c++) reserved[c] = 1'b0;
     endfunction
 
-    // After a fill timeout the home owns the line again with the data that
-    // memory last took, which can be older than the latest store when the
-    // lost fill came from a Read-Write owner. A failed request therefore
-    // leaves the line as it was or as memory holds it.
+    // After a fill timeout of an E or M grant the requester hands the line
+    // back with an EvictNotice, and the home owns it again with the data
+    // that memory last took. That can be older than the latest store when
+    // the lost fill came from a Read-Write owner. A ReadShared may have been
+    // granted E, so every timeout leaves the line as it was or as memory
+    // holds it.
     function void restore_memory(lnc_ref_line entry);
       lnc_ref_candidate restored;
       if (entry.has_value(entry.memory)) return;

@@ -1,4 +1,5 @@
 -F ../../rtl/cluster.f
+../common/lnc_tb_reset_settle.sv
 lnc_tb_pkg.sv
 lnc_axi_if.sv
 lnc_core_if.sv

@@ -1,5 +1,6 @@
 +define+LNC_TB_DUT=lnc_tb_ideal_cluster
 ../../rtl/pkg/lnc_pkg.sv
+../common/lnc_tb_reset_settle.sv
 ../tb/lnc_tb_pkg.sv
 ../tb/lnc_axi_if.sv
 ../tb/lnc_core_if.sv
