@@ -27,6 +27,7 @@ package lnc_ring_monitor_pkg;
     // Bound in force now, and the largest in force over each open request
     static longint reissue_bound;
     static longint run_bound[NumStopIds][Tags];
+    static bit run_over[NumStopIds][Tags];
     static longint most_run_bound;
     static longint unbounded_runs;
     static int unsigned retry_limit;
@@ -222,6 +223,7 @@ package lnc_ring_monitor_pkg;
     static function void reset(stop_id_t stop);
       for (int t = 0; t < int'(Tags); t++) begin
         run_open[stop][t] = 1'b0;
+        run_over[stop][t] = 1'b0;
         run_nacks[stop][t] = 0;
         run_escalated_nacks[stop][t] = 0;
       end
@@ -252,6 +254,7 @@ package lnc_ring_monitor_pkg;
       if (run_escalated_nacks[stop][tag] > most_escalated_nacks[stop])
         most_escalated_nacks[stop] = run_escalated_nacks[stop][tag];
       run_open[stop][tag] = 1'b0;
+      run_over[stop][tag] = 1'b0;
       run_nacks[stop][tag] = 0;
       run_escalated_nacks[stop][tag] = 0;
       if (count > most_reissues[stop]) most_reissues[stop] = count;
@@ -261,7 +264,7 @@ package lnc_ring_monitor_pkg;
         unbounded_runs++;
       end else begin
         if (run_bound[stop][tag] > most_run_bound) most_run_bound = run_bound[stop][tag];
-        if (count > run_bound[stop][tag]) begin
+        if (count > run_bound[stop][tag] && !run_over[stop][tag]) begin
           violation($sformatf(
                     "ring monitor: stop %0d tag %0d line 0x%010h was reissued %0d times, over the bound of %0d",
                     stop, tag, {run_line[stop][tag], 6'h0}, count, run_bound[stop][tag]));
@@ -469,6 +472,15 @@ package lnc_ring_monitor_pkg;
           end
           run_nacks[stop][tag]++;
           if (return_escalated[stop][2]) run_escalated_nacks[stop][tag]++;
+          // A request is over its bound as soon as its nacks are, even if
+          // it never completes
+          if (!run_over[stop][tag] && run_bound[stop][tag] < lnc_reissue_bound_pkg::Unlimited &&
+              run_nacks[stop][tag] > run_bound[stop][tag]) begin
+            run_over[stop][tag] = 1'b1;
+            violation($sformatf(
+                      "ring monitor: stop %0d tag %0d line 0x%010h was nacked %0d times, over the bound of %0d",
+                      stop, tag, {run_line[stop][tag], 6'h0}, run_nacks[stop][tag], run_bound[stop][tag]));
+          end
         end
       end
       return_valid[stop][2] = return_valid[stop][1];
@@ -507,6 +519,7 @@ package lnc_ring_monitor_pkg;
             run_open[stop][leaving.tag] = 1'b1;
             run_nacks[stop][leaving.tag] = 0;
             run_escalated_nacks[stop][leaving.tag] = 0;
+            run_over[stop][leaving.tag] = 1'b0;
             run_bound[stop][leaving.tag] = reissue_bound;
             run_escalated_edge[stop][leaving.tag] = -1;
           end
