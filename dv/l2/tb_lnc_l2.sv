@@ -87,6 +87,8 @@ module tb_lnc_l2;
     .mshr_stale_i        (mshr_stale),
     .fill_done_valid_o   (fill_done_valid),
     .fill_done_o         (fill_done),
+    .recalled_valid_o    (),
+    .recalled_line_o     (),
     .probe_seen_valid_i  (probe_seen_valid),
     .probe_seen_i        (probe_seen),
     .snoop_cmd_valid_i   (snoop_cmd_valid),

@@ -66,6 +66,8 @@ module lnc_node_req_tb;
       .mshr_window_i     (mshr_window),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
+      .recalled_valid_i  (1'b0),
+      .recalled_line_i   ('0),
       .view_i            (view),
       .view_data_i       (view_data),
       .cmd_o             (cmd),

@@ -16,6 +16,7 @@ lnc_workloads.sv
 lnc_directed.sv
 lnc_system_tests.sv
 lnc_bound_tests.sv
+lnc_victim_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

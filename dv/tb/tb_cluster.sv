@@ -19,7 +19,7 @@ module tb_cluster #(
   import lnc_tb_pkg::*;
   import lnc_cluster_env_pkg::*;
   import lnc_workloads_pkg::*;
-  import lnc_bound_tests_pkg::*;
+  import lnc_victim_tests_pkg::*;
 
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Homes = Cfg.num_homes;
@@ -208,7 +208,7 @@ module tb_cluster #(
   cover_interrupt: cover property (@(posedge clk) rst_n && irq);
 
   lnc_cluster_env env;
-  lnc_bound_tests workloads;
+  lnc_victim_tests workloads;
   string test;
   int unsigned size;
   longint watchdog;

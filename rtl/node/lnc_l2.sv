@@ -32,6 +32,9 @@ module lnc_l2 #(
     input  logic                       [Mshrs-1:0] mshr_stale_i,
     output logic                                   fill_done_valid_o,
     output lnc_node_pkg::fill_done_t               fill_done_o,
+    // Victim recalls, for Upgrades not yet on the ring
+    output logic                                   recalled_valid_o,
+    output lnc_pkg::line_addr_t                    recalled_line_o,
     // Invalidating probes seen, for lost copies and the fill barrier
     input  logic                                   probe_seen_valid_i,
     // Only the line and the nack are needed here
@@ -220,6 +223,8 @@ module lnc_l2 #(
       .pop_id_i          (rsp_pop_id),
       .lost_valid_i      (lost_valid),
       .lost_line_i       (lost_line),
+      .recalled_valid_i  (recalled_valid_o),
+      .recalled_line_i   (recalled_line_o),
       .victim_line_i     (victim_line),
       .victim_upgrade_o  (victim_upgrade),
       .miss_valid_o      (miss_valid_o),
@@ -707,6 +712,21 @@ module lnc_l2 #(
   assign lost_valid[2] = c_valid_q && c_op_q == OpRelease &&
       core_rel.kind inside {ReleaseEvict, ReleaseWriteBack};
   assign lost_line[2] = c_line_q;
+
+  // A victim's recall reaches the core some cycles after its decision, and
+  // an Upgrade of the line can take its MSHR meanwhile. We pass the decision
+  // to the table and the request engine a cycle later, before that Upgrade
+  // can be inserted, so that it leaves as a ReadUnique. It is registered
+  // because it settles late in the compare stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recalled_valid_o <= 1'b0;
+      recalled_line_o  <= '0;
+    end else begin
+      recalled_valid_o <= recall_valid && c_op_q == OpFill;
+      recalled_line_o  <= recall_line;
+    end
+  end
 
   // Fills held by the request engine
   logic answer_inflight;

@@ -51,6 +51,9 @@ module lnc_l2_table #(
     // The L1 copy of a line is gone
     input  logic                      [NumLost-1:0] lost_valid_i,
     input  lnc_pkg::line_addr_t       [NumLost-1:0] lost_line_i,
+    // A victim recall decided in the last cycle
+    input  logic                                    recalled_valid_i,
+    input  lnc_pkg::line_addr_t                     recalled_line_i,
     // A victim whose line an Upgrade still needs
     input  lnc_pkg::line_addr_t                     victim_line_i,
     output logic                                    victim_upgrade_o,
@@ -102,10 +105,12 @@ module lnc_l2_table #(
 
   // Lost copies
   logic [Entries-1:0] lost_hit;
+  logic [Entries-1:0] recalled_hit;
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      lost_hit[entry] = 1'b0;
+      recalled_hit[entry] = recalled_valid_i && valid_q[entry] && line[entry] == recalled_line_i;
+      lost_hit[entry] = recalled_hit[entry];
       for (int source = 0; source < NumLost; source++) begin
         if (lost_valid_i[source] && valid_q[entry] && line[entry] == lost_line_i[source]) begin
           lost_hit[entry] = 1'b1;
@@ -366,9 +371,13 @@ module lnc_l2_table #(
     if (accept_fire) begin
       req_q[accept_req_i.id] <= accept_req_i;
     end
+    // The victim's recall was decided before the Upgrade took its MSHR, so
+    // the request engine converts that MSHR too, and the line loses its
+    // protection. The message of a miss taken in this cycle is converted
+    // like the one offered.
     for (int entry = 0; entry < Entries; entry++) begin
-      if (lost_hit[entry] && msg_q[entry] == MsgUpgrade && phase_q[entry] == PhaseNeedMiss &&
-          !(miss_fire && miss_id_q == core_id_t'(entry))) begin
+      if (msg_q[entry] == MsgUpgrade && ((lost_hit[entry] && phase_q[entry] == PhaseNeedMiss) ||
+                                         (recalled_hit[entry] && phase_q[entry] == PhaseWaitFill))) begin
         msg_q[entry] <= MsgReadUnique;
       end
     end

@@ -148,6 +148,10 @@ module lnc_node #(
   logic sc_success;
   logic sc_failure;
 
+  // Victim recalls of the L2
+  logic recalled_valid;
+  line_addr_t recalled_line;
+
   // The request engine alone reads the invalidation hold
   // verilator lint_off UNUSEDSIGNAL
   logic invalidation_valid;
@@ -173,6 +177,8 @@ module lnc_node #(
       .mshr_stale_i      (mshr_stale),
       .fill_done_valid_o (fill_done_valid),
       .fill_done_o       (fill_done),
+      .recalled_valid_o  (recalled_valid),
+      .recalled_line_o   (recalled_line),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
       .snoop_cmd_valid_i (snoop_cmd_valid),
@@ -223,6 +229,8 @@ module lnc_node #(
       .mshr_window_i     (mshr_window),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
+      .recalled_valid_i  (recalled_valid),
+      .recalled_line_i   (recalled_line),
       .view_i            (view_i),
       .view_data_i       (view_data_i),
       .cmd_o             (request_cmd),

@@ -43,6 +43,9 @@ module lnc_node_req #(
     // valid already covers its parity check
     // verilator lint_off UNUSEDSIGNAL
     input  probe_seen_t                          probe_seen_i,
+    // Victim recall of the L2, a cycle after its decision
+    input  logic                                 recalled_valid_i,
+    input  lnc_pkg::line_addr_t                  recalled_line_i,
     // Ring stop
     input  lnc_pkg::stop_view_t                  view_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -144,6 +147,7 @@ module lnc_node_req #(
 
   // Probe candidates by parity, normal and held
   logic [NumMshrs-1:0] upgrade_hold;
+  logic [NumMshrs-1:0] recalled;
   logic [1:0][NumMshrs-1:0] normal_ok;
   logic [1:0][NumMshrs-1:0] held_ok;
   logic [1:0] normal_any;
@@ -155,8 +159,9 @@ module lnc_node_req #(
 
   always_comb begin
     for (int i = 0; i < NumMshrs; i++) begin
-      upgrade_hold[i] = msg_q[i] == MsgUpgrade && probe_seen_valid_i &&
-          probe_seen_i.line == line_q[i];
+      recalled[i] = recalled_valid_i && recalled_line_i == line_q[i];
+      upgrade_hold[i] = msg_q[i] == MsgUpgrade &&
+          ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled[i]);
       for (int p = 0; p < 2; p++) begin
         normal_ok[p][i] = state_q[i] == StQueued && line_q[i][0] == p[0] &&
             !mshr_window_i[i] && !upgrade_hold[i];
@@ -565,6 +570,9 @@ module lnc_node_req #(
             stale_q[i] <= 1'b1;
           end
         end
+        if (recalled[i] && msg_q[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+          msg_q[i] <= MsgReadUnique;
+        end
 
         if (merge_fire && mergeable[i] && merge_index == index_t'(i) &&
             msg_q[i] == MsgReadShared && miss_i.msg == MsgReadUnique &&
@@ -738,6 +746,14 @@ module lnc_node_req #(
       return_index, 3
   ))
   else $error("lnc_node_req: returned probe without its response read");
+
+  // The L2 recalls no victim that an Upgrade on the ring still needs
+  for (genvar g = 0; g < NumMshrs; g++) begin : gen_recalled
+    mshr_recalled_not_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recalled[g] && msg_q[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
+    else $error("lnc_node_req: victim recall of line %h under a sent Upgrade", line_q[g]);
+  end
 
   // No fill without an ack
   mshr_fill_acked :
