@@ -92,6 +92,10 @@ invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  
                                                                                 a level for one cycle at the commit, from one
                                                                                 register for both halves. A queued Upgrade of
                                                                                 that line waits one frame.
+victim recall           ``lnc_l2``            ``lnc_node_req``                  The line of a victim recall that a fill decided,
+                                                                                a pulse one cycle after the decision. A queued
+                                                                                Upgrade of that line turns into ReadUnique and is
+                                                                                not inserted in that cycle.
 snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
                                                                                 (invalidate, share, give up) or fetch data. The L2
                                                                                 takes a command in the cycle it is offered, ahead
@@ -304,7 +308,10 @@ one.
 
 A victim whose ``Upgrade`` still waits in the table for an MSHR is taken
 like any other. Its recall marks the ``Upgrade`` lost, so it leaves as a
-``ReadUnique``. We do not let such an ``Upgrade`` hold the fill back,
+``ReadUnique``. The recall may take some cycles to reach the core, and the
+``Upgrade`` can get its MSHR meanwhile, so the decision itself is passed to
+the table and to the request engine a cycle later, before that ``Upgrade``
+can be inserted. We do not let such an ``Upgrade`` hold the fill back,
 because the fill keeps its own MSHR and the request engine offers fills
 one at a time: with two MSHRs and two ways, a fill into a set whose two
 lines both wait to be upgraded held the other MSHR's fill behind it, and
