@@ -30,10 +30,14 @@ rises.
 Every test ends the same way. The cores give back their L1 lines, one core
 after another issues a FlushLine for every line the test touched, the
 memory ports go quiet, and then the memory image is compared with the
-reference model line by line. A flush completes before its WriteBack
-reaches memory, and the WriteBack may wait for a block slot up to the
-block grant's bound, so the memory ports must stay idle for that bound
-plus one loop (1,368 cycles in the product) before the comparison.
+reference model line by line. A FlushLine is done once no cache holds
+the line, not once memory has it (Interface document, Responses), so its
+WriteBack may still wait for a block slot up to the block grant's bound
+and travel one loop to its home. The memory ports must therefore stay
+idle for that bound plus two loops, one for the travel and one for the
+home and its memory port (1,392 cycles in the product), before the
+comparison. A write that the memory has taken but not answered keeps its
+port busy, so the wait also covers the write acceptance.
 ``ERROR_STATUS`` and the error counters are read last. A test passes when
 none of this, no reference model check and no protocol assertion has
 failed, and it then prints ``TEST PASSED``.
@@ -104,8 +108,14 @@ An AMO, LR or SC that is misaligned, outside memory or in a home's state
 region must end in ``Error``, and the model opens no write for it. Any
 other ``Error`` is a violation unless the test injects memory errors. A
 request that ends in ``Error`` read and wrote nothing, and the line is
-checked on as before. The line may also go back to the value memory last
-took, because a fill timeout returns the line to the home with that data.
+checked on as before. An error that follows a memory read error leaves the
+line as it was, because only a home that owns the line reads it from
+memory, and memory then holds its value. After any other error, a fill
+timeout, the line may also go back to the value memory last took, because
+the requester hands an E or M grant back to the home with an
+``EvictNotice`` and the home serves what memory holds (Protocol document,
+Errors and timeouts). The memory models tell the reference model of each
+line read they answer with an error.
 A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in
@@ -180,6 +190,13 @@ every test, and it keeps the figures of the measurement tests: probe and
 notice occupancy of every leaving link, block occupancy, first issues,
 reissues, escalated probes, notices, acks and nacks per stop.
 
+Every stop's monitor reports its two links at each clock edge, in reset
+or not, and the monitor uses them only once all stops have reported. It
+first takes the inserts and answers at every stop, then what arrived at
+every stop, so a probe that leaves one stop and is on the link into the
+next in the same cycle is known as sent whatever order the simulator runs
+the per-stop processes in.
+
 Three more rules are checked on the links in every test. Each probe is
 timed from the cycle it leaves its source to the cycle it is on the link
 into every stop, and the delay must be the one that the Ring document's
@@ -207,15 +224,54 @@ slot left each stop.
 Bounds
 ~~~~~~
 
-The reissue bound is that of the protocol specification,
-``L + (N - 1) + 3`` for retry limit ``L`` and ``N`` nodes, which is 16 for
-the product at the reset value ``L = 6`` and 7 at ``FormalCfg``
-(``L = 2``, three nodes). Tests that write ``CONFIG`` move the bound with
-it.
+The reissue bound is the formula of the protocol specification (section
+Reissue bound). ``dv/common/lnc_reissue_bound_pkg.sv`` holds it as the
+function ``reissue_bound``, with plain integer arguments so that the
+cluster proofs can call it too. The environment takes the configuration,
+the retry limit that the test has written and the limits that its models
+keep at that moment, and evaluates the function every cycle. The ring
+monitor gives each request the largest value in force from its first
+issue to its ack and fails a request whose nacks exceed it.
+
+The models hold to their limits as follows, so that no limit is taken from
+what the design did:
+
+=====================  ==================================================================
+limit                  how the model keeps it
+=====================  ==================================================================
+fill acceptance        the response ready of the core model is low for at most its stall
+                       limit (16 cycles unless a test sets another), so a response is
+                       taken within that limit plus one
+recall answer          recall ready as above, then the answer is valid within the
+                       largest answer delay of the model
+L1 lines               the L1 size of the core model plus its requests in flight
+memory read latency    each burst gets a deadline from the first cycle of its address
+                       valid. Near a deadline the memory model answers the burst with
+                       the earliest deadline among the oldest of each ID, without gaps,
+                       ready or not
+memory write           the same from the write address, with W ready forced high
+acceptance
+=====================  ==================================================================
+
+Cycles in which the design holds a ready low, or has not sent the write
+data, move the deadline on. A burst answered after its deadline is an
+error of the memory model and fails the test. A core limit that a test
+lowers stays in force for as many cycles as it was long, and a memory
+limit while a burst taken under it is open. A model held without limit
+(a home's write channels held shut in three of the model tests) gives no
+finite bound, and the monitor counts the requests that ran during the
+hold and prints their number instead of checking them. The DMA master's
+pace does not enter the bound, because the bridge sends a write's probe
+only once all its beats are in.
+
+With the core models at their defaults and ``random_mixed``'s memory
+timing the bound is about 100 for the product and 71 at ``FormalCfg``.
+The Test&Test&Set target of 16 reissues is checked separately by
+``tts_lock``.
 
 The escalation bound on a request's wait, from its request handshake to
 its response handshake, is built from the retry limit and the grant rules
-with ``P = 3F`` cycles per loop, ``E = N + 2`` escalated reissues, ``M``
+with ``P = 3F`` cycles per loop, ``E`` escalated nacks of the formula, ``M``
 MSHRs per node, ``B`` bridge operations in flight and ``R`` stops that
 can request the grant (the nodes and the bridge):
 
@@ -228,20 +284,23 @@ waiting at most ``L + 1`` loops for a free probe slot
 flying one loop and a frame
 the starving bit reaches the master and its window     ``2P``                          48       24
 ends
-every requesting stop, this one included, holds the    ``((NM + B)(E + 1) + 3R)P``     21,768   720
-grant for at most one reserved frame per loop for
-each of its held requests' ``E + 1`` sends, plus the
-three loops a grant takes to end
+every requesting stop, this one included, holds the    ``((NM + B)2(E + 1) + 3R)P``    380,808  13,392
+grant for each of its held requests' ``E + 1`` sends,
+two loops apart, plus the three loops a grant takes
+to end
 the acked fill, after which the request ends in an     ``FILL_TIMEOUT``                4,096    512
 error
 memory latency, recall answers and the models'         1,000                           1,000    1,000
 response backpressure
-total                                                                                  28,277   2,409
+total                                                                                  387,317  15,081
 =====================================================  ==============================  =======  =========
 
-The bound is loose because it takes every other stop's every request as
-escalated at once. It catches a request that is never served, not a slow
-one; the reissue bound is the tight check.
+The figures take ``E`` as 98 for the product with the core and memory
+models at their defaults and 68 at ``FormalCfg`` with the timing of
+``random_mixed``, and the environment computes the bound again whenever
+the models' limits change. The bound is loose because it takes every other
+stop's every request as escalated at once, so it catches a request that
+is never served, not a slow one.
 
 
 The recall bound (``+recall_grace``, 2,000 cycles) exists because the
@@ -531,6 +590,53 @@ before nodes 0 to 3.
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
 ``dir_r7_starving_stops_hold`` and by the ring monitor in every test.
+
+Tests of the reissue bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test meets one cause of the formula's table with an escalated
+request, with the retry limit at 1 so that requests escalate early, and
+the ring monitor holds every request to the formula with the limits in
+force. A test also requires that it reached its cause, and reports the
+escalated probes, the requests nacked after their first escalated send
+and the most reissues beside the bound. The tests are in
+``dv/tb/lnc_bound_tests.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - reached when
+   * - ``bound_transfer_slow_memory_and_core``
+     - 12 pairs of nodes store to a fresh line 6 to 15 cycles apart, with
+       200-cycle memory reads, 180-cycle writes, responses taken 32 cycles
+       after their valid and recalls answered 64 cycles after theirs; in
+       the product and (``_formal``) in the proof configuration
+     - an escalated store was nacked
+   * - ``bound_reply_places_full``
+     - node 2 holds 8 lines M in its L1 and takes recalls only every 151
+       cycles; the other nodes read or write 7 of them, then one more node
+       writes the eighth, 4 rounds
+     - node 2 nacked, and the last store was nacked after it escalated
+   * - ``bound_notice_behind_upstream_traffic``
+     - node 5 flushes an E line while the other nodes but 7 keep 12 misses
+       each of the line's parity in flight, and node 7 stores to the line 0
+       to 2 cycles later, 8 rounds
+     - a store sent before node 5's notice escalated. The notice never
+       waited more than 5 cycles, because a stop that removes its own probe
+       leaves the slot to the next stop, and an owner's replies never wait
+       behind a notice
+   * - ``bound_staggered_upgrades``
+     - every node reads a line, then every node stores to it one after the
+       other, 1 to 25 cycles apart, as at the release of a Test&Test&Set
+       lock, 32 rounds; also ``_formal``
+     - an escalated request was nacked
+   * - ``bound_lr_spin``
+     - node 1 owns a line and keeps taking LRs of it with a 255-cycle
+       reservation window while node 6 stores to it, 6 rounds
+     - every store escalated. The window may not nack an escalated probe,
+       so no escalated nack is needed
 
 Fix removals
 ~~~~~~~~~~~~

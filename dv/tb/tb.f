@@ -1,9 +1,11 @@
 -F ../../rtl/cluster.f
+../common/lnc_tb_reset_settle.sv
 lnc_tb_pkg.sv
 lnc_axi_if.sv
 lnc_core_if.sv
 lnc_apb_if.sv
 lnc_ref_model.sv
+../common/lnc_reissue_bound_pkg.sv
 lnc_ring_monitor.sv
 lnc_home_slot_bind.sv
 lnc_axi_mem_model.sv
@@ -17,6 +19,8 @@ lnc_notice_tests.sv
 lnc_same_line_tests.sv
 lnc_system_tests.sv
 lnc_home_tests.sv
+lnc_bound_tests.sv
+lnc_victim_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

@@ -1,10 +1,12 @@
 +define+LNC_TB_DUT=lnc_tb_ideal_cluster
 ../../rtl/pkg/lnc_pkg.sv
+../common/lnc_tb_reset_settle.sv
 ../tb/lnc_tb_pkg.sv
 ../tb/lnc_axi_if.sv
 ../tb/lnc_core_if.sv
 ../tb/lnc_apb_if.sv
 ../tb/lnc_ref_model.sv
+../common/lnc_reissue_bound_pkg.sv
 ../tb/lnc_ring_monitor.sv
 ../tb/lnc_axi_mem_model.sv
 ../tb/lnc_dma_master.sv
@@ -15,6 +17,7 @@
 ../tb/lnc_directed.sv
 ../tb/lnc_same_line_tests.sv
 ../tb/lnc_system_tests.sv
+../tb/lnc_bound_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv

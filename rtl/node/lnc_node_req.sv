@@ -45,6 +45,9 @@ module lnc_node_req #(
     // valid already covers its parity check
     // verilator lint_off UNUSEDSIGNAL
     input  probe_seen_t                          probe_seen_i,
+    // Victim recall of the L2, a cycle after its decision
+    input  logic                                 recalled_valid_i,
+    input  lnc_pkg::line_addr_t                  recalled_line_i,
     // Ring stop
     input  lnc_pkg::stop_view_t                  view_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -148,6 +151,7 @@ module lnc_node_req #(
   logic [NumMshrs-1:0] line_parity_bits;
   logic [NumMshrs-1:0] blocked;
   logic [NumMshrs-1:0] escalation_live;
+  logic [NumMshrs-1:0] recalled;
   logic insert_fire;
   index_t insert_index;
   logic use_held;
@@ -159,8 +163,9 @@ module lnc_node_req #(
     assign queued[i] = state_q[i] == StQueued;
     assign held[i] = state_q[i] == StHeld;
     assign line_parity_bits[i] = line_q[i][0];
-    assign blocked[i] = mshr_window_i[i] ||
-        (msg_now[i] == MsgUpgrade && probe_seen_valid_i && probe_seen_i.line == line_q[i]);
+    assign recalled[i] = recalled_valid_i && recalled_line_i == line_q[i];
+    assign blocked[i] = mshr_window_i[i] || (msg_now[i] == MsgUpgrade &&
+        ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled[i]));
     assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
   end
 
@@ -542,6 +547,9 @@ module lnc_node_req #(
             stale_q[i] <= 1'b1;
           end
         end
+        if (recalled[i] && msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+          msg_q[i] <= MsgReadUnique;
+        end
 
         if (alloc_fire && free_index == index_t'(i)) begin
           state_q[i]      <= StQueued;
@@ -723,6 +731,14 @@ module lnc_node_req #(
       return_index, 3
   ))
   else $error("lnc_node_req: returned probe without its response read");
+
+  // The L2 recalls no victim that an Upgrade on the ring still needs
+  for (genvar g = 0; g < NumMshrs; g++) begin : gen_recalled
+    mshr_recalled_not_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recalled[g] && msg_now[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
+    else $error("lnc_node_req: victim recall of line %h under a sent Upgrade", line_q[g]);
+  end
 
   // No fill without an ack
   mshr_fill_acked :
