@@ -1181,13 +1181,26 @@ runs outside CI.
 Status
 ------
 
-On the RTL of this release the CI selection of the top-level list passes
-in the simulator. ``random_mixed_formal`` (reissue bound, see the Ring
-protocol document, Reissue bound) and ``throughput`` (probe-slot
-utilization) fail and are listed in ``dv/known_failures.list``. The tests
-of ``dv/outside_ci.list`` were not run again on this RTL. In Verilator
-from random register state CI runs the cluster harness list. A run of the
-product-size selection in Verilator, on this RTL less the last L2 fix
-(review row E11), was stopped with one of its 51 tests left, and of the
-others only ``dir_r11_block_slots_from_home0`` failed, on the ring
-monitor's order check (listed for Verilator).
+On the RTL of this release the CI selection of the top-level list passed
+in the simulator before the reissue bound became a formula. Since then the
+tests listed below were run again in the simulator, and all passed but
+``throughput`` (probe-slot utilization, as before):
+``smoke``, ``random_mixed``, ``tts_lock``, ``mem_error``, ``c2c_latency``,
+``random_mixed_formal``, every ``bound_`` test, and the directed tests that
+set the retry limit, hold a home's writes, slow the memory or check the
+escalation record. The tests of ``dv/outside_ci.list`` were not run again.
+
+``random_mixed_formal`` passes with its listed seed and with seeds 100 to
+115 but 103 and 110, at most 9 reissues against a bound of 71. In those
+two a node stops answering its core on one line and nacks every probe to
+it, so the escalated requester of the line passes the bound. They are
+kept as ``random_mixed_formal_seed103`` and ``random_mixed_formal_seed110``
+and listed in ``dv/known_failures.list`` with their cases. With the
+memory model of the previous release, which answers at other times and
+does not keep a latency limit, neither seed hangs, and they reissue a
+request at most 8 and 9 times against the old bound of 7.
+
+In Verilator from random register state CI runs the cluster harness list.
+``dir_r11_block_slots_from_home0`` passes there with its listed seed, now
+that the ring monitor takes every stop's links at an edge before it uses
+any, and is no longer listed.
