@@ -1203,4 +1203,9 @@ request at most 8 and 9 times against the old bound of 7.
 In Verilator from random register state CI runs the cluster harness list.
 ``dir_r11_block_slots_from_home0`` passes there with its listed seed, now
 that the ring monitor takes every stop's links at an edge before it uses
-any, and is no longer listed.
+any, and is no longer listed. ``random_mixed_formal`` in Verilator passes
+with its listed seed and with seeds 100 to 115 but 102, where a node acks
+two probes of a line it owns and sends neither reply, so the requests end
+in fill-timeout errors. That seed is kept as
+``random_mixed_formal_seed102`` and listed for Verilator, and it passes in
+the simulator.
