@@ -9,8 +9,9 @@ the review of the plan, D from a second review, M from the protocol model,
 A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
-changes, and F from requests that the random top-level tests saw reissued
-past the bound.
+changes, F from requests that the random top-level tests saw reissued
+past the bound or left waiting, and B from the review of the reissue
+bound, same-core requests to one line and the throughput figure.
 
 .. list-table::
    :header-rows: 1
@@ -445,3 +446,119 @@ past the bound.
        recall of a victim whose ``Upgrade`` still waits for an MSHR marks it
        lost, and it leaves as a ``ReadUnique``.
      - ``dir_f3_fill_against_waiting_upgrades_formal``
+   * - F4
+     - With a lock on the reserved slot, a request's first escalated pass
+       could ride a reserved slot of a grant that was just ending, and its
+       next pass then waited for the next grant (252 cycles in
+       ``dir_f1_escalation_in_busy_ring_formal``).
+     - medium
+     - A node starts a new escalation only after its starvation bit has
+       been up for eight cycles.
+     - ``node_req/escalation_steady``,
+       ``dir_f1_escalation_in_busy_ring_formal``
+   * - F5
+     - A node's own misses took every free probe slot of a parity, reserved
+       ones included, so a notice could wait without bound and an owner's
+       replies behind it with it.
+     - high
+     - Notices are counted per parity. A notice that has waited past the
+       retry limit requests the probe grant and takes the reserved slot,
+       behind only an escalation already under way.
+     - ``node_req/notice_grant``, ``dir_b3_notice_starved``
+   * - F6
+     - The I/O bridge sent its lowest-numbered held operation in each
+       reserved slot, so an operation held later with a lower number took
+       the slot from one already escalated, whose records then lapsed.
+     - medium
+     - One escalated operation of each parity keeps every reserved slot of
+       that parity until it is acked, and the others wait with their counts
+       frozen.
+     - ``io_bridge/escalation_order``
+   * - F7
+     - A ``ReadUnique`` merged into a ``ReadShared`` in the cycle the
+       ``ReadShared`` went onto the ring turned the MSHR into a
+       ``ReadUnique`` after the fact, so a shared fill was installed as M.
+     - medium
+     - The miss message is registered and merged only while its MSHR is
+       still off the ring a cycle later.
+     - ``node_req/merge_at_insert``
+   * - F8
+     - An ``Upgrade`` waiting for an MSHR took one between a fill's victim
+       recall of its line and the send of that recall. The victim stayed
+       protected for the ``Upgrade`` with its L1 copy gone, the fill slept
+       on the protected way, and the ``Upgrade``'s grant waited behind the
+       sleeping fill, so the node stopped (``random_mixed_formal`` with seeds
+       103 and 110).
+     - high
+     - The L2 passes each victim recall decision of a fill, registered, to
+       its request table and the request engine, which turn a waiting
+       ``Upgrade`` of that line into a ``ReadUnique`` before insertion.
+     - ``dir_upgrade_meets_victim_recall_formal``,
+       ``random_mixed_formal_seed103``, ``random_mixed_formal_seed110``
+   * - B1
+     - Core 0's load of X wins X in E, and the fill is held behind an older
+       recall of Y. Core 0 then sends an AMO to X, which finds that the L1
+       may hold X modified and recalls it. The core answers "not present"
+       because the fill has not arrived, the AMO writes v+1, and the held
+       fill then installs X with v in the L1.
+     - high
+     - A core request to a line whose fill or grant the core has not yet
+       accepted parks until the core accepts it, and only then checks the
+       L1 and recalls.
+     - ``dir_b1_amo_after_held_fill``, ``same_line_held_fill``
+   * - B2
+     - Core 0 writes X back and misses X again with a ``ReadShared``, which
+       recalls X and parks. A ``ReadUnique`` from node 5 is acked by node 0,
+       and its owner reply parks behind the core request's lock. The woken
+       ``ReadShared`` still sees Read-Write and fills the L1 with E beside
+       node 5's M copy.
+     - high
+     - A snoop command on a line goes ahead of every core request parked on
+       that line, and a woken core request repeats its tag lookup.
+     - ``dir_b2_read_after_write_back``, ``same_line_plain``,
+       ``same_line_write_in_flight``
+   * - B3
+     - An escalated request's returning slot passes empty, so its passes
+       are two loops apart, the whole life of a two-loop escalation record.
+       In the lapse the owner acks another requester, whose rule 5 nacks
+       then meet the next escalated pass, and this can repeat without limit.
+     - high
+     - The record lives three loops. A stop escalates one request of each
+       parity at a time, in every reserved slot of that parity until it
+       completes.
+     - ``node_snoop/escalation_record_three_loops``,
+       ``node_req/held_window``, ``node_req/held_frozen``,
+       ``io_bridge/escalation_order``, ``dir_f1_escalation_in_busy_ring``
+   * - B4
+     - A core spinning on LR keeps reopening the reservation window on the
+       lock line, so the releasing store is nacked on every pass and the
+       lock never frees.
+     - high
+     - An escalated probe breaks the reservation, so the window costs an
+       escalated request nothing. The reissue bound has a row for it.
+     - ``bound_lr_spin``
+   * - B5
+     - The reissue bound counted pending ``Upgrade`` probes as one loop,
+       but every other sharer's ``Upgrade`` can nack one pass. The core's
+       recall answer, the memory's write acceptance and a state-cache miss
+       at the home lengthen other causes and were not counted.
+     - medium
+     - The bound is one formula with an ``N - 1`` loop term for pending
+       ``Upgrade`` probes and terms for the recall answer, the memory's
+       write acceptance and the state-cache refill, each an environment
+       limit of the Interface document.
+     - the reissue check of every top-level test, ``bound_transfer_slow_memory_and_core``,
+       ``bound_reply_places_full``, ``bound_notice_behind_upstream_traffic``,
+       ``bound_staggered_upgrades``
+   * - B6
+     - At 70% probe-slot utilization the links leaving the homes should be
+       near full, yet they were about 90% occupied, so about one block slot
+       in ten left a home empty while every MSHR was busy.
+     - medium
+     - The throughput test counts every block slot that leaves a home empty
+       while the home had a block to send, by cause. Most were reserved for
+       the block grant's holder on the pass after the holder had used the
+       reservation, so the master now leaves the frame's block slot
+       unreserved on that pass. Utilization rose from 70.1% to 70.9%.
+     - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
+       ring proofs (``make formal``)
