@@ -393,6 +393,10 @@ module tb_lnc_l2;
     mshr_stale <= '0;
   endtask
 
+  function automatic logic release_waiting(int line);
+    return drop_pending[line] || (core_req.rel_valid && index_of(core_req.rel.line) == line);
+  endfunction
+
   // New core request for a free id
   task automatic new_request();
     int id;
@@ -409,6 +413,9 @@ module tb_lnc_l2;
     line = $urandom_range(Lines - 1);
     if (lock_active && $urandom_range(1) == 0) line = lock_line;
     if (write_out[line]) return;
+    // No request for a line while a release of it waits on the release
+    // channel (Interface document, section Core port)
+    if (release_waiting(line)) return;
     request = '0;
     request.id = core_id_t'(id);
     request.addr = addr_t'(line) << LineOffsetWidth;
@@ -489,7 +496,7 @@ module tb_lnc_l2;
         end
       end
     end
-    if (write_out[line] || reads_out[line] != 0) return 1'b0;
+    if (write_out[line] || reads_out[line] != 0 || release_waiting(line)) return 1'b0;
     write_out[line] = 1'b1;
     id_bad[request.id] = 1'b0;
     atomics_out++;
