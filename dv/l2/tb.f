@@ -1,3 +1,4 @@
 -F ../../rtl/node.f
 tb_lnc_l2.sv
 tb_lnc_l2_crossing.sv
+tb_lnc_l2_pairs.sv

@@ -496,6 +496,7 @@ module lnc_l2 #(
 
   // Room for responses and evictions, and atomics not yet written
   logic rsp_room;
+  logic rsp_install;
   logic room_wb;
   logic room_send;
   logic d_valid_q;
@@ -521,6 +522,16 @@ module lnc_l2 #(
   logic release_take;
 
   assign c_core = c_valid_q && c_op_q == OpCore;
+
+  // A fill waits while a miss of its line is offered, so that the miss merges
+  // into the fill's MSHR. A CleanLine or FlushLine never merges, nor does any
+  // miss into a CleanLine's or FlushLine's MSHR, whose fill is a grant of
+  // state I. The request engine takes such a miss only once the MSHR is done,
+  // so the fill must not wait for it.
+  logic miss_merging;
+
+  assign miss_merging = miss_valid_o && !(miss_o.msg inside {MsgCleanLine, MsgFlushLine}) &&
+      !(fill_i.grant && fill_i.state == LineI);
 
   lnc_l2_decide #(
       .Cfg(Cfg)
@@ -571,10 +582,11 @@ module lnc_l2 #(
       .reply_tail        (reply_tail),
       .victim_upgrade    (victim_upgrade),
       .rsp_room          (rsp_room),
+      .rsp_install       (rsp_install),
       .room_wb           (room_wb),
       .room_send         (room_send),
       .fill_clear        (fill_clear),
-      .miss_valid_o      (miss_valid_o),
+      .miss_valid_o      (miss_merging),
       .miss_line         (miss_o.line),
       .fill_i            (fill_i),
       .mshr_stale_i      (mshr_stale_i),
@@ -681,6 +693,7 @@ module lnc_l2 #(
       .amo_write_line_o  (amo_write_line),
       .block_valid_o     (block_valid),
       .block_line_o      (block_line),
+      .rsp_install_o     (rsp_install),
       .rsp_valid_o       (core_rsp_o.rsp_valid),
       .rsp_ready_i       (core_req_i.rsp_ready),
       .rsp_o             (core_rsp_o.rsp),

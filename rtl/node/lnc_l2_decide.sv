@@ -65,6 +65,7 @@ module lnc_l2_decide #(
     // Room and waiting work elsewhere
     input logic victim_upgrade,
     input logic rsp_room,
+    input logic rsp_install,
     input logic room_wb,
     input logic room_send,
     input logic fill_clear,
@@ -206,9 +207,10 @@ module lnc_l2_decide #(
   // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
   // that crossed it, is answered with data
   assign upgrade_lost = c_lost_q || !result_hit || !hit_l1;
-  assign no_install = fill_i.error ||
-      (!fill_i.grant && (fill_i.state == LineI ||
-                         (fill_i.state == LineS && mshr_stale_i[fill_i.mshr]))) ||
+  // A CleanLine's or FlushLine's grant comes with state I and installs
+  // nothing, even where a later miss has brought the line back
+  assign no_install = fill_i.error || fill_i.state == LineI ||
+      (fill_i.state == LineS && mshr_stale_i[fill_i.mshr] && !fill_i.grant) ||
       (fill_i.grant && !result_hit);
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
@@ -569,7 +571,7 @@ module lnc_l2_decide #(
             if (atomic_bad) begin
               c_late.rsp.kind = RspError;
               outcome = rsp_room ? OutcomeRespond : OutcomePark;
-            end else if (snoop_hazard || line_locked) begin
+            end else if (snoop_hazard || line_locked || rsp_install) begin
               outcome = OutcomePark;
             end else if (amo_busy.valid && !(amo_busy.joinable && amo_busy.line == c_line_q)) begin
               // One line at a time in the atomics unit, and a line only
@@ -615,9 +617,16 @@ module lnc_l2_decide #(
           end else if (amo_busy.valid && amo_busy.line == c_line_q) begin
             // The line's atomic result is not in the array yet
             outcome = OutcomeRetry;
-          end else if (snoop_hazard || line_locked || (result_hit && hit_l1_dirty)) begin
-            // A request for a line the L1 may hold modified follows an L1
-            // write-back that has not reached the L2 yet, so it waits for it
+          end else if (snoop_hazard || line_locked || rsp_install) begin
+            // A fill or grant of the line that the core has not taken yet
+            // parks the request too, so that the L1 is checked, and recalled,
+            // only once that copy is in it
+            outcome = OutcomePark;
+          end else if (result_hit && hit_l1_dirty) begin
+            // The L1 may hold the line modified, so its copy comes back first
+            recall_valid = recall_room;
+            recall_kind = (c_req_q.op inside {CoreReadShared, CoreCleanLine}) ?
+                RecallShare : RecallInvalidate;
             outcome = OutcomePark;
           end else begin
             unique case (c_req_q.op)
@@ -660,10 +669,6 @@ module lnc_l2_decide #(
                   outcome = OutcomePark;
                 end else if (hit_state != LineM) begin
                   outcome = OutcomeRespond;
-                end else if (hit_l1_dirty) begin
-                  recall_valid = recall_room;
-                  recall_kind = RecallShare;
-                  outcome = OutcomePark;
                 end else if (!room_wb || !room_send) begin
                   outcome = OutcomePark;
                 end else if (handover_ok) begin

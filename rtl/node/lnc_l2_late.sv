@@ -52,6 +52,8 @@ module lnc_l2_late #(
     // Lines that no recall may pass
     output logic                       [BlockLines-1:0] block_valid_o,
     output lnc_pkg::line_addr_t        [BlockLines-1:0] block_line_o,
+    // A fill or grant of the compare stage's line not yet taken by the core
+    output logic                                        rsp_install_o,
     // Responses to the core
     output logic                                        rsp_valid_o,
     input  logic                                        rsp_ready_i,
@@ -300,6 +302,7 @@ module lnc_l2_late #(
   // Responses to the core, with their lines for the recall order check
   core_response_t rsp_push_data;
   logic [RspDepth-1:0] rsp_used;
+  logic [RspDepth-1:0] rsp_install;
   line_addr_t [RspDepth-1:0] rsp_lines;
 
   always_comb begin
@@ -325,12 +328,32 @@ module lnc_l2_late #(
       .pop_id_o   (rsp_pop_id_o),
       .count_o    (rsp_count),
       .used_o     (rsp_used),
+      .install_o  (rsp_install),
       .lines_o    (rsp_lines)
   );
 
   // Lines with a response on its way to the core, which no recall may pass
   assign block_valid_o = {rsp_used, amo_busy.valid, r_claim_q[0], d_claim_q[0], c_core_i};
-  assign block_line_o = {rsp_lines, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_q};
+  assign block_line_o  = {rsp_lines, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_q};
+
+  // Fills and grants of the compare stage's line that the core has not taken
+  function automatic logic installs(core_rsp_kind_e kind, line_state_e state);
+    return state != LineI && kind inside {RspFill, RspGrant};
+  endfunction
+
+  logic d_install;
+  logic r_install;
+
+  assign d_install = d_resp && installs(d_late_q.rsp.kind, d_late_q.rsp.state);
+  assign r_install = r_resp && installs(r_late_q.rsp.kind, r_late_q.rsp.state);
+
+  always_comb begin
+    rsp_install_o = (d_install && d_late_q.rsp_line == c_line_q) ||
+        (r_install && r_late_q.rsp_line == c_line_q);
+    for (int entry = 0; entry < RspDepth; entry++) begin
+      if (rsp_install[entry] && rsp_lines[entry] == c_line_q) rsp_install_o = 1'b1;
+    end
+  end
 
   assign idle_o = evict_idle && !d_valid_q && !r_valid_q && rsp_count == '0 && !amo_hold;
 

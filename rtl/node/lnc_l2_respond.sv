@@ -21,6 +21,7 @@ module lnc_l2_respond #(
     output lnc_pkg::core_id_t                        pop_id_o,
     output logic                    [CountWidth-1:0] count_o,
     output logic                    [     Depth-1:0] used_o,
+    output logic                    [     Depth-1:0] install_o,
     output lnc_pkg::line_addr_t     [     Depth-1:0] lines_o
 );
 
@@ -88,6 +89,12 @@ module lnc_l2_respond #(
 
   assign used_o  = rsp_used_q;
   assign lines_o = rsp_line_q;
+
+  // Entries that give the L1 a copy
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_install
+    assign install_o[entry] = rsp_used_q[entry] && rsp_q[entry].state != LineI &&
+        rsp_q[entry].kind inside {RspFill, RspGrant};
+  end
 
 `ifndef SYNTHESIS
   // Assertions
