@@ -1,6 +1,9 @@
 // Directed tests of lnc_l2: an L1 write-back that crosses a recall already
 // sent, with a second owner reply of the line that arrives before the
 // write-back or, with +late_giveup, between the write-back and the answer.
+// With +cross=clean, share or fetch, the recall crossed is a CleanLine's
+// RecallShare, an owner share's or an owner fetch's, and an invalidation
+// without data follows the write-back before the answer.
 module tb_lnc_l2_crossing;
 
   import lnc_pkg::*;
@@ -195,7 +198,11 @@ module tb_lnc_l2_crossing;
   snoop_data_t replies[$];
   way_t line_way;
 
+  core_response_t responses[$];
+
   always @(posedge clk) begin
+    if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready && core_rsp.rsp.id == core_id_t'(5))
+      responses.push_back(core_rsp.rsp);
     if (rst_n && core_rsp.rcl_valid && core_req.rcl_ready) recalls.push_back(core_rsp.rcl);
     if (rst_n && snoop_data_valid && snoop_data_ready) replies.push_back(snoop_data);
     if (rst_n && dir_valid && dir_ready && dir.line == Line && dir.op == DirFill)
@@ -206,11 +213,11 @@ module tb_lnc_l2_crossing;
 
   // One snoop command, offered for one cycle; invalidating probes are
   // announced at their commit, with the command
-  task automatic snoop(snoop_action_e action);
+  task automatic snoop(snoop_action_e action, bit need_data = 1'b1);
     @(negedge clk);
     if (!reply_room) fail("no reply room for an owner probe");
     snoop_cmd_valid = 1'b1;
-    snoop_cmd = '{action: action, line: Line, way: line_way, need_data: 1'b1};
+    snoop_cmd = '{action: action, line: Line, way: line_way, need_data: need_data};
     probe_seen_valid = action inside {SnoopInvalidate, SnoopGiveUp};
     probe_seen = '{line: Line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
     @(posedge clk);
@@ -269,9 +276,94 @@ module tb_lnc_l2_crossing;
   line_data_t stored_value;
   core_response_t response;
   bit late_giveup;
+  string cross_source;
+
+  // Wait for the recall of the line, then write the line back and take the
+  // recall in the same cycle, so that the answer follows the write-back
+  task automatic write_back_crossing(recall_kind_e kind);
+    longint unsigned start;
+    start = cycle;
+    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+    if (!core_rsp.rcl_valid) begin
+      fail("no recall");
+      return;
+    end
+    if (core_rsp.rcl.kind != kind || core_rsp.rcl.line != Line)
+      fail($sformatf("recall is kind %0d of line %h, expected kind %0d of %h", core_rsp.rcl.kind,
+                     core_rsp.rcl.line, kind, Line));
+    @(negedge clk);
+    core_req.rcl_ready = 1'b1;
+    core_req.rel_valid = 1'b1;
+    core_req.rel = '{kind: ReleaseWriteBack, line: Line, dirty: 1'b1, data: stored_value};
+    @(posedge clk);
+    if (!(core_rsp.rcl_valid && core_req.rcl_ready)) fail("recall not taken");
+    while (!core_rsp.rel_ready) @(posedge clk);
+    @(negedge clk);
+    core_req.rel_valid = 1'b0;
+  endtask
+
+  // Crossing, then an invalidation without data before the answer. The
+  // answer must still find its way, and the line ends invalid.
+  task automatic cross_then_invalidate();
+    longint unsigned start;
+    core_req.rcl_ready = 1'b0;
+    if (cross_source == "clean") begin
+      @(negedge clk);
+      core_req.req_valid = 1'b1;
+      core_req.req = '0;
+      core_req.req.op = CoreCleanLine;
+      core_req.req.id = core_id_t'(5);
+      core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+      wait_for(HandshakeRequest);
+      @(negedge clk);
+      core_req.req_valid = 1'b0;
+    end else begin
+      snoop(cross_source == "share" ? SnoopShare : SnoopFetch);
+    end
+    write_back_crossing(cross_source == "fetch" ? RecallFetch : RecallShare);
+    repeat (2) @(posedge clk);
+    snoop(SnoopInvalidate, 1'b0);
+    repeat (2) @(posedge clk);
+    release_line(ReleaseAck, '0);
+
+    // The CleanLine finds the line gone and asks the home; every later
+    // recall finds the L1 without the line
+    start = cycle;
+    while ((!idle || core_req.rel_valid) && cycle - start < Timeout) begin
+      @(posedge clk);
+      if (miss_valid && miss_ready && miss.line == Line) begin
+        if (miss.msg != MsgCleanLine) fail($sformatf("miss %0d after the invalidation", miss.msg));
+        @(negedge clk);
+        fill_valid = 1'b1;
+        fill = '{mshr: mshr_index_t'(2), line: Line, state: LineI, grant: 1'b1, error: 1'b0,
+                 data: '0};
+        wait_for(HandshakeFill);
+        @(negedge clk);
+        fill_valid = 1'b0;
+      end
+      if (core_rsp.rcl_valid && core_req.rcl_ready) release_line(ReleaseAck, '0);
+    end
+    if (!idle) fail("recall entries, reply slots or requests still busy");
+    if (cross_source == "clean") begin
+      if (responses.size() != 1 || responses[0].kind != RspDone)
+        fail("CleanLine not answered with Done");
+    end else begin
+      if (replies.size() != 1) fail($sformatf("%0d owner replies, expected 1", replies.size()));
+      else if (replies[0].data != stored_value || !replies[0].dirty)
+        fail("owner reply without the written-back data");
+    end
+
+    // The invalidation took the line, so a read misses and gets the new value
+    miss_and_fill(CoreReadShared, 4, MsgReadShared, 1, LineS, memory_value,
+                  "read after the invalidation did not miss");
+    if (core_rsp.rsp.kind != RspFill || core_rsp.rsp.data != memory_value)
+      fail("read after the invalidation not answered with the line's new data");
+  endtask
 
   initial begin
     late_giveup = $test$plusargs("late_giveup");
+    cross_source = "";
+    void'($value$plusargs("cross=%s", cross_source));
     errors = 0;
     cycle = 0;
     line_way = '0;
@@ -305,6 +397,11 @@ module tb_lnc_l2_crossing;
       fail("write miss not answered with a fill of M and the line's data");
     wait_for(HandshakeFillDone);
     repeat (4) @(posedge clk);
+
+    if (cross_source != "") begin
+      cross_then_invalidate();
+      finish_test();
+    end
 
     // Hold the recall channel while two owner probes arrive: a fetch, then a
     // write of another node. Each needs the L1's data, so both replies park.
@@ -391,8 +488,11 @@ module tb_lnc_l2_crossing;
                   "read after the give-up did not miss");
     if (core_rsp.rsp.kind != RspFill || core_rsp.rsp.data != stored_value)
       fail("read after the give-up not answered with the written-back data");
-    repeat (10) @(posedge clk);
+    finish_test();
+  end
 
+  task automatic finish_test();
+    repeat (10) @(posedge clk);
     $display("recalls %0d replies %0d", recalls.size(), replies.size());
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -400,7 +500,7 @@ module tb_lnc_l2_crossing;
     end else begin
       $fatal(1, "%0d checks failed", errors);
     end
-  end
+  endtask
 
   initial begin
     #100000;

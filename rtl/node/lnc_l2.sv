@@ -242,6 +242,8 @@ module lnc_l2 #(
   logic answer_dirty;
   logic answer_inval;
   logic answer_epoch;
+  logic answer_entry;
+  logic answer_crossed;
   logic slot_hit;
   logic slot_invalidate;
   logic mark_own_epoch;
@@ -300,6 +302,8 @@ module lnc_l2 #(
       .answer_dirty_o(answer_dirty),
       .answer_inval_o(answer_inval),
       .answer_epoch_o(answer_epoch),
+      .answer_entry_o(answer_entry),
+      .answer_crossed_o(answer_crossed),
       .slot_hit_o(slot_hit),
       .slot_invalidate_i(slot_invalidate),
       .mark_own_epoch_i(mark_own_epoch),
@@ -324,6 +328,7 @@ module lnc_l2 #(
       .scan_keep_i(scan_keep),
       .answer_valid_i(answer_valid),
       .cancel_i(recall_cancel),
+      .cross_i(lost_valid[2]),
       .cancel_hit_o(cancel_hit),
       .reply_alloc_i(reply_alloc),
       .reply_park_i(reply_park),
@@ -575,6 +580,8 @@ module lnc_l2 #(
       .answer_dirty      (answer_dirty),
       .answer_inval      (answer_inval),
       .answer_epoch      (answer_epoch),
+      .answer_entry      (answer_entry),
+      .answer_crossed    (answer_crossed),
       .slot_hit          (slot_hit),
       .cancel_hit        (cancel_hit),
       .epoch             (epoch),

@@ -57,6 +57,8 @@ module lnc_l2_decide #(
     input logic answer_dirty,
     input logic answer_inval,
     input logic answer_epoch,
+    input logic answer_entry,
+    input logic answer_crossed,
     input logic slot_hit,
     input logic cancel_hit,
     input logic epoch,
@@ -398,7 +400,7 @@ module lnc_l2_decide #(
                 tag_write_l1_dirty = 1'b0;
               end
             endcase
-            if (recall_cancel) begin
+            if (recall_cancel || answer_crossed) begin
               tag_write_l1 = 1'b0;
               tag_write_l1_dirty = 1'b0;
             end
@@ -456,11 +458,13 @@ module lnc_l2_decide #(
           end else begin
             // An eviction that crosses a sent RecallInvalidate keeps the L1 bit
             // until the answer clears it. A snoop invalidation meanwhile then still
-            // marks the way, and the ReleaseAck finds it. Other recall kinds leave
-            // the bit set after their answer, so they drop it here as before.
+            // marks the way, and the ReleaseAck finds it. A recall entry of another
+            // kind remembers the crossing and its answer clears the bit. A reply
+            // slot's recall of another kind drops it here, because an invalidation
+            // of its line waits in the slot.
             tag_write = result_match != '0;
             tag_write_l1 = result_l1[match_way] && answer_hit && answer_sent &&
-                answer_kind == RecallInvalidate;
+                (answer_kind == RecallInvalidate || answer_entry);
             tag_write_l1_dirty = 1'b0;
             data_valid = release_kind == ReleaseWriteBack && release_dirty;
             data_write = 1'b1;

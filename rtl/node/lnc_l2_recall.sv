@@ -39,6 +39,8 @@ module lnc_l2_recall #(
     output logic                                       answer_dirty_o,
     output logic                                       answer_inval_o,
     output logic                                       answer_epoch_o,
+    output logic                                       answer_entry_o,
+    output logic                                       answer_crossed_o,
     output logic                                       slot_hit_o,
     input  logic                                       slot_invalidate_i,
     input  logic                                       mark_own_epoch_i,
@@ -64,6 +66,7 @@ module lnc_l2_recall #(
     input  logic                                       scan_keep_i,
     input  logic                                       answer_valid_i,
     input  logic                                       cancel_i,
+    input  logic                                       cross_i,
     output logic                                       cancel_hit_o,
     // Owner replies
     input  logic                                       reply_alloc_i,
@@ -123,6 +126,7 @@ module lnc_l2_recall #(
   line_addr_t   [RecallEntries-1:0] line_q;
   l2_way_t      [RecallEntries-1:0] way_q;
   recall_kind_e [RecallEntries-1:0] kind_q;
+  logic         [RecallEntries-1:0] crossed_q;
 
   // Reply slots
   logic         [ ReplyEntries-1:0] slot_valid_q;
@@ -253,6 +257,8 @@ module lnc_l2_recall #(
     for (int entry = 0; entry < RecallEntries; entry++) begin
       if (answer_sent_entry[entry]) answer_kind_o = kind_q[entry];
     end
+    answer_entry_o   = answer_sent_entry != '0;
+    answer_crossed_o = (answer_sent_entry & crossed_q) != '0;
     // An unanswered line still shows as hit, so an L1 eviction leaves its mark alone
     if (!answer_hit_o && (answer_entry != '0 || line_slot != '0)) begin
       answer_hit_o  = 1'b1;
@@ -268,11 +274,12 @@ module lnc_l2_recall #(
 
   for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_adoptable
     assign adoptable[entry] = answer_entry[entry] &&
-        (!sent_q[entry] || kind_q[entry] == RecallInvalidate);
+        (!sent_q[entry] || kind_q[entry] == RecallInvalidate || crossed_q[entry]);
   end
 
   // An entry already sent with another kind leaves the L1's copy in place,
-  // so a mark on its line waits for the scan instead
+  // so a mark on its line waits for the scan instead. An L1 eviction that
+  // crossed it has taken that copy, so its answer settles the mark too.
   assign line_has_entry = |answer_entry;
   assign adopt = adoptable != '0 && (mark_valid_i || (reply_alloc_i && reply_park_i));
 
@@ -432,12 +439,15 @@ module lnc_l2_recall #(
   // Entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      sent_q  <= '0;
-      probe_q <= '0;
-      epoch_q <= '0;
+      valid_q   <= '0;
+      sent_q    <= '0;
+      probe_q   <= '0;
+      epoch_q   <= '0;
+      crossed_q <= '0;
     end else begin
       if (send_load && !send_is_slot) sent_q[send_entry] <= 1'b1;
+      // An L1 eviction that crosses a sent recall
+      if (cross_i) crossed_q <= crossed_q | (answer_entry & sent_q);
       for (int entry = 0; entry < RecallEntries; entry++) begin
         if ((answer_valid_i && answer_sent_entry[entry]) ||
             (unmark_valid_i && !sent_q[entry] && answer_entry[entry])) begin
@@ -454,7 +464,8 @@ module lnc_l2_recall #(
       end
       if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
         valid_q[free_index] <= 1'b1;
-        sent_q[free_index]  <= 1'b0;
+        sent_q[free_index] <= 1'b0;
+        crossed_q[free_index] <= 1'b0;
         probe_q[free_index] <= !recall_valid_i;
         epoch_q[free_index] <= found_valid_i ? found_epoch_i : up_epoch;
       end
