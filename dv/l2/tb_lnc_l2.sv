@@ -210,19 +210,28 @@ module tb_lnc_l2;
   longint unsigned cycle;
   longint unsigned last_progress;
 
-  // Atomics reference. The reservation is None, Valid, or Unknown when a
-  // probe took the line while the LR was outstanding. Only one LR or SC is
-  // outstanding at a time, so their order is the order of the responses.
+  // Atomics reference. Only one LR or SC is outstanding at a time, so their
+  // order is the order of the responses, and no other request goes to their
+  // line meanwhile. A take of the line while an LR is out leaves the LR's
+  // reservation only if the node gets the line back before the LR's response,
+  // because the LR needs the line E or M. An SC in flight when the line is
+  // taken succeeds exactly when the data that leaves with the take holds its
+  // store.
   typedef enum int {
     ResvNone,
-    ResvValid,
-    ResvUnknown
+    ResvValid
   } resv_model_e;
   resv_model_e resv_model;
   int resv_line;
   logic lrsc_busy;
   int lrsc_id;
   logic lrsc_taken;
+  logic lr_take_seen;
+  int unsigned lr_taken_count;
+  int unsigned lr_regained_count;
+  logic sc_store_seen;
+  logic sc_store_missed;
+  logic snoop_during_sc;
   resv_model_e sc_resv_at_issue;
   int sc_resv_line_at_issue;
   logic resv_was_taken;
@@ -322,8 +331,10 @@ module tb_lnc_l2;
   // in flight is marked by its own line, which is not yet the reserved one
   // while an LR is out.
   task automatic line_taken(int line);
-    if (lrsc_busy && line == index_of(id_req[lrsc_id].addr[AddrWidth-1:LineOffsetWidth]))
-      lrsc_taken = 1'b1;
+    if (lrsc_busy && line == index_of(id_req[lrsc_id].addr[AddrWidth-1:LineOffsetWidth])) begin
+      lrsc_taken   = 1'b1;
+      lr_take_seen = 1'b1;
+    end
     if (line != resv_line) return;
     if (resv_model != ResvNone && !(lrsc_busy && id_req[lrsc_id].op == CoreLoadReserved)) begin
       resv_model = ResvNone;
@@ -367,6 +378,10 @@ module tb_lnc_l2;
     resv_line = -1;
     lrsc_busy = 1'b0;
     lrsc_taken = 1'b0;
+    lr_take_seen = 1'b0;
+    sc_store_seen = 1'b0;
+    sc_store_missed = 1'b0;
+    snoop_during_sc = 1'b0;
     resv_was_taken = 1'b0;
     atomics_out = 0;
     for (int id = 0; id < Ids; id++) id_mshr[id] = -1;
@@ -393,6 +408,14 @@ module tb_lnc_l2;
     mshr_stale <= '0;
   endtask
 
+  function automatic int lrsc_line();
+    return index_of(id_req[lrsc_id].addr[AddrWidth-1:LineOffsetWidth]);
+  endfunction
+
+  function automatic logic sc_in_flight(int line);
+    return lrsc_busy && id_req[lrsc_id].op == CoreStoreConditional && line == lrsc_line();
+  endfunction
+
   function automatic logic release_waiting(int line);
     return drop_pending[line] || (core_req.rel_valid && index_of(core_req.rel.line) == line);
   endfunction
@@ -416,6 +439,7 @@ module tb_lnc_l2;
     // No request for a line while a release of it waits on the release
     // channel (Interface document, section Core port)
     if (release_waiting(line)) return;
+    if (lrsc_busy && line == lrsc_line()) return;
     request = '0;
     request.id = core_id_t'(id);
     request.addr = addr_t'(line) << LineOffsetWidth;
@@ -510,6 +534,9 @@ module tb_lnc_l2;
       lrsc_busy = 1'b1;
       lrsc_id = int'(request.id);
       lrsc_taken = 1'b0;
+      lr_take_seen = 1'b0;
+      sc_store_seen = 1'b0;
+      sc_store_missed = 1'b0;
       if (request.op == CoreStoreConditional) begin
         sc_resv_at_issue = resv_model;
         sc_resv_line_at_issue = resv_line;
@@ -607,16 +634,22 @@ module tb_lnc_l2;
             if (rsp.data[63:0] != expected)
               fail($sformatf("LR of line %0d returned %h, expected %h", line, rsp.data[63:0], expected));
             resv_line = line;
-            resv_model = lrsc_taken ? ResvUnknown : ResvValid;
+            resv_model = lrsc_taken ? ResvNone : ResvValid;
+            if (lr_take_seen && lrsc_taken) lr_taken_count++;
+            if (lr_take_seen && !lrsc_taken) lr_regained_count++;
             resv_was_taken = 1'b0;
             lrsc_busy = 1'b0;
           end
           default: begin
-            // Succeeds with a live reservation on its line, fails without one,
-            // and may go either way when a probe took the line meanwhile
-            may_succeed = sc_resv_at_issue != ResvNone && sc_resv_line_at_issue == line;
-            may_fail = !(sc_resv_at_issue == ResvValid && sc_resv_line_at_issue == line) ||
-                lrsc_taken;
+            // Succeeds with a live reservation on its line and fails without
+            // one. Where the line was taken meanwhile, the data that left with
+            // the take tells whether the store came first; a take without data
+            // (a sharer invalidation) leaves both outcomes.
+            may_succeed = sc_resv_at_issue == ResvValid && sc_resv_line_at_issue == line &&
+                !sc_store_missed;
+            may_fail = !may_succeed || (lrsc_taken && !sc_store_seen);
+            if (sc_store_seen && sc_store_missed)
+              fail($sformatf("SC of line %0d both in and not in the data of a take", line));
             if (rsp.sc_fail) begin
               sc_fail_count++;
               if (resv_was_taken && sc_resv_line_at_issue == line) sc_fail_taken_count++;
@@ -803,6 +836,13 @@ module tb_lnc_l2;
       dir_update_t dir;
       dir = hs_dir_data;
       line = index_of(dir.line);
+      // The node has the line back, which an LR taken from it needs before
+      // it is performed
+      if (lrsc_busy && id_req[lrsc_id].op == CoreLoadReserved && line == lrsc_line() &&
+          dir.op != DirEvict && dir.state inside {LineE, LineM})
+        lrsc_taken = 1'b0;
+      // An E line evicted with a notice holds no store of the SC in flight
+      if (sc_in_flight(line) && dir.op == DirEvict && dir.state == LineE) sc_store_missed = 1'b1;
       if (dir.op == DirEvict || dir.state inside {LineS, LineI}) begin
         line_taken(line);
         // A write-back may wait in the send queue while the line is fetched
@@ -908,6 +948,7 @@ module tb_lnc_l2;
       probe_seen <= '{line: value.line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
       probe_driven = 1'b1;
     end
+    snoop_during_sc = sc_in_flight(line) && value.action != SnoopFetch;
     if (value.need_data) begin
       snoop_expect_data = 1'b1;
       snoop_data_cmd = value;
@@ -933,6 +974,11 @@ module tb_lnc_l2;
     if (snoop_data.data != memory[line] && !snoop_data.dirty)
       fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line,
                      snoop_old_state, snoop_data_cmd.action, l1_state[line]));
+    // The SC's store is in the data of a take exactly when it came first
+    if (sc_in_flight(line) && amo_pending_value[line] != latest[line]) begin
+      if (snoop_data.data == amo_pending_value[line]) sc_store_seen = 1'b1;
+      else if (snoop_during_sc) sc_store_missed = 1'b1;
+    end
     if (snoop_data_cmd.action != SnoopFetch) begin
       memory[line] = (amo_pending[line] && snoop_data.data == amo_pending_value[line]) ?
           amo_pending_value[line] : latest[line];
@@ -950,6 +996,9 @@ module tb_lnc_l2;
     line = index_of(send.hdr.line);
     if (send.hdr.msg == MsgWriteBack) begin
       writebacks++;
+      if (sc_in_flight(line) && amo_pending_value[line] != latest[line] &&
+          send_data == amo_pending_value[line])
+        sc_store_seen = 1'b1;
       if ((amo_pending[line] && send_data == amo_pending_value[line]) ||
           send_data == evicted_value[line] || send_data == evicted_alternative[line]) begin
         memory[line] = send_data;
@@ -1056,6 +1105,8 @@ module tb_lnc_l2;
     end
     for (int r = 0; r < resets; r++) reset_points.push_back($urandom_range(requests_target - 100, 100));
     errors = 0;
+    lr_taken_count = 0;
+    lr_regained_count = 0;
     stall_responses = 0;
     responses = 0;
     issued = 0;
@@ -1244,6 +1295,8 @@ module tb_lnc_l2;
     $display("atomics: %0d AMOs, %0d LR, %0d SC ok, %0d SC failed (%0d after a take), %0d bad, %0d other responses under atomics",
              amo_count, lr_count, sc_ok_count, sc_fail_count, sc_fail_taken_count, bad_count,
              other_under_amo);
+    $display("LRs whose line was taken in flight: %0d left no reservation, %0d got the line back",
+             lr_taken_count, lr_regained_count);
     if (rcl_stall != 0 && stall_responses == 0)
       fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)
