@@ -10,6 +10,10 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+# Cover points that every coverage run must collect and hit: file and name
+REQUIRED_COVERS = [
+    ("rtl/node/lnc_l2_decide.sv", "cover_fill_exclusive_install"),
+]
 
 
 def read_points(path):
@@ -159,11 +163,21 @@ def main():
         report.append("  none found in the coverage files")
     for (path, name), count in sorted(covers.items()):
         report.append(f"  {path}: {name:40s} {count:8d}" + ("" if count else "  not hit"))
+    missing = []
+    for path, name in REQUIRED_COVERS:
+        if (path, name) not in covers:
+            missing.append(f"{path}: {name} not collected")
+        elif covers[(path, name)] == 0:
+            missing.append(f"{path}: {name} not hit")
+    for line in missing:
+        report.append(f"required cover point {line}")
 
     text = "\n".join(report) + "\n"
     with open(os.path.join(args.folder, "report.txt"), "w") as handle:
         handle.write(text)
     print(text, end="")
+    if missing:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

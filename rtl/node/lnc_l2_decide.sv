@@ -853,6 +853,11 @@ module lnc_l2_decide #(
             result_l1[match_way]
         )
     );
+
+  // Cover points
+  cover_fill_exclusive_install :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  c_valid_q && c_op_q == OpFill && fill_take && tag_write_state == LineE);
 `endif
 
 endmodule
