@@ -533,10 +533,12 @@ module lnc_l2 #(
   // miss into a CleanLine's or FlushLine's MSHR, whose fill is a grant of
   // state I. The request engine takes such a miss only once the MSHR is done,
   // so the fill must not wait for it.
+  logic miss_apart;
   logic miss_merging;
 
-  assign miss_merging = miss_valid_o && !(miss_o.msg inside {MsgCleanLine, MsgFlushLine}) &&
-      !(fill_i.grant && fill_i.state == LineI);
+  assign miss_apart = miss_o.msg inside {MsgCleanLine, MsgFlushLine} ||
+      (fill_i.grant && fill_i.state == LineI);
+  assign miss_merging = miss_valid_o && !miss_apart;
 
   lnc_l2_decide #(
       .Cfg(Cfg)
