@@ -253,7 +253,12 @@ recall                  L1 state afterwards    answer on the release channel
 
 The state change takes effect when the recall is taken. A recall that
 crosses an L1 write-back of the same line (``ReleaseWriteBack``) is
-answered with ``ReleaseAck`` after the write-back. The node gives the
+answered with ``ReleaseAck`` after the write-back. A request of the core's
+own can also cause a recall, when it finds that the L1 may hold its line
+modified (for example a ``ReadShared`` sent before the fill of an earlier
+``ReadUnique`` of the line arrived). The node sends that recall only after
+the core has taken every fill and grant of the line sent before, and
+answers the request once the recall is answered. The node gives the
 core no fill or grant until the core has answered every recall caused by
 a probe that passed the node before that fill or grant arrived, so a core
 that has seen a later store can never read an older copy from its L1.

@@ -276,15 +276,23 @@ What parks and why
 case                                        what happens
 ==========================================  =====================================
 core request to a locked line               parks until the next wake-up
-core request to a line the L1 may hold      parks until the L1's write-back arrives,
-modified                                    because the core asks for a line it
-                                            wrote only after evicting it
+core request to a line whose fill or        parks until the core takes that
+grant is in stage D or R or in the          response
+response queue
+core request to a line the L1 may hold      a recall is started (``RecallShare``
+modified                                    for ``ReadShared`` and ``CleanLine``,
+                                            ``RecallInvalidate`` otherwise), the
+                                            request parks
 response queue full                         parks
 E to M, CleanLine or FlushLine outside      goes back to the table and is picked
 its hand-over cycle                         again in an aligned cycle
-CleanLine or FlushLine whose line the L1    a recall is started, the request parks
-holds
+FlushLine or an atomic whose line the L1    a ``RecallInvalidate`` is started, the
+holds                                       request parks
 fill behind the fill barrier                stays in the request engine
+fill whose line has a miss on offer         stays in the request engine, so that
+                                            the miss merges into its MSHR, unless
+                                            the miss or the fill belongs to a
+                                            ``CleanLine`` or ``FlushLine``
 fill whose victim the L1 holds              a recall of the victim is started, the
                                             fill waits
 fill whose victim needs room in the         the fill waits
@@ -301,6 +309,27 @@ Parked core requests and waiting fills are woken by any event that may
 clear their condition (a snoop command or release passing, a response
 taken, a send, a fill, a lock), so the conditions are not tracked one by
 one.
+
+A core may have several requests to one line outstanding, and the L2
+keeps two orders between them. First, a request never checks the L1 while
+a fill or grant of its line is still on its way to the core. Take a load
+whose fill waits behind the fill barrier and an AMO that the core sends to
+the same line meanwhile. If the AMO recalled the line before the core had
+the fill, the core would answer that it holds nothing, the AMO would write
+the line, and the fill would then leave a stale copy in the L1. The AMO
+therefore parks until the core has taken the fill, and only then finds the
+L1 bit and recalls the copy. Second, a snoop command goes ahead of every
+core request parked on its line. A parked request holds no state of its
+own and comes back through the tag lookup when it wakes, and its line is
+locked while its recall or an owner reply's recall is out. A read woken by
+its recall answer after another node's write has taken the line therefore
+misses, where acting on the Read-Write state it saw before parking would
+have filled the L1 beside the other node's copy.
+
+The request engine never merges a ``CleanLine`` or ``FlushLine`` with
+another request, and takes such a miss only once the line's MSHR is done.
+A fill therefore never waits for such a miss, and the fill of a
+``CleanLine`` or ``FlushLine`` (a grant with state I) waits for no miss.
 
 A victim whose ``Upgrade`` still waits in the table for an MSHR is taken
 like any other. Its recall marks the ``Upgrade`` lost, so it leaves as a
@@ -359,6 +388,14 @@ reaches the L2 only after the write-back. The write-back has cleared
 line before the fetch's answer arrives. An owner reply therefore also
 parks whenever a recall of its line is out.
 
+An eviction that crosses a sent recall keeps the L1 bit while a recall
+entry of any kind is out for the line, and the entry notes the crossing,
+so that its answer clears the bit. A snoop invalidation without data that
+comes in between then marks the way and rides on the entry's answer, and
+the ``ReleaseAck`` still finds its way. A reply slot's ``RecallShare`` or ``RecallFetch`` drops the bit at the
+eviction instead, because an invalidation of a line whose reply waits is
+kept in the slot.
+
 Fill barrier
 ~~~~~~~~~~~~
 
@@ -374,8 +411,9 @@ A fill installs its line and sends the waiting requests back to the
 pipeline, where they hit. Those requests stay bound to the fill's MSHR, so
 ``fill done`` pulses only once the core has taken each of their responses,
 and the installed line is not chosen as a victim until then. A fill that is
-not kept (state I, a stale Read-Only fill, an error, or a grant for a line
-that is not held) stays in the request engine while its waiting requests
+not kept (state I, which includes the grant of a ``CleanLine`` or
+``FlushLine``, a stale Read-Only fill, an error, or a grant for a line that
+is not held) stays in the request engine while its waiting requests
 pass the pipeline and are answered from the fill's data, and no miss of its
 line leaves the table meanwhile.
 
