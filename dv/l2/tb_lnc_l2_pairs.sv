@@ -431,6 +431,16 @@ module tb_lnc_l2_pairs;
 
   bit trace;
 
+  function automatic logic write_out(line_addr_t line);
+    for (int id = 0; id < (1 << CoreIdWidth); id++) begin
+      if (id_busy[id] && line_of(id_req[id]) == line &&
+          id_req[id].op inside {CoreReadUnique, CoreUpgrade, CoreAmo, CoreLoadReserved,
+                                CoreStoreConditional})
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Every port handshake, sampled at the rising edge
   always @(posedge clk) begin
     if (rst_n && trace) begin
@@ -474,6 +484,9 @@ module tb_lnc_l2_pairs;
         else if (send.hdr.msg != MsgEvictNotice) fail("unexpected block message");
       end
       if (dir_valid && dir_ready) begin
+        // Only a request that writes the line gives the node M
+        if (dir.op != DirEvict && dir.state == LineM && !write_out(dir.line))
+          fail($sformatf("line %h made M with no write to it outstanding", dir.line));
         if (dir.op == DirFill) dual_way[dir.line] = dir.way;
         if (dir.op != DirFill && dir.op != DirEvict && dir.state == LineS)
           shared_by_clean[dir.line] = 1'b1;
