@@ -12,6 +12,7 @@ home/lnc_home_state_pkg.sv
 home/lnc_home_state_fill.sv
 home/lnc_home_state.sv
 home/lnc_home_blocks.sv
+home/lnc_home_records.sv
 home/lnc_home_replies.sv
 home/lnc_home.sv
 pkg/lnc_node_pkg.sv
@@ -23,6 +24,7 @@ node/lnc_dual_tags.sv
 node/lnc_presence_filter.sv
 node/lnc_wb_buffer.sv
 node/lnc_node_amo.sv
+node/lnc_node_req_issue.sv
 node/lnc_node_req.sv
 node/lnc_node_snoop_windows.sv
 node/lnc_node_snoop_half.sv

@@ -678,14 +678,32 @@ module tb_lnc_node_snoop;
   endfunction
 
   // Stimulus for cycle n+1
+  // An MSHR that can still go out, which the random traffic shows only for
+  // a line that the node neither owns nor holds a window on. In the node
+  // the L2 misses only on lines it does not own, and the request engine's
+  // own hold covers the window.
+  function automatic bit mshr_may_issue(line_addr_t line);
+    foreach (mshr_view[index]) begin
+      if (mshr_view[index].valid && mshr_view[index].line == line &&
+          mshr_view[index].phase inside {MshrQueued, MshrHeld}) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic drive_next();
     bit stage_busy;
+    bit fill_owned;
+    line_addr_t fill_line;
     int next;
     int phase;
     stop_view_t slot;
     probe_t probe;
     next = n + 1;
     phase = next % 3;
+    fill_owned = 1'b0;
+    fill_line = '0;
     slot = '0;
     slot.valid = 1'b1;
     slot.parity_ok = 1'b1;
@@ -801,15 +819,15 @@ module tb_lnc_node_snoop;
           };
         end
       end else if (!window_live(line, next)) begin
+        line_state_e state;
         way = free_way(line);
+        state = line_state_e'($urandom_range(1, 3));
+        if (state != LineS && mshr_may_issue(line)) state = LineS;
         if (way >= 0) begin
           dir_update_valid <= 1'b1;
-          dir_update <= '{
-              op: DirFill,
-              line: line,
-              way: way_t'(way),
-              state: line_state_e'($urandom_range(1, 3))
-          };
+          dir_update <= '{op: DirFill, line: line, way: way_t'(way), state: state};
+          fill_owned = state != LineS;
+          fill_line = line;
         end
       end
     end
@@ -828,6 +846,12 @@ module tb_lnc_node_snoop;
       entry.msg = msg_e'($urandom_range(0, 2));
       entry.phase = mshr_phase_e'($urandom_range(0, 5));
       entry.exclusive = $urandom_range(0, 1);
+      if (entry.valid && entry.phase inside {MshrQueued, MshrHeld} &&
+          ((ref_state.exists(entry.line) && ref_state[entry.line] inside {LineE, LineM}) ||
+           (fill_owned && fill_line == entry.line) || window_live(entry.line, next) ||
+           window_live(entry.line, next + 1))) begin
+        entry.phase = MshrInFlight;
+      end
       mshr_view[index] <= entry;
     end
     if (random_traffic && $urandom_range(0, 63) == 0) begin
@@ -1323,6 +1347,36 @@ module tb_lnc_node_snoop;
         named(!seen_closed[sent_cycle+WindowCycles-2], "window open a loop after the insert");
         named(seen_closed[sent_cycle+WindowCycles+2], "window closed after that loop");
         named(ref_state[a] == LineS, "A kept in S");
+      end
+      "escalation_record_three_loops": begin
+        // Escalated ReadUniques to A and C from node 6, nacked upstream, so
+        // the owner only records them. A loop is 24 cycles. Node 7's
+        // ReadShared to C is nacked inside three loops and acked after
+        // them. A is sent again two loops later, which restarts its record,
+        // so node 7 is nacked until three loops after that pass.
+        install(a, 2, LineM);
+        install(c, 3, LineM);
+        t = even_slot(n + 6);
+        put_probe(t, MsgReadUnique, a, 4'd6, 1'b1);
+        script_field[t+3] = Nack;
+        put_probe(t + 3, MsgReadUnique, c, 4'd6, 1'b1);
+        script_field[t+6] = Nack;
+        put_probe(t + 69, MsgReadShared, c, 4'd7);
+        put_probe(t + 48, MsgReadUnique, a, 4'd6, 1'b1);
+        script_field[t+51] = Nack;
+        put_probe(t + 93, MsgReadShared, a, 4'd7);
+        put_probe(t + 117, MsgReadShared, a, 4'd7);
+        put_probe(t + 84, MsgReadShared, c, 4'd7);
+        put_probe(t + 129, MsgReadShared, a, 4'd7);
+        wait_until(t + 140);
+        named(seen_write[t+72] && seen_resp[t+72] == Nack, "C nacked for node 7 inside three loops");
+        named(seen_write[t+87] && seen_resp[t+87] == AckData, "C acked for node 7 after three loops");
+        named(seen_write[t+96] && seen_resp[t+96] == Nack,
+              "A nacked for node 7 past three loops of the first pass");
+        named(seen_write[t+120] && seen_resp[t+120] == Nack,
+              "A nacked for node 7 inside three loops of the second pass");
+        named(seen_write[t+132] && seen_resp[t+132] == AckData,
+              "A acked for node 7 after three loops of the second pass");
       end
       default: $fatal(1, "unknown case %s", case_name);
     endcase

@@ -12,8 +12,10 @@ package lnc_system_tests_pkg;
   import lnc_ring_monitor_pkg::*;
   import lnc_workloads_pkg::*;
   import lnc_directed_pkg::*;
+  import lnc_notice_tests_pkg::*;
+  import lnc_same_line_tests_pkg::*;
 
-  class lnc_system_tests extends lnc_directed;
+  class lnc_system_tests extends lnc_same_line_tests;
 
     function new(lnc_cluster_env env);
       super.new(env);
@@ -383,7 +385,7 @@ package lnc_system_tests_pkg;
       lnc_core_op ops[$];
       for (int n = 0; n < int'(nodes); n++) begin
         for (int unsigned i = 0; i < per_core; i++) begin
-          ops.push_back(random_op(env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
+          ops.push_back(random_op(n, env.plan.shared_base, env.plan.shared_span, 40, 1'b0));
           env.cores[n].push(ops[ops.size()-1]);
         end
       end
@@ -519,6 +521,7 @@ package lnc_system_tests_pkg;
         "power_sequence": power_sequence(size);
         "power_down_grant_holder": power_down_grant_holder();
         "model_drain_with_circulating_writeback": model_drain_with_circulating_writeback();
+        "dir_b3_notice_starved": lnc_notice_tests::dir_b3_notice_starved(this);
         default: super.run_named(name, size, found);
       endcase
     endtask

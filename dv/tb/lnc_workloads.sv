@@ -10,6 +10,7 @@ package lnc_workloads_pkg;
   import lnc_core_model_pkg::*;
   import lnc_cluster_env_pkg::*;
   import lnc_ring_monitor_pkg::*;
+  import lnc_home_slot_pkg::*;
 
   class lnc_workloads;
     lnc_cluster_env env;
@@ -18,7 +19,6 @@ package lnc_workloads_pkg;
 
     // Cover points counted over a test and printed at its end
     int unsigned cover_upgrade_with_data;
-    int unsigned cover_fill_exclusive;
     int unsigned cover_fill_stale;
     int unsigned cover_sc_fail;
     int unsigned cover_error_response;
@@ -28,7 +28,6 @@ package lnc_workloads_pkg;
       cfg = env.cfg;
       nodes = cfg.num_nodes;
       cover_upgrade_with_data = 0;
-      cover_fill_exclusive = 0;
       cover_fill_stale = 0;
       cover_sc_fail = 0;
       cover_error_response = 0;
@@ -47,10 +46,7 @@ package lnc_workloads_pkg;
       if (op.error) cover_error_response++;
       if (op.sent == CoreUpgrade && op.answer == RspFill) cover_upgrade_with_data++;
       if (op.kind == OpStoreConditional && op.sc_fail) cover_sc_fail++;
-      if (!op.hit && op.kind inside {OpLoad, OpStore}) begin
-        if (op.fill_state inside {LineE, LineM}) cover_fill_exclusive++;
-        if (op.kind == OpLoad && op.fill_state == LineI && !op.error) cover_fill_stale++;
-      end
+      if (!op.hit && op.kind == OpLoad && op.fill_state == LineI && !op.error) cover_fill_stale++;
     endfunction
 
     task run_op(int core, lnc_core_op op);
@@ -78,29 +74,31 @@ package lnc_workloads_pkg;
     endfunction
 
     function void print_cover(string test);
-      $display("%s cover: fills E/M %0d, stale fills %0d, Upgrades answered with data %0d, SC failures %0d, error responses %0d",
-               test, cover_fill_exclusive, cover_fill_stale, cover_upgrade_with_data, cover_sc_fail,
-               cover_error_response);
+      $display("%s cover: stale fills %0d, Upgrades answered with data %0d, SC failures %0d, error responses %0d",
+               test, cover_fill_stale, cover_upgrade_with_data, cover_sc_fail, cover_error_response);
     endfunction
 
-    // Random operation over an address window
-    function lnc_core_op random_op(addr_t base, addr_t span, int unsigned store_percent, bit atomics);
+    // Random operation of one core over an address window, drawn from that
+    // core's own generator
+    function lnc_core_op random_op(int core, addr_t base, addr_t span, int unsigned store_percent, bit atomics);
+      lnc_random draw;
       lnc_core_op op;
       int unsigned roll;
       int unsigned size;
       addr_t addr;
-      size = 1 << pick(0, 3);
-      addr = base + (addr_t'({$urandom, $urandom}) % span);
-      roll = pick(0, 99);
+      draw = env.cores[core].stimulus;
+      size = 1 << draw.pick(0, 3);
+      addr = base + (addr_t'(draw.next64()) % span);
+      roll = draw.pick(0, 99);
       if (!atomics || roll < 80) begin
-        op = make_op(chance(store_percent) ? OpStore : OpLoad, addr, size, random_word());
+        op = make_op(draw.chance(store_percent) ? OpStore : OpLoad, addr, size, draw.next64());
       end else if (roll < 86) begin
-        op = make_op(OpAmo, addr, chance(50) ? 8 : 4, random_word() & 64'hff);
-        op.amo = amo_op_e'(pick(0, 8) == 0 ? AmoSwap : (chance(50) ? AmoAdd : AmoMaxu));
+        op = make_op(OpAmo, addr, draw.chance(50) ? 8 : 4, draw.next64() & 64'hff);
+        op.amo = amo_op_e'(draw.pick(0, 8) == 0 ? AmoSwap : (draw.chance(50) ? AmoAdd : AmoMaxu));
       end else if (roll < 90) begin
         op = make_op(OpLoadReserved, addr, 8);
       end else if (roll < 93) begin
-        op = make_op(OpStoreConditional, addr, 8, random_word());
+        op = make_op(OpStoreConditional, addr, 8, draw.next64());
       end else if (roll < 95) begin
         op = make_op(OpClean, addr);
       end else if (roll < 97) begin
@@ -118,11 +116,11 @@ package lnc_workloads_pkg;
       for (int n = 0; n < int'(nodes); n++) begin
         for (int unsigned i = 0; i < per_core; i++) begin
           lnc_core_op op;
-          if (private_split && chance(private_percent)) begin
-            op = random_op(env.plan.private_base + addr_t'(n) * env.plan.private_span, env.plan.private_span,
+          if (private_split && env.cores[n].stimulus.chance(private_percent)) begin
+            op = random_op(n, env.plan.private_base + addr_t'(n) * env.plan.private_span, env.plan.private_span,
                            store_percent, atomics);
           end else begin
-            op = random_op(base, span, store_percent, atomics);
+            op = random_op(n, base, span, store_percent, atomics);
           end
           ops[n].push_back(op);
         end
@@ -293,7 +291,7 @@ package lnc_workloads_pkg;
         for (int unsigned i = 0; i < per_core; i++) begin
           for (int n = 0; n < int'(nodes); n++) begin
             while (env.cores[n].pending_ops.size() > 24) @(posedge env.clock_vif.clk_i);
-            env.cores[n].push(random_op(env.plan.random_base, env.plan.random_span, 30, 1'b0));
+            env.cores[n].push(random_op(n, env.plan.random_base, env.plan.random_span, 30, 1'b0));
           end
           pushed = i + 1;
         end
@@ -349,6 +347,7 @@ package lnc_workloads_pkg;
         $display("throughput: block-slot occupancy on the link leaving home %0d: %0d.%02d%%", h, occupancy / 100,
                  occupancy % 100);
       end
+      lnc_home_slot_stats::print("throughput");
       $display("throughput: %0d probes issued (%0d reissues), %0d nacked, nack rate %0d.%02d%% (target at most 10%%)",
                issued, lnc_ring_stats::total_reissues(), nacks, nacks * 100 / issued,
                (nacks * 10000 / issued) % 100);
@@ -583,7 +582,6 @@ package lnc_workloads_pkg;
     task corner_notice_cross_probe();
       int unsigned index;
       lnc_core_op op;
-      int unsigned exclusive_before;
       index = 0;
       for (int owner = 0; owner < int'(nodes); owner++) begin
         int other;
@@ -595,7 +593,6 @@ package lnc_workloads_pkg;
           lnc_core_op evict;
           lnc_core_op probe;
           addr = line_addr(env.plan.directed(3), index++);
-          exclusive_before = cover_fill_exclusive;
           load(owner, addr, op);
           // The node holds a fresh line E, but the L1 is never given E
           if (op.fill_state != LineS) begin

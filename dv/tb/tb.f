@@ -5,6 +5,7 @@ lnc_core_if.sv
 lnc_apb_if.sv
 lnc_ref_model.sv
 lnc_ring_monitor.sv
+lnc_home_slot_bind.sv
 lnc_axi_mem_model.sv
 lnc_dma_master.sv
 lnc_apb_driver.sv
@@ -12,7 +13,10 @@ lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
+lnc_notice_tests.sv
+lnc_same_line_tests.sv
 lnc_system_tests.sv
+lnc_home_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

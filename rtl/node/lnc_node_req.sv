@@ -38,6 +38,8 @@ module lnc_node_req #(
     output mshr_view_t            [NumMshrs-1:0] mshr_view_o,
     output logic                  [NumMshrs-1:0] mshr_stale_o,
     input  logic                  [NumMshrs-1:0] mshr_window_i,
+    // Staged notice of each parity past its wait limit
+    input  logic                  [         1:0] notice_starving_i,
     input  logic                                 probe_seen_valid_i,
     // Only the line and the nack of a passing probe matter here, and the view's
     // valid already covers its parity check
@@ -67,7 +69,6 @@ module lnc_node_req #(
   localparam int unsigned IndexWidth = MshrIndexWidth;
   localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
   localparam int unsigned TimerWidth = 16;
-  localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
   localparam logic [TimerWidth-1:0] LostProbeCycles = TimerWidth'(LoopCycles + 2);
   localparam logic [RetryCountWidth-1:0] RetryMax = '1;
 
@@ -102,19 +103,18 @@ module lnc_node_req #(
   retry_t     [NumMshrs-1:0] retries_q;
   timer_t     [NumMshrs-1:0] timer_q;
   line_data_t [NumMshrs-1:0] data_q;
+  msg_e       [NumMshrs-1:0] msg_now;
 
   // Slot classification
   logic                      view_probe;
   logic                      view_parity;
   logic                      view_block;
-  logic                      slot_open;
   logic                      slot_mine;
 
   assign view_probe  = view_i.valid && is_probe_kind(view_i.hdr.kind);
   assign view_parity = view_i.hdr.kind == SlotProbeOdd;
   assign view_block  = view_i.valid && view_i.hdr.kind == SlotBlock && view_i.hdr.valid;
   assign slot_mine   = view_i.hdr.reserved && view_i.hdr.reserved_for == StopId;
-  assign slot_open   = view_probe && !view_i.hdr.valid && (!view_i.hdr.reserved || slot_mine);
 
   // Tag of each MSHR: index with a generation bit on top
   function automatic tag_t mshr_tag(index_t index, logic generation);
@@ -142,65 +142,54 @@ module lnc_node_req #(
     return pick;
   endfunction
 
-  // Probe candidates by parity, normal and held
-  logic [NumMshrs-1:0] upgrade_hold;
-  logic [1:0][NumMshrs-1:0] normal_ok;
-  logic [1:0][NumMshrs-1:0] held_ok;
-  logic [1:0] normal_any;
-  logic [1:0] held_any;
-  index_t [1:0] normal_index;
-  index_t [1:0] held_index;
-  index_t [1:0] normal_pointer_q;
-  index_t [1:0] held_pointer_q;
-
-  always_comb begin
-    for (int i = 0; i < NumMshrs; i++) begin
-      upgrade_hold[i] = msg_q[i] == MsgUpgrade && probe_seen_valid_i &&
-          probe_seen_i.line == line_q[i];
-      for (int p = 0; p < 2; p++) begin
-        normal_ok[p][i] = state_q[i] == StQueued && line_q[i][0] == p[0] &&
-            !mshr_window_i[i] && !upgrade_hold[i];
-        held_ok[p][i] = state_q[i] == StHeld && line_q[i][0] == p[0] &&
-            !mshr_window_i[i] && !upgrade_hold[i];
-      end
-    end
-    for (int p = 0; p < 2; p++) begin
-      normal_any[p] = |normal_ok[p];
-      held_any[p] = |held_ok[p];
-      normal_index[p] = rotate_pick(normal_ok[p], normal_pointer_q[p]);
-      held_index[p] = rotate_pick(held_ok[p], held_pointer_q[p]);
-    end
-  end
-
-  // Probe insertion
-  logic   use_held;
-  logic   insert_fire;
+  // Probe issue
+  logic [NumMshrs-1:0] queued;
+  logic [NumMshrs-1:0] held;
+  logic [NumMshrs-1:0] line_parity_bits;
+  logic [NumMshrs-1:0] blocked;
+  logic [NumMshrs-1:0] escalation_live;
+  logic insert_fire;
   index_t insert_index;
+  logic use_held;
+  logic starving_q;
 
-  assign use_held = slot_mine && held_any[view_parity];
-  assign insert_fire = slot_open && (use_held || normal_any[view_parity]);
-  assign insert_index = use_held ? held_index[view_parity] : normal_index[view_parity];
-
-  // A request that was just inserted goes behind every other of its parity.
-  // An escalated request keeps the reserved slot until it is acked, because
-  // the records that hold its line lapse if another held request takes
-  // every second pass of the slot.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      normal_pointer_q <= '0;
-      held_pointer_q   <= '0;
-    end else if (insert_fire) begin
-      if (use_held) held_pointer_q[view_parity] <= insert_index;
-      else normal_pointer_q[view_parity] <= insert_index + 1'b1;
-    end
+  // An Upgrade waits out the commit cycle of an invalidating probe to its
+  // line, which may still turn it into a ReadUnique
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_issue_state
+    assign queued[i] = state_q[i] == StQueued;
+    assign held[i] = state_q[i] == StHeld;
+    assign line_parity_bits[i] = line_q[i][0];
+    assign blocked[i] = mshr_window_i[i] ||
+        (msg_now[i] == MsgUpgrade && probe_seen_valid_i && probe_seen_i.line == line_q[i]);
+    assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
   end
+
+  lnc_node_req_issue #(
+      .Cfg   (Cfg),
+      .StopId(StopId)
+  ) u_issue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .view_i            (view_i),
+      .rt_cfg_i          (rt_cfg_i),
+      .queued_i          (queued),
+      .held_i            (held),
+      .parity_i          (line_parity_bits),
+      .blocked_i         (blocked),
+      .escalation_live_i (escalation_live),
+      .notice_starving_i (notice_starving_i),
+      .insert_fire_o     (insert_fire),
+      .insert_index_o    (insert_index),
+      .insert_escalated_o(use_held),
+      .starving_o        (starving_q)
+  );
 
   slot_hdr_t insert_hdr;
 
   always_comb begin
     insert_hdr = '0;
     insert_hdr.valid = 1'b1;
-    insert_hdr.msg = msg_q[insert_index];
+    insert_hdr.msg = msg_now[insert_index];
     insert_hdr.line = line_q[insert_index];
     insert_hdr.source = StopId;
     insert_hdr.tag = mshr_tag(insert_index, generation_q[insert_index]);
@@ -284,55 +273,6 @@ module lnc_node_req #(
 
   assign block_unmatched = block_for_us && !block_seen_before && !block_match && !block_early;
 
-  // Wait for a free probe slot, counted in loops
-  logic [$clog2(LoopCycles)-1:0] wait_cycles_q;
-  logic [LoopCountWidth-1:0] wait_loops_q;
-  logic wait_starving_q;
-  logic any_queued;
-
-  always_comb begin
-    any_queued = 1'b0;
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (state_q[i] == StQueued) any_queued = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      wait_starving_q <= 1'b0;
-    end else if (insert_fire || !any_queued) begin
-      wait_cycles_q   <= '0;
-      wait_loops_q    <= '0;
-      wait_starving_q <= 1'b0;
-    end else begin
-      if (wait_cycles_q == ($clog2(LoopCycles))'(LoopCycles - 1)) begin
-        wait_cycles_q <= '0;
-        if (wait_loops_q != '1) wait_loops_q <= wait_loops_q + 1'b1;
-      end else begin
-        wait_cycles_q <= wait_cycles_q + 1'b1;
-      end
-      if (wait_loops_q > LoopCountWidth'(rt_cfg_i.retry_limit)) wait_starving_q <= 1'b1;
-    end
-  end
-
-  // Starvation request, kept up while an escalated request is unresolved
-  logic starving_q;
-  logic starving_d;
-
-  always_comb begin
-    starving_d = wait_starving_q;
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse}) starving_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) starving_q <= 1'b0;
-    else starving_q <= starving_d;
-  end
-
   // An unmatched reply that the home still needs is only marked, so the
   // home keeps its copy of dirty data
   always_comb begin
@@ -373,7 +313,7 @@ module lnc_node_req #(
     for (int i = NumMshrs - 1; i >= 0; i--) begin
       line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
       mergeable[i] = line_live[i] && !miss_maintenance &&
-          !(msg_q[i] inside {MsgCleanLine, MsgFlushLine}) &&
+          !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
           !(state_q[i] inside {StNotice, StFilling});
       if (state_q[i] == StIdle) begin
         any_free   = 1'b1;
@@ -389,10 +329,46 @@ module lnc_node_req #(
   assign alloc_fire   = miss_valid_i && miss_ready_o && !any_live;
   assign merge_fire   = miss_valid_i && miss_ready_o && any_live;
 
-  logic alloc_converted;
+  // Message of the miss taken in the last cycle
+  // The L2 settles a miss's message late in the cycle that offers it, so
+  // the message is registered here and written into its MSHR a cycle after
+  // the allocation or merge. Meanwhile msg_now shows it, from flops only.
+  logic   taken_valid_q;
+  logic   taken_alloc_q;
+  logic   taken_converted_q;
+  index_t taken_index_q;
+  msg_e   taken_msg_q;
 
-  assign alloc_converted = miss_i.msg == MsgUpgrade && probe_seen_valid_i &&
-      !probe_seen_i.nacked && probe_seen_i.line == miss_i.line;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_valid_q     <= 1'b0;
+      taken_alloc_q     <= 1'b0;
+      taken_converted_q <= 1'b0;
+      taken_index_q     <= '0;
+      taken_msg_q       <= MsgReadShared;
+    end else begin
+      taken_valid_q <= alloc_fire || merge_fire;
+      taken_alloc_q <= alloc_fire;
+      taken_converted_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
+          probe_seen_i.line == miss_i.line;
+      taken_index_q <= alloc_fire ? free_index : merge_index;
+      taken_msg_q <= miss_i.msg;
+    end
+  end
+
+  // A merged ReadUnique turns a ReadShared that is not on the ring yet into
+  // a ReadUnique
+  always_comb begin
+    msg_now = msg_q;
+    if (taken_valid_q && taken_alloc_q) begin
+      msg_now[taken_index_q] = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
+          MsgReadUnique : taken_msg_q;
+    end else if (taken_valid_q && taken_msg_q == MsgReadUnique &&
+                 msg_q[taken_index_q] == MsgReadShared &&
+                 state_q[taken_index_q] inside {StQueued, StHeld}) begin
+      msg_now[taken_index_q] = MsgReadUnique;
+    end
+  end
 
   // Fill selection, held until the L2 takes it. The L2's admission and
   // compare stage read the fill's line and state, so these are registered
@@ -422,9 +398,9 @@ module lnc_node_req #(
 
   // State of the picked fill, leaving out the stale mark
   always_comb begin
-    if (error_q[ready_index] || msg_q[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
+    if (error_q[ready_index] || msg_now[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
       ready_state = LineI;
-    end else if (msg_q[ready_index] != MsgReadShared) begin
+    end else if (msg_now[ready_index] != MsgReadShared) begin
       ready_state = LineM;
     end else if (exclusive_q[ready_index]) begin
       ready_state = LineE;
@@ -534,7 +510,7 @@ module lnc_node_req #(
       retries_q[resp_index] + 1'b1;
   assign resp_hold = escalated_q[resp_index] || resp_retries >= rt_cfg_i.retry_limit;
   assign resp_wants_data = resp.data_follows ||
-      msg_q[resp_index] inside {MsgReadShared, MsgReadUnique};
+      msg_now[resp_index] inside {MsgReadShared, MsgReadUnique};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,28 +530,22 @@ module lnc_node_req #(
     end else begin
       for (int i = 0; i < NumMshrs; i++) begin
         if (timer_q[i] != '1) timer_q[i] <= timer_q[i] + 1'b1;
+        msg_q[i] <= msg_now[i];
 
         // Copy lost before insertion, stale read fill
         if (probe_seen_valid_i && !probe_seen_i.nacked && probe_seen_i.line == line_q[i]) begin
-          if (msg_q[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+          if (msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
             msg_q[i] <= MsgReadUnique;
           end
-          if (msg_q[i] == MsgReadShared &&
+          if (msg_now[i] == MsgReadShared &&
               state_q[i] inside {StInFlight, StResponse, StWon, StReady, StFilling}) begin
             stale_q[i] <= 1'b1;
           end
         end
 
-        if (merge_fire && mergeable[i] && merge_index == index_t'(i) &&
-            msg_q[i] == MsgReadShared && miss_i.msg == MsgReadUnique &&
-            state_q[i] inside {StQueued, StHeld}) begin
-          msg_q[i] <= MsgReadUnique;
-        end
-
         if (alloc_fire && free_index == index_t'(i)) begin
           state_q[i]      <= StQueued;
           line_q[i]       <= miss_i.line;
-          msg_q[i]        <= alloc_converted ? MsgReadUnique : miss_i.msg;
           generation_q[i] <= !generation_q[i];
           exclusive_q[i]  <= 1'b0;
           escalated_q[i]  <= 1'b0;
@@ -606,18 +576,18 @@ module lnc_node_req #(
             state_q[i] <= StQueued;
           end
           if (retries_q[i] != RetryMax) retries_q[i] <= retries_q[i] + 1'b1;
-          if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+          if (msg_now[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
         end
 
         if (resp_read && resp_index == index_t'(i)) begin
           if (resp_ack) begin
             acked_q[i]     <= 1'b1;
-            exclusive_q[i] <= resp.exclusive || msg_q[i] inside {MsgReadUnique, MsgUpgrade};
+            exclusive_q[i] <= resp.exclusive || msg_now[i] inside {MsgReadUnique, MsgUpgrade};
             timer_q[i]     <= '0;
             state_q[i]     <= resp_wants_data ? StWon : StReady;
           end else begin
             retries_q[i] <= resp_retries;
-            if (msg_q[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
+            if (msg_now[i] == MsgUpgrade) msg_q[i] <= MsgReadUnique;
             if (resp_hold) begin
               state_q[i]     <= StHeld;
               escalated_q[i] <= 1'b1;
@@ -665,7 +635,7 @@ module lnc_node_req #(
       mshr_view_o[i] = '0;
       mshr_view_o[i].valid = state_q[i] != StIdle;
       mshr_view_o[i].line = line_q[i];
-      mshr_view_o[i].msg = msg_q[i];
+      mshr_view_o[i].msg = msg_now[i];
       mshr_view_o[i].exclusive = exclusive_q[i];
       mshr_view_o[i].escalated = escalated_q[i];
       unique case (state_q[i])
@@ -724,6 +694,21 @@ module lnc_node_req #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     insert_fire && state_q[insert_index] == StHeld |-> slot_mine && use_held)
   else $error("lnc_node_req: held request outside a reserved slot");
+
+  // One escalated request of each parity on the ring or awaiting its answer
+  for (genvar p = 0; p < 2; p++) begin : g_one_escalation
+    logic [NumMshrs-1:0] escalated_out;
+
+    for (genvar i = 0; i < NumMshrs; i++) begin : g_out
+      assign escalated_out[i] = escalated_q[i] && line_q[i][0] == p[0] &&
+          state_q[i] inside {StInFlight, StResponse};
+    end
+
+    mshr_one_escalation :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(escalated_out) <= 1)
+    else $error("lnc_node_req: two escalated requests of parity %0d out at once", p);
+
+  end
 
   // Every returned probe has its response read exactly three cycles later
   mshr_resp_once :

@@ -33,8 +33,9 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. All top-level tests pass in the simulator but the
-throughput test and `random_mixed_formal`, which are listed under Known
-issues with the other open points.
+throughput test, `random_mixed_formal` and the tests of several requests
+of one core to one line, which are listed under Known issues with the
+other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -77,20 +78,32 @@ Run every check that CI runs with
 make ci
 ```
 
-which runs `make lint` (Verilator `-Wall` and slang on every listed
-build), `make elab` (synthesis reads each build and refuses latches,
-combinational loops, undriven and multiply driven nets), `make test` and
-`make mutants` (the mutant table in `dv/mutants/`), while `make formal`
-proves the ring invariants beside them. `make test` runs every test list
-under `dv/` in the simulator, and in Verilator from random register
-state. In Verilator the unit lists are built with unoptimized C++, and the
-cluster benches with C++ at `-O1`. Of the cluster benches CI runs the
-cluster harness list (`formal/cluster`, the proof-size cluster with its
-random core, memory and DMA models) in Verilator, in `make
-test-verilator-cluster`. It starts that build at the beginning, beside the
-ring proofs and at a lower priority than the other checks, so that it
-fills the cores they leave idle. The simulator compiles each bench once a run and starts long
-tests first.
+which runs the steps below and ends with one line, `N passed, N failed`.
+That line counts each simulator and Verilator test once and each other
+step as one, and `make ci` exits non-zero when any of them failed. On a
+failure make prints its own error line after it, on standard error.
+
+| step | what it checks |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on every build of `rtl/lint.list` |
+| `make elab` | synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make formal` | the ring invariants, proved in SymbiYosys |
+| `make test-sim` | every test list in the simulator |
+| `make test-verilator` | the unit lists in Verilator from random register state, C++ at `-O0` |
+| `make test-verilator-top` | the product-size top-level list and the cluster harness list in Verilator from random register state, C++ at `-O1` |
+| `make mutants` | the mutant table in `dv/mutants/` |
+| `make mutants-prove` | the two surviving mutants proved equivalent to the RTL |
+| `make coverage-report` | lines, branches and cover points of the Verilator runs |
+
+Every Verilator run is a coverage build, so the last step gates the data
+that the tests have already written. It fails below 90% of the RTL's lines
+or branches, on a cover point that was not hit, and on coverage data that
+is missing or cannot be read. `doc/test_plan_top.rst` (Coverage) lists what
+the figures leave out and why. The ring proofs and the top-level lists in
+Verilator start first and run beside the other steps, the Verilator lists
+at a lower priority, because the product bench's optimized build is the
+longest single step. The simulator compiles each bench once a run and
+starts long tests first.
 
 CI leaves out the tests below, each named with its reason in
 `dv/outside_ci.list` or `dv/known_failures.list`.
@@ -101,23 +114,29 @@ CI leaves out the tests below, each named with its reason in
 | `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full`, `make test-verilator-all` | product-size sweeps; the same corners run in CI at the proof size |
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
 | the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
-| further sizes of a unit bench, and the testbench's self-tests, in Verilator | `make test-verilator-all` | a Verilator build costs about 30 CPU seconds; they run in CI in the simulator |
-| the top-level list in Verilator | `make test-verilator-top` (product size), `make test-verilator-all` (both sizes) | the product bench's optimized build costs 550 to 710 CPU seconds, and with it CI took 12 to 13 minutes; every test runs in CI in the simulator |
+| further sizes of a unit bench, the proof-size top-level bench and the testbench's self-tests, in Verilator | `make test-verilator-all` | a build costs far more than the runs; they run in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
-the cluster proofs, `make coverage` counts lines, branches and cover points
-in Verilator over every unit list and the CI selection of the top-level
-list, `make fix-removals` takes each fix of the design review out of a copy
-of the RTL and runs its covering test, and `make synth` synthesizes the
-full-size design. The tools behind each step are listed in
+the cluster proofs, `make coverage` the Verilator steps and the coverage
+gate alone, `make fix-removals` takes each fix of the design review out of
+a copy of the RTL and runs its covering test, and `make synth` synthesizes
+the full-size design. The tools behind each step are listed in
 `tools/README.rst`.
 
-`make ci` passed on a clean clone in 8.8 minutes on the 8-core machine,
-with no other work running: 289 simulator tests, 173 Verilator unit tests
-and the 4 tests of the cluster harness in Verilator passed, 27 mutants
-were killed and the ring proofs passed. With the product-size top-level
-list in Verilator as well, CI took 12 to 13 minutes, so that list runs in
-`make test-verilator-top`.
+`make ci` took 23.3 minutes on a clean build folder of the 8-core machine,
+measured under load. Other engineers' jobs kept the load average between
+53 and 117 during the run (78 on average), and CI ran at `nice -n 5`. An
+earlier run, with the mutant proofs after the other steps rather than
+beside them, took 21.7 minutes under a load of 44 to 110. The longest path was the product-size top-level list in
+Verilator, whose coverage build took 20 minutes of wall time (657 CPU
+seconds), while the other steps ended after 21 minutes. In that run 289
+simulator tests, 173 Verilator unit tests and 50 top-level and cluster
+harness tests in Verilator passed, 27 mutants were killed, the two
+equivalent mutants and the ring invariants were proved, and coverage came
+to 98.6% of lines and 97.2% of branches. Two of the 32 cover points were
+not hit (`cover_fill_exclusive` in `dv/tb/tb_cluster.sv` and
+`cover_reserved_refused` in the ring proof bench), so CI failed on the
+coverage step alone and ended with `517 passed, 1 failed`.
 
 ## Documents
 
@@ -161,10 +180,10 @@ protocol model to its collision. The fix-removal table takes each fix
 out of a copy of the RTL, with one changed line or, for row F1, a patch,
 and runs its covering test there (`make fix-removals`). Run whole on this
 release (7 minutes with three jobs), it showed 29 of the 30 rows with a
-change failing their test. The D5 test passes on its copy since the fix
-of review row F1, because its escalated requests now win within two
-reissues, before the state-cache entry that the fix pins is needed. The
-test has not been reworked. Two rows have no change. The snoop lock of row A2 is
+change failing their test. The D5 test passed on its copy in that run,
+because since the fix of review row F1 its escalated requests won before
+the state-cache entry that the fix pins was needed. It has been reworked
+since and fails on its copy. Two rows have no change. The snoop lock of row A2 is
 now redundant, because other parts of the L2 keep a core store out of the
 owner reply's window, and the A6 fix changed a budget, not the RTL. What
 each test saw is in the "Fix removals" section of `doc/test_plan_top.rst`.
@@ -179,8 +198,9 @@ tests, whose build failed on a precompiled header that an interrupted
 earlier build had left behind, and `l2/l2_recall_stall` failed in it (seed
 7193, the L2's assertion on an L1 release of line 0x37 that the L2 does not
 hold, at 136,615), although the same test passes in CI's Verilator build.
-Two cover points were never hit (`cover_fill_exclusive` and the ring
-bench's `cover_reserved_refused`).
+Two cover points were never hit (`cover_fill_exclusive`, since removed
+because the core port never gives E, and the ring bench's
+`cover_reserved_refused`).
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
@@ -220,6 +240,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
+| `tb/same_line_plain`, `tb/same_line_write_in_flight`, `tb/same_line_held_fill`, `tb/same_line_plain_formal`, `tb/dir_b2_read_after_write_back` | requests of one core to one line hang in the node, which waits for an L1 write-back (see Known weaknesses), and a `CleanLine` or `FlushLine` open together with most other requests of the core to the line never completes, nor does the other request |
 | `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
 | `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
@@ -263,9 +284,8 @@ Not built or not run:
 
 Known weaknesses:
 
-- `lnc_node_req.sv` has about 610 lines of logic, past the 600 at which a
-  module is to be split. `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600
-  each.
+- `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600 lines of logic each,
+  the size at which a module is to be split.
 - The request engine offers the L2 one fill at a time, so a slow fill
   delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
 - The I/O bridge always sends its lowest-index held request, so a newly
@@ -275,10 +295,11 @@ Known weaknesses:
   its counter is loaded after the message passes and the node sees the
   ring one register behind the link. The one-cycle extension of review row
   M1 is therefore a spare cycle, which costs some probes a nack.
-- `dir_d5_escalated_probe_state_cache` no longer fails with the fix of
-  review row D5 taken out of a copy. Since the fix of row F1 its escalated
-  requests win within two reissues, before the state-cache entry that D5
-  pins is needed, and the test has not been reworked.
+- With a retry limit of 1 and other nodes reading lines of the three
+  other entries of one home-0 state-cache set, escalated writes to lines
+  of the fourth entry stayed open past the wait bound, with the records'
+  pins in place. Not traced; see the Status section of
+  `doc/test_plan_top.rst`.
 - The L2 keeps the snoop lock of review row A2, although its aligned
   admission of core requests and the parking of owner replies behind a
   dirty L1 copy now cover that case.
@@ -303,13 +324,14 @@ Known weaknesses:
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
 - A core request for a line that the L1 may hold modified waits for the
-  L1's write-back, so a core that sent two requests for one line at once
-  could deadlock. The core models never do.
+  L1's write-back, so a core that sends two requests for one line at once
+  can deadlock. The same-line tests do, and fail (above).
 - An owner that gives a clean line up sends a clean `WriteBack`, which
   costs a block slot and a memory write where a notice would have done.
 - The snoop unit's registered window hold assumes that a window opens
   several cycles before a miss of that line can reach an MSHR. The
-  argument is in `doc/snoop_pipeline.rst`, and no assertion checks it.
+  argument is in `doc/snoop_pipeline.rst`. An assertion checks it in
+  simulation, and no proof covers it.
 - The snoop unit restarts a transfer window only for messages that carry
   ownership, by remembering the line of the last data reply it handed to
   the node. This relies on the node staging one block at a time, which an
@@ -328,9 +350,9 @@ Known weaknesses:
   two watched lines in one run), so their data property is weak there.
 - `dv/l2/tb_lnc_l2_crossing.sv` repeats about 60 lines of the L2 bench's
   set-up.
-- The testbench's random stimulus shifts with any change to the reference
-  model's internals, because objects made in a core's thread draw from
-  that thread's generator.
+- The random numbers of the DMA master and the memory models still come
+  from their threads' generators, so they shift when the code in those
+  threads changes. Each core's stimulus has generators of its own.
 - In Verilator a reset made inside the cluster that starts low reaches a
   node behind a closed clock gate only at the second clock edge, so the
   core port's reset check skips the first two edges of the first reset.
