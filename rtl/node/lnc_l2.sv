@@ -182,6 +182,7 @@ module lnc_l2 #(
   line_addr_t victim_line;
   logic victim_upgrade;
   logic table_empty;
+  logic line_waiting;
 
   lnc_l2_table #(
       .Cfg    (Cfg),
@@ -222,6 +223,8 @@ module lnc_l2 #(
       .lost_line_i       (lost_line),
       .victim_line_i     (victim_line),
       .victim_upgrade_o  (victim_upgrade),
+      .query_line_i      (c_line_q),
+      .line_waiting_o    (line_waiting),
       .miss_valid_o      (miss_valid_o),
       .miss_ready_i      (miss_ready_i),
       .miss_o            (miss_o),
@@ -592,6 +595,7 @@ module lnc_l2 #(
       .victim_upgrade    (victim_upgrade),
       .rsp_room          (rsp_room),
       .rsp_install       (rsp_install),
+      .line_waiting      (line_waiting),
       .room_wb           (room_wb),
       .room_send         (room_send),
       .fill_clear        (fill_clear),

@@ -68,6 +68,7 @@ module lnc_l2_decide #(
     input logic victim_upgrade,
     input logic rsp_room,
     input logic rsp_install,
+    input logic line_waiting,
     input logic room_wb,
     input logic room_send,
     input logic fill_clear,
@@ -667,8 +668,11 @@ module lnc_l2_decide #(
               CoreCleanLine: begin
                 outcome_msg = MsgCleanLine;
                 c_late.rsp.kind = RspDone;
+                // A miss of the line that is still out would be filled first,
+                // and the engine would then take this one for a line the L2
+                // holds, so it parks and looks again after that fill
                 if (!result_hit) begin
-                  outcome = OutcomeMiss;
+                  outcome = line_waiting ? OutcomePark : OutcomeMiss;
                 end else if (!rsp_room) begin
                   outcome = OutcomePark;
                 end else if (hit_state != LineM) begin
@@ -692,7 +696,11 @@ module lnc_l2_decide #(
               CoreFlushLine: begin
                 outcome_msg = MsgFlushLine;
                 c_late.rsp.kind = RspDone;
-                if (!result_hit) begin
+                // Also a FlushLine of a line held S, which would leave as a
+                // miss beside the other one's MSHR
+                if (line_waiting) begin
+                  outcome = OutcomePark;
+                end else if (!result_hit) begin
                   outcome = OutcomeMiss;
                 end else if (hit_l1) begin
                   recall_valid = recall_room;

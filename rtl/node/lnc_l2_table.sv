@@ -54,6 +54,9 @@ module lnc_l2_table #(
     // A victim whose line an Upgrade still needs
     input  lnc_pkg::line_addr_t                     victim_line_i,
     output logic                                    victim_upgrade_o,
+    // A miss of the compare stage's line is on its way or waits for its fill
+    input  lnc_pkg::line_addr_t                     query_line_i,
+    output logic                                    line_waiting_o,
     // Misses to the request engine
     output logic                                    miss_valid_o,
     input  logic                                    miss_ready_i,
@@ -398,6 +401,16 @@ module lnc_l2_table #(
   end
 
   assign empty_o = valid_q == '0;
+
+  always_comb begin
+    line_waiting_o = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (valid_q[entry] && phase_q[entry] inside {PhaseNeedMiss, PhaseWaitFill} &&
+          line[entry] == query_line_i) begin
+        line_waiting_o = 1'b1;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions

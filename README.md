@@ -33,9 +33,8 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. All top-level tests pass in the simulator but the
-throughput test, `random_mixed_formal` and the tests of several requests
-of one core to one line, which are listed under Known issues with the
-other open points.
+throughput test, which is listed under Known issues with the other open
+points.
 
 | unit | module | state |
 |---|---|---|
@@ -240,8 +239,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/same_line_plain`, `tb/same_line_write_in_flight`, `tb/same_line_held_fill`, `tb/same_line_plain_formal`, `tb/dir_b2_read_after_write_back` | requests of one core to one line hang in the node, which waits for an L1 write-back (see Known weaknesses), and a `CleanLine` or `FlushLine` open together with most other requests of the core to the line never completes, nor does the other request |
-| `tb/random_mixed_formal` | a request is reissued 8 or 9 times against the proof configuration's bound of 7, in the simulator and in Verilator; diagnosed below under forward progress |
+| `tb/random_mixed_formal`, in Verilator only | a request is reissued 8 or 9 times against the proof configuration's bound of 7; diagnosed below under forward progress. In the simulator the listed seed stays at 7 since the L2's same-line fixes changed the run, which does not remove the cause |
 | `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
 Missed targets:
@@ -323,9 +321,6 @@ Known weaknesses:
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
-- A core request for a line that the L1 may hold modified waits for the
-  L1's write-back, so a core that sends two requests for one line at once
-  can deadlock. The same-line tests do, and fail (above).
 - An owner that gives a clean line up sends a clean `WriteBack`, which
   costs a block slot and a memory write where a notice would have done.
 - The snoop unit's registered window hold assumes that a window opens
