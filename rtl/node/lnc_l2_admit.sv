@@ -31,10 +31,10 @@ module lnc_l2_admit #(
     output logic                                 walk_done_o,
     // Pipeline state and holds
     input  logic                [           1:0] handover_last_i,
-    input  logic                                 b_valid_q,
-    input  lnc_l2_pkg::op_e                      b_op_q,
-    input  logic                                 c_valid_q,
-    input  lnc_l2_pkg::op_e                      c_op_q,
+    input  logic                                 b_valid_i,
+    input  lnc_l2_pkg::op_e                      b_op_i,
+    input  logic                                 c_valid_i,
+    input  lnc_l2_pkg::op_e                      c_op_i,
     input  logic                                 amo_hold_i,
     input  logic                                 clear_busy_i,
     // Admitted operation
@@ -65,7 +65,7 @@ module lnc_l2_admit #(
 
   assign walk_valid = walk_active_q && handover_last_i[line_parity(
       line_addr_t'(walk_set_q)
-  )] && !(b_valid_q && b_op_q == OpWalk) && !(c_valid_q && c_op_q == OpWalk);
+  )] && !(b_valid_i && b_op_i == OpWalk) && !(c_valid_i && c_op_i == OpWalk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,8 +104,8 @@ module lnc_l2_admit #(
   logic release_inflight;
   logic fill_inflight;
 
-  assign release_inflight = (b_valid_q && b_op_q == OpRelease) || (c_valid_q && c_op_q == OpRelease);
-  assign fill_inflight = (b_valid_q && b_op_q == OpFill) || (c_valid_q && c_op_q == OpFill);
+  assign release_inflight = (b_valid_i && b_op_i == OpRelease) || (c_valid_i && c_op_i == OpRelease);
+  assign fill_inflight = (b_valid_i && b_op_i == OpFill) || (c_valid_i && c_op_i == OpFill);
 
   // Only snoop commands go in while an atomic result may need the data port
   // two cycles later, because the result is written through the compare
@@ -116,8 +116,8 @@ module lnc_l2_admit #(
       fill_line_i
   )] && !amo_hold_i;
   assign source_request[SourceCore] = pick_valid_i && !amo_hold_i;
-  assign source_request[SourceScan] = scan_valid_i && !(b_valid_q && b_op_q == OpScan) &&
-      !(c_valid_q && c_op_q == OpScan) && !amo_hold_i;
+  assign source_request[SourceScan] = scan_valid_i && !(b_valid_i && b_op_i == OpScan) &&
+      !(c_valid_i && c_op_i == OpScan) && !amo_hold_i;
   assign source_request[SourceWalk] = walk_valid && !amo_hold_i;
 
   lnc_rr_arbiter #(

@@ -11,17 +11,17 @@ module lnc_l2_atomics #(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     // Data and response stages
-    input  logic                                        d_valid_q,
+    input  logic                                        d_valid_i,
     // Only the atomic's fields and the forward marks are read
     // verilator lint_off UNUSEDSIGNAL
-    input  lnc_l2_pkg::late_t                           d_late_q,
-    input  logic                                        r_valid_q,
-    input  lnc_l2_pkg::late_t                           r_late_q,
+    input  lnc_l2_pkg::late_t                           d_late_i,
+    input  logic                                        r_valid_i,
+    input  lnc_l2_pkg::late_t                           r_late_i,
     // verilator lint_on UNUSEDSIGNAL
     input  lnc_pkg::line_data_t                         data_rdata_i,
     // Compare stage, for the data port and the reservation
-    input  logic                                        c_valid_q,
-    input  lnc_l2_pkg::op_e                             c_op_q,
+    input  logic                                        c_valid_i,
+    input  lnc_l2_pkg::op_e                             c_op_i,
     input  logic                                        data_valid_i,
     input  logic                                        resv_clear_valid_i,
     input  lnc_pkg::line_addr_t                         resv_line_i,
@@ -83,8 +83,8 @@ module lnc_l2_atomics #(
   logic d_forward;
   logic r_forward_q;
 
-  assign d_amo = d_valid_q && d_late_q.amo;
-  assign r_amo = r_valid_q && r_late_q.amo;
+  assign d_amo = d_valid_i && d_late_i.amo;
+  assign r_amo = r_valid_i && r_late_i.amo;
 
   lnc_node_amo #(
       .Cfg(Cfg)
@@ -92,7 +92,7 @@ module lnc_l2_atomics #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .op_valid_i   (r_amo),
-      .op_i         (r_late_q.amo_req),
+      .op_i         (r_late_i.amo_req),
       .op_data_i    (data_rdata_i),
       .rsp_valid_o  (amo_rsp_valid),
       .rsp_o        (amo_rsp),
@@ -119,10 +119,10 @@ module lnc_l2_atomics #(
   always_ff @(posedge clk_i) begin
     if (r_amo) begin
       amo_calc_q <= '{
-          line: r_late_q.amo_req.line,
-          way: l2_way_t'(r_late_q.amo_way),
-          id: r_late_q.rsp.id,
-          op: r_late_q.amo_req.op
+          line: r_late_i.amo_req.line,
+          way: l2_way_t'(r_late_i.amo_way),
+          id: r_late_i.rsp.id,
+          op: r_late_i.amo_req.op
       };
     end
     if (amo_calc_valid_q) amo_result_q <= amo_calc_q;
@@ -148,9 +148,9 @@ module lnc_l2_atomics #(
   always_comb begin
     busy_o.valid = d_amo || r_amo || amo_calc_valid_q || amo_result_valid_q || amo_pending_q;
     busy_o.joinable = !(amo_calc_valid_q || amo_result_valid_q || amo_pending_q) &&
-        !(d_amo && d_late_q.data_sel == DataNone) && !(r_amo && r_late_q.data_sel == DataNone);
-    if (d_amo) busy_o.line = d_late_q.amo_req.line;
-    else if (r_amo) busy_o.line = r_late_q.amo_req.line;
+        !(d_amo && d_late_i.data_sel == DataNone) && !(r_amo && r_late_i.data_sel == DataNone);
+    if (d_amo) busy_o.line = d_late_i.amo_req.line;
+    else if (r_amo) busy_o.line = r_late_i.amo_req.line;
     else if (amo_calc_valid_q) busy_o.line = amo_calc_q.line;
     else if (amo_result_valid_q) busy_o.line = amo_result_q.line;
     else busy_o.line = amo_pending_line_q;
@@ -163,9 +163,9 @@ module lnc_l2_atomics #(
 
   // A snoop read that passed the compare stage before the result was written
   // takes the line register instead of the array
-  assign d_forward = d_valid_q && (d_late_q.forward_now || (d_late_q.forward_calc &&
-      amo_result_write && amo_result_q.line == d_late_q.rsp_line));
-  assign r_forward_o = r_forward_q && r_valid_q;
+  assign d_forward = d_valid_i && (d_late_i.forward_now || (d_late_i.forward_calc &&
+      amo_result_write && amo_result_q.line == d_late_i.rsp_line));
+  assign r_forward_o = r_forward_q && r_valid_i;
 
   // Response and counter events
   assign rsp_push_o = amo_result_valid_q;
@@ -190,17 +190,17 @@ module lnc_l2_atomics #(
   // line the node owns
   assert property (@(posedge clk_i) disable iff (!rst_ni) amo_rsp_valid == amo_result_valid_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   amo_pending_q |-> !(c_valid_q && c_op_q != OpSnoop))
+                   amo_pending_q |-> !(c_valid_i && c_op_i != OpSnoop))
   else $error("lnc_l2_atomics: atomic result waits behind a non-snoop operation");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    amo_pending_q && amo_result_write |-> amo_result_q.line == amo_pending_line_q)
   else $error("lnc_l2_atomics: two lines of atomic results wait for the port");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   r_amo && r_late_q.amo_req.op == CoreStoreConditional && r_late_q.data_sel == DataNone
-                   |-> !(reservation_o.valid && reservation_o.line == r_late_q.amo_req.line))
+                   r_amo && r_late_i.amo_req.op == CoreStoreConditional && r_late_i.data_sel == DataNone
+                   |-> !(reservation_o.valid && reservation_o.line == r_late_i.amo_req.line))
   else
     $error(
-        "lnc_l2_atomics: reservation on line %h that the node does not own", r_late_q.amo_req.line
+        "lnc_l2_atomics: reservation on line %h that the node does not own", r_late_i.amo_req.line
     );
 `endif
 

@@ -1,7 +1,7 @@
 // Compare stage of the L2 pipeline. It takes the registered tag result of
 // the operation in the stage and decides everything the operation does in
 // its pass: the tag write, the data access, the directory update, the
-// outcome of a core request, recall and reply bookkeeping, and whether a
+// outcome_o of a core request, recall and reply bookkeeping, and whether a
 // fill installs, evicts or waits. The pseudo-LRU state lives here too.
 module lnc_l2_decide #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
@@ -15,132 +15,132 @@ module lnc_l2_decide #(
     input logic rst_ni,
     input logic clear_i,
     // Operation in the stage
-    input logic c_valid_q,
-    input lnc_l2_pkg::op_e c_op_q,
-    input lnc_pkg::line_addr_t c_line_q,
-    input lnc_pkg::core_id_t c_id_q,
+    input logic c_valid_i,
+    input lnc_l2_pkg::op_e c_op_i,
+    input lnc_pkg::line_addr_t c_line_i,
+    input lnc_pkg::core_id_t c_id_i,
     // The ordering bits are not read
     // verilator lint_off UNUSEDSIGNAL
-    input lnc_pkg::core_request_t c_req_q,
-    input lnc_node_pkg::snoop_cmd_t c_snoop_q,
+    input lnc_pkg::core_request_t c_req_i,
+    input lnc_node_pkg::snoop_cmd_t c_snoop_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic c_answer_q,
-    input logic c_lost_q,
+    input logic c_answer_i,
+    input logic c_lost_i,
     // Tags of its set
-    input logic result_hit,
-    input logic [L2WayWidth-1:0] result_hit_way,
-    input logic [Ways-1:0] result_match,
-    input logic [Ways-1:0][LineTagWidth-1:0] result_tags,
-    input lnc_pkg::line_state_e [Ways-1:0] result_states,
-    input logic [Ways-1:0] result_l1,
-    input logic [Ways-1:0] result_l1_dirty,
-    input logic [Ways-1:0] result_epoch,
+    input logic result_hit_i,
+    input logic [L2WayWidth-1:0] result_hit_way_i,
+    input logic [Ways-1:0] result_match_i,
+    input logic [Ways-1:0][LineTagWidth-1:0] result_tags_i,
+    input lnc_pkg::line_state_e [Ways-1:0] result_states_i,
+    input logic [Ways-1:0] result_l1_i,
+    input logic [Ways-1:0] result_l1_dirty_i,
+    input logic [Ways-1:0] result_epoch_i,
     // Snoop commands ahead of it and the snoop lock
-    input logic a_snoop_valid,
-    input lnc_pkg::line_addr_t a_snoop_line,
-    input logic b_valid_q,
-    input lnc_l2_pkg::op_e b_op_q,
-    input lnc_pkg::line_addr_t b_line_q,
+    input logic a_snoop_valid_i,
+    input lnc_pkg::line_addr_t a_snoop_line_i,
+    input logic b_valid_i,
+    input lnc_l2_pkg::op_e b_op_i,
+    input lnc_pkg::line_addr_t b_line_i,
     input lnc_node_pkg::snoop_lock_t [1:0] snoop_lock_i,
     input logic [1:0] handover_i,
-    input logic [L2WayWidth-1:0] walk_way_q,
+    input logic [L2WayWidth-1:0] walk_way_i,
     // Recall entries and reply slots of the line and set
-    input logic [Ways-1:0] busy_ways,
-    input logic [Ways-1:0] entry_ways,
-    input logic line_locked,
-    input logic answer_hit,
-    input logic answer_sent,
-    input logic answer_reply,
-    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] answer_slot,
-    input lnc_pkg::recall_kind_e answer_kind,
-    input lnc_pkg::recall_kind_e answer_action,
-    input logic answer_dirty,
-    input logic answer_inval,
-    input logic answer_epoch,
-    input logic answer_entry,
-    input logic answer_crossed,
-    input logic slot_hit,
-    input logic cancel_hit,
-    input logic epoch,
-    input logic recall_room,
-    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] reply_tail,
+    input logic [Ways-1:0] busy_ways_i,
+    input logic [Ways-1:0] entry_ways_i,
+    input logic line_locked_i,
+    input logic answer_hit_i,
+    input logic answer_sent_i,
+    input logic answer_reply_i,
+    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] answer_slot_i,
+    input lnc_pkg::recall_kind_e answer_kind_i,
+    input lnc_pkg::recall_kind_e answer_action_i,
+    input logic answer_dirty_i,
+    input logic answer_inval_i,
+    input logic answer_epoch_i,
+    input logic answer_entry_i,
+    input logic answer_crossed_i,
+    input logic slot_hit_i,
+    input logic cancel_hit_i,
+    input logic epoch_i,
+    input logic recall_room_i,
+    input logic [lnc_l2_pkg::ReplySlotWidth-1:0] reply_tail_i,
     // Room and waiting work elsewhere
-    input logic victim_upgrade,
-    input logic rsp_room,
-    input logic rsp_install,
-    input logic line_waiting,
-    input logic room_wb,
-    input logic room_send,
-    input logic fill_clear,
-    input logic miss_valid_o,
-    input lnc_pkg::line_addr_t miss_line,
+    input logic victim_upgrade_i,
+    input logic rsp_room_i,
+    input logic rsp_install_i,
+    input logic line_waiting_i,
+    input logic room_wb_i,
+    input logic room_send_i,
+    input logic fill_clear_i,
+    input logic miss_valid_i,
+    input lnc_pkg::line_addr_t miss_line_i,
     // Only the state, grant, error, index and line are read
     // verilator lint_off UNUSEDSIGNAL
     input lnc_node_pkg::fill_t fill_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic [Mshrs-1:0] mshr_stale_i,
-    input lnc_pkg::release_kind_e release_kind,
-    input logic release_dirty,
+    input lnc_pkg::release_kind_e release_kind_i,
+    input logic release_dirty_i,
     input logic dir_update_ready_i,
     // Atomics whose results are not written yet
-    input lnc_l2_pkg::amo_busy_t amo_busy,
-    input logic amo_calc_valid,
-    input lnc_pkg::line_addr_t amo_calc_line,
-    input logic amo_result_valid,
-    input lnc_pkg::line_addr_t amo_result_line,
+    input lnc_l2_pkg::amo_busy_t amo_busy_i,
+    input logic amo_calc_valid_i,
+    input lnc_pkg::line_addr_t amo_calc_line_i,
+    input logic amo_result_valid_i,
+    input lnc_pkg::line_addr_t amo_result_line_i,
     // Decisions
-    output logic [L2WayWidth-1:0] hit_way,
-    output lnc_pkg::line_state_e hit_state,
-    output lnc_pkg::line_addr_t victim_line,
-    output logic tag_write,
-    output lnc_pkg::line_addr_t tag_write_line,
-    output logic [L2WayWidth-1:0] tag_write_way,
-    output lnc_pkg::line_state_e tag_write_state,
-    output logic tag_write_l1,
-    output logic tag_write_l1_dirty,
-    output logic tag_write_epoch,
-    output logic data_valid,
-    output logic data_write,
-    output logic [L2WayWidth-1:0] data_way,
-    output lnc_l2_pkg::data_sel_e data_wsel,
+    output logic [L2WayWidth-1:0] hit_way_o,
+    output lnc_pkg::line_state_e hit_state_o,
+    output lnc_pkg::line_addr_t victim_line_o,
+    output logic tag_write_o,
+    output lnc_pkg::line_addr_t tag_write_line_o,
+    output logic [L2WayWidth-1:0] tag_write_way_o,
+    output lnc_pkg::line_state_e tag_write_state_o,
+    output logic tag_write_l1_o,
+    output logic tag_write_l1_dirty_o,
+    output logic tag_write_epoch_o,
+    output logic data_valid_o,
+    output logic data_write_o,
+    output logic [L2WayWidth-1:0] data_way_o,
+    output lnc_l2_pkg::data_sel_e data_wsel_o,
     output logic dir_update_valid_o,
     output lnc_node_pkg::dir_update_t dir_update_o,
-    output lnc_l2_pkg::late_t c_late,
-    output logic outcome_valid,
-    output lnc_l2_pkg::outcome_e outcome,
-    output lnc_pkg::msg_e outcome_msg,
-    output logic upgrade_lost,
-    output logic mark_valid,
-    output logic mark_own_epoch,
-    output logic mark_epoch,
-    output logic slot_invalidate,
-    output logic [L2WayWidth-1:0] mark_way,
-    output logic unmark_valid,
-    output logic unmark_epoch,
-    output logic recall_valid,
-    output lnc_pkg::line_addr_t recall_line,
-    output logic [L2WayWidth-1:0] recall_way,
-    output lnc_pkg::recall_kind_e recall_kind,
-    output logic found_valid,
-    output lnc_pkg::line_addr_t found_line,
-    output logic [L2WayWidth-1:0] found_way,
-    output logic found_epoch,
-    output logic scan_done,
-    output logic scan_keep,
-    output logic answer_valid,
-    output logic recall_cancel,
-    output logic reply_alloc,
-    output logic reply_park,
-    output lnc_pkg::recall_kind_e reply_kind,
-    output logic fill_check,
-    output logic fill_take,
-    output logic fill_sleep,
-    output logic fill_mark_valid,
-    output logic fill_mark_answer,
-    output logic resv_clear,
-    output lnc_pkg::line_addr_t resv_line,
-    output logic release_take,
-    output logic walk_next
+    output lnc_l2_pkg::late_t c_late_o,
+    output logic outcome_valid_o,
+    output lnc_l2_pkg::outcome_e outcome_o,
+    output lnc_pkg::msg_e outcome_msg_o,
+    output logic upgrade_lost_o,
+    output logic mark_valid_o,
+    output logic mark_own_epoch_o,
+    output logic mark_epoch_o,
+    output logic slot_invalidate_o,
+    output logic [L2WayWidth-1:0] mark_way_o,
+    output logic unmark_valid_o,
+    output logic unmark_epoch_o,
+    output logic recall_valid_o,
+    output lnc_pkg::line_addr_t recall_line_o,
+    output logic [L2WayWidth-1:0] recall_way_o,
+    output lnc_pkg::recall_kind_e recall_kind_o,
+    output logic found_valid_o,
+    output lnc_pkg::line_addr_t found_line_o,
+    output logic [L2WayWidth-1:0] found_way_o,
+    output logic found_epoch_o,
+    output logic scan_done_o,
+    output logic scan_keep_o,
+    output logic answer_valid_o,
+    output logic recall_cancel_o,
+    output logic reply_alloc_o,
+    output logic reply_park_o,
+    output lnc_pkg::recall_kind_e reply_kind_o,
+    output logic fill_check_o,
+    output logic fill_take_o,
+    output logic fill_sleep_o,
+    output logic fill_mark_valid_o,
+    output logic fill_mark_answer_o,
+    output logic resv_clear_o,
+    output lnc_pkg::line_addr_t resv_line_o,
+    output logic release_take_o,
+    output logic walk_next_o
 );
 
   import lnc_pkg::*;
@@ -161,20 +161,20 @@ module lnc_l2_decide #(
   logic snoop_hazard;
   logic handover_ok;
 
-  assign c_set = c_line_q[SetWidth-1:0];
-  assign c_parity = line_parity(c_line_q);
-  assign hit_way = result_hit_way;
-  assign hit_state = result_hit ? result_states[hit_way] : LineI;
-  assign hit_l1 = result_l1[hit_way];
-  assign hit_l1_dirty = result_l1_dirty[hit_way];
+  assign c_set = c_line_i[SetWidth-1:0];
+  assign c_parity = line_parity(c_line_i);
+  assign hit_way_o = result_hit_way_i;
+  assign hit_state_o = result_hit_i ? result_states_i[hit_way_o] : LineI;
+  assign hit_l1 = result_l1_i[hit_way_o];
+  assign hit_l1_dirty = result_l1_dirty_i[hit_way_o];
   assign handover_ok = handover_i[c_parity];
 
-  assign zombie_match = (result_match & zombies) != '0;
+  assign zombie_match = (result_match_i & zombies) != '0;
 
   always_comb begin
     match_way = '0;
     for (int way = Ways - 1; way >= 0; way--) begin
-      if (result_match[way]) match_way = l2_way_t'(way);
+      if (result_match_i[way]) match_way = l2_way_t'(way);
     end
   end
 
@@ -195,26 +195,31 @@ module lnc_l2_decide #(
   line_state_e fill_state;
   logic walk_hold;
 
-  assign c_core = c_valid_q && c_op_q == OpCore;
+  assign c_core = c_valid_i && c_op_i == OpCore;
 
   // Atomics
   logic c_atomic;
   logic atomic_bad;
   logic owned;
 
-  assign c_atomic = c_req_q.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
-  assign atomic_bad = amo_misaligned(c_req_q.addr, c_req_q.double_word) ||
-      !in_memory(Cfg, c_req_q.addr) || in_state_region(Cfg, c_req_q.addr);
-  assign owned = result_hit && hit_state inside {LineE, LineM};
+  assign c_atomic = c_req_i.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
+  assign atomic_bad = amo_misaligned(
+      c_req_i.addr, c_req_i.double_word
+  ) || !in_memory(
+      Cfg, c_req_i.addr
+  ) || in_state_region(
+      Cfg, c_req_i.addr
+  );
+  assign owned = result_hit_i && hit_state_o inside {LineE, LineM};
 
   // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
   // that crossed it, is answered with data
-  assign upgrade_lost = c_lost_q || !result_hit || !hit_l1;
+  assign upgrade_lost_o = c_lost_i || !result_hit_i || !hit_l1;
   // A CleanLine's or FlushLine's grant comes with state I and installs
   // nothing, even where a later miss has brought the line back
   assign no_install = fill_i.error || fill_i.state == LineI ||
       (fill_i.state == LineS && mshr_stale_i[fill_i.mshr] && !fill_i.grant) ||
-      (fill_i.grant && !result_hit);
+      (fill_i.grant && !result_hit_i);
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
   lnc_l2_victim #(
@@ -223,151 +228,151 @@ module lnc_l2_decide #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .clear_i           (clear_i),
-      .c_op_q            (c_op_q),
-      .c_line_q          (c_line_q),
-      .c_core_op_i       (c_req_q.op),
-      .result_hit        (result_hit),
-      .hit_way           (hit_way),
-      .hit_state         (hit_state),
-      .result_tags       (result_tags),
-      .result_states     (result_states),
-      .result_l1         (result_l1),
-      .busy_ways         (busy_ways),
-      .fill_state        (fill_state),
-      .walk_way_q        (walk_way_q),
-      .a_snoop_valid     (a_snoop_valid),
-      .a_snoop_line      (a_snoop_line),
-      .b_valid_q         (b_valid_q),
-      .b_op_q            (b_op_q),
-      .b_line_q          (b_line_q),
+      .c_op_i            (c_op_i),
+      .c_line_i          (c_line_i),
+      .c_core_op_i       (c_req_i.op),
+      .result_hit_i      (result_hit_i),
+      .hit_way_i         (hit_way_o),
+      .hit_state_i       (hit_state_o),
+      .result_tags_i     (result_tags_i),
+      .result_states_i   (result_states_i),
+      .result_l1_i       (result_l1_i),
+      .busy_ways_i       (busy_ways_i),
+      .fill_state_i      (fill_state),
+      .walk_way_i        (walk_way_i),
+      .a_snoop_valid_i   (a_snoop_valid_i),
+      .a_snoop_line_i    (a_snoop_line_i),
+      .b_valid_i         (b_valid_i),
+      .b_op_i            (b_op_i),
+      .b_line_i          (b_line_i),
       .snoop_lock_i      (snoop_lock_i),
       .dir_update_valid_i(dir_update_valid_o),
-      .plru_touch        (plru_touch),
-      .plru_touch_way    (plru_touch_way),
-      .zombies           (zombies),
-      .victim_free       (victim_free),
-      .victim_valid      (victim_valid),
-      .victim_way        (victim_way),
-      .victim_line       (victim_line),
-      .snoop_hazard      (snoop_hazard),
-      .victim_hazard     (victim_hazard),
-      .walk_hazard       (walk_hazard),
+      .plru_touch_i      (plru_touch),
+      .plru_touch_way_i  (plru_touch_way),
+      .zombies_o         (zombies),
+      .victim_free_o     (victim_free),
+      .victim_valid_o    (victim_valid),
+      .victim_way_o      (victim_way),
+      .victim_line_o     (victim_line_o),
+      .snoop_hazard_o    (snoop_hazard),
+      .victim_hazard_o   (victim_hazard),
+      .walk_hazard_o     (walk_hazard),
       .dir_update_o      (dir_update_o)
   );
 
   always_comb begin
-    tag_write = 1'b0;
-    tag_write_line = c_line_q;
-    tag_write_way = hit_way;
-    tag_write_state = hit_state;
-    tag_write_l1 = hit_l1;
-    tag_write_l1_dirty = hit_l1_dirty;
-    tag_write_epoch = result_epoch[hit_way];
-    data_valid = 1'b0;
-    data_write = 1'b0;
-    data_way = hit_way;
-    data_wsel = DataRelease;
+    tag_write_o = 1'b0;
+    tag_write_line_o = c_line_i;
+    tag_write_way_o = hit_way_o;
+    tag_write_state_o = hit_state_o;
+    tag_write_l1_o = hit_l1;
+    tag_write_l1_dirty_o = hit_l1_dirty;
+    tag_write_epoch_o = result_epoch_i[hit_way_o];
+    data_valid_o = 1'b0;
+    data_write_o = 1'b0;
+    data_way_o = hit_way_o;
+    data_wsel_o = DataRelease;
     c_dir_want = 1'b0;
-    c_late = '0;
-    c_late.rsp = '{id: c_id_q, kind: RspFill, state: LineS, sc_fail: 1'b0, data: '0};
-    c_late.rsp_line = c_line_q;
-    c_late.reply_slot = reply_tail;
-    c_late.evict_line = c_line_q;
-    c_late.amo_req = '{
-        op: c_req_q.op,
-        amo: c_req_q.amo,
-        double_word: c_req_q.double_word,
-        offset: c_req_q.addr[LineOffsetWidth-1:0],
-        operand: c_req_q.data,
-        line: c_line_q
+    c_late_o = '0;
+    c_late_o.rsp = '{id: c_id_i, kind: RspFill, state: LineS, sc_fail: 1'b0, data: '0};
+    c_late_o.rsp_line = c_line_i;
+    c_late_o.reply_slot = reply_tail_i;
+    c_late_o.evict_line = c_line_i;
+    c_late_o.amo_req = '{
+        op: c_req_i.op,
+        amo: c_req_i.amo,
+        double_word: c_req_i.double_word,
+        offset: c_req_i.addr[LineOffsetWidth-1:0],
+        operand: c_req_i.data,
+        line: c_line_i
     };
-    c_late.amo_way = way_t'(hit_way);
-    outcome_valid = c_core;
-    outcome = OutcomeRetry;
-    outcome_msg = MsgReadShared;
-    mark_valid = 1'b0;
-    mark_own_epoch = 1'b0;
-    mark_epoch = 1'b0;
-    slot_invalidate = 1'b0;
-    mark_way = hit_way;
-    unmark_valid = 1'b0;
-    unmark_epoch = 1'b0;
-    recall_valid = 1'b0;
-    recall_line = c_line_q;
-    recall_way = hit_way;
-    recall_kind = RecallInvalidate;
-    found_valid = 1'b0;
-    found_line = c_line_q;
-    found_way = '0;
-    found_epoch = 1'b0;
-    scan_done = 1'b0;
-    scan_keep = 1'b0;
-    answer_valid = 1'b0;
-    recall_cancel = 1'b0;
-    reply_alloc = 1'b0;
-    reply_park = 1'b0;
-    reply_kind = RecallInvalidate;
-    fill_check = 1'b0;
-    fill_take = 1'b0;
-    fill_sleep = 1'b0;
-    fill_mark_valid = 1'b0;
-    fill_mark_answer = 1'b0;
+    c_late_o.amo_way = way_t'(hit_way_o);
+    outcome_valid_o = c_core;
+    outcome_o = OutcomeRetry;
+    outcome_msg_o = MsgReadShared;
+    mark_valid_o = 1'b0;
+    mark_own_epoch_o = 1'b0;
+    mark_epoch_o = 1'b0;
+    slot_invalidate_o = 1'b0;
+    mark_way_o = hit_way_o;
+    unmark_valid_o = 1'b0;
+    unmark_epoch_o = 1'b0;
+    recall_valid_o = 1'b0;
+    recall_line_o = c_line_i;
+    recall_way_o = hit_way_o;
+    recall_kind_o = RecallInvalidate;
+    found_valid_o = 1'b0;
+    found_line_o = c_line_i;
+    found_way_o = '0;
+    found_epoch_o = 1'b0;
+    scan_done_o = 1'b0;
+    scan_keep_o = 1'b0;
+    answer_valid_o = 1'b0;
+    recall_cancel_o = 1'b0;
+    reply_alloc_o = 1'b0;
+    reply_park_o = 1'b0;
+    reply_kind_o = RecallInvalidate;
+    fill_check_o = 1'b0;
+    fill_take_o = 1'b0;
+    fill_sleep_o = 1'b0;
+    fill_mark_valid_o = 1'b0;
+    fill_mark_answer_o = 1'b0;
     plru_touch = 1'b0;
-    plru_touch_way = hit_way;
-    resv_clear = 1'b0;
-    resv_line = c_line_q;
-    release_take = 1'b0;
-    walk_next = 1'b0;
+    plru_touch_way = hit_way_o;
+    resv_clear_o = 1'b0;
+    resv_line_o = c_line_i;
+    release_take_o = 1'b0;
+    walk_next_o = 1'b0;
     walk_hold = 1'b0;
 
-    if (c_valid_q) begin
-      unique case (c_op_q)
+    if (c_valid_i) begin
+      unique case (c_op_i)
         // Snoop commands finish here; only a reply that needs the L1's data waits
         OpSnoop: begin
-          if (!c_snoop_q.need_data && slot_hit) begin
+          if (!c_snoop_i.need_data && slot_hit_i) begin
             // The line's owner reply still waits for the L1, so the
             // invalidation is applied when the reply leaves
-            slot_invalidate = 1'b1;
-            resv_clear = 1'b1;
-          end else if (!c_snoop_q.need_data) begin
-            tag_write = result_hit;
-            tag_write_state = LineI;
-            tag_write_l1_dirty = 1'b0;
-            tag_write_epoch = epoch;
-            mark_valid = result_hit && hit_l1;
-            resv_clear = 1'b1;
+            slot_invalidate_o = 1'b1;
+            resv_clear_o = 1'b1;
+          end else if (!c_snoop_i.need_data) begin
+            tag_write_o = result_hit_i;
+            tag_write_state_o = LineI;
+            tag_write_l1_dirty_o = 1'b0;
+            tag_write_epoch_o = epoch_i;
+            mark_valid_o = result_hit_i && hit_l1;
+            resv_clear_o = 1'b1;
           end else begin
-            reply_alloc = 1'b1;
-            unique case (c_snoop_q.action)
-              SnoopShare: reply_kind = RecallShare;
-              SnoopFetch: reply_kind = RecallFetch;
-              default: reply_kind = RecallInvalidate;
+            reply_alloc_o = 1'b1;
+            unique case (c_snoop_i.action)
+              SnoopShare: reply_kind_o = RecallShare;
+              SnoopFetch: reply_kind_o = RecallFetch;
+              default: reply_kind_o = RecallInvalidate;
             endcase
             // An L1 write-back that crossed a recall of the line still out
             // has cleared l1_dirty, but the reply must still wait for that
             // answer, or it would drop the line the answer writes
-            if (result_hit && ((hit_l1 && hit_l1_dirty) || (answer_hit && answer_sent))) begin
-              reply_park = 1'b1;
-              resv_clear = c_snoop_q.action != SnoopFetch;
+            if (result_hit_i && ((hit_l1 && hit_l1_dirty) || (answer_hit_i && answer_sent_i))) begin
+              reply_park_o = 1'b1;
+              resv_clear_o = c_snoop_i.action != SnoopFetch;
             end else begin
-              data_valid = result_hit;
-              c_late.reply = 1'b1;
-              c_late.reply_dirty = hit_state == LineM;
-              c_late.data_sel = result_hit ? DataArray : DataNone;
-              unique case (c_snoop_q.action)
+              data_valid_o = result_hit_i;
+              c_late_o.reply = 1'b1;
+              c_late_o.reply_dirty = hit_state_o == LineM;
+              c_late_o.data_sel = result_hit_i ? DataArray : DataNone;
+              unique case (c_snoop_i.action)
                 SnoopShare: begin
-                  tag_write = result_hit;
-                  tag_write_state = LineS;
-                  resv_clear = 1'b1;
+                  tag_write_o = result_hit_i;
+                  tag_write_state_o = LineS;
+                  resv_clear_o = 1'b1;
                 end
                 SnoopFetch: ;
                 default: begin
-                  tag_write = result_hit;
-                  tag_write_state = LineI;
-                  tag_write_l1_dirty = 1'b0;
-                  tag_write_epoch = epoch;
-                  mark_valid = result_hit && hit_l1;
-                  resv_clear = 1'b1;
+                  tag_write_o = result_hit_i;
+                  tag_write_state_o = LineI;
+                  tag_write_l1_dirty_o = 1'b0;
+                  tag_write_epoch_o = epoch_i;
+                  mark_valid_o = result_hit_i && hit_l1;
+                  resv_clear_o = 1'b1;
                 end
               endcase
             end
@@ -376,85 +381,85 @@ module lnc_l2_decide #(
 
         // Releases write their line in their own pass
         OpRelease: begin
-          release_take = 1'b1;
-          tag_write_way = match_way;
-          data_way = match_way;
-          tag_write_state = result_states[match_way];
-          tag_write_l1 = result_l1[match_way];
-          tag_write_l1_dirty = result_l1_dirty[match_way];
-          tag_write_epoch = result_epoch[match_way];
-          if (release_kind inside {ReleaseAck, ReleaseData} ||
-              (cancel_hit && !(result_states[match_way] == LineI && result_l1[match_way]))) begin
+          release_take_o = 1'b1;
+          tag_write_way_o = match_way;
+          data_way_o = match_way;
+          tag_write_state_o = result_states_i[match_way];
+          tag_write_l1_o = result_l1_i[match_way];
+          tag_write_l1_dirty_o = result_l1_dirty_i[match_way];
+          tag_write_epoch_o = result_epoch_i[match_way];
+          if (release_kind_i inside {ReleaseAck, ReleaseData} ||
+              (cancel_hit_i && !(result_states_i[match_way] == LineI && result_l1_i[match_way]))) begin
             // A recall answer, or an L1 eviction that makes a recall not yet
             // sent unnecessary, settles the recall and any reply waiting on it
-            answer_valid = 1'b1;
-            recall_cancel = !(release_kind inside {ReleaseAck, ReleaseData});
-            tag_write = result_match != '0;
-            if (release_dirty && result_states[match_way] != LineI) begin
-              tag_write_state = LineM;
+            answer_valid_o = 1'b1;
+            recall_cancel_o = !(release_kind_i inside {ReleaseAck, ReleaseData});
+            tag_write_o = result_match_i != '0;
+            if (release_dirty_i && result_states_i[match_way] != LineI) begin
+              tag_write_state_o = LineM;
             end
-            unique case (answer_kind)
-              RecallShare: tag_write_l1_dirty = 1'b0;
+            unique case (answer_kind_i)
+              RecallShare: tag_write_l1_dirty_o = 1'b0;
               RecallFetch: ;
               default: begin
-                tag_write_l1 = 1'b0;
-                tag_write_l1_dirty = 1'b0;
+                tag_write_l1_o = 1'b0;
+                tag_write_l1_dirty_o = 1'b0;
               end
             endcase
-            if (recall_cancel || answer_crossed) begin
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
+            if (recall_cancel_o || answer_crossed_i) begin
+              tag_write_l1_o = 1'b0;
+              tag_write_l1_dirty_o = 1'b0;
             end
-            if (answer_reply) begin
+            if (answer_reply_i) begin
               // The owner reply that waited for this answer leaves now. A
               // sharer invalidation that came in meanwhile keeps the line invalid.
-              c_late.reply = 1'b1;
-              c_late.reply_slot = answer_slot;
-              c_late.reply_dirty = answer_dirty || result_states[match_way] == LineM ||
-                  release_dirty;
-              if (answer_action == RecallShare && result_states[match_way] != LineI) begin
-                tag_write_state = LineS;
+              c_late_o.reply = 1'b1;
+              c_late_o.reply_slot = answer_slot_i;
+              c_late_o.reply_dirty = answer_dirty_i || result_states_i[match_way] == LineM ||
+                  release_dirty_i;
+              if (answer_action_i == RecallShare && result_states_i[match_way] != LineI) begin
+                tag_write_state_o = LineS;
               end
-              if (answer_action == RecallInvalidate) begin
-                tag_write_state = LineI;
-                tag_write_l1 = 1'b0;
-                resv_clear = 1'b1;
+              if (answer_action_i == RecallInvalidate) begin
+                tag_write_state_o = LineI;
+                tag_write_l1_o = 1'b0;
+                resv_clear_o = 1'b1;
               end
               // A copy the L1 keeps after the answer now owes a recall,
-              // counted in the reply's epoch
-              if (answer_inval) begin
-                tag_write_state = LineI;
-                tag_write_epoch = answer_epoch;
-                mark_valid = tag_write_l1;
-                mark_own_epoch = 1'b1;
-                mark_epoch = answer_epoch;
-                mark_way = match_way;
-                resv_clear = 1'b1;
+              // counted in the reply's epoch_i
+              if (answer_inval_i) begin
+                tag_write_state_o = LineI;
+                tag_write_epoch_o = answer_epoch_i;
+                mark_valid_o = tag_write_l1_o;
+                mark_own_epoch_o = 1'b1;
+                mark_epoch_o = answer_epoch_i;
+                mark_way_o = match_way;
+                resv_clear_o = 1'b1;
               end
-              if (release_dirty) begin
-                data_valid = tag_write_state != LineI;
-                data_write = 1'b1;
-                c_late.data_sel = DataRelease;
-                c_late.answer = 1'b1;
+              if (release_dirty_i) begin
+                data_valid_o = tag_write_state_o != LineI;
+                data_write_o = 1'b1;
+                c_late_o.data_sel = DataRelease;
+                c_late_o.answer = 1'b1;
               end else begin
-                data_valid = 1'b1;
-                c_late.data_sel = DataArray;
+                data_valid_o = 1'b1;
+                c_late_o.data_sel = DataArray;
               end
-            end else if (release_dirty) begin
-              data_valid = 1'b1;
-              data_write = 1'b1;
+            end else if (release_dirty_i) begin
+              data_valid_o = 1'b1;
+              data_write_o = 1'b1;
             end
-          end else if (result_states[match_way] == LineI && result_l1[match_way]) begin
+          end else if (result_states_i[match_way] == LineI && result_l1_i[match_way]) begin
             // An L1 eviction crossing the recall of an invalidated copy. Its
             // data still goes to the array, where an owner reply that waits
             // for a recall of the line will read it.
-            data_valid = release_dirty;
-            data_write = 1'b1;
-            if (!(answer_hit && answer_sent)) begin
-              tag_write = 1'b1;
-              tag_write_l1 = 1'b0;
-              unmark_valid = 1'b1;
-              unmark_epoch = result_epoch[match_way];
+            data_valid_o = release_dirty_i;
+            data_write_o = 1'b1;
+            if (!(answer_hit_i && answer_sent_i)) begin
+              tag_write_o = 1'b1;
+              tag_write_l1_o = 1'b0;
+              unmark_valid_o = 1'b1;
+              unmark_epoch_o = result_epoch_i[match_way];
             end
           end else begin
             // An eviction that crosses a sent RecallInvalidate keeps the L1 bit
@@ -463,300 +468,300 @@ module lnc_l2_decide #(
             // kind remembers the crossing and its answer clears the bit. A reply
             // slot's recall of another kind drops it here, because an invalidation
             // of its line waits in the slot.
-            tag_write = result_match != '0;
-            tag_write_l1 = result_l1[match_way] && answer_hit && answer_sent &&
-                (answer_kind == RecallInvalidate || answer_entry);
-            tag_write_l1_dirty = 1'b0;
-            data_valid = release_kind == ReleaseWriteBack && release_dirty;
-            data_write = 1'b1;
+            tag_write_o = result_match_i != '0;
+            tag_write_l1_o = result_l1_i[match_way] && answer_hit_i && answer_sent_i &&
+                (answer_kind_i == RecallInvalidate || answer_entry_i);
+            tag_write_l1_dirty_o = 1'b0;
+            data_valid_o = release_kind_i == ReleaseWriteBack && release_dirty_i;
+            data_write_o = 1'b1;
           end
         end
 
         // Fills install in a hand-over cycle, after any eviction of their way
         OpFill: begin
-          fill_check = 1'b1;
-          if (!fill_clear || (miss_valid_o && miss_line == fill_i.line)) begin
-            fill_sleep = 1'b1;
+          fill_check_o = 1'b1;
+          if (!fill_clear_i || (miss_valid_i && miss_line_i == fill_i.line)) begin
+            fill_sleep_o = 1'b1;
           end else if (no_install) begin
-            fill_mark_valid  = 1'b1;
-            fill_mark_answer = 1'b1;
+            fill_mark_valid_o  = 1'b1;
+            fill_mark_answer_o = 1'b1;
           end else if (!handover_ok || snoop_hazard || zombie_match) begin
-            fill_sleep = 1'b1;
-          end else if (amo_busy.valid && amo_busy.line == victim_line && !result_hit &&
+            fill_sleep_o = 1'b1;
+          end else if (amo_busy_i.valid && amo_busy_i.line == victim_line_o && !result_hit_i &&
                        victim_valid && !victim_free[victim_way]) begin
-            fill_sleep = 1'b1;
-          end else if (result_hit) begin
-            c_dir_want = fill_state != hit_state;
+            fill_sleep_o = 1'b1;
+          end else if (result_hit_i) begin
+            c_dir_want = fill_state != hit_state_o;
             if (!c_dir_want || dir_update_ready_i) begin
-              fill_take = 1'b1;
-              tag_write = 1'b1;
-              tag_write_state = fill_state;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = !fill_i.grant;
-              data_write = 1'b1;
-              data_wsel = DataFill;
+              fill_take_o = 1'b1;
+              tag_write_o = 1'b1;
+              tag_write_state_o = fill_state;
+              tag_write_l1_dirty_o = 1'b0;
+              data_valid_o = !fill_i.grant;
+              data_write_o = 1'b1;
+              data_wsel_o = DataFill;
               plru_touch = 1'b1;
             end
           end else if (!victim_valid) begin
-            fill_sleep = 1'b1;
+            fill_sleep_o = 1'b1;
           end else if (victim_free[victim_way]) begin
             c_dir_want = 1'b1;
             if (dir_update_ready_i) begin
-              fill_take = 1'b1;
-              tag_write = 1'b1;
-              tag_write_way = victim_way;
-              tag_write_state = fill_state;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = 1'b1;
-              data_write = 1'b1;
-              data_way = victim_way;
-              data_wsel = DataFill;
+              fill_take_o = 1'b1;
+              tag_write_o = 1'b1;
+              tag_write_way_o = victim_way;
+              tag_write_state_o = fill_state;
+              tag_write_l1_o = 1'b0;
+              tag_write_l1_dirty_o = 1'b0;
+              data_valid_o = 1'b1;
+              data_write_o = 1'b1;
+              data_way_o = victim_way;
+              data_wsel_o = DataFill;
               plru_touch = 1'b1;
               plru_touch_way = victim_way;
             end
-          end else if (victim_upgrade) begin
+          end else if (victim_upgrade_i) begin
             plru_touch = 1'b1;
             plru_touch_way = victim_way;
-            fill_sleep = 1'b1;
-          end else if (result_l1[victim_way]) begin
-            recall_valid = recall_room;
-            recall_line  = victim_line;
-            recall_way   = victim_way;
-            fill_sleep   = 1'b1;
-          end else if (!victim_hazard && (result_states[victim_way] != LineM || room_wb) &&
-                       (result_states[victim_way] == LineS || room_send)) begin
+            fill_sleep_o = 1'b1;
+          end else if (result_l1_i[victim_way]) begin
+            recall_valid_o = recall_room_i;
+            recall_line_o  = victim_line_o;
+            recall_way_o   = victim_way;
+            fill_sleep_o   = 1'b1;
+          end else if (!victim_hazard && (result_states_i[victim_way] != LineM || room_wb_i) &&
+                       (result_states_i[victim_way] == LineS || room_send_i)) begin
             c_dir_want = 1'b1;
             if (dir_update_ready_i) begin
-              tag_write = 1'b1;
-              tag_write_line = victim_line;
-              tag_write_way = victim_way;
-              tag_write_state = LineI;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = result_states[victim_way] == LineM;
-              data_way = victim_way;
-              c_late.evict = result_states[victim_way] != LineS;
-              c_late.evict_line = victim_line;
-              c_late.evict_notice = result_states[victim_way] == LineE;
-              c_late.data_sel = DataArray;
-              resv_clear = 1'b1;
-              resv_line = victim_line;
+              tag_write_o = 1'b1;
+              tag_write_line_o = victim_line_o;
+              tag_write_way_o = victim_way;
+              tag_write_state_o = LineI;
+              tag_write_l1_o = 1'b0;
+              tag_write_l1_dirty_o = 1'b0;
+              data_valid_o = result_states_i[victim_way] == LineM;
+              data_way_o = victim_way;
+              c_late_o.evict = result_states_i[victim_way] != LineS;
+              c_late_o.evict_line = victim_line_o;
+              c_late_o.evict_notice = result_states_i[victim_way] == LineE;
+              c_late_o.data_sel = DataArray;
+              resv_clear_o = 1'b1;
+              resv_line_o = victim_line_o;
             end
           end else begin
-            fill_sleep = 1'b1;
+            fill_sleep_o = 1'b1;
           end
-          if (fill_take) begin
-            fill_mark_valid = 1'b1;
+          if (fill_take_o) begin
+            fill_mark_valid_o = 1'b1;
           end
         end
 
         // Core requests: hits answer here, everything else goes back to the table
         OpCore: begin
-          c_late.rsp.kind  = RspError;
-          c_late.rsp.state = LineI;
-          if (c_answer_q) begin
-            c_late.data_sel = DataFill;
-            outcome = OutcomeRespond;
+          c_late_o.rsp.kind  = RspError;
+          c_late_o.rsp.state = LineI;
+          if (c_answer_i) begin
+            c_late_o.data_sel = DataFill;
+            outcome_o = OutcomeRespond;
             if (fill_i.error) begin
-              c_late.rsp.kind = RspError;
-            end else if (c_req_q.op inside {CoreCleanLine, CoreFlushLine}) begin
-              c_late.rsp.kind = RspDone;
-            end else if (c_req_q.op == CoreReadShared && !fill_i.grant) begin
-              c_late.rsp.kind = RspFill;
+              c_late_o.rsp.kind = RspError;
+            end else if (c_req_i.op inside {CoreCleanLine, CoreFlushLine}) begin
+              c_late_o.rsp.kind = RspDone;
+            end else if (c_req_i.op == CoreReadShared && !fill_i.grant) begin
+              c_late_o.rsp.kind = RspFill;
             end else begin
-              outcome = OutcomeRetry;
+              outcome_o = OutcomeRetry;
             end
-            if (outcome == OutcomeRespond && !rsp_room) outcome = OutcomePark;
-            c_late.resp   = outcome == OutcomeRespond;
-            c_late.answer = 1'b1;
+            if (outcome_o == OutcomeRespond && !rsp_room_i) outcome_o = OutcomePark;
+            c_late_o.resp   = outcome_o == OutcomeRespond;
+            c_late_o.answer = 1'b1;
           end else if (c_atomic) begin
-            c_late.rsp.kind = RspDone;
-            outcome_msg = MsgReadUnique;
+            c_late_o.rsp.kind = RspDone;
+            outcome_msg_o = MsgReadUnique;
             if (atomic_bad) begin
-              c_late.rsp.kind = RspError;
-              outcome = rsp_room ? OutcomeRespond : OutcomePark;
-            end else if (snoop_hazard || line_locked || rsp_install) begin
-              outcome = OutcomePark;
-            end else if (amo_busy.valid && !(amo_busy.joinable && amo_busy.line == c_line_q)) begin
+              c_late_o.rsp.kind = RspError;
+              outcome_o = rsp_room_i ? OutcomeRespond : OutcomePark;
+            end else if (snoop_hazard || line_locked_i || rsp_install_i) begin
+              outcome_o = OutcomePark;
+            end else if (amo_busy_i.valid && !(amo_busy_i.joinable && amo_busy_i.line == c_line_i)) begin
               // One line at a time in the atomics unit, and a line only
               // while its earlier operation is still ahead of the unit
-              outcome = OutcomeRetry;
-            end else if (c_req_q.op == CoreStoreConditional && !owned) begin
+              outcome_o = OutcomeRetry;
+            end else if (c_req_i.op == CoreStoreConditional && !owned) begin
               // No reservation lives on a line the node does not own, so the
               // unit fails the SC, and clears the reservation on its way
-              if (rsp_room) begin
-                outcome = OutcomeRespond;
-                c_late.amo = 1'b1;
+              if (rsp_room_i) begin
+                outcome_o = OutcomeRespond;
+                c_late_o.amo = 1'b1;
               end else begin
-                outcome = OutcomePark;
+                outcome_o = OutcomePark;
               end
-            end else if (!result_hit) begin
-              outcome = OutcomeMiss;
-            end else if (hit_state == LineS) begin
-              outcome = OutcomeMiss;
-              outcome_msg = MsgUpgrade;
+            end else if (!result_hit_i) begin
+              outcome_o = OutcomeMiss;
+            end else if (hit_state_o == LineS) begin
+              outcome_o = OutcomeMiss;
+              outcome_msg_o = MsgUpgrade;
             end else if (hit_l1) begin
-              recall_valid = recall_room;
-              outcome = OutcomePark;
-            end else if (!rsp_room) begin
-              outcome = OutcomePark;
-            end else if (hit_state == LineE && c_req_q.op != CoreLoadReserved) begin
+              recall_valid_o = recall_room_i;
+              outcome_o = OutcomePark;
+            end else if (!rsp_room_i) begin
+              outcome_o = OutcomePark;
+            end else if (hit_state_o == LineE && c_req_i.op != CoreLoadReserved) begin
               // E to M is a state change that probes must see
               if (handover_ok) begin
                 c_dir_want = 1'b1;
-                if (dir_update_ready_i) outcome = OutcomeRespond;
+                if (dir_update_ready_i) outcome_o = OutcomeRespond;
               end
             end else begin
-              outcome = OutcomeRespond;
+              outcome_o = OutcomeRespond;
             end
-            if (outcome == OutcomeRespond && !atomic_bad && owned && !hit_l1) begin
-              tag_write = hit_state == LineE && c_req_q.op != CoreLoadReserved;
-              tag_write_state = LineM;
-              data_valid = 1'b1;
-              c_late.data_sel = DataArray;
-              c_late.amo = 1'b1;
+            if (outcome_o == OutcomeRespond && !atomic_bad && owned && !hit_l1) begin
+              tag_write_o = hit_state_o == LineE && c_req_i.op != CoreLoadReserved;
+              tag_write_state_o = LineM;
+              data_valid_o = 1'b1;
+              c_late_o.data_sel = DataArray;
+              c_late_o.amo = 1'b1;
               plru_touch = 1'b1;
             end
-            c_late.resp = outcome == OutcomeRespond && atomic_bad;
-          end else if (amo_busy.valid && amo_busy.line == c_line_q) begin
+            c_late_o.resp = outcome_o == OutcomeRespond && atomic_bad;
+          end else if (amo_busy_i.valid && amo_busy_i.line == c_line_i) begin
             // The line's atomic result is not in the array yet
-            outcome = OutcomeRetry;
-          end else if (snoop_hazard || line_locked || rsp_install) begin
+            outcome_o = OutcomeRetry;
+          end else if (snoop_hazard || line_locked_i || rsp_install_i) begin
             // A fill or grant of the line that the core has not taken yet
             // parks the request too, so that the L1 is checked, and recalled,
             // only once that copy is in it
-            outcome = OutcomePark;
-          end else if (result_hit && hit_l1_dirty) begin
+            outcome_o = OutcomePark;
+          end else if (result_hit_i && hit_l1_dirty) begin
             // The L1 may hold the line modified, so its copy comes back first
-            recall_valid = recall_room;
-            recall_kind = (c_req_q.op inside {CoreReadShared, CoreCleanLine}) ?
+            recall_valid_o = recall_room_i;
+            recall_kind_o = (c_req_i.op inside {CoreReadShared, CoreCleanLine}) ?
                 RecallShare : RecallInvalidate;
-            outcome = OutcomePark;
+            outcome_o = OutcomePark;
           end else begin
-            unique case (c_req_q.op)
+            unique case (c_req_i.op)
               CoreReadShared: begin
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (rsp_room) begin
-                  outcome = OutcomeRespond;
-                  c_late.rsp.kind = RspFill;
-                  c_late.rsp.state = LineS;
+                if (!result_hit_i) begin
+                  outcome_o = OutcomeMiss;
+                end else if (rsp_room_i) begin
+                  outcome_o = OutcomeRespond;
+                  c_late_o.rsp.kind = RspFill;
+                  c_late_o.rsp.state = LineS;
                 end else begin
-                  outcome = OutcomePark;
+                  outcome_o = OutcomePark;
                 end
               end
               CoreReadUnique, CoreUpgrade: begin
-                c_late.rsp.state = LineM;
-                c_late.rsp.kind = (c_req_q.op == CoreUpgrade && !upgrade_lost) ? RspGrant : RspFill;
-                outcome_msg = MsgReadUnique;
-                if (!result_hit) begin
-                  outcome = OutcomeMiss;
-                end else if (hit_state == LineS) begin
-                  outcome = OutcomeMiss;
-                  outcome_msg = MsgUpgrade;
-                end else if (!rsp_room) begin
-                  outcome = OutcomePark;
-                end else if (hit_state == LineM) begin
-                  outcome = OutcomeRespond;
+                c_late_o.rsp.state = LineM;
+                c_late_o.rsp.kind = (c_req_i.op == CoreUpgrade && !upgrade_lost_o) ? RspGrant : RspFill;
+                outcome_msg_o = MsgReadUnique;
+                if (!result_hit_i) begin
+                  outcome_o = OutcomeMiss;
+                end else if (hit_state_o == LineS) begin
+                  outcome_o = OutcomeMiss;
+                  outcome_msg_o = MsgUpgrade;
+                end else if (!rsp_room_i) begin
+                  outcome_o = OutcomePark;
+                end else if (hit_state_o == LineM) begin
+                  outcome_o = OutcomeRespond;
                 end else if (handover_ok) begin
                   // E to M is a state change that probes must see
                   c_dir_want = 1'b1;
-                  if (dir_update_ready_i) outcome = OutcomeRespond;
+                  if (dir_update_ready_i) outcome_o = OutcomeRespond;
                 end
               end
               CoreCleanLine: begin
-                outcome_msg = MsgCleanLine;
-                c_late.rsp.kind = RspDone;
+                outcome_msg_o = MsgCleanLine;
+                c_late_o.rsp.kind = RspDone;
                 // A miss of the line that is still out would be filled first,
                 // and the engine would then take this one for a line the L2
                 // holds, so it parks and looks again after that fill
-                if (!result_hit) begin
-                  outcome = line_waiting ? OutcomePark : OutcomeMiss;
-                end else if (!rsp_room) begin
-                  outcome = OutcomePark;
-                end else if (hit_state != LineM) begin
-                  outcome = OutcomeRespond;
-                end else if (!room_wb || !room_send) begin
-                  outcome = OutcomePark;
+                if (!result_hit_i) begin
+                  outcome_o = line_waiting_i ? OutcomePark : OutcomeMiss;
+                end else if (!rsp_room_i) begin
+                  outcome_o = OutcomePark;
+                end else if (hit_state_o != LineM) begin
+                  outcome_o = OutcomeRespond;
+                end else if (!room_wb_i || !room_send_i) begin
+                  outcome_o = OutcomePark;
                 end else if (handover_ok) begin
                   c_dir_want = 1'b1;
-                  if (dir_update_ready_i) outcome = OutcomeRespond;
+                  if (dir_update_ready_i) outcome_o = OutcomeRespond;
                 end
-                if (outcome == OutcomeRespond && hit_state == LineM) begin
-                  tag_write = 1'b1;
-                  tag_write_state = LineS;
-                  resv_clear = 1'b1;
-                  data_valid = 1'b1;
-                  c_late.evict = 1'b1;
-                  c_late.evict_keep_shared = 1'b1;
-                  c_late.data_sel = DataArray;
+                if (outcome_o == OutcomeRespond && hit_state_o == LineM) begin
+                  tag_write_o = 1'b1;
+                  tag_write_state_o = LineS;
+                  resv_clear_o = 1'b1;
+                  data_valid_o = 1'b1;
+                  c_late_o.evict = 1'b1;
+                  c_late_o.evict_keep_shared = 1'b1;
+                  c_late_o.data_sel = DataArray;
                 end
               end
               CoreFlushLine: begin
-                outcome_msg = MsgFlushLine;
-                c_late.rsp.kind = RspDone;
+                outcome_msg_o = MsgFlushLine;
+                c_late_o.rsp.kind = RspDone;
                 // Also a FlushLine of a line held S, which would leave as a
                 // miss beside the other one's MSHR
-                if (line_waiting) begin
-                  outcome = OutcomePark;
-                end else if (!result_hit) begin
-                  outcome = OutcomeMiss;
+                if (line_waiting_i) begin
+                  outcome_o = OutcomePark;
+                end else if (!result_hit_i) begin
+                  outcome_o = OutcomeMiss;
                 end else if (hit_l1) begin
-                  recall_valid = recall_room;
-                  outcome = OutcomePark;
-                end else if (!rsp_room || (hit_state == LineM && !room_wb) ||
-                             (hit_state != LineS && !room_send)) begin
-                  outcome = OutcomePark;
+                  recall_valid_o = recall_room_i;
+                  outcome_o = OutcomePark;
+                end else if (!rsp_room_i || (hit_state_o == LineM && !room_wb_i) ||
+                             (hit_state_o != LineS && !room_send_i)) begin
+                  outcome_o = OutcomePark;
                 end else if (handover_ok) begin
                   c_dir_want = 1'b1;
                   if (dir_update_ready_i) begin
-                    outcome = (hit_state == LineS) ? OutcomeMiss : OutcomeRespond;
-                    tag_write = 1'b1;
-                    tag_write_state = LineI;
-                    tag_write_l1 = 1'b0;
-                    tag_write_l1_dirty = 1'b0;
-                    data_valid = hit_state == LineM;
-                    c_late.evict = hit_state != LineS;
-                    c_late.evict_notice = hit_state == LineE;
-                    c_late.data_sel = (hit_state == LineM) ? DataArray : DataNone;
-                    resv_clear = 1'b1;
+                    outcome_o = (hit_state_o == LineS) ? OutcomeMiss : OutcomeRespond;
+                    tag_write_o = 1'b1;
+                    tag_write_state_o = LineI;
+                    tag_write_l1_o = 1'b0;
+                    tag_write_l1_dirty_o = 1'b0;
+                    data_valid_o = hit_state_o == LineM;
+                    c_late_o.evict = hit_state_o != LineS;
+                    c_late_o.evict_notice = hit_state_o == LineE;
+                    c_late_o.data_sel = (hit_state_o == LineM) ? DataArray : DataNone;
+                    resv_clear_o = 1'b1;
                   end
                 end
               end
               default: begin
-                outcome = rsp_room ? OutcomeRespond : OutcomePark;
+                outcome_o = rsp_room_i ? OutcomeRespond : OutcomePark;
               end
             endcase
-            if (outcome == OutcomeRespond &&
-                c_req_q.op inside {CoreReadShared, CoreReadUnique, CoreUpgrade}) begin
-              tag_write = 1'b1;
-              tag_write_l1 = 1'b1;
-              tag_write_l1_dirty = hit_l1_dirty || c_req_q.op != CoreReadShared;
-              if (c_req_q.op != CoreReadShared) tag_write_state = LineM;
-              data_valid = 1'b1;
-              c_late.data_sel = DataArray;
+            if (outcome_o == OutcomeRespond &&
+                c_req_i.op inside {CoreReadShared, CoreReadUnique, CoreUpgrade}) begin
+              tag_write_o = 1'b1;
+              tag_write_l1_o = 1'b1;
+              tag_write_l1_dirty_o = hit_l1_dirty || c_req_i.op != CoreReadShared;
+              if (c_req_i.op != CoreReadShared) tag_write_state_o = LineM;
+              data_valid_o = 1'b1;
+              c_late_o.data_sel = DataArray;
               plru_touch = 1'b1;
             end
-            c_late.resp = outcome == OutcomeRespond;
+            c_late_o.resp = outcome_o == OutcomeRespond;
           end
         end
 
         // A scan fetches one mark that found no recall entry. The set stays
         // marked while a mark waits behind a reply or more marks remain.
         OpScan: begin
-          scan_done = 1'b1;
+          scan_done_o = 1'b1;
           for (int way = Ways - 1; way >= 0; way--) begin
-            if (zombies[way] && !busy_ways[way]) begin
-              found_valid = recall_room;
-              found_way   = l2_way_t'(way);
-              found_line  = {result_tags[way], c_set};
-              found_epoch = result_epoch[way];
+            if (zombies[way] && !busy_ways_i[way]) begin
+              found_valid_o = recall_room_i;
+              found_way_o   = l2_way_t'(way);
+              found_line_o  = {result_tags_i[way], c_set};
+              found_epoch_o = result_epoch_i[way];
             end
           end
           for (int way = 0; way < Ways; way++) begin
-            if (zombies[way] && !entry_ways[way] && !(found_valid && found_way == l2_way_t'(way))) begin
-              scan_keep = 1'b1;
+            if (zombies[way] && !entry_ways_i[way] && !(found_valid_o && found_way_o == l2_way_t'(way))) begin
+              scan_keep_o = 1'b1;
             end
           end
         end
@@ -764,36 +769,36 @@ module lnc_l2_decide #(
         // Flush walk: recall, then write back, notice or drop one way
         OpWalk: begin
           walk_hold = 1'b1;
-          if (result_states[walk_way_q] == LineI) begin
-            walk_hold = zombies[walk_way_q];
-          end else if (result_l1[walk_way_q]) begin
-            recall_valid = recall_room && !busy_ways[walk_way_q];
-            recall_line  = {result_tags[walk_way_q], c_set};
-            recall_way   = walk_way_q;
+          if (result_states_i[walk_way_i] == LineI) begin
+            walk_hold = zombies[walk_way_i];
+          end else if (result_l1_i[walk_way_i]) begin
+            recall_valid_o = recall_room_i && !busy_ways_i[walk_way_i];
+            recall_line_o  = {result_tags_i[walk_way_i], c_set};
+            recall_way_o   = walk_way_i;
           end else if (handover_ok && !walk_hazard &&
-                       !(amo_busy.valid && amo_busy.line == {result_tags[walk_way_q], c_set}) &&
-                       (result_states[walk_way_q] != LineM || room_wb) &&
-                       (result_states[walk_way_q] == LineS || room_send)) begin
+                       !(amo_busy_i.valid && amo_busy_i.line == {result_tags_i[walk_way_i], c_set}) &&
+                       (result_states_i[walk_way_i] != LineM || room_wb_i) &&
+                       (result_states_i[walk_way_i] == LineS || room_send_i)) begin
             c_dir_want = 1'b1;
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
-              tag_write = 1'b1;
-              tag_write_line = {result_tags[walk_way_q], c_set};
-              tag_write_way = walk_way_q;
-              tag_write_state = LineI;
-              tag_write_l1 = 1'b0;
-              tag_write_l1_dirty = 1'b0;
-              data_valid = result_states[walk_way_q] == LineM;
-              data_way = walk_way_q;
-              c_late.evict = result_states[walk_way_q] != LineS;
-              c_late.evict_line = {result_tags[walk_way_q], c_set};
-              c_late.evict_notice = result_states[walk_way_q] == LineE;
-              c_late.data_sel = DataArray;
-              resv_clear = 1'b1;
-              resv_line = {result_tags[walk_way_q], c_set};
+              tag_write_o = 1'b1;
+              tag_write_line_o = {result_tags_i[walk_way_i], c_set};
+              tag_write_way_o = walk_way_i;
+              tag_write_state_o = LineI;
+              tag_write_l1_o = 1'b0;
+              tag_write_l1_dirty_o = 1'b0;
+              data_valid_o = result_states_i[walk_way_i] == LineM;
+              data_way_o = walk_way_i;
+              c_late_o.evict = result_states_i[walk_way_i] != LineS;
+              c_late_o.evict_line = {result_tags_i[walk_way_i], c_set};
+              c_late_o.evict_notice = result_states_i[walk_way_i] == LineE;
+              c_late_o.data_sel = DataArray;
+              resv_clear_o = 1'b1;
+              resv_line_o = {result_tags_i[walk_way_i], c_set};
             end
           end
-          walk_next = !walk_hold;
+          walk_next_o = !walk_hold;
         end
 
         default: ;
@@ -802,19 +807,19 @@ module lnc_l2_decide #(
 
     // A state change offered to the snoop unit goes ahead only when taken
     c_dir_go = c_dir_want && dir_update_ready_i;
-    if (c_core && c_dir_want && !c_dir_go && outcome == OutcomeRespond) outcome = OutcomeRetry;
-    if (c_core && c_dir_want && outcome == OutcomeRetry && c_req_q.op != CoreReadShared) begin
-      tag_write = 1'b0;
-      data_valid = 1'b0;
-      c_late.evict = 1'b0;
-      c_late.resp = 1'b0;
-      c_late.amo = 1'b0;
-      resv_clear = 1'b0;
+    if (c_core && c_dir_want && !c_dir_go && outcome_o == OutcomeRespond) outcome_o = OutcomeRetry;
+    if (c_core && c_dir_want && outcome_o == OutcomeRetry && c_req_i.op != CoreReadShared) begin
+      tag_write_o = 1'b0;
+      data_valid_o = 1'b0;
+      c_late_o.evict = 1'b0;
+      c_late_o.resp = 1'b0;
+      c_late_o.amo = 1'b0;
+      resv_clear_o = 1'b0;
     end
 
     // Snoop reads of a line whose atomic result is still on its way
-    c_late.forward_now = amo_result_valid && amo_result_line == c_line_q;
-    c_late.forward_calc = amo_calc_valid && amo_calc_line == c_line_q;
+    c_late_o.forward_now  = amo_result_valid_i && amo_result_line_i == c_line_i;
+    c_late_o.forward_calc = amo_calc_valid_i && amo_calc_line_i == c_line_i;
   end
 
   // Every branch that wants a directory update has checked its line for a
@@ -831,41 +836,41 @@ module lnc_l2_decide #(
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpSnoop |-> result_hit &&
-                   way_t'(hit_way) == c_snoop_q.way)
+                   c_valid_i && c_op_i == OpSnoop |-> result_hit_i &&
+                   way_t'(hit_way_o) == c_snoop_i.way)
   else
     $error(
-        "lnc_l2_decide: snoop command for line %h that the L2 does not hold", $sampled(c_line_q)
+        "lnc_l2_decide: snoop command for line %h that the L2 does not hold", $sampled(c_line_i)
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpRelease |-> $onehot(
-      result_match
+                   c_valid_i && c_op_i == OpRelease |-> $onehot(
+      result_match_i
   ))
-  else $error("lnc_l2_decide: L1 release of line %h that the L2 does not hold", $sampled(c_line_q));
+  else $error("lnc_l2_decide: L1 release of line %h that the L2 does not hold", $sampled(c_line_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_q && c_op_q == OpRelease && release_dirty |->
-                   result_states[match_way] == LineM || answer_reply || line_locked)
+                   c_valid_i && c_op_i == OpRelease && release_dirty_i |->
+                   result_states_i[match_way] == LineM || answer_reply_i || line_locked_i)
   else
     $error(
         "lnc_l2_decide: dirty L1 data (release %0d) for line %h held %0d with L1 bit %b",
         $sampled(
-            release_kind
+            release_kind_i
         ),
         $sampled(
-            c_line_q
+            c_line_i
         ),
         $sampled(
-            result_states[match_way]
+            result_states_i[match_way]
         ),
         $sampled(
-            result_l1[match_way]
+            result_l1_i[match_way]
         )
     );
 
   // Cover points
   cover_fill_exclusive_install :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  c_valid_q && c_op_q == OpFill && fill_take && tag_write_state == LineE);
+                  c_valid_i && c_op_i == OpFill && fill_take_o && tag_write_state_o == LineE);
 `endif
 
 endmodule

@@ -16,9 +16,9 @@ module lnc_l2_late #(
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     // Compare stage
-    input  logic                                        c_valid_q,
-    input  lnc_l2_pkg::op_e                             c_op_q,
-    input  lnc_pkg::line_addr_t                         c_line_q,
+    input  logic                                        c_valid_i,
+    input  lnc_l2_pkg::op_e                             c_op_i,
+    input  lnc_pkg::line_addr_t                         c_line_i,
     input  logic                                        c_core_i,
     input  lnc_l2_pkg::late_t                           c_late_i,
     input  logic                                        data_valid_i,
@@ -133,7 +133,7 @@ module lnc_l2_late #(
   // An atomic result takes the port in a cycle the compare stage leaves free
   assign array_valid = data_valid_i || amo_write_go;
   assign array_write = data_valid_i ? data_write_i : 1'b1;
-  assign array_set = data_valid_i ? c_line_q[SetWidth-1:0] : amo_write_line[SetWidth-1:0];
+  assign array_set = data_valid_i ? c_line_i[SetWidth-1:0] : amo_write_line[SetWidth-1:0];
   assign array_way = data_valid_i ? data_way_i : amo_write_way;
   assign data_wdata = !data_valid_i ? amo_write_data :
       (data_wsel_i == DataFill) ? fill_data_i : release_data_i;
@@ -179,11 +179,11 @@ module lnc_l2_late #(
       d_claim_q <= '0;
       r_claim_q <= '0;
     end else begin
-      d_valid_q <= c_valid_q && (c_late_i.resp || c_late_i.reply || c_late_i.evict || c_late_i.amo);
+      d_valid_q <= c_valid_i && (c_late_i.resp || c_late_i.reply || c_late_i.evict || c_late_i.amo);
       r_valid_q <= d_valid_q;
       d_late_q <= c_late_i;
       r_late_q <= d_late_q;
-      d_claim_q <= {c_valid_q && c_late_i.amo, c_valid_q && c_late_i.resp};
+      d_claim_q <= {c_valid_i && c_late_i.amo, c_valid_i && c_late_i.resp};
       r_claim_q <= d_claim_q;
     end
   end
@@ -221,13 +221,13 @@ module lnc_l2_late #(
   ) u_atomics (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .d_valid_q         (d_valid_q),
-      .d_late_q          (d_late_q),
-      .r_valid_q         (r_valid_q),
-      .r_late_q          (r_late_q),
+      .d_valid_i         (d_valid_q),
+      .d_late_i          (d_late_q),
+      .r_valid_i         (r_valid_q),
+      .r_late_i          (r_late_q),
       .data_rdata_i      (data_rdata),
-      .c_valid_q         (c_valid_q),
-      .c_op_q            (c_op_q),
+      .c_valid_i         (c_valid_i),
+      .c_op_i            (c_op_i),
       .data_valid_i      (data_valid_i),
       .resv_clear_valid_i(resv_clear_valid_i),
       .resv_line_i       (resv_line_i),
@@ -334,7 +334,7 @@ module lnc_l2_late #(
 
   // Lines with a response on its way to the core, which no recall may pass
   assign block_valid_o = {rsp_used, amo_busy.valid, r_claim_q[0], d_claim_q[0], c_core_i};
-  assign block_line_o  = {rsp_lines, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_q};
+  assign block_line_o  = {rsp_lines, amo_busy.line, r_late_q.rsp_line, d_late_q.rsp_line, c_line_i};
 
   // Fills and grants of the compare stage's line that the core has not taken
   function automatic logic installs(core_rsp_kind_e kind, line_state_e state);
@@ -348,10 +348,10 @@ module lnc_l2_late #(
   assign r_install = r_resp && installs(r_late_q.rsp.kind, r_late_q.rsp.state);
 
   always_comb begin
-    rsp_install_o = (d_install && d_late_q.rsp_line == c_line_q) ||
-        (r_install && r_late_q.rsp_line == c_line_q);
+    rsp_install_o = (d_install && d_late_q.rsp_line == c_line_i) ||
+        (r_install && r_late_q.rsp_line == c_line_i);
     for (int entry = 0; entry < RspDepth; entry++) begin
-      if (rsp_install[entry] && rsp_lines[entry] == c_line_q) rsp_install_o = 1'b1;
+      if (rsp_install[entry] && rsp_lines[entry] == c_line_i) rsp_install_o = 1'b1;
     end
   end
 

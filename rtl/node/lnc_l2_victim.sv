@@ -14,38 +14,38 @@ module lnc_l2_victim #(
     input  logic                                                         rst_ni,
     input  logic                                                         clear_i,
     // Operation in the compare stage and the tags of its set
-    input  lnc_l2_pkg::op_e                                              c_op_q,
-    input  lnc_pkg::line_addr_t                                          c_line_q,
+    input  lnc_l2_pkg::op_e                                              c_op_i,
+    input  lnc_pkg::line_addr_t                                          c_line_i,
     input  lnc_pkg::core_op_e                                            c_core_op_i,
-    input  logic                                                         result_hit,
-    input  logic                      [L2WayWidth-1:0]                   hit_way,
-    input  lnc_pkg::line_state_e                                         hit_state,
-    input  logic                      [      Ways-1:0][LineTagWidth-1:0] result_tags,
-    input  lnc_pkg::line_state_e      [      Ways-1:0]                   result_states,
-    input  logic                      [      Ways-1:0]                   result_l1,
-    input  logic                      [      Ways-1:0]                   busy_ways,
-    input  lnc_pkg::line_state_e                                         fill_state,
-    input  logic                      [L2WayWidth-1:0]                   walk_way_q,
+    input  logic                                                         result_hit_i,
+    input  logic                      [L2WayWidth-1:0]                   hit_way_i,
+    input  lnc_pkg::line_state_e                                         hit_state_i,
+    input  logic                      [      Ways-1:0][LineTagWidth-1:0] result_tags_i,
+    input  lnc_pkg::line_state_e      [      Ways-1:0]                   result_states_i,
+    input  logic                      [      Ways-1:0]                   result_l1_i,
+    input  logic                      [      Ways-1:0]                   busy_ways_i,
+    input  lnc_pkg::line_state_e                                         fill_state_i,
+    input  logic                      [L2WayWidth-1:0]                   walk_way_i,
     // Snoop commands ahead of it and the snoop lock
-    input  logic                                                         a_snoop_valid,
-    input  lnc_pkg::line_addr_t                                          a_snoop_line,
-    input  logic                                                         b_valid_q,
-    input  lnc_l2_pkg::op_e                                              b_op_q,
-    input  lnc_pkg::line_addr_t                                          b_line_q,
+    input  logic                                                         a_snoop_valid_i,
+    input  lnc_pkg::line_addr_t                                          a_snoop_line_i,
+    input  logic                                                         b_valid_i,
+    input  lnc_l2_pkg::op_e                                              b_op_i,
+    input  lnc_pkg::line_addr_t                                          b_line_i,
     input  lnc_node_pkg::snoop_lock_t [           1:0]                   snoop_lock_i,
     // Way used by this pass, and whether it offers the update
     input  logic                                                         dir_update_valid_i,
-    input  logic                                                         plru_touch,
-    input  logic                      [L2WayWidth-1:0]                   plru_touch_way,
+    input  logic                                                         plru_touch_i,
+    input  logic                      [L2WayWidth-1:0]                   plru_touch_way_i,
     // Choices
-    output logic                      [      Ways-1:0]                   zombies,
-    output logic                      [      Ways-1:0]                   victim_free,
-    output logic                                                         victim_valid,
-    output logic                      [L2WayWidth-1:0]                   victim_way,
-    output lnc_pkg::line_addr_t                                          victim_line,
-    output logic                                                         snoop_hazard,
-    output logic                                                         victim_hazard,
-    output logic                                                         walk_hazard,
+    output logic                      [      Ways-1:0]                   zombies_o,
+    output logic                      [      Ways-1:0]                   victim_free_o,
+    output logic                                                         victim_valid_o,
+    output logic                      [L2WayWidth-1:0]                   victim_way_o,
+    output lnc_pkg::line_addr_t                                          victim_line_o,
+    output logic                                                         snoop_hazard_o,
+    output logic                                                         victim_hazard_o,
+    output logic                                                         walk_hazard_o,
     output lnc_node_pkg::dir_update_t                                    dir_update_o
 );
 
@@ -57,10 +57,10 @@ module lnc_l2_victim #(
 
   set_t c_set;
 
-  assign c_set = c_line_q[SetWidth-1:0];
+  assign c_set = c_line_i[SetWidth-1:0];
 
   for (genvar way = 0; way < Ways; way++) begin : g_zombies
-    assign zombies[way] = result_states[way] == LineI && result_l1[way];
+    assign zombies_o[way] = result_states_i[way] == LineI && result_l1_i[way];
   end
 
   // A snoop command decided before this operation but not yet applied: in
@@ -71,22 +71,24 @@ module lnc_l2_victim #(
   line_addr_t [3:0] pending_line;
 
   assign pending_valid = {
-    snoop_lock_i[1].valid, snoop_lock_i[0].valid, b_valid_q && b_op_q == OpSnoop, a_snoop_valid
+    snoop_lock_i[1].valid, snoop_lock_i[0].valid, b_valid_i && b_op_i == OpSnoop, a_snoop_valid_i
   };
-  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_q, a_snoop_line};
+  assign pending_line = {snoop_lock_i[1].line, snoop_lock_i[0].line, b_line_i, a_snoop_line_i};
 
-  assign snoop_hazard = snoop_pending(c_line_q, pending_valid, pending_line);
-  assign victim_hazard = snoop_pending(victim_line, pending_valid, pending_line);
-  assign walk_hazard = snoop_pending({result_tags[walk_way_q], c_set}, pending_valid, pending_line);
+  assign snoop_hazard_o = snoop_pending(c_line_i, pending_valid, pending_line);
+  assign victim_hazard_o = snoop_pending(victim_line_o, pending_valid, pending_line);
+  assign walk_hazard_o = snoop_pending(
+      {result_tags_i[walk_way_i], c_set}, pending_valid, pending_line
+  );
 
   // Victim choice: free ways first, then ways the L1 does not hold
   logic [Ways-1:0] victim_eligible;
   logic [Ways-1:0] victim_preferred;
 
-  assign victim_eligible  = ~(zombies | busy_ways);
-  assign victim_preferred = victim_eligible & ~result_l1;
+  assign victim_eligible  = ~(zombies_o | busy_ways_i);
+  assign victim_preferred = victim_eligible & ~result_l1_i;
   for (genvar way = 0; way < Ways; way++) begin : g_free
-    assign victim_free[way] = result_states[way] == LineI && !result_l1[way];
+    assign victim_free_o[way] = result_states_i[way] == LineI && !result_l1_i[way];
   end
 
   lnc_l2_plru #(
@@ -96,42 +98,42 @@ module lnc_l2_victim #(
       .rst_ni          (rst_ni),
       .clear_i         (clear_i),
       .victim_set_i    (c_set),
-      .victim_free_i   (victim_free),
+      .victim_free_i   (victim_free_o),
       .victim_exclude_i((victim_preferred != '0) ? ~victim_preferred : ~victim_eligible),
-      .victim_valid_o  (victim_valid),
-      .victim_way_o    (victim_way),
+      .victim_valid_o  (victim_valid_o),
+      .victim_way_o    (victim_way_o),
       .early_touch_i   (1'b0),
       .early_set_i     ('0),
       .early_way_i     ('0),
-      .late_touch_i    (plru_touch),
+      .late_touch_i    (plru_touch_i),
       .late_set_i      (c_set),
-      .late_way_i      (plru_touch_way)
+      .late_way_i      (plru_touch_way_i)
   );
 
-  assign victim_line = {result_tags[victim_way], c_set};
+  assign victim_line_o = {result_tags_i[victim_way_o], c_set};
 
   // Directory update of the operation, if it wants one. The payload does not
   // depend on the hazards or on the snoop unit's ready, because the snoop
   // unit's ready depends on the payload.
   always_comb begin
-    dir_update_o = '{op: DirState, line: c_line_q, way: way_t'(hit_way), state: LineM};
-    unique case (c_op_q)
+    dir_update_o = '{op: DirState, line: c_line_i, way: way_t'(hit_way_i), state: LineM};
+    unique case (c_op_i)
       OpFill: begin
-        if (result_hit) begin
-          dir_update_o.state = fill_state;
-        end else if (victim_free[victim_way]) begin
+        if (result_hit_i) begin
+          dir_update_o.state = fill_state_i;
+        end else if (victim_free_o[victim_way_o]) begin
           dir_update_o = '{
               op: DirFill,
-              line: c_line_q,
-              way: way_t'(victim_way),
-              state: fill_state
+              line: c_line_i,
+              way: way_t'(victim_way_o),
+              state: fill_state_i
           };
         end else begin
           dir_update_o = '{
               op: DirEvict,
-              line: victim_line,
-              way: way_t'(victim_way),
-              state: result_states[victim_way]
+              line: victim_line_o,
+              way: way_t'(victim_way_o),
+              state: result_states_i[victim_way_o]
           };
         end
       end
@@ -141,18 +143,18 @@ module lnc_l2_victim #(
         end else if (c_core_op_i == CoreFlushLine) begin
           dir_update_o = '{
               op: DirEvict,
-              line: c_line_q,
-              way: way_t'(hit_way),
-              state: hit_state
+              line: c_line_i,
+              way: way_t'(hit_way_i),
+              state: hit_state_i
           };
         end
       end
       OpWalk: begin
         dir_update_o = '{
             op: DirEvict,
-            line: {result_tags[walk_way_q], c_set},
-            way: way_t'(walk_way_q),
-            state: result_states[walk_way_q]
+            line: {result_tags_i[walk_way_i], c_set},
+            way: way_t'(walk_way_i),
+            state: result_states_i[walk_way_i]
         };
       end
       default: ;
