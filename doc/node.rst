@@ -247,6 +247,7 @@ module                contents
                       and the eviction path (``lnc_l2_evict``)
 ``lnc_l2_table``      request table of the core requests
 ``lnc_l2_recall``     recall entries, owner-reply slots and the recall scan
+``lnc_l2_barrier``    the fill barrier's epoch counts, inside ``lnc_l2_recall``
 ====================  ================================================================
 
 Admission

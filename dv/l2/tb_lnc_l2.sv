@@ -1131,13 +1131,13 @@ module tb_lnc_l2;
         $display("%0d a %b/%0d c %b/%0d line %h fill %b/%b dir %b/%b rsp %b rcl %b rel %b", cycle,
                  dut.a_valid, dut.a_op, dut.c_valid_q, dut.c_op_q, dut.c_line_q, fill_valid, fill_ready,
                  dir_valid, dir_ready, core_rsp.rsp_valid, core_rsp.rcl_valid, core_req.rel_valid);
-        $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b", dut.u_recall.count_q[0],
-                 dut.u_recall.count_q[1], dut.u_recall.epoch_q_cur, dut.u_recall.fill_wait_q,
-                 dut.u_recall.wait_epoch_q, dut.u_recall.quiet_q, dut.u_recall.fill_clear_o);
+        $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b", dut.u_recall.u_barrier.count_q[0],
+                 dut.u_recall.u_barrier.count_q[1], dut.u_recall.u_barrier.epoch_q, dut.u_recall.u_barrier.fill_wait_q,
+                 dut.u_recall.u_barrier.wait_epoch_q, dut.u_recall.u_barrier.quiet_q, dut.u_recall.fill_clear_o);
         if (dut.u_recall.count_up || dut.u_recall.count_down)
           $display("      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b adopt %b probe %b",
                    dut.u_recall.count_up, dut.u_recall.count_down, dut.u_recall.down_epoch,
-                   dut.u_recall.epoch_q_cur, dut.c_line_q, dut.mark_valid, dut.unmark_valid,
+                   dut.u_recall.u_barrier.epoch_q, dut.c_line_q, dut.mark_valid, dut.unmark_valid,
                    dut.answer_valid, dut.recall_cancel, dut.reply_park, dut.u_recall.adopt,
                    dut.u_recall.answer_entry_probe);
         if (dut.c_valid_q) begin

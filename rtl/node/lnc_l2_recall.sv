@@ -4,9 +4,8 @@
 // which a scan pass fetches it later. Owner replies take a slot in command
 // order and leave in that order once their data is in. Two of the reply
 // places are held back for escalated probes, which the snoop unit never
-// nacks for lack of room. Marks made by probes
-// are counted per epoch, and a fill passes only once every mark older than it
-// is answered.
+// nacks for lack of room. Marks made by probes are counted per epoch in the
+// fill barrier, which lets a fill pass only once every older mark is answered.
 module lnc_l2_recall #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned RecallEntries = 4,
@@ -107,16 +106,13 @@ module lnc_l2_recall #(
   import lnc_pkg::*;
   import lnc_node_pkg::*;
 
-  localparam int unsigned CountWidth = $clog2(Sets * Ways + 1) + 1;
   localparam int unsigned ReservedEntries = 2;
   localparam int unsigned NormalEntries = ReplyEntries - ReservedEntries;
-  localparam int unsigned QuietCycles = 6;
 
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [WayWidth-1:0] l2_way_t;
   typedef logic [EntryWidth-1:0] entry_index_t;
   typedef logic [SlotWidth-1:0] slot_t;
-  typedef logic [CountWidth-1:0] count_t;
 
   // Recall entries
   logic         [RecallEntries-1:0] valid_q;
@@ -147,16 +143,15 @@ module lnc_l2_recall #(
   slot_t                            slot_head_q;
   slot_t                            slot_tail_q;
 
-  // Epoch counts of probe marks
-  count_t       [              1:0] count_q;
-  logic                             epoch_q_cur;
+  // Current epoch of the fill barrier
+  logic                             epoch_cur;
 
-  assign epoch_o = epoch_q_cur;
+  assign epoch_o = epoch_cur;
 
   // A mark that an owner reply left behind keeps the reply's epoch
   logic up_epoch;
 
-  assign up_epoch = (mark_valid_i && mark_own_epoch_i) ? mark_epoch_i : epoch_q_cur;
+  assign up_epoch = (mark_valid_i && mark_own_epoch_i) ? mark_epoch_i : epoch_cur;
 
   // Free entry
   entry_index_t free_index;
@@ -533,7 +528,7 @@ module lnc_l2_recall #(
         slot_sent_q[slot_tail_q] <= 1'b0;
         slot_piggy_q[slot_tail_q] <= adoptable != '0;
         slot_ready_q[slot_tail_q] <= 1'b0;
-        slot_epoch_q[slot_tail_q] <= epoch_q_cur;
+        slot_epoch_q[slot_tail_q] <= epoch_cur;
         slot_reserved_q[slot_tail_q] <= take_reserved;
         slot_counted_q[slot_tail_q] <= reply_park_i && adoptable == '0;
         slot_tail_q <= (slot_tail_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_tail_q + 1'b1;
@@ -587,65 +582,23 @@ module lnc_l2_recall #(
     end
   end
 
-  // Fill barrier: a blocked fill closes the current epoch once every probe
-  // that passed before it has committed, and then waits for that epoch only
-  logic [$clog2(QuietCycles+1)-1:0] quiet_q;
-  logic fill_wait_q;
-  logic wait_epoch_q;
-  logic [$clog2(QuietCycles+1)-1:0] flip_timer_q;
-  logic all_clear;
-  logic flip;
+  // Fill barrier
 
-  // The counts step by one, so both neighbours are formed from the
-  // registers and the late up and down decisions only pick one
-  count_t [1:0] count_plus;
-  count_t [1:0] count_minus;
-  logic [1:0] count_inc;
-  logic [1:0] count_dec;
-
-  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_count_step
-    assign count_plus[epoch]  = count_q[epoch] + count_t'(1);
-    assign count_minus[epoch] = count_q[epoch] - count_t'(1);
-    assign count_inc[epoch]   = count_up && up_epoch == 1'(epoch);
-    assign count_dec[epoch]   = count_down && down_epoch == 1'(epoch);
-  end
-
-  assign all_clear = count_q[0] == '0 && count_q[1] == '0;
-  assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(
-      quiet_q
-  )-1:0]) || (fill_wait_q && epoch_q_cur != wait_epoch_q && count_q[wait_epoch_q] == '0);
-  assign flip = fill_wait_q && epoch_q_cur == wait_epoch_q && flip_timer_q == '0 &&
-      count_q[!epoch_q_cur] == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '{default: '0};
-      epoch_q_cur <= 1'b0;
-      quiet_q <= '0;
-      fill_wait_q <= 1'b0;
-      wait_epoch_q <= 1'b0;
-      flip_timer_q <= '0;
-    end else begin
-      for (int epoch = 0; epoch < 2; epoch++) begin
-        if (count_inc[epoch] && !count_dec[epoch]) count_q[epoch] <= count_plus[epoch];
-        if (count_dec[epoch] && !count_inc[epoch]) count_q[epoch] <= count_minus[epoch];
-      end
-      if (probe_seen_i) begin
-        quiet_q <= '0;
-      end else if (quiet_q != QuietCycles[$bits(quiet_q)-1:0]) begin
-        quiet_q <= quiet_q + 1'b1;
-      end
-      if (flip) epoch_q_cur <= !epoch_q_cur;
-      if (flip_timer_q != '0) flip_timer_q <= flip_timer_q - 1'b1;
-      if (fill_taken_i) begin
-        fill_wait_q <= 1'b0;
-      end else if (fill_check_i && !fill_clear_o && !fill_wait_q) begin
-        fill_wait_q  <= 1'b1;
-        wait_epoch_q <= epoch_q_cur;
-        flip_timer_q <= QuietCycles[$bits(flip_timer_q)-1:0];
-      end
-    end
-  end
+  lnc_l2_barrier #(
+      .Cfg(Cfg)
+  ) u_barrier (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .up_valid_i  (count_up),
+      .up_epoch_i  (up_epoch),
+      .down_valid_i(count_down),
+      .down_epoch_i(down_epoch),
+      .probe_seen_i(probe_seen_i),
+      .fill_check_i(fill_check_i),
+      .fill_taken_i(fill_taken_i),
+      .epoch_o     (epoch_cur),
+      .fill_clear_o(fill_clear_o)
+  );
 
   // Sets that hold a mark with no entry. The scan takes the lowest such
   // set, found in two levels (a group of sets, then a set in it) and
@@ -757,10 +710,6 @@ module lnc_l2_recall #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    answer_valid_i |-> answer_hit_o && answer_sent_o)
   else $error("lnc_l2_recall: recall answer for line %h that was not recalled", query_line_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   count_down |-> count_q[down_epoch] != '0 ||
-                   (count_up && epoch_q_cur == down_epoch))
-  else $error("lnc_l2_recall: probe mark count underflow");
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
 
   // The registered scan pick names a set that still owes a recall
