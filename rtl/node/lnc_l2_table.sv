@@ -402,6 +402,7 @@ module lnc_l2_table #(
 
   assign empty_o = valid_q == '0;
 
+  // Misses of the queried line still out
   always_comb begin
     line_waiting_o = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
