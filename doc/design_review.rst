@@ -495,6 +495,50 @@ bound, same-core requests to one line and the throughput figure.
        ``Upgrade`` of that line into a ``ReadUnique`` before insertion.
      - ``dir_upgrade_meets_victim_recall_formal``,
        ``random_mixed_formal_seed103``, ``random_mixed_formal_seed110``
+   * - F9
+     - A core request to a line that the L1 may hold modified waited for an
+       L1 write-back that the core had no reason to send. A ``ReadShared``
+       after the core's own ``ReadUnique`` of the line hung, and so did any
+       request after a ``RecallFetch`` answer, which leaves the L1-dirty bit
+       set.
+     - high
+     - The request recalls the L1 copy (``RecallShare`` for ``ReadShared``
+       and ``CleanLine``, ``RecallInvalidate`` otherwise) and parks until
+       the answer.
+     - ``same_line_plain``, ``same_line_plain_formal``,
+       ``l2/l2_same_line_pairs``
+   * - F10
+     - A fill waited for an offered ``CleanLine`` or ``FlushLine`` miss of
+       its line, which the request engine never merges, so a ``ReadShared``
+       followed by a ``FlushLine`` of the same line deadlocked.
+     - high
+     - A fill does not wait for a maintenance miss of its line.
+     - ``l2/l2_same_line_pairs``, ``same_line_plain``
+   * - F11
+     - The grant of a ``CleanLine`` or ``FlushLine`` (state I) that arrived
+       after a later miss had brought the line back installed it as M.
+     - high
+     - A grant with state I installs nothing.
+     - ``l2/l2_same_line_pairs``
+   * - F12
+     - A ``CleanLine`` or ``FlushLine`` that missed beside another miss of
+       its line went to the ring after the fill had brought the line back,
+       and never completed.
+     - high
+     - The maintenance request parks while another miss of its line is out.
+     - ``same_line_plain_formal``, ``same_line_plain``
+   * - E12
+     - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
+       then by a snoop invalidation without data. The way lost its L1 bit,
+       the ``ReleaseAck`` matched no way and the L2's assertion fired. A
+       ``RecallFetch`` fails the same way. Row E11 had fixed only
+       ``RecallInvalidate``.
+     - high
+     - The L1 bit is kept for a crossed recall entry of any kind and
+       cleared at its answer.
+     - ``l2/l2_clean_recall_crossed_then_invalidated``,
+       ``l2/l2_share_recall_crossed_then_invalidated``,
+       ``l2/l2_fetch_recall_crossed_then_invalidated``
    * - B1
      - Core 0's load of X wins X in E, and the fill is held behind an older
        recall of Y. Core 0 then sends an AMO to X, which finds that the L1
