@@ -250,9 +250,19 @@ module lnc_l2_decide #(
       .dir_update_o      (dir_update_o)
   );
 
+  // Tag write line
+  // The line is picked from the operation and the victim, ahead of the
+  // decision, because the tag array compares it with the next lookup in the
+  // same cycle. Only a fill that misses into a held way writes its victim, and
+  // only the flush walk writes the way it walks.
+  line_addr_t tag_line;
+
+  assign tag_line = (c_op_q == OpWalk) ? {result_tags[walk_way_q], c_set} :
+      (c_op_q == OpFill && !result_hit && !victim_free[victim_way]) ? victim_line : c_line_q;
+
   always_comb begin
     tag_write = 1'b0;
-    tag_write_line = c_line_q;
+    tag_write_line = tag_line;
     tag_write_way = hit_way;
     tag_write_state = hit_state;
     tag_write_l1 = hit_l1;
@@ -522,7 +532,6 @@ module lnc_l2_decide #(
             c_dir_want = 1'b1;
             if (dir_update_ready_i) begin
               tag_write = 1'b1;
-              tag_write_line = victim_line;
               tag_write_way = victim_way;
               tag_write_state = LineI;
               tag_write_l1 = 1'b0;
@@ -761,7 +770,6 @@ module lnc_l2_decide #(
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
               tag_write = 1'b1;
-              tag_write_line = {result_tags[walk_way_q], c_set};
               tag_write_way = walk_way_q;
               tag_write_state = LineI;
               tag_write_l1 = 1'b0;
@@ -811,6 +819,11 @@ module lnc_l2_decide #(
                    dir_update_valid_o |-> handover_i[line_parity(
       dir_update_o.line
   )]);
+
+  // Only an invalidation writes a line other than the one decided on
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_write && tag_write_line != c_line_q |->
+                   tag_write_state == LineI && !tag_write_l1);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)

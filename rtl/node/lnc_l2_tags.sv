@@ -201,14 +201,31 @@ module lnc_l2_tags #(
     assign hit_ways[way] = (write_fire && write_here[way]) ? write_hit : base_hit[way];
   end
 
+  // A set holds a line in one way at most, so the write of this cycle can
+  // only add its own way or take away the one way that the array gave. The
+  // way found in the array is encoded before the late write arrives.
+  logic base_any;
+  way_t base_way;
+  logic overlay;
+  logic base_lost;
+  logic write_adds;
+  logic hit_any;
+
   always_comb begin
-    hit_way = '0;
+    base_way = '0;
     for (int way = 0; way < Ways; way++) begin
-      if (hit_ways[way]) begin
-        hit_way = way_t'(way);
+      if (base_hit[way]) begin
+        base_way = way_t'(way);
       end
     end
   end
+
+  assign base_any = base_hit != '0;
+  assign overlay = write_fire && write_set == compare_set;
+  assign base_lost = overlay && base_way == write_way_i;
+  assign write_adds = overlay && write_hit;
+  assign hit_any = write_adds || (base_any && !base_lost);
+  assign hit_way = write_adds ? write_way_i : (base_lost ? '0 : base_way);
 
   // Result registers
   logic result_valid_q;
@@ -227,7 +244,7 @@ module lnc_l2_tags #(
     end else begin
       result_valid_q <= compare_valid_q;
       if (compare_valid_q) begin
-        result_hit_q <= hit_ways != '0;
+        result_hit_q <= hit_any;
         result_hit_way_q <= hit_way;
         result_match_q <= match_ways;
       end
@@ -266,6 +283,14 @@ module lnc_l2_tags #(
   // A set never holds one line twice
   assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> $onehot0(hit_ways))
   else $error("lnc_l2_tags: line %h hits ways %b", compare_line_q, hit_ways);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) compare_valid_q |-> $onehot0(base_hit))
+  else $error("lnc_l2_tags: line %h read from ways %b", compare_line_q, base_hit);
+
+  // The encoded hit stands for the hit vector
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   compare_valid_q |-> hit_any == (hit_ways != '0) &&
+                   (!hit_any || hit_ways[hit_way]));
 
   // Nothing accepted during the walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
