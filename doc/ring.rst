@@ -24,6 +24,14 @@ drives the link to the next stop. The command shapes the slot as it moves
 from the first register into the second. Nothing else adds a register, so
 the stop is two cycles deep in every mode, bypass included.
 
+The second stage holds the header in two parts. Its header register takes
+the slot with the message fields of the first register, and a register
+beside it takes ``insert_hdr`` in every slot that could take an insert (an
+actionable slot that is empty or a block). One more flop records whether
+the insert went in, and the link picks the message fields from one of the
+two registers by it. The outgoing slot is the same as if the insert had
+been selected before the register.
+
 A stop offers its agent two views of the ring, and the agent uses one:
 
 - A late agent (the homes and the I/O bridge) looks at the first register
@@ -173,23 +181,27 @@ Timing
 
 For a late agent the agent's decision is the long path of the ring. The
 stop's own logic on that path is the qualification of ``insert`` and
-``remove``, the select of the outgoing header and data, the enable of the
-512 second-stage data flops and the rest counter. The outgoing parity is
+``remove``, the select and enable of the 512 second-stage data flops, the
+outgoing parity and the rest counter. The message fields of the header are
+selected after the second stage (see `Ring stop`_), because in synthesis of
+the whole cluster the select of about 120 fields behind the I/O bridge's
+decision took about 0.5 ns of buffering and the stop missed 450 MHz on it.
+The link carries one multiplexer more in exchange. The outgoing parity is
 built from pieces that are ready early: the parity of the old message
 fields comes from the first register, and the parity of ``insert_hdr`` is a
 tree of its own that runs beside the agent's decision when the agent drives
-``insert_hdr`` from a register. Synthesis of the stop alone for ASAP7 at the
-slow corner, with the command arriving 600 ps into the cycle, leaves
-647 ps of slack at the second-stage data registers, so the stop's part is
-about 0.9 ns of the 2.22 ns cycle. Agents should not compute ``insert_hdr``
-from the slot they are looking at.
+``insert_hdr`` from a register. Agents should not compute ``insert_hdr``
+from the slot they are looking at. The I/O bridge picks it by the kind of
+the slot in view, so the parity tree runs after that pick, and this is the
+stop's longest path behind the bridge.
 
 An early agent's command comes from its own register, so the stop's logic
 is all that lies between two registers. The link view adds the parity
 tree of the incoming link to the start of the agent's paths, in place of
-the stop's logic at their end. In the same synthesis, with 600 ps of delay
-both before the link and after the view, the link view's ``valid`` has
-438 ps of slack, so the tree takes about 0.5 ns.
+the stop's logic at their end. In synthesis of the stop alone for ASAP7 at
+the slow corner, with 600 ps of delay both before the link and after the
+view, the link view's ``valid`` has 402 ps of slack, so the tree takes
+about 0.5 ns.
 
 Ring master
 -----------

@@ -64,6 +64,23 @@ module lnc_ring_stop #(
     return part;
   endfunction
 
+  // Message fields of one header over the slot fields of another
+  function automatic slot_hdr_t with_message(slot_hdr_t slot, slot_hdr_t message);
+    slot_hdr_t merged;
+    merged = message;
+    merged.kind = slot.kind;
+    merged.frame = slot.frame;
+    merged.ring_ready = slot.ring_ready;
+    merged.valid = slot.valid;
+    merged.resp = slot.resp;
+    merged.reserved = slot.reserved;
+    merged.reserved_for = slot.reserved_for;
+    merged.starving = slot.starving;
+    merged.block_starving = slot.block_starving;
+    merged.parity = slot.parity;
+    return merged;
+  endfunction
+
   // Slot kind that a message must ride
   function automatic slot_kind_e kind_for(msg_e msg, logic odd_line);
     if (msg inside {MsgDataReply, MsgWriteBack, MsgDmaWrite}) begin
@@ -183,40 +200,37 @@ module lnc_ring_stop #(
       ^ (block_starve_go && !hdr1_q.block_starving[StopIndex]);
 
   // Outgoing header
+  // The second register keeps the message of the first, and the insert
+  // header is registered beside it and picked on the way out. The late
+  // insert decision then drives one flop instead of the select of every
+  // message field.
+  slot_hdr_t kept_d;
   slot_hdr_t hdr2_d;
 
   always_comb begin
-    hdr2_d = hdr1_q;
-    if (insert_go) begin
-      hdr2_d                = cmd_i.insert_hdr;
-      hdr2_d.kind           = hdr1_q.kind;
-      hdr2_d.frame          = hdr1_q.frame;
-      hdr2_d.ring_ready     = hdr1_q.ring_ready;
-      hdr2_d.resp           = hdr1_q.resp;
-      hdr2_d.reserved       = hdr1_q.reserved;
-      hdr2_d.reserved_for   = hdr1_q.reserved_for;
-      hdr2_d.starving       = hdr1_q.starving;
-      hdr2_d.block_starving = hdr1_q.block_starving;
-    end
-    hdr2_d.valid = valid_out;
+    kept_d = hdr1_q;
+    kept_d.valid = valid_out;
     if (take_go) begin
       if (IsHome) begin
-        hdr2_d.home_taken = 1'b1;
+        kept_d.home_taken = 1'b1;
       end else begin
-        hdr2_d.requester_taken = 1'b1;
+        kept_d.requester_taken = 1'b1;
       end
     end
     if (resp_go) begin
-      hdr2_d.resp = cmd_i.resp;
+      kept_d.resp = cmd_i.resp;
     end
     if (starve_go) begin
-      hdr2_d.starving[StopIndex] = 1'b1;
+      kept_d.starving[StopIndex] = 1'b1;
     end
     if (block_starve_go) begin
-      hdr2_d.block_starving[StopIndex] = 1'b1;
+      kept_d.block_starving[StopIndex] = 1'b1;
     end
-    hdr2_d.parity = parity_out;
+    kept_d.parity = parity_out;
   end
+
+  // A take never comes with an insert, so the message is either kept or inserted whole
+  assign hdr2_d = insert_go ? with_message(kept_d, cmd_i.insert_hdr) : kept_d;
 
   // Block-starvation rest
   logic [RestWidth-1:0] rest_count_q;
@@ -237,19 +251,39 @@ module lnc_ring_stop #(
 
   // Second stage
   slot_hdr_t  hdr2_q;
+  // Only the message fields of the insert header are sent on
+  // verilator lint_off UNUSEDSIGNAL
+  slot_hdr_t  insert_hdr_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       inserted_q;
+  logic       insert_load;
+  slot_hdr_t  hdr_out;
   line_data_t data2_d;
   line_data_t data2_q;
   logic       load2;
 
   assign load2 = is_block && valid_out;
 
+  // The insert header loads in every slot that could take an insert
+  assign insert_load = act && (!hdr1_q.valid || is_block);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hdr2_q <= '0;
+      hdr2_q     <= '0;
+      inserted_q <= 1'b0;
     end else begin
-      hdr2_q <= hdr2_d;
+      hdr2_q     <= kept_d;
+      inserted_q <= insert_go;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_load) begin
+      insert_hdr_q <= cmd_i.insert_hdr;
+    end
+  end
+
+  assign hdr_out = inserted_q ? with_message(hdr2_q, insert_hdr_q) : hdr2_q;
 
   assign data2_d = insert_go ? insert_data_i : data1_q;
 
@@ -259,7 +293,7 @@ module lnc_ring_stop #(
     end
   end
 
-  assign slot_o.hdr  = hdr2_q;
+  assign slot_o.hdr  = hdr_out;
   assign slot_o.data = data2_q;
 
   // Occupancy of the leaving slot
@@ -287,8 +321,8 @@ module lnc_ring_stop #(
     events_o             = '0;
     events_o.probe_slot  = hdr2_q.ring_ready && leaving_probe_slot;
     events_o.block_slot  = hdr2_q.ring_ready && hdr2_q.kind == SlotBlock;
-    events_o.probe_busy  = leaving_busy && leaving_probe_slot && hdr2_q.msg != MsgEvictNotice;
-    events_o.notice_busy = leaving_busy && leaving_probe_slot && hdr2_q.msg == MsgEvictNotice;
+    events_o.probe_busy  = leaving_busy && leaving_probe_slot && hdr_out.msg != MsgEvictNotice;
+    events_o.notice_busy = leaving_busy && leaving_probe_slot && hdr_out.msg == MsgEvictNotice;
     events_o.block_busy  = leaving_busy && hdr2_q.kind == SlotBlock;
   end
 
@@ -353,7 +387,10 @@ module lnc_ring_stop #(
   assert property (##1 hdr1_q == $past(slot_i.hdr));
 
   stop_stage2_copy :
-  assert property (##1 hdr2_q == $past(hdr2_d));
+  assert property (##1 hdr_out == $past(hdr2_d));
+
+  stop_insert_alone :
+  assert property (insert_go |-> !take_go && insert_load);
 
   stop_parity_flag :
   assert property (parity_ok_q == hdr_parity_ok(hdr1_q));
@@ -468,7 +505,7 @@ module lnc_ring_stop #(
 
   // No unknowns leave the stop
   stop_known :
-  assert property (!$isunknown({hdr2_q, view_o.valid, events_o}));
+  assert property (!$isunknown({hdr_out, view_o.valid, events_o}));
 `endif
 
 endmodule
