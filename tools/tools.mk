@@ -30,3 +30,9 @@ SYNTH_PORT_CHECK = PORT_CHECK_TOP=$(1) PORT_CHECK_NETLIST=$(2) PORT_CHECK_SDC=$(
 
 # Per-unit table from the reports of one synthesis folder: $(call SYNTH_TABLE,out_dir,unit_map)
 SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt $(2)
+
+# Layout of one unit in the stock flow: the flow's synthesis step runs
+# gatesyn on the flow's variables and writes the netlist named by the
+# argument, and the later stages run on laypnr
+PNR_SYNTH_EXE = gatesyn --orfs -o $(1)
+PNR_EXE ?= $(shell command -v laypnr)
