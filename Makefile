@@ -16,7 +16,7 @@ tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
 .PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-cluster test-verilator-top \
-  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth clean
+  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth pnr clean
 
 all: lint test elab
 
@@ -159,6 +159,30 @@ synth:
 	$(call SYNTH_PORT_CHECK,lnc_cluster,$(SYNTH_DIR)/lnc_cluster.v,syn/lnc.sdc,$(SYNTH_DIR)) > $(SYNTH_DIR)/ports.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/ports.log; exit 1; }
 	$(call SYNTH_TABLE,$(SYNTH_DIR),syn/units.tsv) > $(SYNTH_DIR)/table.rst
 	@cat $(SYNTH_DIR)/table.rst
+
+# Layout of single units through the stock flow, from pnr/config.mk. Each unit
+# runs in its own folder; the node, the largest, can be run alone with
+# make pnr-node.
+PNR_UNITS ?= ring_stop ring_master power regs io_bridge home node
+PNR_CORES ?= 2
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+  UNIT=$(1) WORK_HOME=$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES)
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 pnr/table.py $(PNR_DIR) $(PNR_UNITS) > $(PNR_DIR)/table.rst || { cat $(PNR_DIR)/table.rst; exit 1; }
+	@cat $(PNR_DIR)/table.rst
+
+pnr-%:
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*
+	@date +%s > $(PNR_DIR)/$*/start
+	$(call PNR_FLOW,$*) yosys YOSYS_EXE="$(call PNR_SYNTH_EXE,$(PNR_DIR)/$*/synth.v)" \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/synth.log; exit 1; }
+	$(call PNR_FLOW,$*) SYNTH_NETLIST_FILES=$(PNR_DIR)/$*/synth.v OPENROAD_EXE=$(PNR_EXE) finish \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(call PNR_FLOW,$*) OPENROAD_EXE=$(PNR_EXE) run RUN_SCRIPT=$(CURDIR)/pnr/signoff.tcl RUN_LOG_NAME_STEM=signoff \
+	  > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/signoff.log; exit 1; }
+	@date +%s > $(PNR_DIR)/$*/end
 
 clean:
 	rm -rf $(BUILD)
