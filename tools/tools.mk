@@ -36,3 +36,10 @@ SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt $(2)
 # argument, and the later stages run on laypnr
 PNR_SYNTH_EXE = gatesyn --orfs -o $(1)
 PNR_EXE ?= $(shell command -v laypnr)
+
+# Equivalence of a routed unit with its RTL. The reference is written by the
+# flow's yosys target with PNR_REF_EXE; EQ_JOB writes the job for a top, and
+# EQ_CMD runs it in the folder above the inputs. Only exit 0 is a pass.
+PNR_REF_EXE = gatesyn --orfs -ref $(1)
+EQ_JOB = python3 $(CURDIR)/tools/eq_job.py $(1) $(SYNTH_PLATFORM)
+EQ_CMD = eqcheck --config job.yaml

@@ -1,0 +1,40 @@
+#!/usr/bin/env python3
+"""Writes the eqcheck job that proves one routed unit equal to its RTL.
+
+usage: eq_job.py TOP PLATFORM_DIR > job.yaml
+
+The reference (in/ref.v and in/ref.v.boxes, from gatesyn --orfs -ref) and
+the netlist (in/net.v) lie one folder below the folder that eqcheck runs in,
+as eqcheck asks. RAM macros are black boxes of the reference and are
+compared at their pins.
+"""
+
+import sys
+from pathlib import Path
+
+top, platform = sys.argv[1], Path(sys.argv[2])
+library_dir = platform / "lib" / "NLDM"
+libraries = [
+    "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz",
+    "asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz",
+    "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
+    "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
+]
+for name in libraries:
+    if not (library_dir / name).is_file():
+        sys.exit(f"eq_job.py: missing library {library_dir / name}")
+
+print("input_paths:")
+print("  - ['in/ref.v', 'in/ref.v.boxes']")
+print("  - ['in/net.v', 'in/ref.v.boxes']")
+print(f"verilog_design1_top: {top}")
+print(f"verilog_design2_top: {top}")
+print("liberty_files: [" + ", ".join(f"'{library_dir / name}'" for name in libraries) + "]")
+print("mode: replace")
+print("golden_x: free")
+print("coarse_cells: true")
+print("clock: ['clk_i']")
+print("report_json: report.json")
+print("log_file: eq.log")
+print("budget_wall_s: 3600")
