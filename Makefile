@@ -184,5 +184,16 @@ pnr-%:
 	  > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/signoff.log; exit 1; }
 	@date +%s > $(PNR_DIR)/$*/end
 
+# Equivalence of a routed unit with its RTL, after make pnr-<unit>
+pnr-eq-%:
+	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
+	$(call PNR_FLOW,$*) WORK_HOME=$(PNR_DIR)/$*/eq/flow yosys YOSYS_EXE="$(call PNR_REF_EXE,$(PNR_DIR)/$*/eq/in/ref.v)" \
+	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	cp $(PNR_DIR)/$*/results/asap7/lnc_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
+	top=$$($(call PNR_FLOW,$*) print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p'); \
+	  $(call EQ_JOB,$$top) > $(PNR_DIR)/$*/eq/job.yaml
+	cd $(PNR_DIR)/$*/eq && $(EQ_CMD) > run.log 2>&1 || { tail -n 5 run.log; exit 1; }
+	@tail -n 1 $(PNR_DIR)/$*/eq/run.log
+
 clean:
 	rm -rf $(BUILD)
