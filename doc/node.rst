@@ -206,12 +206,14 @@ written at stage C and its data comes out at stage R, one 512-bit line per
 cycle.
 
 The tag write of stage C is laid over the compare of stage B in the same
-cycle, and this is the longest path of the L2. To keep it short, the line
-to write is chosen from the operation and the victim before the decision is
-made (only an invalidation writes a line other than the one decided on,
-either the victim of a fill or the walked way), and stage B encodes the way
-it read before the write arrives. The write can then only add its own way
-to the hit or take away the way that was read.
+cycle, and the reservation clear of stage C is compared with the atomics
+unit's reservation in the same cycle too. To keep both paths short, the
+line to write and to clear is chosen from the operation and the victim
+before the decision is made (only an invalidation writes or clears a line
+other than the one decided on, either the victim of a fill or the walked
+way), and stage B encodes the way it read before the write arrives. The
+write can then only add its own way to the hit or take away the way that
+was read.
 
 ``lnc_l2`` itself holds stages A to C and the fill hand-shake, and the
 work is split into these modules:

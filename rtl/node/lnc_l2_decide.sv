@@ -252,9 +252,10 @@ module lnc_l2_decide #(
 
   // Tag write line
   // The line is picked from the operation and the victim, ahead of the
-  // decision, because the tag array compares it with the next lookup in the
-  // same cycle. Only a fill that misses into a held way writes its victim, and
-  // only the flush walk writes the way it walks.
+  // decision, because the tag array compares it with the next lookup and the
+  // atomics unit with its reservation in the same cycle. Only a fill that
+  // misses into a held way writes and clears its victim, and only the flush
+  // walk the way it walks.
   line_addr_t tag_line;
 
   assign tag_line = (c_op_q == OpWalk) ? {result_tags[walk_way_q], c_set} :
@@ -320,7 +321,7 @@ module lnc_l2_decide #(
     plru_touch = 1'b0;
     plru_touch_way = hit_way;
     resv_clear = 1'b0;
-    resv_line = c_line_q;
+    resv_line = tag_line;
     release_take = 1'b0;
     walk_next = 1'b0;
     walk_hold = 1'b0;
@@ -543,7 +544,6 @@ module lnc_l2_decide #(
               c_late.evict_notice = result_states[victim_way] == LineE;
               c_late.data_sel = DataArray;
               resv_clear = 1'b1;
-              resv_line = victim_line;
             end
           end else begin
             fill_sleep = 1'b1;
@@ -781,7 +781,6 @@ module lnc_l2_decide #(
               c_late.evict_notice = result_states[walk_way_q] == LineE;
               c_late.data_sel = DataArray;
               resv_clear = 1'b1;
-              resv_line = {result_tags[walk_way_q], c_set};
             end
           end
           walk_next = !walk_hold;
@@ -820,10 +819,13 @@ module lnc_l2_decide #(
       dir_update_o.line
   )]);
 
-  // Only an invalidation writes a line other than the one decided on
+  // Only an invalidation writes a line other than the one decided on, and a
+  // reservation clear of another line comes with it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tag_write && tag_write_line != c_line_q |->
                    tag_write_state == LineI && !tag_write_l1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c_valid_q && resv_clear && resv_line != c_line_q |-> tag_write);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
