@@ -16,7 +16,7 @@ tool-check:
 	@for tool in $(TOOL_COMMANDS); do command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; done
 
 .PHONY: tool-check all ci ci-checks lint test test-sim test-full test-known test-verilator test-verilator-cluster test-verilator-top \
-  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth pnr clean
+  test-verilator-all coverage elab model formal formal-full mutants mutants-prove mutants-draw fix-removals synth pnr gls clean
 
 all: lint test elab
 
@@ -184,11 +184,31 @@ pnr-%:
 	  > $(PNR_DIR)/$*/signoff.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/signoff.log; exit 1; }
 	@date +%s > $(PNR_DIR)/$*/end
 
-# Equivalence of a routed unit with its RTL, after make pnr-<unit>
+# Gate-level test: the cluster at the proof configuration is synthesized and
+# its netlist runs the smoke test from unknown register values, with the
+# kit's cell models and the macro models of syn/asap7
+GLS_DIR = $(abspath $(BUILD))/gls
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	@rm -rf $(GLS_DIR) && mkdir -p $(GLS_DIR)
+	$(call PNR_FLOW,cluster) WORK_HOME=$(GLS_DIR)/flow yosys YOSYS_EXE="$(call PNR_SYNTH_EXE,$(GLS_DIR)/lnc_cluster.v)" \
+	  > $(GLS_DIR)/synth.log 2>&1 || { tail -n 30 $(GLS_DIR)/synth.log; exit 1; }
+	$(SIM_RUN) -F syn/gls/gls.f $(GLS_DIR)/lnc_cluster.v $(GLS_CELLS) -nospecify --top tb_cluster --seed 1 +test=smoke \
+	  > $(GLS_DIR)/smoke.log 2>&1 || { tail -n 30 $(GLS_DIR)/smoke.log; exit 1; }
+	@grep "TEST PASSED" $(GLS_DIR)/smoke.log
+
+# Equivalence of a routed unit with its RTL, after make pnr-<unit>. The
+# stages of a second synthesis, whose netlist must match the first, serve
+# as hints.
 pnr-eq-%:
 	@rm -rf $(PNR_DIR)/$*/eq && mkdir -p $(PNR_DIR)/$*/eq/in
 	$(call PNR_FLOW,$*) WORK_HOME=$(PNR_DIR)/$*/eq/flow yosys YOSYS_EXE="$(call PNR_REF_EXE,$(PNR_DIR)/$*/eq/in/ref.v)" \
 	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/eq/ref.log; exit 1; }
+	$(call PNR_FLOW,$*) WORK_HOME=$(PNR_DIR)/$*/eq/flow_stages $(call PNR_STAGES_VARS,$(PNR_DIR)/$*/eq/in/st) yosys \
+	  YOSYS_EXE="$(call PNR_SYNTH_EXE,$(PNR_DIR)/$*/eq/synth.v)" > $(PNR_DIR)/$*/eq/stages.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/eq/stages.log; exit 1; }
+	cmp $(PNR_DIR)/$*/eq/synth.v $(PNR_DIR)/$*/synth.v
 	cp $(PNR_DIR)/$*/results/asap7/lnc_$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v
 	top=$$($(call PNR_FLOW,$*) print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p'); \
 	  $(call EQ_JOB,$$top) > $(PNR_DIR)/$*/eq/job.yaml

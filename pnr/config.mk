@@ -21,6 +21,12 @@ power_LIST       = power
 regs_TOP         = lnc_regs
 regs_LIST        = regs
 
+# The whole cluster at the proof configuration, synthesized only, for the
+# gate-level test
+cluster_TOP      = lnc_cluster
+cluster_LIST     = cluster
+cluster_CFG      = FormalCfg
+
 ifeq ($($(UNIT)_TOP),)
   $(error unknown UNIT $(UNIT))
 endif
@@ -33,7 +39,7 @@ export DESIGN_NAME      = $($(UNIT)_TOP)
 export DESIGN_NICKNAME  = lnc_$(UNIT)
 export VERILOG_FILES    = $(addprefix $(RTL_HOME)/,$(UNIT_SOURCES))
 export VERILOG_DEFINES  = -D LNC_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = Cfg lnc_pkg::LayoutCfg
+export VERILOG_TOP_PARAMS = Cfg lnc_pkg::$(or $($(UNIT)_CFG),LayoutCfg)
 export SDC_FILE         = $(PNR_HOME)/unit.sdc
 
 # Arrays over 4,096 bits sit on the fakeram and fakeregfile macros
@@ -54,7 +60,11 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PRE_CTS_TCL      = $(PNR_HOME)/reset_delay.tcl
 export POST_CTS_TCL     = $(PNR_HOME)/hold_repair.tcl
 
-export CORE_UTILIZATION ?= 45
+# A ring stop is mostly ports, so its die is sized for the pins, and pins
+# take every track
+ring_stop_UTILIZATION = 25
+export CORE_UTILIZATION = $(or $($(UNIT)_UTILIZATION),45)
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY    ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 20

@@ -1,0 +1,34 @@
++define+LNC_TB_DUT=lnc_cluster_netlist
++define+LNC_TB_CFG=FormalCfg
+../../rtl/pkg/lnc_pkg.sv
+../../dv/tb/lnc_tb_pkg.sv
+../../dv/tb/lnc_axi_if.sv
+../../dv/tb/lnc_core_if.sv
+../../dv/tb/lnc_apb_if.sv
+../../dv/tb/lnc_ref_model.sv
+../../dv/tb/lnc_ring_monitor.sv
+../../dv/tb/lnc_axi_mem_model.sv
+../../dv/tb/lnc_dma_master.sv
+../../dv/tb/lnc_apb_driver.sv
+../../dv/tb/lnc_core_model.sv
+../../dv/tb/lnc_cluster_env.sv
+../../dv/tb/lnc_workloads.sv
+../../dv/tb/lnc_directed.sv
+../../dv/tb/lnc_system_tests.sv
+../../dv/tb/tb_cluster.sv
+../../dv/tb/tb_cluster_formal.sv
+../../dv/tb/tb_cluster_full.sv
+lnc_cluster_netlist.sv
+../asap7/ICGx1_ASAP7_75t_R.v
+../asap7/fakeram7_128x64.v
+../asap7/fakeram7_2048x39.v
+../asap7/fakeram7_256x256.v
+../asap7/fakeram7_256x32.v
+../asap7/fakeram7_256x34.v
+../asap7/fakeram7_64x21.v
+../asap7/fakeram7_64x25.v
+../asap7/fakeram7_64x256.v
+../asap7/fakeram7_64x28.v
+../asap7/fakeregfile_128x64.v
+../asap7/fakeregfile_32x46.v
+../asap7/fakeregfile_64x64.v
