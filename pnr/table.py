@@ -50,7 +50,8 @@ def main():
         try:
             row = read_unit(pnr_dir, unit)
         except (OSError, ValueError, KeyError) as error:
-            rows.append([unit, f"not finished: {error}"] + [""] * (len(header) - 2))
+            reason = f"{Path(error.filename).name} missing" if isinstance(error, OSError) else str(error)
+            rows.append([unit, f"not finished ({reason})"] + [""] * (len(header) - 2))
             failed = True
             continue
         slacks = [row[(corner, check)] for corner in CORNERS for check in ("setup", "hold")]

@@ -32,8 +32,8 @@ module lnc_cluster_netlist #(
 
   logic [Nodes*CoreReqWidth-1:0] core_req_bits;
   logic [Nodes*CoreRspWidth-1:0] core_rsp_bits;
-  logic [Homes*AxiReqWidth-1:0] mem_req_bits;
-  logic [Homes*AxiRspWidth-1:0] mem_rsp_bits;
+  logic [ Homes*AxiReqWidth-1:0] mem_req_bits;
+  logic [ Homes*AxiRspWidth-1:0] mem_rsp_bits;
 
   for (genvar node = 0; node < Nodes; node++) begin : g_node
     localparam int unsigned Slot = Nodes - 1 - node;
@@ -72,24 +72,43 @@ module lnc_cluster_netlist #(
 
   for (genvar node = 0; node < Nodes; node++) begin : g_node_checks
     assert property (@(posedge clk_i) out_of_reset |-> !$isunknown(
-        {core_rsp_o[node].req_ready, core_rsp_o[node].rel_ready,
-         core_rsp_o[node].rsp_valid, core_rsp_o[node].rcl_valid}
+        {
+          core_rsp_o[node].req_ready,
+          core_rsp_o[node].rel_ready,
+          core_rsp_o[node].rsp_valid,
+          core_rsp_o[node].rcl_valid
+        }
     ))
     else $error("lnc_cluster_netlist: node %0d has an unknown control output", node);
   end
 
   for (genvar home = 0; home < Homes; home++) begin : g_home_checks
     assert property (@(posedge clk_i) out_of_reset |-> !$isunknown(
-        {mem_req_o[home].aw_valid, mem_req_o[home].w_valid, mem_req_o[home].b_ready,
-         mem_req_o[home].ar_valid, mem_req_o[home].r_ready}
+        {
+          mem_req_o[home].aw_valid,
+          mem_req_o[home].w_valid,
+          mem_req_o[home].b_ready,
+          mem_req_o[home].ar_valid,
+          mem_req_o[home].r_ready
+        }
     ))
     else $error("lnc_cluster_netlist: home %0d has an unknown control output", home);
   end
 
   assert property (@(posedge clk_i) out_of_reset |-> !$isunknown(
-      {dma_rsp_o.aw_ready, dma_rsp_o.w_ready, dma_rsp_o.b_valid, dma_rsp_o.ar_ready,
-       dma_rsp_o.r_valid, apb_rsp_o.pready, irq_o}
+      {
+        dma_rsp_o.aw_ready,
+        dma_rsp_o.w_ready,
+        dma_rsp_o.b_valid,
+        dma_rsp_o.ar_ready,
+        dma_rsp_o.r_valid,
+        apb_rsp_o.pready,
+        irq_o
+      }
   ))
-  else $error("lnc_cluster_netlist: a control output of the DMA port, APB port or interrupt is unknown");
+  else
+    $error(
+        "lnc_cluster_netlist: a control output of the DMA port, APB port or interrupt is unknown"
+    );
 
 endmodule
