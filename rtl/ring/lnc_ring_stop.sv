@@ -65,6 +65,8 @@ module lnc_ring_stop #(
   endfunction
 
   // Message fields of one header over the slot fields of another
+  // Only the slot fields of the first header are read
+  // verilator lint_off UNUSEDSIGNAL
   function automatic slot_hdr_t with_message(slot_hdr_t slot, slot_hdr_t message);
     slot_hdr_t merged;
     merged = message;
@@ -80,6 +82,7 @@ module lnc_ring_stop #(
     merged.parity = slot.parity;
     return merged;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Slot kind that a message must ride
   function automatic slot_kind_e kind_for(msg_e msg, logic odd_line);
