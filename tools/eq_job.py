@@ -5,8 +5,7 @@ usage: eq_job.py TOP PLATFORM_DIR > job.yaml
 
 The reference (in/ref.v and in/ref.v.boxes, from gatesyn --orfs -ref), the
 netlist (in/net.v) and the stages of its synthesis (in/st) lie one folder
-below the folder that eqcheck runs in, as eqcheck asks. RAM macros are black
-boxes of the reference and are compared at their pins.
+below the folder that eqcheck runs in, as eqcheck asks.
 """
 
 import sys
@@ -27,6 +26,10 @@ libraries = [
     "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib",
     "asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz",
 ]
+# The RAM macros are library cells without a function, which eqcheck takes
+# as black boxes and compares at their pins
+libraries += sorted(path.name for path in library_dir.glob("fakeram7_*.lib"))
+libraries += sorted(path.name for path in library_dir.glob("fakeregfile_*.lib"))
 for name in libraries:
     if not (library_dir / name).is_file():
         sys.exit(f"eq_job.py: missing library {library_dir / name}")
