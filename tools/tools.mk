@@ -30,3 +30,19 @@ SYNTH_PORT_CHECK = PORT_CHECK_TOP=$(1) PORT_CHECK_NETLIST=$(2) PORT_CHECK_SDC=$(
 
 # Per-unit table from the reports of one synthesis folder: $(call SYNTH_TABLE,out_dir,unit_map)
 SYNTH_TABLE = python3 tools/synth_table.py $(1)/units.txt $(1)/cells.txt $(2)
+
+# Layout of one unit in the stock flow: the flow's synthesis step runs
+# gatesyn on the flow's variables and writes the netlist named by the
+# argument, and the later stages run on laypnr
+PNR_SYNTH_EXE = gatesyn --orfs -o $(1)
+PNR_EXE ?= $(shell command -v laypnr)
+
+# Equivalence of a routed unit with its RTL. The reference is written by the
+# flow's yosys target with PNR_REF_EXE, and a second synthesis with
+# PNR_STAGES_VARS keeps its stages as hints; EQ_JOB writes the job for a
+# top, and EQ_CMD runs it in the folder above the inputs. Only exit 0 is a
+# pass.
+PNR_REF_EXE = gatesyn --orfs -ref $(1)
+PNR_STAGES_VARS = SYNTH_GATESYN_STAGES=$(1)
+EQ_JOB = python3 $(CURDIR)/tools/eq_job.py $(1) $(SYNTH_PLATFORM)
+EQ_CMD = eqcheck --config job.yaml

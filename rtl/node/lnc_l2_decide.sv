@@ -260,9 +260,20 @@ module lnc_l2_decide #(
       .dir_update_o      (dir_update_o)
   );
 
+  // Tag write line
+  // The line is picked from the operation and the victim, ahead of the
+  // decision, because the tag array compares it with the next lookup and the
+  // atomics unit with its reservation in the same cycle. Only a fill that
+  // misses into a held way writes and clears its victim, and only the flush
+  // walk the way it walks.
+  line_addr_t tag_line;
+
+  assign tag_line = (c_op_i == OpWalk) ? {result_tags_i[walk_way_i], c_set} :
+      (c_op_i == OpFill && !result_hit_i && !victim_free[victim_way]) ? victim_line_o : c_line_i;
+
   always_comb begin
     tag_write_o = 1'b0;
-    tag_write_line_o = c_line_i;
+    tag_write_line_o = tag_line;
     tag_write_way_o = hit_way_o;
     tag_write_state_o = hit_state_o;
     tag_write_l1_o = hit_l1;
@@ -320,7 +331,7 @@ module lnc_l2_decide #(
     plru_touch = 1'b0;
     plru_touch_way = hit_way_o;
     resv_clear_o = 1'b0;
-    resv_line_o = c_line_i;
+    resv_line_o = tag_line;
     release_take_o = 1'b0;
     walk_next_o = 1'b0;
     walk_hold = 1'b0;
@@ -534,7 +545,6 @@ module lnc_l2_decide #(
             c_dir_want = 1'b1;
             if (dir_update_ready_i) begin
               tag_write_o = 1'b1;
-              tag_write_line_o = victim_line_o;
               tag_write_way_o = victim_way;
               tag_write_state_o = LineI;
               tag_write_l1_o = 1'b0;
@@ -546,7 +556,6 @@ module lnc_l2_decide #(
               c_late_o.evict_notice = result_states_i[victim_way] == LineE;
               c_late_o.data_sel = DataArray;
               resv_clear_o = 1'b1;
-              resv_line_o = victim_line_o;
             end
           end else begin
             fill_sleep_o = 1'b1;
@@ -783,7 +792,6 @@ module lnc_l2_decide #(
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
               tag_write_o = 1'b1;
-              tag_write_line_o = {result_tags_i[walk_way_i], c_set};
               tag_write_way_o = walk_way_i;
               tag_write_state_o = LineI;
               tag_write_l1_o = 1'b0;
@@ -795,7 +803,6 @@ module lnc_l2_decide #(
               c_late_o.evict_notice = result_states_i[walk_way_i] == LineE;
               c_late_o.data_sel = DataArray;
               resv_clear_o = 1'b1;
-              resv_line_o = {result_tags_i[walk_way_i], c_set};
             end
           end
           walk_next_o = !walk_hold;
@@ -833,6 +840,14 @@ module lnc_l2_decide #(
                    dir_update_valid_o |-> handover_i[line_parity(
       dir_update_o.line
   )]);
+
+  // Only an invalidation writes a line other than the one decided on, and a
+  // reservation clear of another line comes with it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tag_write_o && tag_write_line_o != c_line_i |->
+                   tag_write_state_o == LineI && !tag_write_l1_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c_valid_i && resv_clear_o && resv_line_o != c_line_i |-> tag_write_o);
 
   // Snoop commands name lines the L2 holds, releases lines the L1 holds
   assert property (@(posedge clk_i) disable iff (!rst_ni)
