@@ -8,6 +8,7 @@
 ../tb/lnc_ref_model.sv
 ../common/lnc_reissue_bound_pkg.sv
 ../tb/lnc_ring_monitor.sv
+../tb/lnc_home_slot_bind.sv
 ../tb/lnc_axi_mem_model.sv
 ../tb/lnc_dma_master.sv
 ../tb/lnc_apb_driver.sv
@@ -15,9 +16,12 @@
 ../tb/lnc_cluster_env.sv
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
+../tb/lnc_notice_tests.sv
 ../tb/lnc_same_line_tests.sv
 ../tb/lnc_system_tests.sv
+../tb/lnc_home_tests.sv
 ../tb/lnc_bound_tests.sv
+../tb/lnc_victim_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv
