@@ -60,11 +60,14 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export PRE_CTS_TCL      = $(PNR_HOME)/reset_delay.tcl
 export POST_CTS_TCL     = $(PNR_HOME)/hold_repair.tcl
 
-# A ring stop is mostly ports, so its die is sized for the pins, and pins
-# take every track
+# A ring stop is mostly ports, so its die is sized for the pins, and its
+# pins take every track. Elsewhere they keep the flow's spacing of two
+# tracks, because pins on every track left spacing violations on M4 at the
+# home's edge.
 ring_stop_UTILIZATION = 25
+ring_stop_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export CORE_UTILIZATION = $(or $($(UNIT)_UTILIZATION),45)
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS  = $($(UNIT)_PINS_ARGS)
 export PLACE_DENSITY    ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 20
