@@ -50,7 +50,12 @@ def main():
         try:
             row = read_unit(pnr_dir, unit)
         except (OSError, ValueError, KeyError) as error:
-            reason = f"{Path(error.filename).name} missing" if isinstance(error, OSError) else str(error)
+            if isinstance(error, OSError):
+                reason = f"{Path(error.filename).name} missing"
+            elif isinstance(error, KeyError):
+                reason = "final report incomplete"
+            else:
+                reason = str(error)
             rows.append([unit, f"not finished ({reason})"] + [""] * (len(header) - 2))
             failed = True
             continue
