@@ -63,7 +63,8 @@ and `syn/README.rst` describes the flow and the run.
 | bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.2% of the probes passing each node: met |
 | probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.1% utilization (61.8% probes alone) and 2.9% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7 | `make synth` | 3 of 13 units miss, worst netlist slack −157 ps in the L2: missed (see Known issues) |
+| 450 MHz on ASAP7 | `make synth` | 3 of 13 units miss, worst netlist slack −116 ps in the L2, layout estimate −149 ps: missed (see Known issues) |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation | `make pnr` | 6 of 7 units met at both corners with every net routed and no DRC violation; the home left 2,066 DRC violations beside its RAM macros: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -229,12 +230,19 @@ Missed targets:
   block slots leaving both homes are about 90% occupied and bind first, as
   the architecture's budget of 74 to 75% predicts.
 - 450 MHz: `make synth` finds 3 of 13 units short of the clock, the L2
-  (−157 ps, compare-stage line into the tag compare result), a ring stop
-  (−41 ps, whose unchanged RTL met the clock on an earlier run) and the
-  request engine (−34 ps, compare-stage valid into its message register).
-  The layout estimate misses by 298 ps. The same RTL moves by about 200 ps
-  between runs, because synthesis stops pushing once the clock is out of
-  reach.
+  by 116 ps (compare-stage line through stage C's decision into a recall
+  entry count), the request engine by 14 ps and the snoop unit by 1 ps.
+  The layout estimate misses by 149 ps. The L2's tag compare path and the
+  ring stop path of the last release were fixed, and the ring stop now has
+  193 ps to spare. The L2's other misses all wait for
+  stage C's decision. The same RTL moves by up to about 200 ps between
+  runs, because synthesis stops pushing once the clock is out of reach.
+- Layout: `make pnr` places single units, not the cluster. The home's
+  detailed route leaves 2,066 DRC violations on M4 beside its state cache
+  macros in both runs tried, so it has no routed netlist and no sign-off
+  timing. The node's layout (16 KiB L2) predates the L2's reservation
+  clear change. Hold repair adds about 168,000 buffers to the node, because
+  60 ps of hold uncertainty after the clock tree exceeds many short paths.
 - Forward progress: in the proof configuration `tb/random_mixed_formal`
   breaks the reissue bound of the Ring protocol document (8 or 9 reissues
   against 7 in 10 of 17 seeds). The four runs traced failed the same way.
