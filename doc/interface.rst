@@ -450,6 +450,11 @@ bits  field       access  reset  meaning
                                  section Block grant)
 ====  ==========  ======  =====  ==========================================================
 
+The request timers count with ``Cfg.request_timer_width`` bits (16 in the
+product) and stop at their largest value, so a ``CYCLES`` value at or above
+two to that power never ends a request. The proof configuration uses 10
+bits with the reset value 512.
+
 ``COUNTER_CONTROL``
 
 ====  ==========  ======  =====  ==================================================

@@ -11,8 +11,8 @@ module lnc_home #(
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
     parameter type mem_done_t = lnc_pkg::mem_done_t,
     parameter int unsigned HomeIndex = 0,
-    parameter int unsigned ReplyBuffers = 8,
-    parameter int unsigned BlockEntries = 4,
+    parameter int unsigned ReplyBuffers = Cfg.home_reply_buffers,
+    parameter int unsigned BlockEntries = Cfg.home_block_entries,
     parameter int unsigned EscalationRecords = 4
 ) (
     input  logic                  clk_i,
@@ -47,7 +47,7 @@ module lnc_home #(
   localparam int unsigned WindowIndexWidth = $clog2(WindowEntries);
   localparam int unsigned Trackers = Cfg.home_trackers;
   localparam int unsigned CountWidth = $clog2(Trackers + 1);
-  localparam int unsigned StateFills = 4;
+  localparam int unsigned StateFills = Cfg.home_state_fills;
   localparam int unsigned WriteTags = 4;
   localparam int unsigned ReplyTagBase = 0;
   localparam int unsigned StateTagBase = ReplyTagBase + ReplyBuffers;

@@ -85,7 +85,7 @@ module lnc_l2 #(
   localparam int unsigned SetWidth = $clog2(Sets);
   localparam int unsigned L2WayWidth = $clog2(Ways);
   localparam int unsigned LineTagWidth = LineAddrWidth - SetWidth;
-  localparam int unsigned ReplyEntries = 4;
+  localparam int unsigned ReplyEntries = Cfg.reply_entries + 2;
   localparam int unsigned SlotWidth = ReplySlotWidth;
   localparam int unsigned RspDepth = 4;
   localparam int unsigned BlockLines = RspDepth + 4;

@@ -66,7 +66,7 @@ module lnc_node_req #(
 
   localparam int unsigned IndexWidth = MshrIndexWidth;
   localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
-  localparam int unsigned TimerWidth = 16;
+  localparam int unsigned TimerWidth = Cfg.request_timer_width;
   localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
   localparam logic [TimerWidth-1:0] LostProbeCycles = TimerWidth'(LoopCycles + 2);
   localparam logic [RetryCountWidth-1:0] RetryMax = '1;

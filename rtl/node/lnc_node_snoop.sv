@@ -8,7 +8,7 @@
 module lnc_node_snoop #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
-    parameter int unsigned ReplyEntries = 2,
+    parameter int unsigned ReplyEntries = Cfg.reply_entries,
     parameter type mshr_view_t = lnc_node_pkg::mshr_view_t,
     parameter type dir_update_t = lnc_node_pkg::dir_update_t,
     parameter type snoop_cmd_t = lnc_node_pkg::snoop_cmd_t,

@@ -158,7 +158,14 @@ package lnc_pkg;
            cfg.num_mshrs <= (1 << TagWidth) &&
            cfg.mem_outstanding <= (1 << TagWidth) &&
            cfg.bridge_inflight <= (1 << TagWidth) &&
-           cfg.mem_bytes_log2 <= AddrWidth;
+           cfg.mem_bytes_log2 <= AddrWidth &&
+           cfg.reply_entries >= 1 && cfg.reply_entries <= 2 &&
+           cfg.request_timer_width <= 16 &&
+           cfg.fill_timeout_reset < (1 << cfg.request_timer_width) &&
+           3 * cfg.num_frames + 2 < (1 << cfg.request_timer_width) &&
+           cfg.home_reply_buffers >= 1 && cfg.home_block_entries >= 1 &&
+           cfg.home_state_fills >= 1 &&
+           cfg.home_reply_buffers + cfg.home_state_fills + 4 <= (1 << TagWidth);
   endfunction
 
   function automatic stop_id_t home_stop_id(int unsigned home);
