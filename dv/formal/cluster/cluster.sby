@@ -9,6 +9,7 @@ progress core_harness
 cover core_harness
 reach
 combined core_harness
+induction core_harness
 
 [options]
 slots: mode prove
@@ -41,6 +42,8 @@ reach: timeout 14400
 combined: mode bmc
 combined: depth 170
 combined: timeout 14400
+induction: mode prove
+induction: timeout 3600
 
 [engines]
 slots: smtbmc bitwuzla
@@ -53,9 +56,10 @@ progress: abc bmc3
 cover: smtbmc yices
 reach: abc bmc3
 combined: abc bmc3
+induction: abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --blackboxed-module lnc_sram_1p_array --blackboxed-module lnc_sram_1r1w_array --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
+read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackboxed-module lnc_clock_gate --blackboxed-module lnc_sram_1p_array --blackboxed-module lnc_sram_1r1w_array --blackboxed-module lnc_regs_counters --top lnc_cluster_formal_dut -F rtl/cluster.f lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut.sv
 delete =lnc_clock_gate =lnc_sram_1p_array =lnc_sram_1r1w_array
 read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
 read_verilog -sv lnc_cluster_formal_sram_1p.sv lnc_cluster_formal_sram_1r1w.sv
@@ -63,6 +67,8 @@ blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES
 reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 hierarchy -top lnc_cluster_formal
+delete lnc_cluster_formal_dut/t:*lnc_regs_counters
+delete =*lnc_regs_counters
 slot_checks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.slot_* %d
 probes: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* %d
 blocks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.block_* %d
@@ -71,6 +77,7 @@ data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
 reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* %u %d
 combined: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.block_* lnc_cluster_formal/*.owner_* lnc_cluster_formal/*.data_* %u %u %u %d
+induction: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.slot_* lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.data_* %u %u %d
 prep -top lnc_cluster_formal
 memory_map
 setundef -zero -init lnc_cluster_formal_dut

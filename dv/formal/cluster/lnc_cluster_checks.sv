@@ -505,6 +505,7 @@ module lnc_cluster_checks #(
   msg_e      [Stops-1:0][2:0] msg_history;
   line_addr_t [Stops-1:0][2:0] line_history;
   stop_id_t  [Stops-1:0][2:0] source_history;
+  logic      [Stops-1:0][2:0] escalated_history;
   logic      [Stops-1:0]      answer;
   logic      [Stops-1:0]      erase;
 
@@ -533,6 +534,45 @@ module lnc_cluster_checks #(
       msg_history[p]  <= {msg_history[p][1:0], view_hdr_i[p].msg};
       line_history[p] <= {line_history[p][1:0], view_hdr_i[p].line};
       source_history[p] <= {source_history[p][1:0], view_hdr_i[p].source};
+      escalated_history[p] <= {escalated_history[p][1:0], view_hdr_i[p].escalated};
+    end
+  end
+
+  // Escalated requests: a node's own escalated probe comes home acked, and
+  // the core's request for that line is answered later
+  logic [Nodes-1:0][1:0] escalation_won;
+  logic [1:0]            escalated_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      escalation_won <= '0;
+    end else begin
+      for (int unsigned n = 0; n < Nodes; n++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (rsp_fire[n] && id_line[n][core_rsp_i[n].rsp.id][b]) escalation_won[n][b] <= 1'b0;
+        end
+      end
+      for (int unsigned p = 0; p < Stops; p++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (stop_at_position(Cfg, p) < stop_id_t'(Nodes) && own_history[p][2] &&
+              escalated_history[p][2] && line_history[p][2] == line_i[b] &&
+              view_hdr_i[p].resp.ack) begin
+            escalation_won[stop_at_position(Cfg, p)][b] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    escalated_done = '0;
+    for (int unsigned n = 0; n < Nodes; n++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (escalation_won[n][b] && rsp_fire[n] && id_line[n][core_rsp_i[n].rsp.id][b] &&
+            core_rsp_i[n].rsp.kind inside {RspFill, RspGrant}) begin
+          escalated_done[b] = 1'b1;
+        end
+      end
     end
   end
 
@@ -803,12 +843,18 @@ module lnc_cluster_checks #(
   cover_conflict :
   cover property (@(posedge clk_i) rst_ni && nacked != '0);
 
+  cover_escalated_done :
+  cover property (@(posedge clk_i) rst_ni && escalated_done != '0);
+
 `ifdef LNC_FORMAL_REACH
   reach_answer :
   assert property (@(posedge clk_i) !(rst_ni && answer != '0));
 
   reach_conflict :
   assert property (@(posedge clk_i) !(rst_ni && nacked != '0));
+
+  reach_escalated_done :
+  assert property (@(posedge clk_i) !(rst_ni && escalated_done != '0));
 `endif
 
   // Corner cases reached by the proofs

@@ -51,4 +51,21 @@ module lnc_sram_1p_array #(
 
   assign rdata_o = Width'(read_q);
 
+  // Narrowed writes
+  logic [Width-1:0] written;
+
+  always @* begin
+    for (int bit_index = 0; bit_index < Width; bit_index++) begin
+      written[bit_index] = wmask_i[bit_index/LaneWidth] && wdata_i[bit_index];
+    end
+  end
+
+  // The dropped bits are only ever written with zero, so reading them as zero
+  // is exact
+  always @(posedge clk_i) begin
+    if (req_i && write_i && KeptWidth < Width) begin
+      narrow_write : assert ((written >> KeptWidth) == '0);
+    end
+  end
+
 endmodule

@@ -14,12 +14,14 @@ ASSERTED = re.compile(r"^Output (\d+) of miter .* was asserted in frame (\d+)")
 NONE_ASSERTED = re.compile(r"^No output asserted in (\d+) frames")
 
 
-def run_bmc(abc, aig, zeroed, depth, timeout, log_path):
+def run_bmc(abc, aig, zeroed, start, depth, timeout, log_path):
     # ABC's bmc3 -a crashed with a segmentation fault whenever it found a
     # third failing output, so each run looks for one point with plain bmc3
-    # and the points found so far are tied to zero
+    # and the points found so far are tied to zero. No other point fails
+    # before the frame where the last one was found, so the search goes on
+    # from that frame.
     zero = "".join(f"zeropo -N {index}; " for index in sorted(zeroed))
-    script = f"read_aiger {aig}; fold; strash; {zero}bmc3 -F {depth} -v"
+    script = f"read_aiger {aig}; fold; strash; {zero}bmc3 -S {start} -F {depth} -v"
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
@@ -69,10 +71,11 @@ def main():
     outcome = 1
     run = 0
     searched = -1
+    start = 0
     while True:
         log_path = args.task_dir / f"reach_points_{run}.log"
         status, elapsed, last_frame, found, finished = run_bmc(
-            args.abc, aig.resolve(), zeroed, args.depth, args.timeout, log_path)
+            args.abc, aig.resolve(), zeroed, start, args.depth, args.timeout, log_path)
         minutes = elapsed / 60
         if found is not None:
             index, frame = found
@@ -84,6 +87,7 @@ def main():
                   f"run {run} took {minutes:.0f} min")
             results.append((names[index], frame))
             zeroed.add(index)
+            start = frame
             run += 1
             if zeroed >= reach:
                 outcome = 0
