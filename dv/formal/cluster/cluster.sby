@@ -63,9 +63,9 @@ read_slang -D SYNTHESIS -D LNC_FORMAL_SMALL_MEMORY --ignore-assertions --blackbo
 delete =lnc_clock_gate =lnc_sram_1p_array =lnc_sram_1r1w_array
 read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
 read_verilog -sv lnc_cluster_formal_sram_1p.sv lnc_cluster_formal_sram_1r1w.sv
-blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
-reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
-core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 hierarchy -top lnc_cluster_formal
 delete lnc_cluster_formal_dut/t:*lnc_regs_counters
 delete =*lnc_regs_counters
@@ -97,6 +97,7 @@ tee -o model_after.stat stat
 
 [files]
 rtl ../../../rtl
+../../common/lnc_reissue_bound_pkg.sv
 lnc_cluster_formal_pkg.sv
 lnc_cluster_formal_clock_gate.sv
 lnc_cluster_formal_sram_1p.sv

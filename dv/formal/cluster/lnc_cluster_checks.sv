@@ -24,6 +24,9 @@ module lnc_cluster_checks #(
     parameter int unsigned DmaDepth = 16,
     // Cycles a core request may stay unanswered, from the retry escalation bound
     parameter int unsigned ResponseBound = response_bound(Cfg, Outstanding),
+    // Reissues of one request, from the reissue bound of the Protocol document
+    // at the environment's limits; zero leaves the count unchecked
+    parameter int unsigned ReissueBound = 0,
     localparam int unsigned Nodes = Cfg.num_nodes,
     localparam int unsigned Stops = lnc_pkg::num_stops(Cfg),
     localparam int unsigned Ways = Cfg.l2_ways,
@@ -564,6 +567,46 @@ module lnc_cluster_checks #(
     end
   end
 
+  // Reissues: nacked passes of a node's own request probes of a watched line,
+  // counted while a core request of that line is open at the node
+  localparam int unsigned ReissueWidth = $clog2(ReissueBound + 2);
+
+  typedef logic [ReissueWidth-1:0] reissue_t;
+
+  logic     [Nodes-1:0][1:0] line_open;
+  reissue_t [Nodes-1:0][1:0] reissues;
+
+  always_comb begin
+    line_open = '0;
+    for (int unsigned n = 0; n < Nodes; n++) begin
+      for (int unsigned i = 0; i < Ids; i++) begin
+        if (id_busy[n][i]) line_open[n] = line_open[n] | id_line[n][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reissues <= '0;
+    end else begin
+      for (int unsigned n = 0; n < Nodes; n++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (!line_open[n][b]) reissues[n][b] <= '0;
+        end
+      end
+      for (int unsigned p = 0; p < Stops; p++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (stop_at_position(Cfg, p) < stop_id_t'(Nodes) && own_history[p][2] &&
+              line_history[p][2] == line_i[b] && view_hdr_i[p].resp.nack &&
+              line_open[stop_at_position(Cfg, p)][b] &&
+              reissues[stop_at_position(Cfg, p)][b] != '1) begin
+            reissues[stop_at_position(Cfg, p)][b] <= reissues[stop_at_position(Cfg, p)][b] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     escalated_done = '0;
     for (int unsigned n = 0; n < Nodes; n++) begin
@@ -827,6 +870,14 @@ module lnc_cluster_checks #(
       progress_response :
       assert property (@(posedge clk_i) !rst_ni || !id_busy[n][i] ||
                        id_age[n][i] <= age_t'(ResponseBound));
+    end
+  end
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_reissues
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      progress_reissues :
+      assert property (@(posedge clk_i) !rst_ni || ReissueBound == 0 ||
+                       reissues[n][b] <= reissue_t'(ReissueBound));
     end
   end
 

@@ -123,3 +123,11 @@
                        !id_busy[n][i] || id_age[n][i] == '0);
     end
   end
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_reissue_sequences
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      sequence_progress_reissues :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       ReissueBound != 0 |-> reissues[n][b] <= reissue_t'(ReissueBound));
+    end
+  end

@@ -43,6 +43,22 @@ module lnc_cluster_formal #(
   localparam bit DmaWrites = 1'b0;
 `endif
 
+  // Limits of the models in cycles, for the reissue bound. The cores take a
+  // response within Stall cycles and a recall within Stall, and their answer
+  // waits one more cycle. A read burst is three handshakes and a write burst
+  // four, each within Stall + 1 cycles, and the memory serves one burst at a
+  // time, so a read waits for at most the read under way and one write, and a
+  // write for one read. The times assume that the home takes and gives every
+  // beat at once, which the memory model cannot bound.
+  localparam int unsigned FillAccept = Stall;
+  localparam int unsigned RecallAnswer = Stall + 1;
+  localparam int unsigned L1Lines = 2;
+  localparam int unsigned MemRead = 10 * (Stall + 1);
+  localparam int unsigned MemWrite = 7 * (Stall + 1);
+  localparam int unsigned ReissueBound = lnc_reissue_bound_pkg::reissue_bound(
+      Nodes, Stops, Cfg.num_frames, Cfg.retry_limit_reset, Cfg.l2_sets * Cfg.l2_ways, FillAccept,
+      RecallAnswer, L1Lines, MemRead, MemWrite);
+
   // One even and one odd line, both of home 0
   line_addr_t [1:0] lines;
 
@@ -151,10 +167,11 @@ module lnc_cluster_formal #(
 
   // Checks
   lnc_cluster_checks #(
-      .Cfg        (Cfg),
-      .DataBits   (DataBits),
-      .Outstanding(2),
-      .DmaDepth   (1)
+      .Cfg         (Cfg),
+      .DataBits    (DataBits),
+      .Outstanding (2),
+      .DmaDepth    (1),
+      .ReissueBound(ReissueBound)
   ) u_checks (
       .clk_i       (clk_i),
       .rst_ni      (rst_sync_n),

@@ -30,6 +30,7 @@ module lnc_cluster_formal_memory #(
   localparam int unsigned StateBits = 4;
 
   phase_e  phase_q;
+  logic    write_turn_q;
   axi_id_t id_q;
   addr_t   addr_q;
   logic [7:0] beat_q;
@@ -53,8 +54,8 @@ module lnc_cluster_formal_memory #(
 
   always_comb begin
     rsp_o          = '0;
-    rsp_o.ar_ready = phase_q == MemIdle && go;
-    rsp_o.aw_ready = phase_q == MemIdle && go && !req_i.ar_valid;
+    rsp_o.ar_ready = phase_q == MemIdle && go && !(write_turn_q && req_i.aw_valid);
+    rsp_o.aw_ready = phase_q == MemIdle && go && (!req_i.ar_valid || write_turn_q);
     rsp_o.w_ready  = phase_q == MemWrite && go;
     rsp_o.r_valid  = phase_q == MemRead && go;
     rsp_o.r.id     = id_q;
@@ -80,6 +81,7 @@ module lnc_cluster_formal_memory #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= MemIdle;
+      write_turn_q <= 1'b0;
       id_q    <= '0;
       addr_q  <= '0;
       beat_q  <= '0;
@@ -87,6 +89,11 @@ module lnc_cluster_formal_memory #(
       wait_q  <= '0;
     end else begin
       wait_q <= (phase_q != MemDone && !go) ? wait_q + 1'b1 : '0;
+
+      // A write passed over by a read goes before the next read, so that
+      // neither kind waits for more than one burst of the other
+      if (ar_fire && req_i.aw_valid) write_turn_q <= 1'b1;
+      if (aw_fire) write_turn_q <= 1'b0;
       if (ar_fire) begin
         phase_q <= MemRead;
         id_q    <= req_i.ar.id;

@@ -1,5 +1,6 @@
 -F ../../../rtl/cluster.f
 +incdir+.
+../../common/lnc_reissue_bound_pkg.sv
 lnc_cluster_formal_pkg.sv
 lnc_cluster_formal_dut.sv
 lnc_cluster_checks.sv
