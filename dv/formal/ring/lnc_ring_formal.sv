@@ -11,6 +11,11 @@ module lnc_ring_formal #(
     // Picks the insert that the message scoreboard follows
     input logic                                                      watch_i,
     input logic                [$clog2(lnc_pkg::num_stops(Cfg))-1:0] watch_stop_i
+`ifdef BLOCK_BOUND
+    ,
+    // A block arrives at a stop's agent
+    input logic                [        lnc_pkg::num_stops(Cfg)-1:0] block_arrive_i
+`endif
 );
 
   import lnc_pkg::*;
@@ -219,7 +224,11 @@ module lnc_ring_formal #(
         .view_o       (view[p]),
         .view_data_o  (view_data[p]),
         .cmd_i        (cmd_i[p]),
+`ifdef BLOCK_BOUND
+        .insert_data_i('0),
+`else
         .insert_data_i(insert_data_i[p]),
+`endif
         .take_i       (take_i[p]),
         .events_o     (stop_events[p])
     );
@@ -494,6 +503,84 @@ module lnc_ring_formal #(
   end
 `endif
 
+`ifdef BLOCK_BOUND
+  // Block grant bound. Every agent keeps its side of the bound in the Ring
+  // document: it asks once its block has waited a loop and never without a
+  // block, puts the block into the first block slot it may use, and removes
+  // every block sent to it. No stop is bypassed, and the data is left out.
+  localparam int unsigned BlockBound = (6 + 5 * (Stops - 1)) * Loop;
+  localparam int unsigned AgeWidth = $clog2(BlockBound + 2);
+
+  logic [Stops-1:0]               block_waiting;
+  logic [Stops-1:0][AgeWidth-1:0] block_age;
+  logic [Stops-1:0]               block_usable;
+  logic [Stops-1:0]               block_insert;
+
+  for (genvar p = 0; p < Stops; p++) begin : g_block_agent
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+
+    assign block_usable[p] = active[p] && view[p].hdr.kind == SlotBlock &&
+        (!view[p].hdr.valid || cmd_i[p].remove) &&
+        !(view[p].hdr.reserved && view[p].hdr.reserved_for != Id);
+    assign block_insert[p] = insert_ok[p] && is_block_msg(cmd_i[p].insert_hdr.msg);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_waiting <= '0;
+      block_age     <= '0;
+    end else begin
+      for (int unsigned p = 0; p < Stops; p++) begin
+        if (block_insert[p]) begin
+          block_waiting[p] <= 1'b0;
+          block_age[p]     <= '0;
+        end else if (block_waiting[p]) begin
+          if (block_age[p] != '1) block_age[p] <= block_age[p] + 1'b1;
+        end else if (block_arrive_i[p]) begin
+          block_waiting[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < Stops; p++) begin : g_block_contract
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+
+    bound_no_bypass :
+    assume property (@(posedge clk_i) !rst_ni || !bypass_i[p]);
+
+    bound_ask :
+    assume property (@(posedge clk_i) !rst_ni ||
+                     (cmd_i[p].block_starving ? block_waiting[p] :
+                        !(block_waiting[p] && block_age[p] >= AgeWidth'(Loop))));
+
+    bound_insert_own :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     !is_block_msg(cmd_i[p].insert_hdr.msg) ||
+                     (block_waiting[p] && StopsPresent[cmd_i[p].insert_hdr.dest]));
+
+    bound_insert_first :
+    assume property (@(posedge clk_i) !rst_ni || !block_waiting[p] || !block_usable[p] ||
+                     (cmd_i[p].insert && is_block_msg(cmd_i[p].insert_hdr.msg)));
+
+    bound_remove :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] ||
+                     !(view[p].hdr.kind == SlotBlock && view[p].hdr.valid &&
+                       view[p].hdr.dest == Id) || cmd_i[p].remove);
+
+    block_bound :
+    assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] ||
+                     block_age[p] <= AgeWidth'(BlockBound));
+  end
+
+  // The block_reach task expects this to fail. A waiting block of the last
+  // stop that goes into a block slot reserved for that stop has been through
+  // the grant, so the contract leaves the bound something to check.
+  block_granted_reach :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   !(block_insert[Stops-1] && view[Stops-1].hdr.reserved));
+`endif
+
   // Stamps: every position holds the slot the master stamped for it
   for (genvar j = Padding - 1; j < Loop; j++) begin : g_stamp
     position_t slot;
@@ -663,9 +750,13 @@ module lnc_ring_formal #(
   for (genvar p = 0; p < Stops; p++) begin : g_cover
     localparam stop_id_t Id = stop_at_position(Cfg, p);
 
+`ifdef FORMAL
+    // Proofs only. The stop asserts that its agent never inserts into a slot
+    // reserved for another stop, so a simulation that reached this would fail.
     cover_reserved_refused :
     cover property (@(posedge clk_i) reserved_other[p] && !view[p].hdr.valid &&
                     cmd_i[p].insert && fits_slot(cmd_i[p].insert_hdr, view[p].hdr.kind));
+`endif
 
     cover_resp_write :
     cover property (@(posedge clk_i) active[p] && cmd_i[p].resp_write);
