@@ -43,7 +43,7 @@ combined: mode bmc
 combined: depth 170
 combined: timeout 14400
 induction: mode prove
-induction: timeout 3600
+induction: timeout 14400
 
 [engines]
 slots: smtbmc bitwuzla
