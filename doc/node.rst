@@ -392,6 +392,13 @@ reaches the L2 only after the write-back. The write-back has cleared
 line before the fetch's answer arrives. An owner reply therefore also
 parks whenever a recall of its line is out.
 
+Two replies of one line can ride on one recall entry, for example an I/O
+stop's ``ReadOnce`` and another node's ``ReadUnique`` of a line whose L1
+copy already waits in an entry. An answer hands data to one reply only,
+so the entry's answer settles the older reply in command order. The other
+leaves the entry, stays parked and sends a recall of its own, which the L1
+answers with ``ReleaseAck``, and its data then comes from the array.
+
 Fill barrier
 ~~~~~~~~~~~~
 

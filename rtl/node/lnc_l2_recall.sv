@@ -206,6 +206,7 @@ module lnc_l2_recall #(
   logic [RecallEntries-1:0] answer_entry;
   logic [RecallEntries-1:0] answer_sent_entry;
   logic [ ReplyEntries-1:0] line_slot;
+  logic [ ReplyEntries-1:0] answer_candidate;
   logic [ ReplyEntries-1:0] answer_slot;
 
   // A cancel settles the recalls of the line that are not sent yet instead
@@ -224,8 +225,24 @@ module lnc_l2_recall #(
         slot_line_q[slot] == query_line_i;
     assign unsent_slot[slot] = line_slot[slot] &&
         (slot_piggy_q[slot] ? unsent_entry != '0 : !slot_sent_q[slot]);
-    assign answer_slot[slot] = cancel_i ? unsent_slot[slot] : line_slot[slot] &&
+    assign answer_candidate[slot] = cancel_i ? unsent_slot[slot] : line_slot[slot] &&
         ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
+  end
+
+  // Two replies of a line can ride on one entry, but an answer carries data
+  // for one reply only. It settles the oldest, and the others leave the
+  // entry and send recalls of their own later.
+  always_comb begin
+    answer_slot = '0;
+    for (int step = ReplyEntries - 1; step >= 0; step--) begin
+      int unsigned slot;
+      slot = 32'(slot_head_q) + 32'(step);
+      if (slot >= ReplyEntries) slot = slot - ReplyEntries;
+      if (answer_candidate[slot]) begin
+        answer_slot = '0;
+        answer_slot[slot] = 1'b1;
+      end
+    end
   end
 
   assign slot_hit_o = line_slot != '0;
@@ -496,11 +513,14 @@ module lnc_l2_recall #(
       slot_head_q <= '0;
       slot_tail_q <= '0;
       slot_reserved_q <= '0;
+      slot_counted_q <= '0;
+      slot_epoch_q <= '0;
     end else begin
       if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
       if (answer_valid_i) begin
         for (int slot = 0; slot < ReplyEntries; slot++) begin
           if (answer_slot[slot]) slot_park_q[slot] <= 1'b0;
+          if (answer_candidate[slot] && !answer_slot[slot]) slot_piggy_q[slot] <= 1'b0;
         end
       end
       if (reply_fill_valid_i) slot_ready_q[reply_fill_slot_i] <= 1'b1;
@@ -746,6 +766,13 @@ module lnc_l2_recall #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    answer_valid_i |-> answer_hit_o && answer_sent_o)
   else $error("lnc_l2_recall: recall answer for line %h that was not recalled", query_line_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_valid_i |-> $onehot0(answer_slot))
+  else
+    $error(
+        "lnc_l2_recall: answer for line %h settles reply slots %b but carries data for one",
+        query_line_i,
+        answer_slot
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    count_down |-> count_q[down_epoch] != '0 ||
                    (count_up && epoch_q_cur == down_epoch))
