@@ -1265,8 +1265,21 @@ In Verilator from random register state CI runs the cluster harness list.
 ``dir_r11_block_slots_from_home0`` passes there with its listed seed, now
 that the ring monitor takes every stop's links at an edge before it uses
 any, and is no longer listed. ``random_mixed_formal`` in Verilator passes
-with its listed seed and with seeds 100 to 115 but 102, where a node acks
-two probes of a line it owns and sends neither reply, so the requests end
-in fill-timeout errors. That seed is kept as
-``random_mixed_formal_seed102`` and listed for Verilator, and it passes in
-the simulator.
+with its listed seed and with seeds 100 to 115.
+
+``random_mixed_formal_seed102`` failed in Verilator on the RTL before the
+``Upgrade`` conversion, from zero register state as well as from random
+state, so the start state was not the cause. Each simulator draws other
+stimulus from one seed, and only Verilator's reached the case. Node 1
+parked the I/O stop's ``ReadOnce`` reply and node 0's ``ReadUnique`` reply
+of line 0x2040 on one recall entry. The entry's answer settled both and
+carried data for the younger only, so the older one, at the head of the
+reply buffer, never left. An answer now settles only the oldest reply
+riding on its entry (Node document, Recalls), and an assertion of
+``lnc_l2_recall`` checks that an answer settles at most one reply. The
+seed passes in both simulators on this RTL, also without the fix, because
+the core models have drawn other stimulus since. Without the fix that
+assertion failed in Verilator from random state with seeds 1, 13 and 18
+of 1 to 60, and every other seed passed. ``random_mixed_formal_seed13``
+keeps seed 13 with its stimulus seed. The simulator's run of it passes
+with and without the fix, so only the Verilator run checks the fix.
