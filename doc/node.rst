@@ -440,6 +440,13 @@ the ``ReleaseAck`` still finds its way. A reply slot's ``RecallShare`` or ``Reca
 eviction instead, because an invalidation of a line whose reply waits is
 kept in the slot.
 
+Two replies of one line can ride on one recall entry, for example an I/O
+stop's ``ReadOnce`` and another node's ``ReadUnique`` of a line whose L1
+copy already waits in an entry. An answer hands data to one reply only,
+so the entry's answer settles the older reply in command order. The other
+leaves the entry, stays parked and sends a recall of its own, which the L1
+answers with ``ReleaseAck``, and its data then comes from the array.
+
 Fill barrier
 ~~~~~~~~~~~~
 
