@@ -527,6 +527,19 @@ bound, same-core requests to one line and the throughput figure.
      - high
      - The maintenance request parks while another miss of its line is out.
      - ``same_line_plain_formal``, ``same_line_plain``
+   * - F13
+     - Two owner replies of one line parked on one recall entry, an I/O
+       stop's ``ReadOnce`` and another node's ``ReadUnique`` of a line whose
+       L1 copy was already being recalled. The entry's answer settled both
+       but carried data for one, so the other reply never left and its
+       requester ended in a fill timeout (``random_mixed_formal`` with seed
+       102 in Verilator from random state).
+     - high
+     - The answer settles the oldest reply in command order. The others
+       leave the entry and send recalls of their own. An assertion checks
+       that an answer settles at most one reply.
+     - ``random_mixed_formal_seed13`` in Verilator (its simulator run passes
+       without the fix), ``random_mixed_formal_seed102``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -27,14 +27,41 @@ starvation escalation, DMA coherence and node power-down.
    APB4 registers, counters and interrupt sit beside the ring.
 ```
 
+## Features
+
+- Three-cycle frames of an even probe slot, an odd probe slot and a block
+  slot, eight frames on a 24-stage ring, with header parity and the
+  master's stamping at reset.
+- Ownership-based write-invalidate with ReadShared, ReadUnique, Upgrade,
+  ReadOnce, WriteFull, WritePartial, CleanLine, FlushLine, EvictNotice,
+  DataReply, WriteBack and DmaWrite, an Exclusive state granted when the
+  home's cached bit is clear, and dirty replies that update the home on
+  the way.
+- Nodes with 8 MSHRs, secondary-miss merging, a dual tag directory in even
+  and odd banks behind a counting presence filter, and a pipelined,
+  non-blocking 128 KiB 8-way L2 with a 4-entry write-back buffer, kept
+  inclusive of the L1 by recalls. A core may keep several requests to one
+  line open.
+- RISC-V AMOs and LR/SC performed in the owning line, with a bounded
+  reservation window.
+- Retry counting and escalation: a probe grant with reserved probe slots
+  for starving requesters and notices, and a block grant with a reserved
+  block slot.
+- Homes with dirty and cached bits in DRAM behind a 512-entry state cache,
+  AXI4 256-bit masters with 16 outstanding transactions and hazard checks.
+- An AXI4 256-bit DMA slave with 16 operations in flight, per-ID order and
+  partial writes merged at the home.
+- Node power-down and wake, APB4 registers, event counters and an error
+  interrupt, and a C register header in `sw/lnc_regs.h`.
+
 ## Status
 
 Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
-register block. All top-level tests pass in the simulator but the
-throughput test, which is listed under Known issues with the other open
-points.
+register block. Every test that CI runs passes in the simulator and in
+Verilator. `tb/throughput` measures a target that the design misses, so
+it is listed under Known issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -47,7 +74,7 @@ points.
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
-| top | `lnc_cluster` | builds in every tool; see Known issues for the failing tests |
+| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` |
 
 ## Measured results
 
@@ -60,10 +87,10 @@ and `syn/README.rst` describes the flow and the run.
 | target (requirements) | test | result |
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
-| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.2% of the probes passing each node: met |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.1% utilization (61.8% probes alone) and 2.9% nacks: utilization missed, nacks met |
+| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.6% of the probes passing each node: met |
+| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.8% utilization (62.1% probes alone) and 3.0% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7 | `make synth` | 3 of 13 units miss, worst netlist slack −116 ps in the L2, layout estimate −149 ps: missed (see Known issues) |
+| 450 MHz on ASAP7 | `make synth` | 5 of 13 units miss, worst netlist slack −142 ps in the request engine, layout estimate −120 ps: missed (see Known issues) |
 | 450 MHz after layout at WC and BC, every net routed, no DRC violation | `make pnr` | 6 of 7 units met at both corners with every net routed and no DRC violation; the home left 2,066 DRC violations beside its RAM macros: missed (see Known issues) |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
@@ -160,51 +187,46 @@ coverage step alone and ended with `517 passed, 1 failed`.
 Unit testbenches sit in `dv/<unit>/` and the top-level testbench, its
 bus-functional models, the ring monitors and the transaction-level
 reference model in `dv/tb/`. Every test list runs in the simulator with
-assertions on. Every list also runs in Verilator in CI from random
-register state, except the benches and tests named in the table above. The
-testbenches let reset fall after time 0 and hold it until the resets made
-inside the cluster have reached every flop, as `doc/test_plan_top.rst`
-explains. A run of `make test-verilator-top` from random state, on the
-release's RTL less the last L2 fix, was stopped with one of its 51 tests
-left. Of the others all passed but `tb/dir_r11_block_slots_from_home0`
-(see Known issues).
+assertions on, and in Verilator from random register state, except the
+benches and tests named in the table above. The testbenches let reset fall
+after time 0 and hold it until the resets made inside the cluster have
+reached every flop, as `doc/test_plan_top.rst` explains. Each core model
+draws its stimulus and its port timing from generators of its own, seeded
+from the test seed and the core number.
 
 Every top-level test checks each load against the reference model's
-per-line store order, each request's reissues against the bound of the
-protocol specification, and each request's wait against a bound derived
-from the retry limit and the grant rules. The reference model keeps each
-line as a set of states with the old value each pending atomic read, so
-eight concurrent AMOs on one line stay exact. The directed tests named in
-`doc/design_review.rst` drive each case of the design review and the
-protocol model to its collision. The fix-removal table takes each fix
-out of a copy of the RTL, with one changed line or, for row F1, a patch,
-and runs its covering test there (`make fix-removals`). Run whole on this
-release (7 minutes with three jobs), it showed 29 of the 30 rows with a
-change failing their test. The D5 test passed on its copy in that run,
-because since the fix of review row F1 its escalated requests won before
-the state-cache entry that the fix pins was needed. It has been reworked
-since and fails on its copy. Two rows have no change. The snoop lock of row A2 is
-now redundant, because other parts of the L2 keep a core store out of the
-owner reply's window, and the A6 fix changed a budget, not the RTL. What
-each test saw is in the "Fix removals" section of `doc/test_plan_top.rst`.
+per-line store order and each request's reissues against the bound of the
+Ring protocol document (Reissue bound). That bound is one formula of the
+configuration and of the environment limits that the Interface document
+states in cycles (core fill acceptance and recall answer, memory read
+latency and write acceptance), written once in
+`dv/common/lnc_reissue_bound_pkg.sv` and evaluated in every test from its
+own models' limits, which the models keep to. The directed `bound_*` tests
+drive an escalated request into each cause of the bound at its limit. The
+same-line tests send every ordered pair of the eight request kinds from one
+core to one line, 0 to 8 cycles apart, alone, with another node's write in
+flight, and with the first fill held behind an older recall. The directed
+tests named in `doc/design_review.rst` drive each case of the design
+review and the protocol model to its collision.
 
-`make coverage` measured 98.5% of lines and 97.5% of branches over the
-unit lists and the CI selection of the top-level list, against the
-requirements' 90%, with the assertion sections left out, while the cluster
-benches started from zero state. A later run of the same steps from random
-state, with the cluster benches at `-O1`, measured 98.6% of lines and
-97.4% of branches over 277 tests. It left out the atomics unit's three
-tests, whose build failed on a precompiled header that an interrupted
-earlier build had left behind, and `l2/l2_recall_stall` failed in it (seed
-7193, the L2's assertion on an L1 release of line 0x37 that the L2 does not
-hold, at 136,615), although the same test passes in CI's Verilator build.
-Two cover points were never hit (`cover_fill_exclusive`, since removed
-because the core port never gives E, and the ring bench's
-`cover_reserved_refused`).
+The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
+takes each fix of the design review out of a copy of the RTL, with one
+changed line or, for row F1, a patch, and runs its covering test there.
+The rows added in this release were run during its integration, and each
+copy failed its test except three, which are listed under Known weaknesses
+(B1, F11 and F13).
+The older rows were last run whole on the previous release, where 29 of
+30 rows with a change failed their test. Rows A2, A6 and B2 have no
+one-line change, each with its reason in the table.
+
+CI measures coverage on its own Verilator runs. On this release they
+covered 98.8% of the RTL's lines and 97.5% of its branches, against the
+requirements' 90%, and hit all 31 cover points that the simulations build.
+`doc/test_plan_top.rst` (Coverage) says what is left out and why.
 
 The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
-survivors are proved equivalent by `make mutants-prove`, outside CI.
+survivors are proved equivalent by `make mutants-prove`, which CI runs.
 
 The protocol is checked by two rumur models (`make model`, outside CI):
 the ring protocol with three nodes, one home, the I/O bridge and two lines,
@@ -212,25 +234,26 @@ with LR and SC and the owner's clean write-back, and the snoop pipeline of
 one node cycle by cycle with the owner lock, the reply room and the
 registered hand-over. To stay under five minutes, `make model` runs two of
 the ring model's seven scenarios and one of the pipeline model's two
-counter cases; the others were run by hand and passed. What each model
-leaves out is written in `doc/protocol.rst` and `doc/snoop_pipeline.rst`.
+counter cases; the others were run by hand on an earlier release and
+passed. What each model leaves out is written in `doc/protocol.rst` and
+`doc/snoop_pipeline.rst`. The models were not extended for the changes of
+this release.
 
 The ring's invariants, the block-starvation mask and the block reservation
 included, are proved in SymbiYosys on the proof size by `make formal`, in
-CI, unbounded by k-induction at depth 16. The six protocol invariants of
-the requirements are written for the three-node cluster in
+CI, unbounded by k-induction at depth 16. The six protocol invariants of the
+requirements are written for the three-node cluster in
 `dv/formal/cluster/`, each also as concurrent SVA bound into the
 formal-configuration cluster bench, where it runs in every simulation of
-that bench. None of the cluster proofs has finished. For the proofs the
-line-wide RAM arrays are replaced by models that keep the two data bits
-the environment drives, and flops proved constant by induction are
-removed, which leaves 18,399 latches in place of about 112,000 state
-bits. The deepest bounded run, all of the probe, block, owner and data
-assertions in one model, found no failure in its first 64 cycles (5.3 ring
-loops). The first probe answer and the first nack come at cycle 42, and no
-fill and none of the four corner cases of the requirements was reached by
-cycle 60. Each step past cycle 50 takes minutes. The runs are listed in
-`dv/formal/cluster/README.rst` (`make formal-full`, outside CI).
+that bench. Property 6 uses the reissue formula. None of the cluster
+proofs has finished, and the block grant's bound on the ring was left
+undecided after 35 minutes (`make formal-full`, outside CI). `dv/formal/cluster/README.rst`
+lists the runs, the proof configuration and what each run reached.
+
+Synthesis (`make synth`), the unit layouts (`make pnr`), the equivalence
+of each routed unit with its RTL (`make pnr-eq-<unit>`) and the netlist
+simulation (`make gls`) run outside CI. `syn/README.rst` gives the flow,
+the constraints and the results.
 
 ## Known issues
 
@@ -240,122 +263,146 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/random_mixed_formal`, in Verilator only | a request is reissued 8 or 9 times against the proof configuration's bound of 7; diagnosed below under forward progress. In the simulator the listed seed stays at 7 since the L2's same-line fixes changed the run, which does not remove the cause |
-| `tb/dir_r11_block_slots_from_home0`, in Verilator only | the ring monitor's order check saw no probe of node 0 pass node 1; the monitor times a probe at a stop only after the sender's own call has marked it sent in that cycle, and Verilator may call the stops in another order than the simulator; not confirmed |
 
 Missed targets:
 
-- Probe-slot utilization is 70.1% against 80% (`tb/throughput`). The
-  block slots leaving both homes are about 90% occupied and bind first, as
-  the architecture's budget of 74 to 75% predicts.
-- 450 MHz: `make synth` finds 3 of 13 units short of the clock, the L2
-  by 116 ps (compare-stage line through stage C's decision into a recall
-  entry count), the request engine by 14 ps and the snoop unit by 1 ps.
-  The layout estimate misses by 149 ps. The L2's tag compare path and the
-  ring stop path of the last release were fixed, and the ring stop now has
-  193 ps to spare. The L2's other misses all wait for
-  stage C's decision. The same RTL moves by up to about 200 ps between
-  runs, because synthesis stops pushing once the clock is out of reach.
-- Layout: `make pnr` places single units, not the cluster. The home's
-  detailed route leaves 2,066 DRC violations on M4 beside its state cache
-  macros in both runs tried, so it has no routed netlist and no sign-off
-  timing. The node's layout (16 KiB L2) predates the L2's reservation
-  clear change. Hold repair adds about 168,000 buffers to the node, because
-  60 ps of hold uncertainty after the clock tree exceeds many short paths.
-- Forward progress: in the proof configuration `tb/random_mixed_formal`
-  breaks the reissue bound of the Ring protocol document (8 or 9 reissues
-  against 7 in 10 of 17 seeds). The four runs traced failed the same way.
-  A transfer of the line that began just before the escalation record was
-  set kept nacking the escalated request, the home while its reply waited
-  for memory and the new owner until its core took the fill. The bound
-  counts such a transfer as one nack, which holds only while the transfer
-  ends within one escalated period of two loops (24 cycles at the proof
-  size, 48 in the product). Neither the home nor a node bounds that time,
-  so the bound as stated needs a protocol decision, which has not been
-  made. The product's `random_mixed` (seeds 11 and 31 to 33) and
-  `tts_lock` stay within their bound of 16. Three causes of over-bound
-  reissues found on the way are fixed (review rows F1 to F3). The earlier
-  Verilator failure of `tb/random_mixed` (18 reissues against 16) was not
-  reproduced from the testbench's new reset start, so it was not traced.
+- Probe-slot utilization is 70.8% against 80% (`tb/throughput`).
+  The block slots leaving both homes are about 91% occupied and bind
+  first, as the architecture's budget of 74 to 75% predicts. Of the block
+  slots that leave a home empty while it owes a reply, most were reserved
+  for the block grant's holder. The master now leaves the reserved slot
+  free on the pass after the holder has used it (review row B6), which
+  took utilization from 70.1% to about 70.9%. Of the rest, about 60% are
+  slots reserved for a holder that has not used them yet, and about 40%
+  find no reply staged, because the home's eight reply buffers wait about
+  30 cycles from ack to staged reply.
+- 450 MHz: `make synth` on the merged RTL of this release finds 5 of 13
+  units short of the clock, the request engine by 142 ps (the L2's victim
+  recall line through the MSHR line compares into the issue pick), the L2
+  by 73 ps (stage C's decision) and three units by under 10 ps, within the
+  spread between runs. The layout estimate misses by 120 ps. Two rounds of
+  fixes this release took the ring stop and the L2's tag compare off the
+  failing list, and the victim recall added the request engine's path.
+  `syn/README.rst` gives each path.
+- Layout: `make pnr` places single units, not the cluster, whose 1.4
+  million cells are far past what the flow handles whole. Six of seven
+  units route with no DRC violation and positive setup and hold slack at
+  WC and BC. The home's detailed route leaves 2,066 DRC violations on M4
+  beside its state cache macros in both runs tried, so it has no routed
+  netlist and no sign-off timing. The node's layout (16 KiB L2) was made
+  from the RTL before the L2's same-line changes and the reservation clear
+  change, and hold repair adds about 168,000 buffers to it, because 60 ps
+  of hold uncertainty after the clock tree exceeds many short paths. The
+  netlist simulation (`make gls`) runs `tb/smoke` at the reduced proof
+  configuration only.
 
 Not built or not run:
 
-- None of the cluster proofs has finished (`make formal-full`). The
-  deepest bounded run found no failure in 64 cycles (5.3 loops), past the
-  first probe answers but short of the first fill, and none of the four
-  corner cases of the requirements was reached.
-- Place and route (`make pnr`), the equivalence check of the routed
-  netlist and the netlist simulations have not been run. Coverage is not
-  gated in CI.
+- None of the cluster proofs has finished (`make formal-full`). The proof
+  configuration (`ProofCfg`) did not shrink the model, which keeps about
+  21,300 latches after constant removal. The deepest bounded run found no
+  failure in 64 cycles (5.3 loops). Of the four corner cases of the
+  requirements only the Exclusive eviction notice crossing a probe was
+  reached (frame 65). No fill and no escalated request's completion was
+  reached, k-induction of properties 1, 2 and 5 stopped undecided at frame
+  26, and property 6 was not run.
+- The block grant's bound on the ring is not proved. The ring testbench
+  measures it, and the proof stopped undecided.
 
 Known weaknesses:
 
-- `lnc_l2.sv` and `lnc_l2_decide.sv` have about 600 lines of logic each,
-  the size at which a module is to be split.
+- The reissue bound of the Ring protocol document is loose. At the
+  Interface document's limits it is 357 reissues for the product (127 at
+  the proof size), mostly because a fill may wait for a recall of every
+  line the L1 holds, so the check in every test is weak against the
+  Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
+  Three tests that hold a home's writes shut have requests with no finite
+  bound, which are counted and printed rather than checked.
+- Taking the park of review row B1 out of a copy is not caught, because
+  the recall path also holds every recall behind a response of its line.
+  Taking the fix of row F11 out is not caught by its test either. Row
+  F13's test catches its removal in Verilator only, because the simulator
+  draws other stimulus from the same seed, and the fix-removal runner uses
+  the simulator.
+- A second owner reply of a line parks only when the L1 copy is dirty or a
+  recall of the line is out, so it may read the array and apply its state
+  change while an older reply of the same line is still parked. This comes
+  from reading the code and was not seen in a run.
+- The per-parity notice counting in the node has no test that fails
+  without it.
+- `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
+  are past the size at which a module is to be split. `rotate_pick` is
+  written out in both request engine files.
+- The new stage C compares of the L2 (the park of a maintenance request
+  beside another miss and the park behind an untaken fill) were
+  synthesized only in the one `make synth` run on the release RTL, not
+  laid out.
 - The request engine offers the L2 one fill at a time, so a slow fill
   delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
-- The I/O bridge always sends its lowest-index held request, so a newly
-  held request with a lower index can take the reserved slot from one
-  already being escalated.
+  A sleeping fill that blocks this one place while a protected way waits
+  for a grant queued behind it could still stop a node if the L1 gave up a
+  copy whose `Upgrade` is on the ring. The core model never evicts a line
+  with a request of its own open, and a scratch test that forced such
+  evictions did not hang.
+- The miss-ready path still runs from the L2's miss registers through the
+  request engine's line compare back into the L2 in one cycle.
 - A node's transfer window is one cycle longer than rule 9 needs, because
   its counter is loaded after the message passes and the node sees the
-  ring one register behind the link. The one-cycle extension of review row
-  M1 is therefore a spare cycle, which costs some probes a nack.
-- With a retry limit of 1 and other nodes reading lines of the three
-  other entries of one home-0 state-cache set, escalated writes to lines
-  of the fourth entry stayed open past the wait bound, with the records'
-  pins in place. Not traced; see the Status section of
-  `doc/test_plan_top.rst`.
+  ring one register behind the link.
+- The reservation stays on the block slot for the rest of the loop after
+  its holder has filled it, so a home downstream cannot refill the slot
+  once the block is removed. Dropping it needs the ring stop and the ring
+  proofs to change.
+- With a retry limit of 1 and other nodes reading lines of the three other
+  entries of one home-0 state-cache set, escalated writes to lines of the
+  fourth entry stayed open past the wait bound. Not traced. The reworked
+  D5 test therefore uses a retry limit of 2.
+- At the proof size the fill timeout (512 cycles) is below a legitimate
+  reply wait at the Interface document's limits, so it can fire without a
+  fault there.
+- A DMA read error leaves a count that a later core error on the same line
+  would take as a read error in the reference model. No test does this.
+- The L2 bench's reservation model leaves both SC outcomes open when the
+  line is taken without data while the SC is in flight.
 - The L2 keeps the snoop lock of review row A2, although its aligned
   admission of core requests and the parking of owner replies behind a
   dirty L1 copy now cover that case.
-- An L1 eviction that crosses a sent `RecallShare` or `RecallFetch`,
-  followed by a snoop invalidation of the line, could leave the L2's way
-  matching no `ReleaseAck`, as review row E11 did for `RecallInvalidate`.
-  No test has shown it.
 - The ring monitor checks transfer windows of nodes only, not those of the
   homes or the bridge's `DmaWrite`, and checks node escalation records
   without an entry limit, since the documents give none.
-- The L2 bench's reservation model lets an SC go either way when a probe
-  takes the line of an LR still in flight, so it would miss an L2 that
-  orders the two wrongly.
-- The snoop unit met the clock by 66 ps on the last synthesis run, inside
-  the 200 ps that runs of the same RTL move by. Its worst path is now the
-  fan-out of the stage-2 probe line.
 - The cluster proofs' RAM models keep only the two low bits of each
-  line-wide word and assume that nothing else is written there. Nothing
-  checks that assumption, and the models take the 512-bit line width as a
-  constant.
+  line-wide word. An assertion in the proofs checks that nothing writes
+  above them, and it more than doubles the proof model's gates.
+- If software writes a fill timeout at or above the request timer's range,
+  the timeout never fires. The Interface document says so.
 - The L2 runs atomics to one line at a time, and each atomic holds the
   admission of other core requests for about three cycles. Parked core
   requests and fills wake on broad events and retry often.
 - An owner that gives a clean line up sends a clean `WriteBack`, which
   costs a block slot and a memory write where a notice would have done.
-- The snoop unit's registered window hold assumes that a window opens
-  several cycles before a miss of that line can reach an MSHR. The
-  argument is in `doc/snoop_pipeline.rst`. An assertion checks it in
-  simulation, and no proof covers it.
+- The snoop unit's registered window hold relies on a window opening
+  several cycles before a miss of that line can reach an MSHR. An
+  assertion checks it in simulation, and no proof covers it.
 - The snoop unit restarts a transfer window only for messages that carry
   ownership, by remembering the line of the last data reply it handed to
   the node. This relies on the node staging one block at a time, which an
   assertion checks.
 - An escalated owner reply that finds a normal reply place free takes it,
   which costs ordinary probes some nacks. The cost was not measured.
-- The block-slot grant's bound of 1,344 cycles is measured by the ring
-  testbench, not proved, and leaves out blocks that a home keeps on the
-  ring while its buffers are full.
-- With the home's AXI write channel held, a directed test saw home 0 take
-  at least seven blocks, where `doc/home.rst` gives four buffers that each
-  hold a block until its data is in memory. Not diagnosed.
+- The I/O bridge picks its insert header by the kind of the slot it sees,
+  and the parity tree after that pick is the ring stop's longest path.
+- The equivalence check of the power manager runs with the checker's clock
+  and reset control rule off, so glitches on its reset and clock-gate
+  outputs are not checked.
 - The state cache testbench did not catch a stalled update queue during
-  the timing work; only the assertion added then catches it.
+  earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
   two watched lines in one run), so their data property is weak there.
 - `dv/l2/tb_lnc_l2_crossing.sv` repeats about 60 lines of the L2 bench's
   set-up.
 - The random numbers of the DMA master and the memory models still come
   from their threads' generators, so they shift when the code in those
-  threads changes. Each core's stimulus has generators of its own.
+  threads changes.
 - In Verilator a reset made inside the cluster that starts low reaches a
   node behind a closed clock gate only at the second clock edge, so the
   core port's reset check skips the first two edges of the first reset.
