@@ -1233,11 +1233,12 @@ Verilator fails it. Verilator counts no line of a continuous assignment or
 an instance, so the RTL file check asks only for files that hold a process.
 
 In CI on this release the unit lists and the product-size top-level list
-in Verilator (223 tests) covered 98.6% of the RTL's lines (4,468 of 4,532)
-and 97.2% of its branches (1,652 of 1,700). Of the 32 cover points that
-the simulations build, 30 were hit. ``cover_fill_exclusive`` in
-``tb_cluster.sv`` and ``cover_reserved_refused`` in the ring proof bench
-were not, so the coverage check fails CI.
+in Verilator covered 98.8% of the RTL's lines and 97.4% of its branches,
+and all 31 cover points that the simulations build were hit.
+``cover_fill_exclusive`` was removed, because the core port never gives
+an L1 the E state, and the L2's ``cover_fill_exclusive_install`` covers an
+E install instead. ``cover_reserved_refused`` is built for the ring proofs
+only, where the cover task reaches it.
 
 Status
 ------

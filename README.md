@@ -81,8 +81,9 @@ it is listed under Known issues with the other open points.
 The first four figures come from the top-level tests named, run in the
 simulator on the RTL of this release. `tb/throughput` is a listed known
 failure, so CI leaves it to `make test-known`, and its figures come from a
-run of that test to its end. The synthesis figure comes from `make synth`,
-and `syn/README.rst` describes the flow and the run.
+run of that test to its end. The synthesis figure comes from `make synth`
+and the layout figure from `make pnr`, and `syn/README.rst` describes the
+flow and the runs.
 
 | target (requirements) | test | result |
 |---|---|---|
@@ -146,24 +147,20 @@ CI leaves out the tests below, each named with its reason in
 Outside CI, `make model` runs the two protocol models, `make formal-full`
 the cluster proofs, `make coverage` the Verilator steps and the coverage
 gate alone, `make fix-removals` takes each fix of the design review out of
-a copy of the RTL and runs its covering test, and `make synth` synthesizes
-the full-size design. The tools behind each step are listed in
-`tools/README.rst`.
+a copy of the RTL and runs its covering test, `make synth` synthesizes
+the full-size design, `make pnr` lays out single units, `make pnr-eq-<unit>`
+proves a routed unit equal to its RTL and `make gls` runs the synthesized
+proof-size cluster through `tb/smoke`. The tools behind each step are
+listed in `tools/README.rst`.
 
-`make ci` took 23.3 minutes on a clean build folder of the 8-core machine,
-measured under load. Other engineers' jobs kept the load average between
-53 and 117 during the run (78 on average), and CI ran at `nice -n 5`. An
-earlier run, with the mutant proofs after the other steps rather than
-beside them, took 21.7 minutes under a load of 44 to 110. The longest path was the product-size top-level list in
-Verilator, whose coverage build took 20 minutes of wall time (657 CPU
-seconds), while the other steps ended after 21 minutes. In that run 289
-simulator tests, 173 Verilator unit tests and 50 top-level and cluster
-harness tests in Verilator passed, 27 mutants were killed, the two
-equivalent mutants and the ring invariants were proved, and coverage came
-to 98.6% of lines and 97.2% of branches. Two of the 32 cover points were
-not hit (`cover_fill_exclusive` in `dv/tb/tb_cluster.sv` and
-`cover_reserved_refused` in the ring proof bench), so CI failed on the
-coverage step alone and ended with `517 passed, 1 failed`.
+`make ci` took 10 minutes as `bash .ci/run` on a clean clone of this
+release with an empty home folder, on the 8-core machine while one other
+simulation ran beside it. In that run 324 simulator tests, 186 Verilator
+unit tests and 63 top-level and cluster harness tests in Verilator passed,
+27 mutants were killed and three waived or proved equivalent, the ring
+invariants were proved, coverage came to 98.8% of lines and 97.4% of
+branches with all 31 cover points hit, and CI ended with `579 passed, 0
+failed`. No run on a 2-core machine was measured.
 
 ## Documents
 
@@ -220,7 +217,7 @@ The older rows were last run whole on the previous release, where 29 of
 one-line change, each with its reason in the table.
 
 CI measures coverage on its own Verilator runs. On this release they
-covered 98.8% of the RTL's lines and 97.5% of its branches, against the
+covered 98.8% of the RTL's lines and 97.4% of its branches, against the
 requirements' 90%, and hit all 31 cover points that the simulations build.
 `doc/test_plan_top.rst` (Coverage) says what is left out and why.
 
@@ -398,8 +395,8 @@ Known weaknesses:
   earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
   two watched lines in one run), so their data property is weak there.
-- `dv/l2/tb_lnc_l2_crossing.sv` repeats about 60 lines of the L2 bench's
-  set-up.
+- `dv/l2/tb_lnc_l2_crossing.sv` and `dv/l2/tb_lnc_l2_pairs.sv` each repeat
+  about 60 lines of the L2 bench's set-up.
 - The random numbers of the DMA master and the memory models still come
   from their threads' generators, so they shift when the code in those
   threads changes.
