@@ -127,24 +127,6 @@ module lnc_node_req #(
     return tag;
   endfunction
 
-  // Round-robin pick: the first candidate at or above the pointer, else the
-  // first of all
-  function automatic index_t rotate_pick(logic [NumMshrs-1:0] candidates, index_t pointer);
-    logic [NumMshrs-1:0] upper;
-    index_t pick;
-    pick = '0;
-    for (int i = 0; i < NumMshrs; i++) begin
-      upper[i] = candidates[i] && index_t'(i) >= pointer;
-    end
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (candidates[i]) pick = index_t'(i);
-    end
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (upper[i]) pick = index_t'(i);
-    end
-    return pick;
-  endfunction
-
   // Probe issue
   logic [NumMshrs-1:0] queued;
   logic [NumMshrs-1:0] held;
@@ -397,7 +379,7 @@ module lnc_node_req #(
     assign ready_set[i] = state_q[i] == StReady;
   end
 
-  assign ready_index = rotate_pick(ready_set, fill_pointer_q);
+  assign ready_index = index_t'(mshr_rotate_pick(MaxMshrs'(ready_set), fill_pointer_q));
 
   assign fill_fire   = fill_active_q && fill_ready_i;
 
@@ -464,7 +446,7 @@ module lnc_node_req #(
     assign notice_set[i] = state_q[i] == StNotice;
   end
 
-  assign notice_pick = rotate_pick(notice_set, notice_pointer_q);
+  assign notice_pick = index_t'(mshr_rotate_pick(MaxMshrs'(notice_set), notice_pointer_q));
 
   assign notice_fire = notice_active_q && block_send_ready_i;
 

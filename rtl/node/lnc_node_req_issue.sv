@@ -52,24 +52,6 @@ module lnc_node_req_issue #(
   assign slot_mine   = view_i.hdr.reserved && view_i.hdr.reserved_for == StopId;
   assign slot_open   = view_probe && !view_i.hdr.valid && (!view_i.hdr.reserved || slot_mine);
 
-  // Round-robin pick: the first candidate at or above the pointer, else the
-  // first of all
-  function automatic index_t rotate_pick(logic [NumMshrs-1:0] candidates, index_t pointer);
-    logic [NumMshrs-1:0] upper;
-    index_t pick;
-    pick = '0;
-    for (int i = 0; i < NumMshrs; i++) begin
-      upper[i] = candidates[i] && index_t'(i) >= pointer;
-    end
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (candidates[i]) pick = index_t'(i);
-    end
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
-      if (upper[i]) pick = index_t'(i);
-    end
-    return pick;
-  endfunction
-
   // Probe candidates by parity, normal and held
   logic [1:0][NumMshrs-1:0] normal_ok;
   logic [1:0][NumMshrs-1:0] held_ok;
@@ -90,8 +72,8 @@ module lnc_node_req_issue #(
     for (int p = 0; p < 2; p++) begin
       normal_any[p] = |normal_ok[p];
       held_any[p] = |held_ok[p];
-      normal_index[p] = rotate_pick(normal_ok[p], normal_pointer_q[p]);
-      held_index[p] = rotate_pick(held_ok[p], held_pointer_q[p]);
+      normal_index[p] = index_t'(mshr_rotate_pick(MaxMshrs'(normal_ok[p]), normal_pointer_q[p]));
+      held_index[p] = index_t'(mshr_rotate_pick(MaxMshrs'(held_ok[p]), held_pointer_q[p]));
     end
   end
 

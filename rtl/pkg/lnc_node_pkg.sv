@@ -138,6 +138,25 @@ package lnc_node_pkg;
     line_addr_t line;
   } reservation_t;
 
+  // Round-robin pick over the MSHRs: the first candidate at or above the
+  // pointer, else the first of all
+  function automatic mshr_index_t mshr_rotate_pick(logic [MaxMshrs-1:0] candidates,
+                                                   mshr_index_t pointer);
+    logic [MaxMshrs-1:0] upper;
+    mshr_index_t pick;
+    pick = '0;
+    for (int i = 0; i < MaxMshrs; i++) begin
+      upper[i] = candidates[i] && mshr_index_t'(i) >= pointer;
+    end
+    for (int i = MaxMshrs - 1; i >= 0; i--) begin
+      if (candidates[i]) pick = mshr_index_t'(i);
+    end
+    for (int i = MaxMshrs - 1; i >= 0; i--) begin
+      if (upper[i]) pick = mshr_index_t'(i);
+    end
+    return pick;
+  endfunction
+
   // Natural alignment of an AMO, LR or SC
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic amo_misaligned(addr_t addr, logic double_word);
