@@ -50,7 +50,8 @@ package lnc_reissue_bound_pkg;
     // the ring, the recalls ahead of it and the core
     home_read = longint'(mem_write) + 2 * longint'(mem_read) + loop;
     if (recall_trip > home_read) home_read = recall_trip;
-    transfer = passes_within(home_read + grant + 2 * loop + recalls * recall_trip + fill_accept, loop);
+    transfer =
+        passes_within(home_read + grant + 2 * loop + recalls * recall_trip + fill_accept, loop);
 
     // State-cache miss at the home: a dirty victim entry out, the new one in
     state_cache = passes_within(longint'(mem_write) + mem_read + loop, loop);
@@ -75,11 +76,21 @@ package lnc_reissue_bound_pkg;
   // Most reissues of one request: retry_limit unescalated reissues, then
   // one escalated send for each escalated nack and one that is acked
   function automatic int reissue_bound(int nodes, int stops, int frames, int retry_limit,
-                                           int l2_lines, int fill_accept, int recall_answer,
-                                           int l1_lines, int mem_read, int mem_write);
+                                       int l2_lines, int fill_accept, int recall_answer,
+                                       int l1_lines, int mem_read, int mem_write);
     longint nacks;
-    nacks = escalated_nacks(nodes, stops, frames, retry_limit, l2_lines, fill_accept, recall_answer,
-                            l1_lines, mem_read, mem_write);
+    nacks = escalated_nacks(
+        nodes,
+        stops,
+        frames,
+        retry_limit,
+        l2_lines,
+        fill_accept,
+        recall_answer,
+        l1_lines,
+        mem_read,
+        mem_write
+    );
     if (nacks + retry_limit + 1 >= Unlimited) return int'(Unlimited);
     return int'(longint'(retry_limit) + 1 + nacks);
   endfunction

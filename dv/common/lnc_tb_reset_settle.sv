@@ -1,9 +1,9 @@
 // Start of the reset checks, a set number of reset edges into the first reset
 interface lnc_tb_reset_settle #(
-  parameter int unsigned Edges = 1
+    parameter int unsigned Edges = 1
 ) (
-  input logic clk_i,
-  input logic rst_ni
+    input logic clk_i,
+    input logic rst_ni
 );
 
   // A two-state start shows flop values from before the first reset edge,

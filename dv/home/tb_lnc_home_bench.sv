@@ -949,8 +949,12 @@ module tb_lnc_home_bench #(
         writes_held_max = writes_taken - u_mem.line_writes_done;
       end
       if (writes_taken - u_mem.line_writes_done > IntakeBuffers + IntakeWriteTags) begin
-        report($sformatf("home holds %0d writes, more than %0d buffers and %0d write tags",
-                         writes_taken - u_mem.line_writes_done, IntakeBuffers, IntakeWriteTags));
+        report($sformatf(
+               "home holds %0d writes, more than %0d buffers and %0d write tags",
+               writes_taken - u_mem.line_writes_done,
+               IntakeBuffers,
+               IntakeWriteTags
+               ));
       end
       count_home_events();
       for (int k = 0; k < Stages; k++) stage[k] = ring_q[k];
@@ -991,7 +995,7 @@ module tb_lnc_home_bench #(
   function automatic void count_home_events();
     bit ours;
     bit probe;
-    ours = line_home(Cfg, view.hdr.line) == 0;
+    ours  = line_home(Cfg, view.hdr.line) == 0;
     probe = view.valid && view.hdr.valid && ours && is_probe_kind(view.hdr.kind);
     // Events are registered, so an action is matched one cycle later, and one
     // that a reset cuts off is dropped with its event
@@ -1028,18 +1032,23 @@ module tb_lnc_home_bench #(
     string names[$] = '{"read_line", "write_back", "notice", "dma_write", "lookup", "nack"};
     foreach (names[i]) begin
       if (event_count[names[i]] != port_count[names[i]]) begin
-        report($sformatf("%0d %s events, %0d seen at the stop port", event_count[names[i]],
-                         names[i], port_count[names[i]]));
+        report($sformatf(
+               "%0d %s events, %0d seen at the stop port",
+               event_count[names[i]],
+               names[i],
+               port_count[names[i]]
+               ));
       end
     end
     if (event_count["nack_sent"] != event_count["nack"]) report("nack causes do not add up");
     if (event_count["nack_state_miss"] > event_count["state_miss"]) begin
       report("more state-miss nacks than state misses");
     end
-    $display("home events: reads %0d write-backs %0d notices %0d DMA writes %0d lookups %0d misses %0d nacks %0d",
-             event_count["read_line"], event_count["write_back"], event_count["notice"],
-             event_count["dma_write"], event_count["lookup"], event_count["state_miss"],
-             event_count["nack"]);
+    $display(
+        "home events: reads %0d write-backs %0d notices %0d DMA writes %0d lookups %0d misses %0d nacks %0d",
+        event_count["read_line"], event_count["write_back"], event_count["notice"],
+        event_count["dma_write"], event_count["lookup"], event_count["state_miss"],
+        event_count["nack"]);
   endfunction
 
   // Reset of every agent, the reference and the ring
@@ -1236,12 +1245,15 @@ module tb_lnc_home_bench #(
     generate_ops = 0;
     wait_quiet(40000);
     if (hold_loops > 0) begin
-      if (holds_done < hold_count) report($sformatf("%0d of %0d write holds ran", holds_done,
-                                                      hold_count));
+      if (holds_done < hold_count)
+        report($sformatf("%0d of %0d write holds ran", holds_done, hold_count));
       if (hold_left == 0) report("no write-back or DMA write came round during a write hold");
       if (writes_held_max < IntakeBuffers + IntakeWriteTags) begin
-        report($sformatf("the holds filled %0d of %0d buffers and write tags", writes_held_max,
-                         IntakeBuffers + IntakeWriteTags));
+        report($sformatf(
+               "the holds filled %0d of %0d buffers and write tags",
+               writes_held_max,
+               IntakeBuffers + IntakeWriteTags
+               ));
       end
     end
 
@@ -1259,14 +1271,15 @@ module tb_lnc_home_bench #(
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
     check_home_events();
     if (filler_loops > 0) begin
-      if (count_grant_home == 0) report("the filler stream never made the home ask for the block grant");
+      if (count_grant_home == 0)
+        report("the filler stream never made the home ask for the block grant");
       if (fillers_removed != fillers_sent) begin
         report($sformatf("%0d fillers sent, %0d removed", fillers_sent, fillers_removed));
       end
     end
     if (reply_wait_max > 6 * Loop) begin
-      report($sformatf("a reply waited %0d cycles for a block slot, bound %0d", reply_wait_max,
-                       6 * Loop));
+      report($sformatf(
+             "a reply waited %0d cycles for a block slot, bound %0d", reply_wait_max, 6 * Loop));
     end
     $display("fillers %0d, longest reply wait %0d cycles", fillers_sent, reply_wait_max);
     $display("write holds %0d of %0d loops, writes held at most %0d, blocks left in holds %0d",

@@ -104,7 +104,7 @@ module tb_lnc_home_mem #(
       w_ready  <= 1'b0;
       ar_ready <= 1'b0;
       state_writes_done = 0;
-      line_writes_done = 0;
+      line_writes_done  = 0;
     end else begin
       cycle++;
       if (axi_req_i.aw_valid && aw_ready) aw_queue.push_back(axi_req_i.aw);

@@ -44,17 +44,17 @@ module tb_lnc_io_bridge #(
   always #5 clk = !clk;
 
   // Ring
-  slot_t          stop_in     [Stops];
-  slot_t          stop_out    [Stops];
+  slot_t          stop_in       [Stops];
+  slot_t          stop_out      [Stops];
   slot_t          master_out;
-  stop_view_t     view        [Stops];
-  line_data_t     view_data   [Stops];
-  stop_cmd_t      cmd         [Stops];
-  line_data_t     insert_data [Stops];
-  logic           take        [Stops];
-  stop_cmd_t      tb_cmd      [Stops];
-  line_data_t     tb_data     [Stops];
-  logic           tb_take     [Stops];
+  stop_view_t     view          [Stops];
+  line_data_t     view_data     [Stops];
+  stop_cmd_t      cmd           [Stops];
+  line_data_t     insert_data   [Stops];
+  logic           take          [Stops];
+  stop_cmd_t      tb_cmd        [Stops];
+  line_data_t     tb_data       [Stops];
+  logic           tb_take       [Stops];
   logic           ring_ready;
   logic           grant_valid;
   stop_id_t       grant_stop;
@@ -150,7 +150,8 @@ module tb_lnc_io_bridge #(
   // Line data seeds
   function automatic line_data_t pattern(longint unsigned line, int unsigned salt);
     line_data_t data;
-    for (int w = 0; w < LineWidth / 32; w++) data[w*32+:32] = 32'(line * 977 + w * 131 + salt * 7919);
+    for (int w = 0; w < LineWidth / 32; w++)
+    data[w*32+:32] = 32'(line * 977 + w * 131 + salt * 7919);
     return data;
   endfunction
 
@@ -272,7 +273,7 @@ module tb_lnc_io_bridge #(
     bit is_read = probe.msg inside {MsgReadOnce, MsgReadShared};
     bit is_write = probe.msg inside {MsgWriteFull, MsgWritePartial};
     write = 1'b0;
-    resp = RespNone;
+    resp  = RespNone;
     if (!is_read && !is_write) return;
     if (id >= stop_id_t'(HomeStopBase) && id < IoId) begin
       if (line_home(TbCfg, line_addr_t'(line)) != int'(id - stop_id_t'(HomeStopBase))) return;
@@ -292,7 +293,7 @@ module tb_lnc_io_bridge #(
       resp.ack = 1'b1;
       if (is_read) begin
         block_t reply;
-        reply.hdr = reply_hdr(id, probe, probe.source == IoId && poisoned.exists(line));
+        reply.hdr  = reply_hdr(id, probe, probe.source == IoId && poisoned.exists(line));
         reply.data = reply.hdr.error ? '0 : current_line(line);
         block_queue[k].push_back(reply);
       end else begin
@@ -325,15 +326,18 @@ module tb_lnc_io_bridge #(
         resp.ack = 1'b1;
         if (is_read) begin
           block_t reply;
-          reply.hdr = reply_hdr(id, probe, 1'b0);
+          reply.hdr  = reply_hdr(id, probe, 1'b0);
           reply.data = owner_data[line];
           block_queue[k].push_back(reply);
         end else begin
           owner[line] = -1;
           node_window[int'(id)][line] = cycle + 2 * Loop;
         end
-      end else if (node_window.exists(int'(id)) && node_window[int'(id)].exists(line) &&
-                   node_window[int'(id)][line] > cycle) begin
+      end else if (node_window.exists(
+              int'(id)
+          ) && node_window[int'(id)].exists(
+              line
+          ) && node_window[int'(id)][line] > cycle) begin
         write = 1'b1;
         resp.nack = 1'b1;
       end
@@ -413,18 +417,27 @@ module tb_lnc_io_bridge #(
               node_phase[k] = NodeIdle;
             end
           end
-          if (is_node(id) && v.hdr.source == id && v.hdr.msg == MsgDataReply &&
-              v.hdr.dest == IoId && v.hdr.line == line_addr_t'(0)) begin
+          if (is_node(
+                  id
+              ) && v.hdr.source == id && v.hdr.msg == MsgDataReply && v.hdr.dest == IoId &&
+                  v.hdr.line == line_addr_t'(0)) begin
             $display("ERROR: stray block came back to node %0d", id);
             errors++;
           end
-          if (id >= stop_id_t'(HomeStopBase) && id < IoId &&
-              line_home(TbCfg, line_addr_t'(line)) == int'(id - stop_id_t'(HomeStopBase))) begin
+          if (id >= stop_id_t'(HomeStopBase) && id < IoId && line_home(
+                  TbCfg, line_addr_t'(line)
+              ) == int'(id - stop_id_t'(HomeStopBase))) begin
             if (v.hdr.msg == MsgDmaWrite) begin
               if ($urandom_range(99) < leave_percent) begin
                 dma_left++;
               end else begin
-                automatic line_data_t merged = home_mem.exists(line) ? home_mem[line] : pattern(line, 0);
+                automatic
+                line_data_t
+                merged = home_mem.exists(
+                    line
+                ) ? home_mem[line] : pattern(
+                    line, 0
+                );
                 for (int b = 0; b < 64; b++) begin
                   if (v.hdr.byte_mask[b]) merged[b*8+:8] = view_data[k][b*8+:8];
                 end
@@ -457,8 +470,11 @@ module tb_lnc_io_bridge #(
             tb_cmd[k].insert = 1'b1;
             tb_cmd[k].insert_hdr = b.hdr;
             tb_data[k] = b.data;
-          end else if (v.hdr.kind == SlotBlock && is_node(id) &&
-                       $urandom_range(999) < stray_percent) begin
+          end else if (v.hdr.kind == SlotBlock && is_node(
+                  id
+              ) && $urandom_range(
+                  999
+              ) < stray_percent) begin
             tb_cmd[k].insert = 1'b1;
             tb_cmd[k].insert_hdr = '0;
             tb_cmd[k].insert_hdr.valid = 1'b1;
@@ -468,11 +484,17 @@ module tb_lnc_io_bridge #(
             tb_cmd[k].insert_hdr.tag = tag_t'($urandom_range(15));
             tb_data[k] = '0;
             strays_sent++;
-          end else if (is_probe_kind(v.hdr.kind) && is_node(id) && node_phase[k] == NodeIdle &&
-                       $urandom_range(99) < node_read_percent) begin
+          end else if (is_probe_kind(
+                  v.hdr.kind
+              ) && is_node(
+                  id
+              ) && node_phase[k] == NodeIdle && $urandom_range(
+                  99
+              ) < node_read_percent) begin
             automatic longint unsigned line = pool_line($urandom_range(pool_lines - 1));
-            if (line[0] == (v.hdr.kind == SlotProbeOdd) &&
-                !(owner.exists(line) && owner[line] == int'(id))) begin
+            if (line[0] == (v.hdr.kind == SlotProbeOdd) && !(owner.exists(
+                    line
+                ) && owner[line] == int'(id))) begin
               tb_cmd[k].insert = 1'b1;
               tb_cmd[k].insert_hdr = '0;
               tb_cmd[k].insert_hdr.valid = 1'b1;
@@ -504,17 +526,17 @@ module tb_lnc_io_bridge #(
     bit              may;
   } bridge_seen_t;
 
-  bridge_seen_t    bridge_seen[3];
-  msg_e            bridge_msg[longint unsigned];
-  longint unsigned bridge_returned[longint unsigned];
-  longint unsigned bridge_owner_from[longint unsigned];
-  longint unsigned bridge_last_pass[longint unsigned];
+  bridge_seen_t    bridge_seen            [3];
+  msg_e            bridge_msg             [longint unsigned];
+  longint unsigned bridge_returned        [longint unsigned];
+  longint unsigned bridge_owner_from      [longint unsigned];
+  longint unsigned bridge_last_pass       [longint unsigned];
 
   // Escalated operation of each parity, by tag, from its first escalated
   // pass to the ack read three cycles after it returns
-  bit              escalation_live[2];
-  tag_t            escalation_tag[2];
-  bit              escalation_returned[2];
+  bit              escalation_live        [2];
+  tag_t            escalation_tag         [2];
+  bit              escalation_returned    [2];
   longint unsigned escalation_return_cycle[2];
 
   function automatic void bridge_reset();
@@ -563,12 +585,13 @@ module tb_lnc_io_bridge #(
             end
           end
           escalation_live[parity] = 1;
-          escalation_tag[parity] = c.insert_hdr.tag;
+          escalation_tag[parity]  = c.insert_hdr.tag;
         end
         bridge_msg[c.insert_hdr.line] = c.insert_hdr.msg;
       end
-      if (v.valid && v.hdr.valid && is_probe_kind(v.hdr.kind) && v.hdr.source == IoId &&
-          c.remove) begin
+      if (v.valid && v.hdr.valid && is_probe_kind(
+              v.hdr.kind
+          ) && v.hdr.source == IoId && c.remove) begin
         bridge_returned[v.hdr.line] = cycle;
         if (v.hdr.escalated && escalation_live[int'(v.hdr.line[0])] &&
             escalation_tag[int'(v.hdr.line[0])] == v.hdr.tag) begin
@@ -592,14 +615,16 @@ module tb_lnc_io_bridge #(
       end
 
       // The probe passing now, judged by the state as it passes
-      if (v.valid && v.hdr.valid && is_probe_kind(v.hdr.kind) && v.hdr.source != IoId &&
-          v.hdr.msg != MsgEvictNotice) begin
+      if (v.valid && v.hdr.valid && is_probe_kind(
+              v.hdr.kind
+          ) && v.hdr.source != IoId && v.hdr.msg != MsgEvictNotice) begin
         owner = bridge_owner_from.exists(line) && cycle >= bridge_owner_from[line];
         window_open = bridge_last_pass.exists(line) && cycle > bridge_last_pass[line] &&
             cycle <= bridge_last_pass[line] + Loop + 1;
         now = '{valid: 1, line: line, must: owner || window_open, may: 0};
-        now.may = now.must || bridge_owner_from.exists(line) || (bridge_returned.exists(line) &&
-            bridge_msg[line] inside {MsgWriteFull, MsgWritePartial});
+        now.may = now.must || bridge_owner_from.exists(line) ||
+            (bridge_returned.exists(line) &&
+             bridge_msg[line] inside {MsgWriteFull, MsgWritePartial});
       end
 
       if (c.insert && v.valid && !v.hdr.valid && v.hdr.kind == SlotBlock &&
@@ -683,17 +708,18 @@ module tb_lnc_io_bridge #(
     b.write = first_after_ready ? (issued % 2 == 1) : ($urandom_range(99) < write_percent);
     b.id = $urandom_range(ids - 1);
     b.len = $urandom_range(max_len - 1);
-    b.addr = PoolBase + longint'($urandom_range(pool_lines * beats_per_line - b.len - 1)) * BeatBytes;
+    b.addr = PoolBase +
+        longint'($urandom_range(pool_lines * beats_per_line - b.len - 1)) * BeatBytes;
     first_line = b.addr >> LineOffsetWidth;
     last_line = (b.addr + (b.len + 1) * BeatBytes - 1) >> LineOffsetWidth;
     if (!burst_allowed(b.write, b.id, first_line, last_line)) return;
-    b.data = new[(b.len + 1) * BeatBytes];
+    b.data   = new[(b.len + 1) * BeatBytes];
     b.strobe = new[(b.len + 1) * BeatBytes];
-    b.resp = new[b.len + 1];
-    b.known = new[(b.len + 1) * BeatBytes];
+    b.resp   = new[b.len + 1];
+    b.known  = new[(b.len + 1) * BeatBytes];
     for (longint unsigned l = first_line; l <= last_line; l++) begin
       if (b.write) begin
-        line_writes[l] = (line_writes.exists(l) ? line_writes[l] : 0) + 1;
+        line_writes[l]   = (line_writes.exists(l) ? line_writes[l] : 0) + 1;
         line_write_id[l] = b.id;
       end else begin
         line_reads[l] = (line_reads.exists(l) ? line_reads[l] : 0) + 1;
@@ -702,14 +728,14 @@ module tb_lnc_io_bridge #(
     for (int i = 0; i < (b.len + 1) * BeatBytes; i++) begin
       longint unsigned a = b.addr + i;
       if (b.write) begin
-        b.data[i] = 8'($urandom);
+        b.data[i]   = 8'($urandom);
         b.strobe[i] = $urandom_range(99) >= partial_percent || $urandom_range(1) == 1;
         if (b.strobe[i]) begin
           ref_mem[a] = b.data[i];
           ref_unknown.delete(a);
         end
       end else begin
-        b.data[i] = ref_byte(a);
+        b.data[i]  = ref_byte(a);
         b.known[i] = !ref_unknown.exists(a);
       end
     end
@@ -824,12 +850,12 @@ module tb_lnc_io_bridge #(
 
   task automatic master_drive();
     // A raised valid stays up until its handshake
-    dma_req.aw_valid = aw_queue.size() > 0 && ((dma_req.aw_valid && !aw_fire) ||
-        $urandom_range(99) < valid_percent || !first_checked);
-    dma_req.ar_valid = ar_queue.size() > 0 && ((dma_req.ar_valid && !ar_fire) ||
-        $urandom_range(99) < valid_percent || !first_checked);
-    dma_req.w_valid = w_queue.size() > 0 && ((dma_req.w_valid && !w_fire) ||
-        $urandom_range(99) < valid_percent);
+    dma_req.aw_valid = aw_queue.size() > 0 &&
+        ((dma_req.aw_valid && !aw_fire) || $urandom_range(99) < valid_percent || !first_checked);
+    dma_req.ar_valid = ar_queue.size() > 0 &&
+        ((dma_req.ar_valid && !ar_fire) || $urandom_range(99) < valid_percent || !first_checked);
+    dma_req.w_valid = w_queue.size() > 0 &&
+        ((dma_req.w_valid && !w_fire) || $urandom_range(99) < valid_percent);
     dma_req.b_ready = $urandom_range(99) < ready_percent;
     dma_req.r_ready = $urandom_range(99) < ready_percent;
     dma_req.aw = '0;
@@ -858,11 +884,11 @@ module tb_lnc_io_bridge #(
     end
     aw_fire = dma_req.aw_valid && dma_rsp.aw_ready;
     ar_fire = dma_req.ar_valid && dma_rsp.ar_ready;
-    w_fire = dma_req.w_valid && dma_rsp.w_ready;
-    r_fire = dma_rsp.r_valid && dma_req.r_ready;
-    b_fire = dma_rsp.b_valid && dma_req.b_ready;
-    r_seen = dma_rsp.r;
-    b_seen = dma_rsp.b;
+    w_fire  = dma_req.w_valid && dma_rsp.w_ready;
+    r_fire  = dma_rsp.r_valid && dma_req.r_ready;
+    b_fire  = dma_rsp.b_valid && dma_req.b_ready;
+    r_seen  = dma_rsp.r;
+    b_seen  = dma_rsp.b;
   endtask
 
   // Memory against the reference, unknown bytes skipped
@@ -964,10 +990,10 @@ module tb_lnc_io_bridge #(
     void'($value$plusargs("escalated_nack=%d", escalated_nack));
     void'($value$plusargs("valid_percent=%d", valid_percent));
     void'($value$plusargs("ready_percent=%d", ready_percent));
-    expect_escalation = $test$plusargs("expect_escalation");
-    expect_held_order = $test$plusargs("expect_held_order");
+    expect_escalation  = $test$plusargs("expect_escalation");
+    expect_held_order  = $test$plusargs("expect_held_order");
     expect_window_nack = $test$plusargs("expect_window_nack");
-    expect_owner_nack = $test$plusargs("expect_owner_nack");
+    expect_owner_nack  = $test$plusargs("expect_owner_nack");
 
     // A falling edge, so the asynchronous resets take effect at time zero
     #1 rst_n = 1'b0;
@@ -992,7 +1018,7 @@ module tb_lnc_io_bridge #(
       automatic int outstanding = 0;
       @(negedge clk);
       if (ring_ready && !ready_seen) begin
-        ready_seen = 1;
+        ready_seen  = 1;
         ready_cycle = cycle;
       end
       master_step();
@@ -1004,13 +1030,13 @@ module tb_lnc_io_bridge #(
       end
       if (reset_at.size() > 0 && issued >= reset_at[0] && outstanding > 4) begin
         void'(reset_at.pop_front());
-        rst_n = 1'b0;
+        rst_n   = 1'b0;
         dma_req = '0;
         aw_fire = 0;
         ar_fire = 0;
-        w_fire = 0;
-        r_fire = 0;
-        b_fire = 0;
+        w_fire  = 0;
+        r_fire  = 0;
+        b_fire  = 0;
         traffic_reset();
         repeat (2) @(negedge clk);
         world_init();
@@ -1074,8 +1100,8 @@ module tb_lnc_io_bridge #(
              escalated_resent, held_below);
     $display("nacks: node probes %0d, bridge owner %0d, bridge window %0d, partial owner %0d",
              node_nacked, owner_nacks, window_nacks, partial_owner_nacks);
-    $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d", dma_left,
-             strays_sent, slverr_beats);
+    $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d", dma_left, strays_sent,
+             slverr_beats);
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", errors);
     $finish;

@@ -76,57 +76,62 @@ module tb_lnc_l2;
   logic cold_done;
 
   lnc_l2 #(
-    .Cfg   (Cfg),
-    .StopId(stop_id_t'(2))
+      .Cfg   (Cfg),
+      .StopId(stop_id_t'(2))
   ) dut (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .core_req_i          (core_req),
-    .core_rsp_o          (core_rsp),
-    .miss_valid_o        (miss_valid),
-    .miss_ready_i        (miss_ready),
-    .miss_o              (miss),
-    .fill_valid_i        (fill_valid),
-    .fill_ready_o        (fill_ready),
-    .fill_i              (fill),
-    .mshr_stale_i        (mshr_stale),
-    .fill_done_valid_o   (fill_done_valid),
-    .fill_done_o         (fill_done),
-    .recalled_valid_o    (),
-    .recalled_line_o     (),
-    .probe_seen_valid_i  (probe_seen_valid),
-    .probe_seen_i        (probe_seen),
-    .snoop_cmd_valid_i   (snoop_cmd_valid),
-    .snoop_cmd_ready_o   (snoop_cmd_ready),
-    .snoop_cmd_i         (snoop_cmd),
-    .snoop_lock_i        (snoop_lock),
-    .reply_room_o        (reply_room),
-    .snoop_data_valid_o  (snoop_data_valid),
-    .snoop_data_ready_i  (snoop_data_ready),
-    .snoop_data_o        (snoop_data),
-    .dir_update_valid_o  (dir_valid),
-    .dir_update_ready_i  (dir_ready),
-    .dir_update_o        (dir),
-    .handover_i          (handover),
-    .block_send_valid_o  (send_valid),
-    .block_send_ready_i  (send_ready),
-    .block_send_o        (send),
-    .block_send_data_o   (send_data),
-    .reservation_o       (reservation),
-    .amo_done_o          (amo_done),
-    .sc_success_o        (sc_success),
-    .sc_failure_o        (sc_failure),
-    .rt_cfg_i            (rt_cfg),
-    .power_i             (power),
-    .flushed_o           (flushed),
-    .cold_done_o         (cold_done),
-    .idle_o              (idle)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .core_req_i        (core_req),
+      .core_rsp_o        (core_rsp),
+      .miss_valid_o      (miss_valid),
+      .miss_ready_i      (miss_ready),
+      .miss_o            (miss),
+      .fill_valid_i      (fill_valid),
+      .fill_ready_o      (fill_ready),
+      .fill_i            (fill),
+      .mshr_stale_i      (mshr_stale),
+      .fill_done_valid_o (fill_done_valid),
+      .fill_done_o       (fill_done),
+      .recalled_valid_o  (),
+      .recalled_line_o   (),
+      .probe_seen_valid_i(probe_seen_valid),
+      .probe_seen_i      (probe_seen),
+      .snoop_cmd_valid_i (snoop_cmd_valid),
+      .snoop_cmd_ready_o (snoop_cmd_ready),
+      .snoop_cmd_i       (snoop_cmd),
+      .snoop_lock_i      (snoop_lock),
+      .reply_room_o      (reply_room),
+      .snoop_data_valid_o(snoop_data_valid),
+      .snoop_data_ready_i(snoop_data_ready),
+      .snoop_data_o      (snoop_data),
+      .dir_update_valid_o(dir_valid),
+      .dir_update_ready_i(dir_ready),
+      .dir_update_o      (dir),
+      .handover_i        (handover),
+      .block_send_valid_o(send_valid),
+      .block_send_ready_i(send_ready),
+      .block_send_o      (send),
+      .block_send_data_o (send_data),
+      .reservation_o     (reservation),
+      .amo_done_o        (amo_done),
+      .sc_success_o      (sc_success),
+      .sc_failure_o      (sc_failure),
+      .rt_cfg_i          (rt_cfg),
+      .power_i           (power),
+      .flushed_o         (flushed),
+      .cold_done_o       (cold_done),
+      .idle_o            (idle)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  assign rt_cfg = '{retry_limit: 8, fill_timeout: 16'd4096, resv_window: 8'd8, filter_enable: 1'b1};
+  assign rt_cfg = '{
+          retry_limit: 8,
+          fill_timeout: 16'd4096,
+          resv_window: 8'd8,
+          filter_enable: 1'b1
+      };
 
   // Settings
   int unsigned cycles_limit = 60000;
@@ -265,13 +270,13 @@ module tb_lnc_l2;
 
   function automatic int amo_index(amo_op_e op);
     unique case (op)
-      AmoAdd: return 0;
+      AmoAdd:  return 0;
       AmoSwap: return 1;
-      AmoXor: return 2;
-      AmoOr: return 3;
-      AmoAnd: return 4;
-      AmoMin: return 5;
-      AmoMax: return 6;
+      AmoXor:  return 2;
+      AmoOr:   return 3;
+      AmoAnd:  return 4;
+      AmoMin:  return 5;
+      AmoMax:  return 6;
       AmoMinu: return 7;
       default: return 8;
     endcase
@@ -297,13 +302,13 @@ module tb_lnc_l2;
       ub = b;
       loaded = a;
       unique case (request.amo)
-        AmoAdd: n = a + b;
+        AmoAdd:  n = a + b;
         AmoSwap: n = b;
-        AmoXor: n = a ^ b;
-        AmoOr: n = a | b;
-        AmoAnd: n = a & b;
-        AmoMin: n = (a < b) ? a : b;
-        AmoMax: n = (a > b) ? a : b;
+        AmoXor:  n = a ^ b;
+        AmoOr:   n = a | b;
+        AmoAnd:  n = a & b;
+        AmoMin:  n = (a < b) ? a : b;
+        AmoMax:  n = (a > b) ? a : b;
         AmoMinu: n = (ua < ub) ? a : b;
         default: n = (ua > ub) ? a : b;
       endcase
@@ -318,13 +323,13 @@ module tb_lnc_l2;
       ub = b;
       loaded = {{32{a[31]}}, a};
       unique case (request.amo)
-        AmoAdd: n = a + b;
+        AmoAdd:  n = a + b;
         AmoSwap: n = b;
-        AmoXor: n = a ^ b;
-        AmoOr: n = a | b;
-        AmoAnd: n = a & b;
-        AmoMin: n = (a < b) ? a : b;
-        AmoMax: n = (a > b) ? a : b;
+        AmoXor:  n = a ^ b;
+        AmoOr:   n = a | b;
+        AmoAnd:  n = a & b;
+        AmoMin:  n = (a < b) ? a : b;
+        AmoMax:  n = (a > b) ? a : b;
         AmoMinu: n = (ua < ub) ? a : b;
         default: n = (ua > ub) ? a : b;
       endcase
@@ -397,7 +402,7 @@ module tb_lnc_l2;
     rcl_queue.delete();
     rcl_hold_left = 0;
     snoop_waiting = 1'b0;
-    lock_active = 1'b0;
+    lock_active   = 1'b0;
     snoop_times.delete();
   endtask
 
@@ -459,7 +464,7 @@ module tb_lnc_l2;
       if (!plain_request(request, line, pick)) return;
     end
     id_busy[id] = 1'b1;
-    id_req[id] = request;
+    id_req[id]  = request;
     core_req.req_valid <= 1'b1;
     core_req.req <= request;
     issued++;
@@ -567,7 +572,7 @@ module tb_lnc_l2;
     end
     if (id_bad[rsp.id]) begin
       id_busy[rsp.id] = 1'b0;
-      id_bad[rsp.id] = 1'b0;
+      id_bad[rsp.id]  = 1'b0;
       responses++;
       bad_count++;
       last_progress = cycle;
@@ -591,7 +596,8 @@ module tb_lnc_l2;
       CoreReadShared: begin
         reads_out[line]--;
         if (rsp.kind != RspFill || !(rsp.state inside {LineS, LineI}))
-          fail($sformatf("read of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state));
+          fail($sformatf("read of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state
+               ));
         if (rsp.data != latest[line]) fail($sformatf("read of line %0d returned stale data", line));
         if (rsp.state == LineS) l1_state[line] = LineS;
         else stale_fills++;
@@ -599,7 +605,8 @@ module tb_lnc_l2;
       CoreReadUnique, CoreUpgrade: begin
         write_out[line] = 1'b0;
         if (rsp.state != LineM || !(rsp.kind inside {RspFill, RspGrant}))
-          fail($sformatf("write of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state));
+          fail($sformatf("write of line %0d answered kind %0d state %0d", line, rsp.kind, rsp.state
+               ));
         if (rsp.kind == RspGrant && l1_state[line] != LineS)
           fail($sformatf("grant for line %0d that the L1 does not hold", line));
         if (rsp.kind == RspFill && rsp.data != latest[line])
@@ -614,33 +621,46 @@ module tb_lnc_l2;
       end
       CoreCleanLine, CoreFlushLine: begin
         write_out[line] = 1'b0;
-        if (rsp.kind != RspDone) fail($sformatf("maintenance of line %0d answered %0d", line, rsp.kind));
+        if (rsp.kind != RspDone)
+          fail($sformatf("maintenance of line %0d answered %0d", line, rsp.kind));
       end
       default: begin
         logic [63:0] expected;
         logic may_succeed;
         logic may_fail;
-        write_out[line] = 1'b0;
+        write_out[line]   = 1'b0;
         amo_pending[line] = 1'b0;
         atomics_out--;
         if (rsp.kind != RspDone || rsp.state != LineI)
-          fail($sformatf("atomic %0d of line %0d answered kind %0d state %0d", request.op, line,
-                         rsp.kind, rsp.state));
+          fail($sformatf(
+               "atomic %0d of line %0d answered kind %0d state %0d",
+               request.op,
+               line,
+               rsp.kind,
+               rsp.state
+               ));
         unique case (request.op)
           CoreAmo: begin
             amo_count++;
             expected = atomic_ref(request, latest[line], 1'b1);
             if (rsp.data[63:0] != expected || rsp.sc_fail)
-              fail($sformatf("AMO %0d.%s on line %0d offset %0d returned %h, expected %h", request.amo,
-                             request.double_word ? "D" : "W", line, request.addr[5:0], rsp.data[63:0],
-                             expected));
+              fail($sformatf(
+                   "AMO %0d.%s on line %0d offset %0d returned %h, expected %h",
+                   request.amo,
+                   request.double_word ? "D" : "W",
+                   line,
+                   request.addr[5:0],
+                   rsp.data[63:0],
+                   expected
+                   ));
           end
           CoreLoadReserved: begin
             lr_count++;
             expected = atomic_ref(request, latest[line], 1'b0);
             if (rsp.data[63:0] != expected)
-              fail($sformatf("LR of line %0d returned %h, expected %h", line, rsp.data[63:0], expected));
-            resv_line = line;
+              fail($sformatf(
+                   "LR of line %0d returned %h, expected %h", line, rsp.data[63:0], expected));
+            resv_line  = line;
             resv_model = lrsc_taken ? ResvNone : ResvValid;
             if (lr_take_seen && lrsc_taken) lr_taken_count++;
             if (lr_take_seen && !lrsc_taken) lr_regained_count++;
@@ -664,7 +684,8 @@ module tb_lnc_l2;
               if (rsp.data[63:0] != 64'd1) fail("failed SC returned a value other than 1");
             end else begin
               sc_ok_count++;
-              if (!may_succeed) fail($sformatf("SC of line %0d succeeded without a reservation", line));
+              if (!may_succeed)
+                fail($sformatf("SC of line %0d succeeded without a reservation", line));
               if (rsp.data[63:0] != 64'd0) fail("successful SC returned a value other than 0");
               void'(atomic_ref(request, latest[line], 1'b1));
             end
@@ -715,9 +736,9 @@ module tb_lnc_l2;
       rel.line = line_addr_t'(line);
       rel.kind = ReleaseEvict;
       if (l1_state[line] == LineM && l1_dirty[line]) begin
-        rel.kind = ReleaseWriteBack;
+        rel.kind  = ReleaseWriteBack;
         rel.dirty = 1'b1;
-        rel.data = latest[line];
+        rel.data  = latest[line];
       end
       l1_state[line] = LineI;
       l1_dirty[line] = 1'b0;
@@ -737,7 +758,7 @@ module tb_lnc_l2;
 
   function automatic int find_open_mshr(line_addr_t line);
     for (int m = 0; m < Mshrs; m++)
-      if (mshrs[m].valid && !mshrs[m].sent && mshrs[m].line == line) return m;
+    if (mshrs[m].valid && !mshrs[m].sent && mshrs[m].line == line) return m;
     return -1;
   endfunction
 
@@ -762,21 +783,33 @@ module tb_lnc_l2;
       m = find_open_mshr(hs_miss_data.line);
       if (m < 0) begin
         m = free_mshr();
-        mshrs[m] = '{valid: 1'b1, line: hs_miss_data.line, msg: hs_miss_data.msg, timer: $urandom_range(40, 4),
-                     sent: 1'b0, copy_lost: 1'b0, stale: 1'b0};
+        mshrs[m] = '{
+            valid: 1'b1,
+            line: hs_miss_data.line,
+            msg: hs_miss_data.msg,
+            timer: $urandom_range(40, 4),
+            sent: 1'b0,
+            copy_lost: 1'b0,
+            stale: 1'b0
+        };
         // The request engine converts an Upgrade allocated in the cycle its copy is lost
         if (hs_probe_seen && !hs_probe_seen_data.nacked && hs_probe_seen_data.line == hs_miss_data.line &&
-            is_invalidating(hs_probe_seen_data.msg) && hs_miss_data.msg == MsgUpgrade)
+            is_invalidating(
+                hs_probe_seen_data.msg
+            ) && hs_miss_data.msg == MsgUpgrade)
           mshrs[m].copy_lost = 1'b1;
       end
     end
     if (hs_fill) begin
       for (int line = 0; line < Lines; line++) begin
         if (owed[line] && fill_owed[fill_mshr][line] == int'(owed_mark[line]))
-          fail($sformatf("fill of line %0d taken while the recall of line %0d, owed before it, is unanswered",
-                         mshrs[fill_mshr].line, line));
+          fail($sformatf(
+               "fill of line %0d taken while the recall of line %0d, owed before it, is unanswered",
+               mshrs[fill_mshr].line,
+               line
+               ));
       end
-      fill_seen[fill_mshr] = 1'b0;
+      fill_seen[fill_mshr]  = 1'b0;
       mshrs[fill_mshr].sent = 1'b1;
       fill_valid <= 1'b0;
       fill_mshr = -1;
@@ -789,8 +822,12 @@ module tb_lnc_l2;
         if (id_busy[id] && id_mshr[id] == int'(hs_done_data.mshr) && id_req[id].op == CoreReadShared &&
             id_req[id].addr[AddrWidth-1:LineOffsetWidth] == mshrs[hs_done_data.mshr].line &&
             mshrs[hs_done_data.mshr].msg inside {MsgReadShared, MsgReadUnique})
-          fail($sformatf("fill done for MSHR %0d of line %0d while read id %0d still waits for its response",
-                         hs_done_data.mshr, mshrs[hs_done_data.mshr].line, id));
+          fail($sformatf(
+               "fill done for MSHR %0d of line %0d while read id %0d still waits for its response",
+               hs_done_data.mshr,
+               mshrs[hs_done_data.mshr].line,
+               id
+               ));
       end
       mshrs[hs_done_data.mshr].valid = 1'b0;
     end
@@ -806,7 +843,8 @@ module tb_lnc_l2;
           value.line = mshrs[i].line;
           value.data = latest[line];
           unique case (mshrs[i].msg)
-            MsgReadShared: value.state = mshrs[i].stale ? LineI : ($urandom_range(1) ? LineE : LineS);
+            MsgReadShared:
+            value.state = mshrs[i].stale ? LineI : ($urandom_range(1) ? LineE : LineS);
             MsgReadUnique: value.state = LineM;
             MsgUpgrade: begin
               value.state = LineM;
@@ -823,14 +861,19 @@ module tb_lnc_l2;
           if (!fill_seen[i]) begin
             fill_seen[i] = 1'b1;
             for (int line2 = 0; line2 < Lines; line2++)
-              fill_owed[i][line2] = owed[line2] ? int'(owed_mark[line2]) : -1;
+            fill_owed[i][line2] = owed[line2] ? int'(owed_mark[line2]) : -1;
           end
         end
       end
     end
     // Like the request engine, no merge into an MSHR whose fill was taken
-    miss_ready <= $urandom_range(99) < 80 && (miss_valid && !hs_miss && find_mshr(miss.line) >= 0 ?
-        !mshrs[find_mshr(miss.line)].sent : free_mshr() >= 0);
+    miss_ready <= $urandom_range(
+        99
+    ) < 80 && (miss_valid && !hs_miss && find_mshr(
+        miss.line
+    ) >= 0 ? !mshrs[find_mshr(
+        miss.line
+    )].sent : free_mshr() >= 0);
   endtask
 
 
@@ -841,7 +884,7 @@ module tb_lnc_l2;
     if (hs_snoop_cmd) snoop_cmd_valid <= 1'b0;
     if (hs_dir) begin
       dir_update_t dir;
-      dir = hs_dir_data;
+      dir  = hs_dir_data;
       line = index_of(dir.line);
       // The node has the line back, which an LR taken from it needs before
       // it is performed
@@ -861,12 +904,16 @@ module tb_lnc_l2;
         DirFill: begin
           if (dual_state[line] != LineI) fail($sformatf("install of line %0d held already", line));
           dual_state[line] = dir.state;
-          dual_way[line] = dir.way;
+          dual_way[line]   = dir.way;
         end
         DirEvict: begin
           if (dual_state[line] != dir.state)
-            fail($sformatf("eviction of line %0d in state %0d, directory has %0d", line, dir.state,
-                           dual_state[line]));
+            fail($sformatf(
+                 "eviction of line %0d in state %0d, directory has %0d",
+                 line,
+                 dir.state,
+                 dual_state[line]
+                 ));
           dual_state[line] = LineI;
         end
         default: begin
@@ -910,13 +957,15 @@ module tb_lnc_l2;
     end else begin
       // Owned lines are never dropped without their data here, because a WriteFull
       // would need the write's new value in the reference
-      unique case ($urandom_range(2))
+      unique case ($urandom_range(
+          2
+      ))
         0: value.action = SnoopShare;
         1: value.action = SnoopGiveUp;
         default: value.action = SnoopFetch;
       endcase
       value.need_data = 1'b1;
-      snoop_waiting = 1'b1;
+      snoop_waiting   = 1'b1;
       if (lock_cycles != 0) begin
         if (value.action != SnoopFetch) line_taken(line);
         lock_active = 1'b1;
@@ -952,7 +1001,12 @@ module tb_lnc_l2;
     // Every invalidating probe is announced at its commit, before the command
     if (value.action inside {SnoopInvalidate, SnoopGiveUp}) begin
       probe_seen_valid <= 1'b1;
-      probe_seen <= '{line: value.line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
+      probe_seen <= '{
+          line: value.line,
+          msg: MsgReadUnique,
+          source: stop_id_t'(5),
+          nacked: 1'b0
+      };
       probe_driven = 1'b1;
     end
     snoop_during_sc = sc_in_flight(line) && value.action != SnoopFetch;
@@ -979,8 +1033,13 @@ module tb_lnc_l2;
       fail($sformatf("snoop data of line %0d stale", line));
     if (snoop_old_state == LineE && snoop_data.dirty) fail("clean E line replied dirty");
     if (snoop_data.data != memory[line] && !snoop_data.dirty)
-      fail($sformatf("modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)", line,
-                     snoop_old_state, snoop_data_cmd.action, l1_state[line]));
+      fail($sformatf(
+           "modified line %0d replied clean (directory had %0d, action %0d, L1 %0d)",
+           line,
+           snoop_old_state,
+           snoop_data_cmd.action,
+           l1_state[line]
+           ));
     // The SC's store is in the data of a take exactly when it came first
     if (sc_in_flight(line) && amo_pending_value[line] != latest[line]) begin
       if (snoop_data.data == amo_pending_value[line]) sc_store_seen = 1'b1;
@@ -1003,8 +1062,9 @@ module tb_lnc_l2;
     line = index_of(send.hdr.line);
     if (send.hdr.msg == MsgWriteBack) begin
       writebacks++;
-      if (sc_in_flight(line) && amo_pending_value[line] != latest[line] &&
-          send_data == amo_pending_value[line])
+      if (sc_in_flight(
+              line
+          ) && amo_pending_value[line] != latest[line] && send_data == amo_pending_value[line])
         sc_store_seen = 1'b1;
       if ((amo_pending[line] && send_data == amo_pending_value[line]) ||
           send_data == evicted_value[line] || send_data == evicted_alternative[line]) begin
@@ -1019,7 +1079,8 @@ module tb_lnc_l2;
     end else begin
       fail("unexpected block message");
     end
-    if (send.hdr.dest != home_stop_id(line_home(Cfg, send.hdr.line))) fail("block to the wrong home");
+    if (send.hdr.dest != home_stop_id(line_home(Cfg, send.hdr.line)))
+      fail("block to the wrong home");
   endtask
 
   // Stale marks for read misses in flight
@@ -1029,8 +1090,12 @@ module tb_lnc_l2;
       for (int m = 0; m < Mshrs; m++) begin
         if (mshrs[m].valid && mshrs[m].msg == MsgReadShared && $urandom_range(3) == 0) begin
           probe_seen_valid <= 1'b1;
-          probe_seen <= '{line: mshrs[m].line, msg: MsgReadUnique, source: stop_id_t'(5),
-                          nacked: 1'b0};
+          probe_seen <= '{
+              line: mshrs[m].line,
+              msg: MsgReadUnique,
+              source: stop_id_t'(5),
+              nacked: 1'b0
+          };
           if (!mshrs[m].sent) mshrs[m].stale = 1'b1;
           break;
         end
@@ -1063,7 +1128,7 @@ module tb_lnc_l2;
   fill_done_t hs_done_data;
   dir_update_t hs_dir_data;
 
-  task automatic sample();
+  task automatic sample ();
     hs_req = core_req.req_valid && core_rsp.req_ready;
     hs_req_stall = core_req.req_valid && !core_rsp.req_ready;
     hs_rel = core_req.rel_valid && core_rsp.rel_ready;
@@ -1110,7 +1175,8 @@ module tb_lnc_l2;
     for (int line = 0; line < Lines; line++) begin
       latest[line] = random_line();
     end
-    for (int r = 0; r < resets; r++) reset_points.push_back($urandom_range(requests_target - 100, 100));
+    for (int r = 0; r < resets; r++)
+    reset_points.push_back($urandom_range(requests_target - 100, 100));
     errors = 0;
     lr_taken_count = 0;
     lr_regained_count = 0;
@@ -1128,32 +1194,55 @@ module tb_lnc_l2;
 
     forever begin
       @(negedge clk);
-      sample();
+      sample ();
       if (trace) begin
         $display("%0d a %b/%0d c %b/%0d line %h fill %b/%b dir %b/%b rsp %b rcl %b rel %b", cycle,
-                 dut.a_valid, dut.a_op, dut.c_valid_q, dut.c_op_q, dut.c_line_q, fill_valid, fill_ready,
-                 dir_valid, dir_ready, core_rsp.rsp_valid, core_rsp.rcl_valid, core_req.rel_valid);
-        $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b", dut.u_recall.u_barrier.count_q[0],
-                 dut.u_recall.u_barrier.count_q[1], dut.u_recall.u_barrier.epoch_q, dut.u_recall.u_barrier.fill_wait_q,
-                 dut.u_recall.u_barrier.wait_epoch_q, dut.u_recall.u_barrier.quiet_q, dut.u_recall.fill_clear_o);
+                 dut.a_valid, dut.a_op, dut.c_valid_q, dut.c_op_q, dut.c_line_q, fill_valid,
+                 fill_ready, dir_valid, dir_ready, core_rsp.rsp_valid, core_rsp.rcl_valid,
+                 core_req.rel_valid);
+        $display("      counts %0d/%0d epoch %b wait %b/%b quiet %0d clear %b",
+                 dut.u_recall.u_barrier.count_q[0], dut.u_recall.u_barrier.count_q[1],
+                 dut.u_recall.u_barrier.epoch_q, dut.u_recall.u_barrier.fill_wait_q,
+                 dut.u_recall.u_barrier.wait_epoch_q, dut.u_recall.u_barrier.quiet_q,
+                 dut.u_recall.fill_clear_o);
         if (dut.u_recall.count_up || dut.u_recall.count_down)
-          $display("      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b adopt %b probe %b",
-                   dut.u_recall.count_up, dut.u_recall.count_down, dut.u_recall.down_epoch,
-                   dut.u_recall.u_barrier.epoch_q, dut.c_line_q, dut.mark_valid, dut.unmark_valid,
-                   dut.answer_valid, dut.recall_cancel, dut.reply_park, dut.u_recall.adopt,
-                   dut.u_recall.answer_entry_probe);
+          $display(
+              "      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b adopt %b probe %b",
+              dut.u_recall.count_up,
+              dut.u_recall.count_down,
+              dut.u_recall.down_epoch,
+              dut.u_recall.u_barrier.epoch_q,
+              dut.c_line_q,
+              dut.mark_valid,
+              dut.unmark_valid,
+              dut.answer_valid,
+              dut.recall_cancel,
+              dut.reply_park,
+              dut.u_recall.adopt,
+              dut.u_recall.answer_entry_probe
+          );
         if (dut.c_valid_q) begin
           string ways;
           ways = "";
           for (int w = 0; w < 8; w++)
-            ways = {ways, $sformatf(" %0d:%0d%s", {dut.result_tags[w], dut.c_line_q[1:0]},
-                                    dut.result_states[w], dut.result_l1[w] ? "*" : "")};
-          $display("      ways%s victim %0d write %b %0d way %0d state %0d dir %b %0d/%0d", ways, dut.u_decide.victim_way,
-                   dut.tag_write, dut.tag_write_line, dut.tag_write_way, dut.tag_write_state,
-                   dut.dir_update_valid_o, dut.dir_update_o.op, dut.dir_update_o.line);
+          ways = {
+            ways,
+            $sformatf(
+                " %0d:%0d%s",
+                {
+                  dut.result_tags[w], dut.c_line_q[1:0]
+                },
+                dut.result_states[w],
+                dut.result_l1[w] ? "*" : ""
+            )
+          };
+          $display("      ways%s victim %0d write %b %0d way %0d state %0d dir %b %0d/%0d", ways,
+                   dut.u_decide.victim_way, dut.tag_write, dut.tag_write_line, dut.tag_write_way,
+                   dut.tag_write_state, dut.dir_update_valid_o, dut.dir_update_o.op,
+                   dut.dir_update_o.line);
         end
-        $display("      recalls %b sent %b lines %p slots %b", dut.u_recall.valid_q, dut.u_recall.sent_q,
-                 dut.u_recall.line_q, dut.u_recall.slot_valid_q);
+        $display("      recalls %b sent %b lines %p slots %b", dut.u_recall.valid_q,
+                 dut.u_recall.sent_q, dut.u_recall.line_q, dut.u_recall.slot_valid_q);
       end
       @(posedge clk);
       cycle++;
@@ -1177,12 +1266,29 @@ module tb_lnc_l2;
       if (hs_req) core_req.req_valid <= 1'b0;
       if (hs_rel) core_req.rel_valid <= 1'b0;
       if (hs_rsp && trace_line >= 0 && id_req[hs_rsp_data.id].addr[AddrWidth-1:6] == trace_line)
-        $display("%0d rsp id %0d op %0d kind %0d state %0d", cycle, hs_rsp_data.id,
-                 id_req[hs_rsp_data.id].op, hs_rsp_data.kind, hs_rsp_data.state);
+        $display(
+            "%0d rsp id %0d op %0d kind %0d state %0d",
+            cycle,
+            hs_rsp_data.id,
+            id_req[hs_rsp_data.id].op,
+            hs_rsp_data.kind,
+            hs_rsp_data.state
+        );
       if (trace_line >= 0 && dut.c_valid_q && dut.c_line_q == trace_line)
-        $display("%0d c op %0d id %0d answer %b outcome %0d msg %0d fill %b/%0d mark %b/%b take %b", cycle,
-                 dut.c_op_q, dut.c_id_q, dut.c_answer_q, dut.outcome, dut.outcome_msg, fill_valid,
-                 fill.mshr, dut.fill_mark_valid, dut.fill_mark_answer, fill_ready);
+        $display(
+            "%0d c op %0d id %0d answer %b outcome %0d msg %0d fill %b/%0d mark %b/%b take %b",
+            cycle,
+            dut.c_op_q,
+            dut.c_id_q,
+            dut.c_answer_q,
+            dut.outcome,
+            dut.outcome_msg,
+            fill_valid,
+            fill.mshr,
+            dut.fill_mark_valid,
+            dut.fill_mark_answer,
+            fill_ready
+        );
       if (trace_line >= 0 && hs_miss && hs_miss_data.line == trace_line)
         $display("%0d miss id %0d msg %0d", cycle, hs_miss_data.id, hs_miss_data.msg);
       if (hs_dir && hs_dir_data.line == trace_line)
@@ -1198,12 +1304,20 @@ module tb_lnc_l2;
       rcl_was_valid = core_rsp.rcl_valid && !hs_rcl;
       if (hs_rcl) begin
         if (rcl_open[index_of(hs_rcl_data.line)])
-          fail($sformatf("second recall of line %0d before the first was answered", hs_rcl_data.line));
+          fail($sformatf("second recall of line %0d before the first was answered", hs_rcl_data.line
+               ));
         // An L1 eviction may cross a recall that is already offered
-        if (l1_state[index_of(hs_rcl_data.line)] == LineI && !drop_pending[index_of(hs_rcl_data.line)] &&
-            dropped_at[index_of(hs_rcl_data.line)] + 8 < rcl_offered_at)
-          fail($sformatf("recall %0d of line %0d that the L1 does not hold", hs_rcl_data.kind,
-                         hs_rcl_data.line));
+        if (l1_state[index_of(
+                hs_rcl_data.line
+            )] == LineI && !drop_pending[index_of(
+                hs_rcl_data.line
+            )] && dropped_at[index_of(
+                hs_rcl_data.line
+            )] + 8 < rcl_offered_at)
+          fail(
+              $sformatf(
+              "recall %0d of line %0d that the L1 does not hold", hs_rcl_data.kind, hs_rcl_data.line
+              ));
         rcl_open[index_of(hs_rcl_data.line)] = 1'b1;
         if (rcl_queue.size() == 0) rcl_wait = $urandom_range(6);
         rcl_queue.push_back(take_recall(hs_rcl_data));
@@ -1229,8 +1343,7 @@ module tb_lnc_l2;
       // Stale marks change with the clock like every other input
       for (int m = 0; m < Mshrs; m++) mshr_stale[m] <= mshrs[m].valid && mshrs[m].stale;
 
-      if (!hs_req_stall && issued < requests_target &&
-          $urandom_range(99) < 60) begin
+      if (!hs_req_stall && issued < requests_target && $urandom_range(99) < 60) begin
         core_req.req_valid <= 1'b0;
         new_request();
       end
@@ -1265,8 +1378,24 @@ module tb_lnc_l2;
       if (cycle > cycles_limit || cycle - last_progress > 3000) begin
         $display("fill %b answering %b sleep %b miss_valid %b recalls queued %0d", fill_valid,
                  dut.fill_answering_q, dut.fill_sleep_q, miss_valid, rcl_queue.size());
-        for (int m = 0; m < Mshrs; m++) $display("mshr %0d v %b line %0d msg %0d sent %b", m, mshrs[m].valid, mshrs[m].line, mshrs[m].msg, mshrs[m].sent);
-        for (int id = 0; id < Ids; id++) if (id_busy[id]) $display("id %0d op %0d line %0d phase %0d", id, id_req[id].op, id_req[id].addr[AddrWidth-1:6], dut.u_table.phase_q[id]);
+        for (int m = 0; m < Mshrs; m++)
+        $display(
+            "mshr %0d v %b line %0d msg %0d sent %b",
+            m,
+            mshrs[m].valid,
+            mshrs[m].line,
+            mshrs[m].msg,
+            mshrs[m].sent
+        );
+        for (int id = 0; id < Ids; id++)
+        if (id_busy[id])
+          $display(
+              "id %0d op %0d line %0d phase %0d",
+              id,
+              id_req[id].op,
+              id_req[id].addr[AddrWidth-1:6],
+              dut.u_table.phase_q[id]
+          );
         $fatal(1, "watchdog: cycle %0d, %0d of %0d requests answered", cycle, responses, issued);
       end
     end
@@ -1275,42 +1404,68 @@ module tb_lnc_l2;
     // After the flush no line is left in the L2 or the L1, and memory holds every value
     if (flush_end) begin
       for (int line = 0; line < Lines; line++) begin
-        if (dual_state[line] != LineI) fail($sformatf("line %0d left in state %0d by the flush", line,
-                                                      dual_state[line]));
+        if (dual_state[line] != LineI)
+          fail($sformatf("line %0d left in state %0d by the flush", line, dual_state[line]));
         if (l1_state[line] != LineI) fail($sformatf("line %0d left in the L1 by the flush", line));
-        if (memory[line] != latest[line]) fail($sformatf("line %0d not written back by the flush", line));
+        if (memory[line] != latest[line])
+          fail($sformatf("line %0d not written back by the flush", line));
       end
     end
     // Atomics: counter events match the responses, and the coverage asked for was reached
     if (resets == 0 && (amo_done_events != amo_count || sc_success_events != sc_ok_count ||
                         sc_failure_events != sc_fail_count))
-      fail($sformatf("atomics events %0d/%0d/%0d for %0d AMOs, %0d SC successes, %0d SC failures",
-                     amo_done_events, sc_success_events, sc_failure_events, amo_count, sc_ok_count,
-                     sc_fail_count));
+      fail($sformatf(
+           "atomics events %0d/%0d/%0d for %0d AMOs, %0d SC successes, %0d SC failures",
+           amo_done_events,
+           sc_success_events,
+           sc_failure_events,
+           amo_count,
+           sc_ok_count,
+           sc_fail_count
+           ));
     if (amo_cover_check) begin
       for (int size = 0; size < 2; size++)
-        for (int op = 0; op < 9; op++)
-          for (int category = 0; category < 3; category++)
-            if (amo_cover[size][op][category] == 0)
-              fail($sformatf("no AMO %0d.%s to a %s line", amo_of(op), size ? "D" : "W",
-                             category == 0 ? "missing" : category == 1 ? "shared" : "owned"));
+      for (int op = 0; op < 9; op++)
+      for (int category = 0; category < 3; category++)
+      if (amo_cover[size][op][category] == 0)
+        fail($sformatf(
+             "no AMO %0d.%s to a %s line",
+             amo_of(
+                 op
+             ),
+             size ? "D" : "W",
+             category == 0 ? "missing" : category == 1 ? "shared" : "owned"
+             ));
       if (lr_count == 0 || sc_ok_count == 0 || sc_fail_taken_count == 0 || bad_count == 0 ||
           other_under_amo == 0)
-        fail($sformatf("atomics coverage: %0d LR, %0d SC successes, %0d SC failures after a take, %0d bad addresses, %0d other responses under atomics",
-                       lr_count, sc_ok_count, sc_fail_taken_count, bad_count, other_under_amo));
+        fail($sformatf(
+             "atomics coverage: %0d LR, %0d SC successes, %0d SC failures after a take, %0d bad addresses, %0d other responses under atomics",
+             lr_count,
+             sc_ok_count,
+             sc_fail_taken_count,
+             bad_count,
+             other_under_amo
+             ));
     end
-    $display("atomics: %0d AMOs, %0d LR, %0d SC ok, %0d SC failed (%0d after a take), %0d bad, %0d other responses under atomics",
-             amo_count, lr_count, sc_ok_count, sc_fail_count, sc_fail_taken_count, bad_count,
-             other_under_amo);
+    $display(
+        "atomics: %0d AMOs, %0d LR, %0d SC ok, %0d SC failed (%0d after a take), %0d bad, %0d other responses under atomics",
+        amo_count, lr_count, sc_ok_count, sc_fail_count, sc_fail_taken_count, bad_count,
+        other_under_amo);
     $display("LRs whose line was taken in flight: %0d left no reservation, %0d got the line back",
              lr_taken_count, lr_regained_count);
     if (rcl_stall != 0 && stall_responses == 0)
       fail("no response reached the core while the recall channel was held shut");
     if (responses == 0 || writebacks + notices == 0 || snoops == 0)
-      fail($sformatf("traffic too thin: %0d responses %0d write-backs %0d notices %0d snoops",
-                     responses, writebacks, notices, snoops));
-    $display("cycles %0d responses %0d snoops %0d recalls %0d write-backs %0d notices %0d stale fills %0d",
-             cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
+      fail($sformatf(
+           "traffic too thin: %0d responses %0d write-backs %0d notices %0d snoops",
+           responses,
+           writebacks,
+           notices,
+           snoops
+           ));
+    $display(
+        "cycles %0d responses %0d snoops %0d recalls %0d write-backs %0d notices %0d stale fills %0d",
+        cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
     $display("responses while the recall channel was shut %0d", stall_responses);
     if (errors == 0) begin
       $display("TEST PASSED");

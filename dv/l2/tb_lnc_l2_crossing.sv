@@ -296,8 +296,13 @@ module tb_lnc_l2_crossing;
       return;
     end
     if (core_rsp.rcl.kind != kind || core_rsp.rcl.line != Line)
-      fail($sformatf("recall is kind %0d of line %h, expected kind %0d of %h", core_rsp.rcl.kind,
-                     core_rsp.rcl.line, kind, Line));
+      fail($sformatf(
+           "recall is kind %0d of line %h, expected kind %0d of %h",
+           core_rsp.rcl.kind,
+           core_rsp.rcl.line,
+           kind,
+           Line
+           ));
     @(negedge clk);
     core_req.rcl_ready = 1'b1;
     core_req.rel_valid = 1'b1;
@@ -342,8 +347,14 @@ module tb_lnc_l2_crossing;
         if (miss.msg != MsgCleanLine) fail($sformatf("miss %0d after the invalidation", miss.msg));
         @(negedge clk);
         fill_valid = 1'b1;
-        fill = '{mshr: mshr_index_t'(2), line: Line, state: LineI, grant: 1'b1, error: 1'b0,
-                 data: '0};
+        fill = '{
+            mshr: mshr_index_t'(2),
+            line: Line,
+            state: LineI,
+            grant: 1'b1,
+            error: 1'b0,
+            data: '0
+        };
         wait_for(HandshakeFill);
         @(negedge clk);
         fill_valid = 1'b0;
@@ -368,7 +379,7 @@ module tb_lnc_l2_crossing;
   endtask
 
   initial begin
-    late_giveup = $test$plusargs("late_giveup");
+    late_giveup  = $test$plusargs("late_giveup");
     cross_source = "";
     void'($value$plusargs("cross=%s", cross_source));
     errors = 0;

@@ -284,8 +284,11 @@ module tb_lnc_l2_pairs;
         if (rsp.kind != RspDone || rsp.state != LineI)
           fail($sformatf("SC answered kind %0d state %0d", rsp.kind, rsp.state));
         if (rsp.sc_fail == expected_success)
-          fail($sformatf("SC %s, expected it to %s", rsp.sc_fail ? "failed" : "stored",
-                         expected_success ? "store" : "fail"));
+          fail($sformatf(
+               "SC %s, expected it to %s",
+               rsp.sc_fail ? "failed" : "stored",
+               expected_success ? "store" : "fail"
+               ));
         if (rsp.data[63:0] != (rsp.sc_fail ? 64'd1 : 64'd0)) fail("SC returned a wrong value");
         if (!rsp.sc_fail) begin
           if (l1_state[line] != LineI) fail("SC stored while the L1 holds a copy");
@@ -374,8 +377,15 @@ module tb_lnc_l2_pairs;
       return;
     end
     m = free_mshr();
-    mshrs[m] = '{valid: 1'b1, line: request.line, msg: request.msg, timer: $urandom_range(12, 3),
-                 offered: 1'b0, taken: 1'b0, probed: 1'b0};
+    mshrs[m] = '{
+        valid: 1'b1,
+        line: request.line,
+        msg: request.msg,
+        timer: $urandom_range(12, 3),
+        offered: 1'b0,
+        taken: 1'b0,
+        probed: 1'b0
+    };
   endtask
 
   // The home probes this node for a CleanLine or FlushLine of a line it holds
@@ -423,8 +433,9 @@ module tb_lnc_l2_pairs;
     line_data_t value;
     if (reply.data == latest[reply.line]) return 1'b1;
     for (int id = 0; id < (1 << CoreIdWidth); id++) begin
-      if (id_busy[id] && line_of(id_req[id]) == reply.line &&
-          id_req[id].op inside {CoreAmo, CoreStoreConditional}) begin
+      if (id_busy[id] && line_of(
+              id_req[id]
+          ) == reply.line && id_req[id].op inside {CoreAmo, CoreStoreConditional}) begin
         value = latest[reply.line];
         value[word_of(id_req[id])*64+:64] = (id_req[id].op == CoreAmo) ?
             value[word_of(id_req[id])*64+:64] + id_req[id].data : id_req[id].data;
@@ -438,9 +449,10 @@ module tb_lnc_l2_pairs;
 
   function automatic logic write_out(line_addr_t line);
     for (int id = 0; id < (1 << CoreIdWidth); id++) begin
-      if (id_busy[id] && line_of(id_req[id]) == line &&
-          id_req[id].op inside {CoreReadUnique, CoreUpgrade, CoreAmo, CoreLoadReserved,
-                                CoreStoreConditional})
+      if (id_busy[id] && line_of(
+              id_req[id]
+          ) == line && id_req[id].op inside {CoreReadUnique, CoreUpgrade, CoreAmo, CoreLoadReserved,
+                                             CoreStoreConditional})
         return 1'b1;
     end
     return 1'b0;
@@ -450,11 +462,21 @@ module tb_lnc_l2_pairs;
   always @(posedge clk) begin
     if (rst_n && trace) begin
       if (core_req.req_valid && core_rsp.req_ready)
-        $display("%0d req id %0d op %s line %h", cycle, core_req.req.id, core_req.req.op.name(),
-                 core_req.req.addr[AddrWidth-1:LineOffsetWidth]);
+        $display(
+            "%0d req id %0d op %s line %h",
+            cycle,
+            core_req.req.id,
+            core_req.req.op.name(),
+            core_req.req.addr[AddrWidth-1:LineOffsetWidth]
+        );
       if (core_rsp.rsp_valid && core_req.rsp_ready)
-        $display("%0d rsp id %0d kind %0d state %0d", cycle, core_rsp.rsp.id, core_rsp.rsp.kind,
-                 core_rsp.rsp.state);
+        $display(
+            "%0d rsp id %0d kind %0d state %0d",
+            cycle,
+            core_rsp.rsp.id,
+            core_rsp.rsp.kind,
+            core_rsp.rsp.state
+        );
       if (core_rsp.rcl_valid && core_req.rcl_ready)
         $display("%0d recall %0d line %h", cycle, core_rsp.rcl.kind, core_rsp.rcl.line);
       if (core_req.rel_valid && core_rsp.rel_ready)
@@ -463,10 +485,15 @@ module tb_lnc_l2_pairs;
       if (fill_valid && fill_ready)
         $display("%0d fill line %h state %0d grant %b", cycle, fill.line, fill.state, fill.grant);
       if (dir_valid && dir_ready)
-        $display("%0d dir %0d line %h way %0d state %0d", cycle, dir.op, dir.line, dir.way, dir.state);
+        $display(
+            "%0d dir %0d line %h way %0d state %0d", cycle, dir.op, dir.line, dir.way, dir.state
+        );
       if (snoop_cmd_valid)
-        $display("%0d snoop %0d line %h way %0d", cycle, snoop_cmd.action, snoop_cmd.line, snoop_cmd.way);
-      if (snoop_data_valid && snoop_data_ready) $display("%0d reply line %h", cycle, snoop_data.line);
+        $display(
+            "%0d snoop %0d line %h way %0d", cycle, snoop_cmd.action, snoop_cmd.line, snoop_cmd.way
+        );
+      if (snoop_data_valid && snoop_data_ready)
+        $display("%0d reply line %h", cycle, snoop_data.line);
     end
     if (rst_n) begin
       if (core_rsp.rsp_valid && core_req.rsp_ready) take_response(core_rsp.rsp);
@@ -536,7 +563,9 @@ module tb_lnc_l2_pairs;
         fill_valid <= 1'b0;
         for (int m = 0; m < Mshrs; m++) begin
           if (fill_mshr < 0 && mshrs[m].valid && !mshrs[m].offered && mshrs[m].timer == 0 &&
-              !needs_probe(m)) begin
+              !needs_probe(
+                  m
+              )) begin
             fill_mshr = m;
             mshrs[m].offered = 1'b1;
             fill_valid <= 1'b1;
@@ -598,8 +627,12 @@ module tb_lnc_l2_pairs;
     snoop_busy = 1'b1;
     @(negedge clk);
     snoop_cmd_valid = 1'b1;
-    snoop_cmd = '{action: action, line: line, way: dual_way[line],
-                  need_data: action != SnoopInvalidate};
+    snoop_cmd = '{
+        action: action,
+        line: line,
+        way: dual_way[line],
+        need_data: action != SnoopInvalidate
+    };
     probe_seen_valid = action inside {SnoopInvalidate, SnoopGiveUp};
     probe_seen = '{line: line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
     if (action != SnoopFetch && resv_line == line) resv_valid = 1'b0;
@@ -611,7 +644,7 @@ module tb_lnc_l2_pairs;
     endcase
     @(posedge clk);
     @(negedge clk);
-    snoop_cmd_valid  = 1'b0;
+    snoop_cmd_valid = 1'b0;
     probe_seen_valid = 1'b0;
     snoop_busy = 1'b0;
   endtask
@@ -621,7 +654,9 @@ module tb_lnc_l2_pairs;
     forever begin
       @(negedge clk);
       for (int m = 0; m < Mshrs; m++) begin
-        if (rst_n && mshrs[m].valid && !mshrs[m].offered && mshrs[m].timer == 0 && needs_probe(m)) begin
+        if (rst_n && mshrs[m].valid && !mshrs[m].offered && mshrs[m].timer == 0 && needs_probe(
+                m
+            )) begin
           line_addr_t line;
           line = mshrs[m].line;
           mshrs[m].probed = 1'b1;
@@ -690,7 +725,8 @@ module tb_lnc_l2_pairs;
   task automatic pair(core_op_e first, core_op_e second, int gap, int hold);
     line_addr_t line;
     line_addr_t other;
-    run_name = $sformatf("%s then %s, %0d cycles, hold %0d", first.name(), second.name(), gap, hold);
+    run_name =
+        $sformatf("%s then %s, %0d cycles, hold %0d", first.name(), second.name(), gap, hold);
     line = fresh_line();
     if (first == CoreUpgrade || second == CoreUpgrade || $urandom_range(1)) setup(line, 1'b1);
     else if ($urandom_range(1)) setup(line, 1'b0);
@@ -724,7 +760,9 @@ module tb_lnc_l2_pairs;
   bit line_filled;
   line_addr_t watch_line;
 
-  always @(posedge clk) if (fill_valid && fill_ready && fill.line == watch_line) line_filled <= 1'b1;
+  always @(posedge clk)
+    if (fill_valid && fill_ready && fill.line == watch_line)
+      line_filled <= 1'b1;
 
   task automatic sequence_b1(core_op_e load);
     line_addr_t line;
@@ -736,7 +774,7 @@ module tb_lnc_l2_pairs;
     hold_rcl = 1'b1;
     hold_rsp = 1'b1;
     snoop(other, dual_state[other] == LineS ? SnoopInvalidate : SnoopGiveUp);
-    watch_line = line;
+    watch_line  = line;
     line_filled = 1'b0;
     request(load, 2, line);
     repeat (30) @(posedge clk);

@@ -1,10 +1,10 @@
 // Random test of lnc_dual_tags at one configuration against a per-bank set model
 module tb_lnc_dual_tags_case #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned errors_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
 );
 
   import lnc_pkg::*;
@@ -42,23 +42,23 @@ module tb_lnc_dual_tags_case #(
   line_state_e [NumBanks-1:0] write_state;
 
   lnc_dual_tags #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .clear_i      (clear),
-    .clear_busy_o (clear_busy),
-    .clear_done_o (clear_done),
-    .read_valid_i (read_valid),
-    .read_line_i  (read_line),
-    .read_valid_o (read_valid_out),
-    .read_tags_o  (read_tags),
-    .read_states_o(read_states),
-    .write_valid_i(write_valid),
-    .write_ready_o(write_ready),
-    .write_line_i (write_line),
-    .write_way_i  (write_way),
-    .write_state_i(write_state)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .clear_i      (clear),
+      .clear_busy_o (clear_busy),
+      .clear_done_o (clear_done),
+      .read_valid_i (read_valid),
+      .read_line_i  (read_line),
+      .read_valid_o (read_valid_out),
+      .read_tags_o  (read_tags),
+      .read_states_o(read_states),
+      .write_valid_i(write_valid),
+      .write_ready_o(write_ready),
+      .write_line_i (write_line),
+      .write_way_i  (write_way),
+      .write_state_i(write_state)
   );
 
   // Reference contents of both banks

@@ -1,10 +1,10 @@
 // Random test of lnc_l2_data at one configuration against a line map
 module tb_lnc_l2_data_case #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned errors_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
 );
 
   import lnc_pkg::*;
@@ -47,28 +47,28 @@ module tb_lnc_l2_data_case #(
   logic bank_conflict;
 
   lnc_l2_data #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .core_valid_i      (core_valid),
-    .core_ready_o      (core_ready),
-    .core_write_i      (core_write),
-    .core_word_i       (core_word),
-    .core_set_i        (core_set),
-    .core_way_i        (core_way),
-    .core_wdata_i      (core_wdata),
-    .core_word_index_i (core_word_index),
-    .core_word_data_i  (core_word_data),
-    .core_byte_enable_i(core_byte_enable),
-    .core_rvalid_o     (core_rvalid),
-    .core_rdata_o      (core_rdata),
-    .snoop_valid_i     (snoop_valid),
-    .snoop_set_i       (snoop_set),
-    .snoop_way_i       (snoop_way),
-    .snoop_rvalid_o    (snoop_rvalid),
-    .snoop_rdata_o     (snoop_rdata),
-    .bank_conflict_o   (bank_conflict)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .core_valid_i      (core_valid),
+      .core_ready_o      (core_ready),
+      .core_write_i      (core_write),
+      .core_word_i       (core_word),
+      .core_set_i        (core_set),
+      .core_way_i        (core_way),
+      .core_wdata_i      (core_wdata),
+      .core_word_index_i (core_word_index),
+      .core_word_data_i  (core_word_data),
+      .core_byte_enable_i(core_byte_enable),
+      .core_rvalid_o     (core_rvalid),
+      .core_rdata_o      (core_rdata),
+      .snoop_valid_i     (snoop_valid),
+      .snoop_set_i       (snoop_set),
+      .snoop_way_i       (snoop_way),
+      .snoop_rvalid_o    (snoop_rvalid),
+      .snoop_rdata_o     (snoop_rdata),
+      .bank_conflict_o   (bank_conflict)
   );
 
   // Reference: line contents by set and way, known only once written

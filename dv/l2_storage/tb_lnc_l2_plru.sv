@@ -28,22 +28,22 @@ module tb_lnc_l2_plru;
   always #5 clk = !clk;
 
   lnc_l2_plru #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .clear_i         (clear),
-    .victim_set_i    (victim_set),
-    .victim_free_i   (victim_free),
-    .victim_exclude_i(victim_exclude),
-    .victim_valid_o  (victim_valid),
-    .victim_way_o    (victim_way),
-    .early_touch_i   (early_touch),
-    .early_set_i     (early_set),
-    .early_way_i     (early_way),
-    .late_touch_i    (late_touch),
-    .late_set_i      (late_set),
-    .late_way_i      (late_way)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_i         (clear),
+      .victim_set_i    (victim_set),
+      .victim_free_i   (victim_free),
+      .victim_exclude_i(victim_exclude),
+      .victim_valid_o  (victim_valid),
+      .victim_way_o    (victim_way),
+      .early_touch_i   (early_touch),
+      .early_set_i     (early_set),
+      .early_way_i     (early_way),
+      .late_touch_i    (late_touch),
+      .late_set_i      (late_set),
+      .late_way_i      (late_way)
   );
 
   // tree[s][n] set means the victim lies in the upper half of node n's ways
@@ -155,7 +155,7 @@ module tb_lnc_l2_plru;
     for (int unsigned step = 0; step < cycles; step++) begin
       @(negedge clk);
       // A few sets most of the time, so that touches pile up on one tree
-      victim_set = ($urandom % 4 != 0) ? SetWidth'($urandom % 3) : SetWidth'($urandom);
+      victim_set  = ($urandom % 4 != 0) ? SetWidth'($urandom % 3) : SetWidth'($urandom);
       victim_free = ($urandom % 3 == 0) ? Ways'($urandom) : '0;
       case ($urandom % 8)
         0: victim_exclude = '1;

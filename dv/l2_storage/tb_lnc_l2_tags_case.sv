@@ -1,10 +1,10 @@
 // Random test of lnc_l2_tags at one configuration against a set model
 module tb_lnc_l2_tags_case #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned errors_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
 );
 
   import lnc_pkg::*;
@@ -59,35 +59,35 @@ module tb_lnc_l2_tags_case #(
   logic write_epoch;
 
   lnc_l2_tags #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_n),
-    .clear_i              (clear),
-    .clear_busy_o         (clear_busy),
-    .clear_done_o         (clear_done),
-    .lookup_valid_i       (lookup_valid),
-    .lookup_ready_o       (lookup_ready),
-    .lookup_line_i        (lookup_line),
-    .result_valid_o       (result_valid),
-    .result_line_o        (result_line),
-    .result_hit_o         (result_hit),
-    .result_hit_way_o     (result_hit_way),
-    .result_hit_state_o   (result_hit_state),
-    .result_match_o       (result_match),
-    .result_tags_o        (result_tags),
-    .result_states_o      (result_states),
-    .result_l1_o          (result_l1),
-    .result_l1_dirty_o    (result_l1_dirty),
-    .result_epoch_o       (result_epoch),
-    .write_valid_i        (write_valid),
-    .write_ready_o        (write_ready),
-    .write_line_i         (write_line),
-    .write_way_i          (write_way),
-    .write_state_i        (write_state),
-    .write_l1_i           (write_l1),
-    .write_l1_dirty_i     (write_l1_dirty),
-    .write_epoch_i        (write_epoch)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .clear_i           (clear),
+      .clear_busy_o      (clear_busy),
+      .clear_done_o      (clear_done),
+      .lookup_valid_i    (lookup_valid),
+      .lookup_ready_o    (lookup_ready),
+      .lookup_line_i     (lookup_line),
+      .result_valid_o    (result_valid),
+      .result_line_o     (result_line),
+      .result_hit_o      (result_hit),
+      .result_hit_way_o  (result_hit_way),
+      .result_hit_state_o(result_hit_state),
+      .result_match_o    (result_match),
+      .result_tags_o     (result_tags),
+      .result_states_o   (result_states),
+      .result_l1_o       (result_l1),
+      .result_l1_dirty_o (result_l1_dirty),
+      .result_epoch_o    (result_epoch),
+      .write_valid_i     (write_valid),
+      .write_ready_o     (write_ready),
+      .write_line_i      (write_line),
+      .write_way_i       (write_way),
+      .write_state_i     (write_state),
+      .write_l1_i        (write_l1),
+      .write_l1_dirty_i  (write_l1_dirty),
+      .write_epoch_i     (write_epoch)
   );
 
   // Reference set contents
@@ -268,7 +268,7 @@ module tb_lnc_l2_tags_case #(
   task automatic drive(bit narrow, int unsigned lookup_percent, int unsigned write_percent);
     if (!lookup_held) begin
       lookup_valid = ($urandom % 100) < lookup_percent;
-      lookup_line = pick_line(narrow);
+      lookup_line  = pick_line(narrow);
     end
     if (!write_held) begin
       write_valid = ($urandom % 100) < write_percent;
@@ -326,7 +326,7 @@ module tb_lnc_l2_tags_case #(
     results.delete();
     pending = 0;
     lookup_held = 0;
-    write_held  = 0;
+    write_held = 0;
     repeat (length) begin
       @(posedge clk_i);
       cycle++;

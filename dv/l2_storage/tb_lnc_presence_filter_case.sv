@@ -2,11 +2,11 @@
 // a model cache of resident lines, fills and evicts lines within its ways,
 // and counts lines per set and tag hash.
 module tb_lnc_presence_filter_case #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned errors_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
 );
 
   import lnc_pkg::*;
@@ -38,20 +38,20 @@ module tb_lnc_presence_filter_case #(
   logic update_increment;
 
   lnc_presence_filter #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .clear_i           (clear),
-    .clear_busy_o      (clear_busy),
-    .clear_done_o      (clear_done),
-    .read_valid_i      (read_valid),
-    .read_line_i       (read_line),
-    .present_o         (present),
-    .update_valid_i    (update_valid),
-    .update_ready_o    (update_ready),
-    .update_line_i     (update_line),
-    .update_increment_i(update_increment)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .clear_i           (clear),
+      .clear_busy_o      (clear_busy),
+      .clear_done_o      (clear_done),
+      .read_valid_i      (read_valid),
+      .read_line_i       (read_line),
+      .present_o         (present),
+      .update_valid_i    (update_valid),
+      .update_ready_o    (update_ready),
+      .update_line_i     (update_line),
+      .update_increment_i(update_increment)
   );
 
   // Model cache and the counters it implies, keyed by set and hash

@@ -10,27 +10,27 @@ module tb_lnc_wb_buffer;
   always #5 clk = !clk;
 
   tb_lnc_wb_buffer_case #(
-    .Cfg(lnc_pkg::DefaultCfg)
+      .Cfg(lnc_pkg::DefaultCfg)
   ) u_default (
-    .clk_i   (clk),
-    .done_o  (done[0]),
-    .errors_o(errors[0])
+      .clk_i   (clk),
+      .done_o  (done[0]),
+      .errors_o(errors[0])
   );
 
   tb_lnc_wb_buffer_case #(
-    .Cfg(lnc_pkg::LayoutCfg)
+      .Cfg(lnc_pkg::LayoutCfg)
   ) u_layout (
-    .clk_i   (clk),
-    .done_o  (done[1]),
-    .errors_o(errors[1])
+      .clk_i   (clk),
+      .done_o  (done[1]),
+      .errors_o(errors[1])
   );
 
   tb_lnc_wb_buffer_case #(
-    .Cfg(lnc_pkg::FormalCfg)
+      .Cfg(lnc_pkg::FormalCfg)
   ) u_formal (
-    .clk_i   (clk),
-    .done_o  (done[2]),
-    .errors_o(errors[2])
+      .clk_i   (clk),
+      .done_o  (done[2]),
+      .errors_o(errors[2])
   );
 
   initial begin

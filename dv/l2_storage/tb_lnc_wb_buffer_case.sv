@@ -1,10 +1,10 @@
 // Random test of lnc_wb_buffer at one configuration against an entry table
 module tb_lnc_wb_buffer_case #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
-  input  logic        clk_i,
-  output logic        done_o,
-  output int unsigned errors_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o
 );
 
   import lnc_pkg::*;
@@ -30,24 +30,24 @@ module tb_lnc_wb_buffer_case #(
   logic [Entries-1:0] valid;
 
   lnc_wb_buffer #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .alloc_valid_i (alloc_valid),
-    .alloc_ready_o (alloc_ready),
-    .alloc_line_i  (alloc_line),
-    .alloc_data_i  (alloc_data),
-    .alloc_entry_o (alloc_entry),
-    .lookup_line_i (lookup_line),
-    .lookup_hit_o  (lookup_hit),
-    .lookup_entry_o(lookup_entry),
-    .read_entry_i  (read_entry),
-    .read_line_o   (read_line),
-    .read_data_o   (read_data),
-    .free_valid_i  (free_valid),
-    .free_entry_i  (free_entry),
-    .valid_o       (valid)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .alloc_valid_i (alloc_valid),
+      .alloc_ready_o (alloc_ready),
+      .alloc_line_i  (alloc_line),
+      .alloc_data_i  (alloc_data),
+      .alloc_entry_o (alloc_entry),
+      .lookup_line_i (lookup_line),
+      .lookup_hit_o  (lookup_hit),
+      .lookup_entry_o(lookup_entry),
+      .read_entry_i  (read_entry),
+      .read_line_o   (read_line),
+      .read_data_o   (read_data),
+      .free_valid_i  (free_valid),
+      .free_entry_i  (free_entry),
+      .valid_o       (valid)
   );
 
   // Reference entries

@@ -131,7 +131,8 @@ module tb_lnc_node;
 
   function automatic line_data_t pattern(int line, int version);
     line_data_t value;
-    for (int word = 0; word < LineWidth / 32; word++) value[word*32+:32] = {line[15:0], version[7:0], word[7:0]};
+    for (int word = 0; word < LineWidth / 32; word++)
+    value[word*32+:32] = {line[15:0], version[7:0], word[7:0]};
     return value;
   endfunction
 
@@ -171,8 +172,15 @@ module tb_lnc_node;
     data = '0;
     take_block = 1'b0;
     hdr = view[HomePosition].hdr;
-    decision = '{valid: 1'b0, answer: 1'b0, resp: RespNone, msg: MsgReadShared, line: '0,
-                 source: '0, tag: '0};
+    decision = '{
+        valid: 1'b0,
+        answer: 1'b0,
+        resp: RespNone,
+        msg: MsgReadShared,
+        line: '0,
+        source: '0,
+        tag: '0
+    };
     if (!rst_n) begin
       foreach (home_pipe[i]) home_pipe[i].valid = 1'b0;
       reply_queue.delete();
@@ -189,7 +197,7 @@ module tb_lnc_node;
           unique case (home_pipe[2].msg)
             MsgReadShared: if (!cached[line]) dirty[line] = 1'b1;
             MsgReadUnique, MsgUpgrade: begin
-              dirty[line] = 1'b1;
+              dirty[line]  = 1'b1;
               cached[line] = 1'b0;
               window[line] = Loop + 1;
             end
@@ -213,8 +221,10 @@ module tb_lnc_node;
       home_pipe[1] = home_pipe[0];
 
       // Probe decision: answer only while the home owns the line
-      if (is_probe_kind(hdr.kind) && hdr.valid && hdr.msg inside {[MsgReadShared : MsgFlushLine]} &&
-          hdr.source != HomeId) begin
+      if (is_probe_kind(
+              hdr.kind
+          ) && hdr.valid && hdr.msg inside {[MsgReadShared : MsgFlushLine]} &&
+              hdr.source != HomeId) begin
         int line;
         line = int'(hdr.line);
         decision.valid = 1'b1;
@@ -250,7 +260,7 @@ module tb_lnc_node;
           writebacks_taken++;
         end else if (hdr.msg == MsgDataReply && hdr.update_home && !hdr.home_taken) begin
           memory[int'(hdr.line)] = view_data[HomePosition];
-          dirty[int'(hdr.line)] = 1'b0;
+          dirty[int'(hdr.line)]  = 1'b0;
           cached[int'(hdr.line)] = 1'b1;
           if (hdr.requester_taken) command.remove = 1'b1;
           else take_block = 1'b1;
@@ -313,8 +323,10 @@ module tb_lnc_node;
       end
       unique case (remote_phase)
         RemoteSend: begin
-          if (is_probe_kind(hdr.kind) && !hdr.valid && (hdr.kind == SlotProbeOdd) == remote_line[0] &&
-              !(hdr.reserved && hdr.reserved_for != RemoteId)) begin
+          if (is_probe_kind(
+                  hdr.kind
+              ) && !hdr.valid && (hdr.kind == SlotProbeOdd) == remote_line[0] &&
+                  !(hdr.reserved && hdr.reserved_for != RemoteId)) begin
             command.insert = 1'b1;
             command.insert_hdr = '0;
             command.insert_hdr.valid = 1'b1;
@@ -451,19 +463,27 @@ module tb_lnc_node;
     unique case (op)
       CoreReadShared: begin
         if (response.kind != RspFill || !(response.state inside {LineS, LineE}))
-          fail($sformatf("read of %h answered kind %0d state %0d", line, response.kind, response.state));
-        if (response.data != latest[index]) fail($sformatf("read of line %h returned stale data", line));
+          fail($sformatf(
+               "read of %h answered kind %0d state %0d", line, response.kind, response.state));
+        if (response.data != latest[index])
+          fail($sformatf("read of line %h returned stale data", line));
         l1_state[index] = response.state;
-        l1_data[index] = response.data;
+        l1_data[index]  = response.data;
       end
       CoreReadUnique, CoreUpgrade: begin
-        if (response.state != LineM) fail($sformatf("write of %h answered state %0d", line, response.state));
+        if (response.state != LineM)
+          fail($sformatf("write of %h answered state %0d", line, response.state));
         if (response.kind == RspFill) begin
-          if (response.data != latest[index]) fail($sformatf("write fill of line %h is stale", line));
+          if (response.data != latest[index])
+            fail($sformatf("write fill of line %h is stale", line));
           l1_data[index] = response.data;
         end else if (response.kind != RspGrant || l1_state[index] != LineS) begin
-          fail($sformatf("write of %h answered kind %0d with L1 state %0d", line, response.kind,
-                         l1_state[index]));
+          fail($sformatf(
+               "write of %h answered kind %0d with L1 state %0d",
+               line,
+               response.kind,
+               l1_state[index]
+               ));
         end
         l1_state[index] = LineM;
         if (store) begin
@@ -532,11 +552,12 @@ module tb_lnc_node;
     core_access(CoreUpgrade, LineC, 1'b1);
 
     // A remote write miss takes B away with its dirty data
-    remote_line = LineB;
+    remote_line  = LineB;
     remote_phase = RemoteSend;
     wait_remote();
     wait_cycles(4 * Loop);
-    if (l1_state[int'(LineB)] != LineI) fail("line B still held in the L1 after the remote write miss");
+    if (l1_state[int'(LineB)] != LineI)
+      fail("line B still held in the L1 after the remote write miss");
 
     // Evictions: set 0 and set 1 are refilled until A and C leave
     core_access(CoreReadShared, 34'h108, 1'b0);
@@ -546,8 +567,10 @@ module tb_lnc_node;
     core_access(CoreReadShared, 34'h109, 1'b0);
     core_access(CoreReadShared, 34'h10d, 1'b0);
     wait_cycles(6 * Loop);
-    if (memory[int'(LineC)] != latest[int'(LineC)]) fail("write-back of line C did not reach the home");
-    if (memory[int'(LineB)] != latest[int'(LineB)]) fail("remote write-back of line B did not reach the home");
+    if (memory[int'(LineC)] != latest[int'(LineC)])
+      fail("write-back of line C did not reach the home");
+    if (memory[int'(LineB)] != latest[int'(LineB)])
+      fail("remote write-back of line B did not reach the home");
     if (dirty[int'(LineA)] || dirty[int'(LineC)]) fail("home still marks an evicted line owned");
 
     // B again, now served by the home with the remote node's data

@@ -518,7 +518,7 @@ module lnc_node_req_tb;
       // Insertion
       if (cmd.insert) check_insert(h);
       else if (is_probe_kind(h.kind) && !h.valid && h.reserved && h.reserved_for == Me) begin
-        reserved_left[h.kind == SlotProbeOdd]++;
+        reserved_left[h.kind==SlotProbeOdd]++;
         if (!escalation_open(h.kind == SlotProbeOdd) && starving_run < 2) begin
           foreach (requests[line]) begin
             if (line[0] == (h.kind == SlotProbeOdd) && requests[line].must_escalate &&
@@ -532,7 +532,7 @@ module lnc_node_req_tb;
       if (h.valid && h.kind == SlotBlock && h.msg == MsgDataReply && h.dest == Me) check_block(h);
       else if (take || (cmd.remove && h.kind == SlotBlock))
         fail("take or remove of a block not addressed here");
-      cmd_snap  = cmd;
+      cmd_snap = cmd;
       take_snap = take;
       starving_run = cmd.starving ? starving_run + 1 : 0;
     end else begin
@@ -547,8 +547,9 @@ module lnc_node_req_tb;
   function automatic bit escalation_open(bit parity);
     line_addr_t last;
     last = last_escalated_line[parity];
-    return last_escalated_valid[parity] && requests.exists(last) && requests[last].must_escalate &&
-        !requests[last].acked && requests[last].freed_at < 0;
+    return last_escalated_valid[parity] && requests.exists(
+        last
+    ) && requests[last].must_escalate && !requests[last].acked && requests[last].freed_at < 0;
   endfunction
 
   function automatic void check_insert(slot_hdr_t h);
@@ -584,13 +585,17 @@ module lnc_node_req_tb;
       // request goes out meanwhile. A starving notice of the node comes
       // before a new escalation and before any normal request.
       if (h.reserved && !ins.escalated && (notice_starving[line[0]] || escalation_open(line[0])))
-        fail($sformatf("line %h sent in a reserved slot kept for %s", line,
-                       notice_starving[line[0]] ? "a starving notice" : "an escalated request"));
+        fail($sformatf(
+             "line %h sent in a reserved slot kept for %s",
+             line,
+             notice_starving[line[0]] ? "a starving notice" : "an escalated request"
+             ));
       if (ins.escalated) begin
         line_addr_t last;
         last = last_escalated_line[line[0]];
         if (escalation_open(line[0]) && last != line) begin
-          fail($sformatf("held line %h sent in the reserved slot while held line %h waits", line, last));
+          fail($sformatf(
+               "held line %h sent in the reserved slot while held line %h waits", line, last));
         end
         if (!escalation_open(line[0]) && notice_starving[line[0]])
           fail($sformatf("held line %h escalated ahead of a starving notice", line));
@@ -598,15 +603,18 @@ module lnc_node_req_tb;
         // master's next decision sees, two cycles with the command register,
         // so the grant stays for its later passes
         if (!escalation_open(line[0]) && starving_run < 2)
-          fail($sformatf("held line %h escalated after only %0d cycles of starvation request", line,
-                         starving_run));
+          fail($sformatf(
+               "held line %h escalated after only %0d cycles of starvation request",
+               line,
+               starving_run
+               ));
         escalated_streak = last_escalated_valid[line[0]] && last == line ? escalated_streak + 1 : 1;
         if (escalated_streak > most_escalated_streak) most_escalated_streak = escalated_streak;
         last_escalated_valid[line[0]] = 1'b1;
-        last_escalated_line[line[0]] = line;
+        last_escalated_line[line[0]]  = line;
       end
       requests[line].index = int'(mshr_index_t'(ins.tag));
-      requests[line].on_ring  = 1'b1;
+      requests[line].on_ring = 1'b1;
       requests[line].inserted = 1'b1;
       requests[line].inserts++;
       requests[line].insert_cycle = cycle;
@@ -783,8 +791,8 @@ module lnc_node_req_tb;
     end
     if (is_probe_kind(
             h.kind
-        ) && !h.valid && block_parity[h.kind==SlotProbeOdd] &&
-            !ring_hdr[MasterStage].reserved && int'(h.frame) != open_frame) begin
+        ) && !h.valid && block_parity[h.kind==SlotProbeOdd] && !ring_hdr[MasterStage].reserved &&
+            int'(h.frame) != open_frame) begin
       ring_hdr[MasterStage].valid = 1'b1;
       ring_hdr[MasterStage].msg = MsgReadOnce;
       ring_hdr[MasterStage].source = Other;
@@ -1156,7 +1164,7 @@ module lnc_node_req_tb;
     queue_miss(MsgReadUnique, a);
     queue_miss(MsgReadShared, b);
     filled = 0;
-    held = 0;
+    held   = 0;
     while ((requests.size() > 0 || miss_queue.size() > 0 || miss_valid) && held < 20000) begin
       @(negedge clk);
       held++;
@@ -1194,7 +1202,8 @@ module lnc_node_req_tb;
     repeat (6 * Stages) @(posedge clk);
     inserts_before = requests.exists(a) && requests.exists(b) ?
         requests[a].inserts + requests[b].inserts : -1;
-    if (inserts_before != 0) fail($sformatf("%0d probes inserted inside the window", inserts_before));
+    if (inserts_before != 0)
+      fail($sformatf("%0d probes inserted inside the window", inserts_before));
     // Change the input away from the clock edge, as the ring model does
     #2 mshr_window = '0;
     wait_idle();
@@ -1226,15 +1235,18 @@ module lnc_node_req_tb;
     set_world(b, 0, 0, 5);
     queue_miss(MsgReadShared, a);
     queue_miss(MsgReadUnique, b, 30);
-    while (!(requests.exists(a) && requests[a].inserts > 2 && !requests[a].on_ring &&
-             requests.exists(b) && requests[b].must_escalate && !requests[b].on_ring))
+    while (!(requests.exists(
+        a
+    ) && requests[a].inserts > 2 && !requests[a].on_ring && requests.exists(
+        b
+    ) && requests[b].must_escalate && !requests[b].on_ring))
       @(posedge clk);
     #2 mshr_window[requests[a].index] = 1'b1;
     left_before = reserved_left[0];
     repeat (8 * Stages) @(posedge clk);
     if (reserved_left[0] - left_before < 3)
-      fail($sformatf("only %0d reserved slots passed while A was held back",
-                     reserved_left[0] - left_before));
+      fail($sformatf(
+           "only %0d reserved slots passed while A was held back", reserved_left[0] - left_before));
     if (requests[b].acked) fail("B acked while A kept the reserved slot");
     #2 mshr_window = '0;
     wait_idle();
@@ -1248,7 +1260,10 @@ module lnc_node_req_tb;
     grant_withheld = 1'b1;
     set_world(a, 0, 0, 4);
     queue_miss(MsgReadUnique, a);
-    while (!(requests.exists(a) && requests[a].must_escalate && !requests[a].on_ring)) @(posedge clk);
+    while (!(requests.exists(
+        a
+    ) && requests[a].must_escalate && !requests[a].on_ring))
+      @(posedge clk);
     repeat (Stages) @(posedge clk);
     inserts = requests[a].inserts;
     for (int i = 0; i < 10 * Stages; i++) begin
@@ -1283,7 +1298,8 @@ module lnc_node_req_tb;
     repeat (8 * Stages) @(posedge clk);
     if (reserved_left[0] - left_before < 4)
       fail($sformatf("only %0d reserved slots left to the notice", reserved_left[0] - left_before));
-    if (requests[a].inserted || requests[b].inserted) fail("normal request sent ahead of the notice");
+    if (requests[a].inserted || requests[b].inserted)
+      fail("normal request sent ahead of the notice");
     #2 notice_starving[0] = 1'b0;
     wait_idle();
 
@@ -1294,21 +1310,29 @@ module lnc_node_req_tb;
     set_world(c, 0, 0, 4);
     queue_miss(MsgReadUnique, a);
     queue_miss(MsgReadShared, c);
-    while (!(escalation_open(0) && requests.exists(a) && requests.exists(c) &&
-             requests[a].must_escalate && requests[c].must_escalate))
+    while (!(escalation_open(
+        0
+    ) && requests.exists(
+        a
+    ) && requests.exists(
+        c
+    ) && requests[a].must_escalate && requests[c].must_escalate))
       @(posedge clk);
-    first = last_escalated_line[0];
+    first  = last_escalated_line[0];
     second = first == a ? c : a;
     #2 notice_starving[0] = 1'b1;
     block_parity[0] = 1'b1;
     inserts = requests[first].inserts;
     while (!requests[first].acked) @(posedge clk);
-    if (requests[first].inserts == inserts) fail("escalated request not sent while the notice starved");
+    if (requests[first].inserts == inserts)
+      fail("escalated request not sent while the notice starved");
     left_before = reserved_left[0];
     repeat (6 * Stages) @(posedge clk);
     if (reserved_left[0] - left_before < 3)
-      fail($sformatf("only %0d reserved slots left to the notice after the escalation",
-                     reserved_left[0] - left_before));
+      fail($sformatf(
+           "only %0d reserved slots left to the notice after the escalation",
+           reserved_left[0] - left_before
+           ));
     if (requests[second].acked) fail("new escalation sent ahead of the starving notice");
     #2 notice_starving[0] = 1'b0;
     block_parity[0] = 1'b0;
@@ -1323,7 +1347,8 @@ module lnc_node_req_tb;
       line_addr_t line;
       line = line_of(300 + n, $urandom_range(1), $urandom_range(1));
       set_world(line, $urandom_range(3) == 0, 0, $urandom_range(3, 1));
-      queue_miss($urandom_range(1) ? MsgReadShared : MsgReadUnique, line, cycle + $urandom_range(n * 20));
+      queue_miss($urandom_range(1) ? MsgReadShared : MsgReadUnique, line, cycle + $urandom_range(
+                 n * 20));
     end
     wait_idle(60000);
   endtask
@@ -1343,7 +1368,8 @@ module lnc_node_req_tb;
       queue_miss(MsgReadShared, b);
       wait_idle();
     end
-    $display("reserved slots passed over by a held request that was not yet steady: %0d", steady_skips);
+    $display("reserved slots passed over by a held request that was not yet steady: %0d",
+             steady_skips);
     if (steady_skips == 0) fail("no held request met the reserved slot of an ending grant");
   endtask
 

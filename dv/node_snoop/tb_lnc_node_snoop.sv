@@ -440,8 +440,7 @@ module tb_lnc_node_snoop;
                                     way: way_t'(ref_way[probe.line]),
                                     need_data: decision.need_data
                                 },
-                                ref_dirty[probe.line],
-                                n + 1});
+                                ref_dirty[probe.line], n + 1});
         expected_lock[probe.line[0]][n+1] = probe.line;
         if (decision.need_data) data_cmd_commit = n;
         if (decision.reply != ReplyNone) begin
@@ -470,8 +469,7 @@ module tb_lnc_node_snoop;
                                       way: way_t'(ref_way[probe.line]),
                                       need_data: 1'b0
                                   },
-                                  1'b0,
-                                  n + 1});
+                                  1'b0, n + 1});
           ref_state.delete(probe.line);
           count_update(probe.line, -1, n + 2);
         end
@@ -496,18 +494,28 @@ module tb_lnc_node_snoop;
       want = expected_lock[lock_half].exists(n);
       allowed = allowed_lock[lock_half].exists(n);
       if (want) begin
-        check(snoop_lock[lock_half].valid &&
-              snoop_lock[lock_half].line == expected_lock[lock_half][n], $sformatf(
-              "half %0d lock %0b line %h, expected line %h", lock_half,
-              snoop_lock[lock_half].valid, snoop_lock[lock_half].line,
-              expected_lock[lock_half][n]));
+        check(
+            snoop_lock[lock_half].valid &&
+              snoop_lock[lock_half].line == expected_lock[lock_half][n],
+            $sformatf(
+            "half %0d lock %0b line %h, expected line %h",
+            lock_half,
+            snoop_lock[lock_half].valid,
+            snoop_lock[lock_half].line,
+            expected_lock[lock_half][n]
+            ));
         covered_locks++;
         expected_lock[lock_half].delete(n);
       end else if (allowed) begin
-        check(!snoop_lock[lock_half].valid ||
-              snoop_lock[lock_half].line == allowed_lock[lock_half][n], $sformatf(
-              "half %0d lock of line %h while deciding %h", lock_half,
-              snoop_lock[lock_half].line, allowed_lock[lock_half][n]));
+        check(
+            !snoop_lock[lock_half].valid ||
+              snoop_lock[lock_half].line == allowed_lock[lock_half][n],
+            $sformatf(
+            "half %0d lock of line %h while deciding %h",
+            lock_half,
+            snoop_lock[lock_half].line,
+            allowed_lock[lock_half][n]
+            ));
       end else begin
         check(!snoop_lock[lock_half].valid, $sformatf(
               "half %0d lock of line %h, expected none", lock_half, snoop_lock[lock_half].line));
@@ -544,8 +552,7 @@ module tb_lnc_node_snoop;
             window_until[dir_update.line] = n + WindowCycles;
             window_held[dir_update.line]  = 1'b1;
             sent_queue.push_back('{n + 2 + $urandom_range(0, 40), dir_update.line,
-                                 dir_update.state == LineM ? MsgWriteBack : MsgEvictNotice,
-                                 1'b1});
+                                 dir_update.state == LineM ? MsgWriteBack : MsgEvictNotice, 1'b1});
           end
           ref_state.delete(dir_update.line);
           count_update(dir_update.line, -1, n + 2);
@@ -567,8 +574,11 @@ module tb_lnc_node_snoop;
 
     // Core-side commands, in commit order, each in the cycle after its commit
     if (expected_cmds.size() != 0 && expected_cmds[0].due < n) begin
-      fail($sformatf("snoop command for %h not offered at cycle %0d", expected_cmds[0].cmd.line,
-                     expected_cmds[0].due));
+      fail($sformatf(
+           "snoop command for %h not offered at cycle %0d",
+           expected_cmds[0].cmd.line,
+           expected_cmds[0].due
+           ));
       void'(expected_cmds.pop_front());
     end
     if (snoop_cmd_valid) begin
@@ -578,8 +588,9 @@ module tb_lnc_node_snoop;
         fail($sformatf("unexpected snoop command %s for %h", snoop_cmd.action.name(), snoop_cmd.line
              ));
       end else begin
-        check(n == expected_cmds[0].due, $sformatf("snoop command for %h at cycle %0d, due %0d",
-              snoop_cmd.line, n, expected_cmds[0].due));
+        check(n == expected_cmds[0].due, $sformatf(
+              "snoop command for %h at cycle %0d, due %0d", snoop_cmd.line, n, expected_cmds[0].due
+              ));
         check(snoop_cmd == expected_cmds[0].cmd, $sformatf(
               "snoop command %s %h way %0d data %0b, expected %s %h way %0d data %0b",
               snoop_cmd.action.name(),
@@ -617,7 +628,7 @@ module tb_lnc_node_snoop;
         dirty = expected_block_dirty.pop_front();
         case (block.kind)
           ReplyData: msg = MsgDataReply;
-          default: msg = MsgWriteBack;
+          default:   msg = MsgWriteBack;
         endcase
         check(
             block_send.hdr.valid && block_send.hdr.msg == msg &&
@@ -639,15 +650,21 @@ module tb_lnc_node_snoop;
         // An owner's give-up is a write-back even when the line is clean, so
         // that no owner reply waits for a probe slot
         if (msg == MsgWriteBack) begin
-          check(block_send.hdr.kind == SlotBlock && block_send.hdr.dirty == dirty &&
-                  block_send.hdr.keep_shared == (block.kind == ReplyClean), "write-back fields");
+          check(
+              block_send.hdr.kind == SlotBlock && block_send.hdr.dirty == dirty &&
+                  block_send.hdr.keep_shared == (block.kind == ReplyClean),
+              "write-back fields");
         end
         check(block_send_data == data_of(block.line), "reply data");
         reply_used--;
         covered_blocks++;
         check(!stage_valid, "block sent while the node stages another");
-        stage = '{n + 1 + (insert_delay >= 0 ? insert_delay : $urandom_range(0, 30)), block.line,
-                  msg, msg != MsgDataReply || block.update_home};
+        stage = '{
+            n + 1 + (insert_delay >= 0 ? insert_delay : $urandom_range(0, 30)),
+            block.line,
+            msg,
+            msg != MsgDataReply || block.update_home
+        };
         stage_valid = 1'b1;
       end
     end
@@ -769,7 +786,7 @@ module tb_lnc_node_snoop;
         insert = 1'b1;
       end else if (sent_queue.size() != 0 && sent_queue[0].at <= next &&
                    !(stage_valid && stage.line == sent_queue[0].line)) begin
-        sent = sent_queue.pop_front();
+        sent   = sent_queue.pop_front();
         insert = 1'b1;
       end
       if (insert) begin
@@ -783,7 +800,7 @@ module tb_lnc_node_snoop;
     end
 
     // L2 side
-    snoop_cmd_ready  <= 1'b1;
+    snoop_cmd_ready <= 1'b1;
     if (random_traffic && $urandom_range(0, 15) == 0) reply_room <= $urandom_range(0, 2) != 0;
     block_send_ready <= !stage_busy && (random_traffic ? $urandom_range(0, 99) < 60 : 1'b1);
     snoop_data_valid <= 1'b0;
@@ -820,14 +837,14 @@ module tb_lnc_node_snoop;
         end
       end else if (!window_live(line, next)) begin
         line_state_e state;
-        way = free_way(line);
+        way   = free_way(line);
         state = line_state_e'($urandom_range(1, 3));
         if (state != LineS && mshr_may_issue(line)) state = LineS;
         if (way >= 0) begin
           dir_update_valid <= 1'b1;
           dir_update <= '{op: DirFill, line: line, way: way_t'(way), state: state};
           fill_owned = state != LineS;
-          fill_line = line;
+          fill_line  = line;
         end
       end
     end
@@ -846,10 +863,14 @@ module tb_lnc_node_snoop;
       entry.msg = msg_e'($urandom_range(0, 2));
       entry.phase = mshr_phase_e'($urandom_range(0, 5));
       entry.exclusive = $urandom_range(0, 1);
-      if (entry.valid && entry.phase inside {MshrQueued, MshrHeld} &&
-          ((ref_state.exists(entry.line) && ref_state[entry.line] inside {LineE, LineM}) ||
-           (fill_owned && fill_line == entry.line) || window_live(entry.line, next) ||
-           window_live(entry.line, next + 1))) begin
+      if (entry.valid && entry.phase inside {MshrQueued, MshrHeld} && ((ref_state.exists(
+              entry.line
+          ) && ref_state[entry.line] inside {LineE, LineM}) ||
+              (fill_owned && fill_line == entry.line) || window_live(
+              entry.line, next
+          ) || window_live(
+              entry.line, next + 1
+          ))) begin
         entry.phase = MshrInFlight;
       end
       mshr_view[index] <= entry;
@@ -965,8 +986,9 @@ module tb_lnc_node_snoop;
     for (int cycle = first - 1; cycle <= last + 1; cycle++) begin
       bit want;
       want = cycle >= first && cycle <= last;
-      if ((seen_lock[0].exists(cycle) && seen_lock[0][cycle] &&
-           seen_lock_line[0][cycle] == line) != want) begin
+      if ((seen_lock[0].exists(
+              cycle
+          ) && seen_lock[0][cycle] && seen_lock_line[0][cycle] == line) != want) begin
         return 1'b0;
       end
     end
@@ -1214,7 +1236,7 @@ module tb_lnc_node_snoop;
         named(ref_state[a] == LineE, "A kept in E");
       end
       "saturated_sharer_invalidation": begin
-        line_addr_t lines [6];
+        line_addr_t lines[6];
         reply_room <= 1'b0;
         for (int index = 0; index < 6; index++) begin
           lines[index] = make_line(26'h00200 + index, 7'h11, 1'(index % 2));
@@ -1230,8 +1252,8 @@ module tb_lnc_node_snoop;
         for (int index = 0; index < 6; index++) begin
           int commit;
           commit = t + 3 * (index / 2) + index % 2 + 3;
-          named(cmd_cycle(SnoopInvalidate, lines[index]) == commit + 1,
-                $sformatf("line %0d invalidated in the cycle after its commit", index));
+          named(cmd_cycle(SnoopInvalidate, lines[index]) == commit + 1, $sformatf(
+                "line %0d invalidated in the cycle after its commit", index));
           named(!ref_state.exists(lines[index]), $sformatf("line %0d gone", index));
         end
         named(observed_cmd.size() == 6, "six commands");
@@ -1369,8 +1391,10 @@ module tb_lnc_node_snoop;
         put_probe(t + 84, MsgReadShared, c, 4'd7);
         put_probe(t + 129, MsgReadShared, a, 4'd7);
         wait_until(t + 140);
-        named(seen_write[t+72] && seen_resp[t+72] == Nack, "C nacked for node 7 inside three loops");
-        named(seen_write[t+87] && seen_resp[t+87] == AckData, "C acked for node 7 after three loops");
+        named(seen_write[t+72] && seen_resp[t+72] == Nack,
+              "C nacked for node 7 inside three loops");
+        named(seen_write[t+87] && seen_resp[t+87] == AckData,
+              "C acked for node 7 after three loops");
         named(seen_write[t+96] && seen_resp[t+96] == Nack,
               "A nacked for node 7 past three loops of the first pass");
         named(seen_write[t+120] && seen_resp[t+120] == Nack,
@@ -1386,10 +1410,10 @@ module tb_lnc_node_snoop;
     rst_n <= 1'b0;
     repeat (hold) @(posedge clk);
     reset_model();
-    mshr_view <= '0;
-    miss_taken <= 1'b0;
+    mshr_view   <= '0;
+    miss_taken  <= 1'b0;
     reservation <= '0;
-    reply_room <= 1'b1;
+    reply_room  <= 1'b1;
     offer_valid = 1'b0;
     rst_n <= 1'b1;
     since_reset = 0;

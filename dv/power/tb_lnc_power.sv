@@ -30,10 +30,10 @@ module tb_lnc_power;
   // Device under test
   logic               [NumNodes-1:0] down;
   logic               [NumNodes-1:0] reset_request;
-  node_power_status_t                status          [NumNodes];
-  node_power_ctrl_t                  ctrl            [NumNodes];
+  node_power_status_t                status        [NumNodes];
+  node_power_ctrl_t                  ctrl          [NumNodes];
   logic               [NumNodes-1:0] local_rst_n;
-  power_report_t                     report          [NumNodes];
+  power_report_t                     report        [NumNodes];
 
   lnc_power #(
       .Cfg     (Cfg),
@@ -51,22 +51,22 @@ module tb_lnc_power;
   );
 
   // Knobs of each node's next sequence
-  int unsigned drain_delay         [NumNodes];
-  int unsigned walk_delay          [NumNodes];
-  int unsigned window_delay        [NumNodes];
-  int unsigned dip_start           [NumNodes];
-  int unsigned dip_length          [NumNodes];
-  int unsigned cold_delay          [NumNodes];
-  bit          idle_before         [NumNodes];
-  bit          windows_open_before [NumNodes];
-  bit          cold_done_sticky    [NumNodes];
+  int unsigned drain_delay        [NumNodes];
+  int unsigned walk_delay         [NumNodes];
+  int unsigned window_delay       [NumNodes];
+  int unsigned dip_start          [NumNodes];
+  int unsigned dip_length         [NumNodes];
+  int unsigned cold_delay         [NumNodes];
+  bit          idle_before        [NumNodes];
+  bit          windows_open_before[NumNodes];
+  bit          cold_done_sticky   [NumNodes];
 
   // Statistics
   int unsigned errors;
-  int unsigned downs_done          [NumNodes];
-  int unsigned wakes_done          [NumNodes];
-  int unsigned resets_done         [NumNodes];
-  int unsigned orders_seen         [string];
+  int unsigned downs_done         [NumNodes];
+  int unsigned wakes_done         [NumNodes];
+  int unsigned resets_done        [NumNodes];
+  int unsigned orders_seen        [string];
   int unsigned late_seen;
   int unsigned cluster_resets;
   int unsigned ignored_resets;
@@ -135,21 +135,21 @@ module tb_lnc_power;
     always @(posedge node_clk[node]) node_edges++;
 
     // Checks, at the falling edge
-    node_power_ctrl_t last_ctrl;
-    power_state_e     last_state;
-    logic             last_local_rst_n;
-    int unsigned      last_edges;
-    bit               enable_low;
-    bit               power_down_sequence;
-    bit               in_sequence;
-    bit               cold_run;
-    int unsigned      wait_cycles;
-    int unsigned      ticks_in_reset;
-    int unsigned      rise_cycle       [3];
-    int unsigned      flush_start;
-    int unsigned      cycle;
+    node_power_ctrl_t   last_ctrl;
+    power_state_e       last_state;
+    logic               last_local_rst_n;
+    int unsigned        last_edges;
+    bit                 enable_low;
+    bit                 power_down_sequence;
+    bit                 in_sequence;
+    bit                 cold_run;
+    int unsigned        wait_cycles;
+    int unsigned        ticks_in_reset;
+    int unsigned        rise_cycle          [3];
+    int unsigned        flush_start;
+    int unsigned        cycle;
     node_power_status_t last_status;
-    logic             last_down;
+    logic               last_down;
 
     initial begin
       cycle = 0;
@@ -175,12 +175,12 @@ module tb_lnc_power;
         if (up_cycles == 0) begin
           if (ctrl[node].drain || ctrl[node].flush || ctrl[node].bypass || ctrl[node].cold_init ||
               !ctrl[node].clock_enable) begin
-            fail($sformatf("node %0d: controls %p in the first cycle after reset", node,
-                           ctrl[node]));
+            fail($sformatf("node %0d: controls %p in the first cycle after reset", node, ctrl[node]
+                 ));
           end
           if (report[node] != '0) begin
-            fail($sformatf("node %0d: report %p in the first cycle after reset", node,
-                           report[node]));
+            fail($sformatf("node %0d: report %p in the first cycle after reset", node, report[node]
+                 ));
           end
         end
         if ($isunknown({ctrl[node], local_rst_n[node], report[node]})) begin
@@ -203,8 +203,8 @@ module tb_lnc_power;
         if (!local_rst_n[node] && node_edges != last_edges) ticks_in_reset++;
         if (local_rst_n[node] && !last_local_rst_n && up_cycles > 4) begin
           if (ticks_in_reset < 2) begin
-            fail($sformatf("node %0d: reset released with %0d clock edges in reset", node,
-                           ticks_in_reset));
+            fail($sformatf(
+                 "node %0d: reset released with %0d clock edges in reset", node, ticks_in_reset));
           end
           ticks_in_reset = 0;
         end
@@ -268,30 +268,30 @@ module tb_lnc_power;
         if (report[node].state != last_state) begin
           unique case (last_state)
             PowerOn: begin
-              if (report[node].state != PowerDraining) fail($sformatf("node %0d: on to %s", node,
-                                                                     report[node].state.name()));
+              if (report[node].state != PowerDraining)
+                fail($sformatf("node %0d: on to %s", node, report[node].state.name()));
               in_sequence = 1'b1;
               cold_run = 1'b0;
               power_down_sequence = last_down;
             end
             PowerDraining: begin
-              if (report[node].state != PowerFlushing) fail($sformatf(
-                    "node %0d: draining to %s", node, report[node].state.name()));
+              if (report[node].state != PowerFlushing)
+                fail($sformatf("node %0d: draining to %s", node, report[node].state.name()));
             end
             PowerFlushing: begin
-              if (report[node].state != PowerOff) fail($sformatf("node %0d: flushing to %s", node,
-                                                                 report[node].state.name()));
+              if (report[node].state != PowerOff)
+                fail($sformatf("node %0d: flushing to %s", node, report[node].state.name()));
             end
             PowerOff: begin
-              if (report[node].state != PowerWaking) fail($sformatf("node %0d: off to %s", node,
-                                                                    report[node].state.name()));
+              if (report[node].state != PowerWaking)
+                fail($sformatf("node %0d: off to %s", node, report[node].state.name()));
               if (power_down_sequence && last_down) begin
                 fail($sformatf("node %0d: woke while its power-down request holds", node));
               end
             end
             PowerWaking: begin
-              if (report[node].state != PowerOn) fail($sformatf("node %0d: waking to %s", node,
-                                                                report[node].state.name()));
+              if (report[node].state != PowerOn)
+                fail($sformatf("node %0d: waking to %s", node, report[node].state.name()));
               in_sequence = 1'b0;
               if (power_down_sequence) wakes_done[node]++;
               else resets_done[node]++;
@@ -309,8 +309,9 @@ module tb_lnc_power;
           exp_flushed = report[node].state inside {PowerOff, PowerWaking};
           if (report[node].drained != exp_drained || report[node].flushed != exp_flushed ||
               report[node].windows_closed != exp_flushed) begin
-            fail($sformatf("node %0d: progress %p in state %s", node, report[node],
-                           report[node].state.name()));
+            fail($sformatf(
+                 "node %0d: progress %p in state %s", node, report[node], report[node].state.name()
+                 ));
           end
           if (report[node].cold_done && report[node].state inside
               {PowerDraining, PowerFlushing, PowerOff}) begin
@@ -321,14 +322,23 @@ module tb_lnc_power;
             fail($sformatf("node %0d: back on without COLD_DONE", node));
           end
           if (report[node].off_done != (!ctrl[node].clock_enable && last_ctrl.clock_enable)) begin
-            fail($sformatf("node %0d: off event %0b when the clock enable went %0b to %0b", node,
-                           report[node].off_done, last_ctrl.clock_enable,
-                           ctrl[node].clock_enable));
+            fail($sformatf(
+                 "node %0d: off event %0b when the clock enable went %0b to %0b",
+                 node,
+                 report[node].off_done,
+                 last_ctrl.clock_enable,
+                 ctrl[node].clock_enable
+                 ));
           end
           if (report[node].on_done != (report[node].state == PowerOn &&
                                        last_state == PowerWaking)) begin
-            fail($sformatf("node %0d: on event %0b in the move from %s to %s", node,
-                           report[node].on_done, last_state.name(), report[node].state.name()));
+            fail($sformatf(
+                 "node %0d: on event %0b in the move from %s to %s",
+                 node,
+                 report[node].on_done,
+                 last_state.name(),
+                 report[node].state.name()
+                 ));
           end
           if (report[node].off_done) downs_done[node]++;
           if (!power_down_sequence && in_sequence && !ctrl[node].clock_enable) begin
@@ -372,8 +382,10 @@ module tb_lnc_power;
           endcase
           wait_cycles = waiting ? wait_cycles + 1 : 0;
           if (wait_cycles > StepBound) begin
-            fail($sformatf("node %0d: stuck in %s for %0d cycles", node, report[node].state.name(),
-                           wait_cycles));
+            fail(
+                $sformatf(
+                "node %0d: stuck in %s for %0d cycles", node, report[node].state.name(), wait_cycles
+                ));
             wait_cycles = 0;
           end
         end
@@ -413,7 +425,9 @@ module tb_lnc_power;
     cold_done_sticky[node] = $urandom_range(0, 1);
     if (allow_late && $urandom_range(0, 5) == 0) begin
       late = pick(LateCycles + 10, 3 * LateCycles);
-      unique case ($urandom_range(0, 4))
+      unique case ($urandom_range(
+          0, 4
+      ))
         0: drain_delay[node] = late;
         1: walk_delay[node] = late;
         2: window_delay[node] = late;
@@ -444,8 +458,8 @@ module tb_lnc_power;
       waited++;
     end
     if (waited >= limit) begin
-      fail($sformatf("node %0d: %s: no %s event within %0d cycles", node, what,
-                     off ? "off" : "on", limit));
+      fail($sformatf(
+           "node %0d: %s: no %s event within %0d cycles", node, what, off ? "off" : "on", limit));
     end
   endtask
 
@@ -490,8 +504,10 @@ module tb_lnc_power;
       power_cycle(0);
     end
     if (orders_seen.num() < 6) begin
-      fail($sformatf("only %0d of the 6 orders of drained, flushed and windows closed arrived",
-                     orders_seen.num()));
+      fail($sformatf(
+           "only %0d of the 6 orders of drained, flushed and windows closed arrived",
+           orders_seen.num()
+           ));
     end
     if (late_seen == 0) fail("no flush step ended late");
   endtask
@@ -529,8 +545,8 @@ module tb_lnc_power;
       reset_request[node] = 1'b0;
       cycles(20);
       if (report[node].state != PowerOff) begin
-        fail($sformatf("node %0d: a reset request moved an off node to %s", node,
-                       report[node].state.name()));
+        fail($sformatf(
+             "node %0d: a reset request moved an off node to %s", node, report[node].state.name()));
       end
       ignored_resets += 2;
       down[node] = 1'b0;
@@ -547,8 +563,7 @@ module tb_lnc_power;
       wait_event(node, 1'b0, SequenceLimit, "wake");
     end
     if (resets_done.sum() != iterations) begin
-      fail($sformatf("%0d software resets completed, expected %0d", resets_done.sum(),
-                     iterations));
+      fail($sformatf("%0d software resets completed, expected %0d", resets_done.sum(), iterations));
     end
   endtask
 
@@ -586,7 +601,7 @@ module tb_lnc_power;
     for (int unsigned iteration = 0; iteration < iterations; iteration++) begin
       int node;
       int unsigned delay;
-      node  = pick(0, NumNodes - 1);
+      node = pick(0, NumNodes - 1);
       draw_knobs(node, 1'b0);
       down[node] = 1'b1;
       delay = pick(1, 120);
@@ -609,7 +624,9 @@ module tb_lnc_power;
     for (int unsigned operation = 0; operation < operations; operation++) begin
       int node;
       node = pick(0, NumNodes - 1);
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0, 1, 2, 3: begin
           if (report[node].state == PowerOn && !down[node]) draw_knobs(node, 1'b0);
           down[node] = !down[node];
@@ -643,7 +660,7 @@ module tb_lnc_power;
   initial begin
     string       test_name;
     int unsigned iterations;
-    test_name = "orders";
+    test_name  = "orders";
     iterations = 40;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("iterations=%d", iterations));
@@ -685,13 +702,19 @@ module tb_lnc_power;
     // A run that did nothing proves nothing
     if (downs_done.sum() + resets_done.sum() == 0) fail("no sequence completed");
     if (test_name == "two_nodes" && (downs_done[2] != iterations || downs_done[5] != iterations)) begin
-      fail($sformatf("nodes 2 and 5 powered down %0d and %0d times, expected %0d", downs_done[2],
-                     downs_done[5], iterations));
+      fail($sformatf(
+           "nodes 2 and 5 powered down %0d and %0d times, expected %0d",
+           downs_done[2],
+           downs_done[5],
+           iterations
+           ));
     end
-    if (test_name == "cluster_reset" && cluster_resets != iterations) fail("missing cluster resets");
-    $display("power-downs %0d, wakes %0d, software resets %0d, orders %0d, late %0d, cluster resets %0d",
-             downs_done.sum(), wakes_done.sum(), resets_done.sum(), orders_seen.num(), late_seen,
-             cluster_resets);
+    if (test_name == "cluster_reset" && cluster_resets != iterations)
+      fail("missing cluster resets");
+    $display(
+        "power-downs %0d, wakes %0d, software resets %0d, orders %0d, late %0d, cluster resets %0d",
+        downs_done.sum(), wakes_done.sum(), resets_done.sum(), orders_seen.num(), late_seen,
+        cluster_resets);
     $display("reset requests dropped while a sequence ran: %0d", ignored_resets);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -17,9 +17,9 @@ module tb_lnc_power_node_model (
 );
 
   // Requests as the node sees them
-  logic drain_q;
-  logic flush_q;
-  logic cold_q;
+  logic        drain_q;
+  logic        flush_q;
+  logic        cold_q;
 
   // Progress
   int unsigned drain_timer;
@@ -32,16 +32,16 @@ module tb_lnc_power_node_model (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_q        <= 1'b0;
-      flush_q        <= 1'b0;
-      cold_q         <= 1'b0;
-      drain_timer    <= 0;
-      walk_timer     <= 0;
-      window_timer   <= 0;
-      flush_cycles   <= 0;
-      cold_timer     <= 0;
-      quiet_q        <= 1'b0;
-      cold_done_q    <= 1'b0;
+      drain_q      <= 1'b0;
+      flush_q      <= 1'b0;
+      cold_q       <= 1'b0;
+      drain_timer  <= 0;
+      walk_timer   <= 0;
+      window_timer <= 0;
+      flush_cycles <= 0;
+      cold_timer   <= 0;
+      quiet_q      <= 1'b0;
+      cold_done_q  <= 1'b0;
     end else begin
       drain_q <= power_i.drain;
       flush_q <= power_i.flush;

@@ -64,38 +64,38 @@ module lnc_regs_tb #(
     forever #5 clk = ~clk;
   end
 
-  apb_req_t                          apb_req;
-  apb_rsp_t                          apb_rsp;
-  node_events_t                      node_events   [NumNodes];
-  ring_events_t                      ring_events;
-  stop_events_t                      stop_events   [NumStops];
-  home_events_t                      home_events   [NumHomes];
-  bridge_events_t                    bridge_events;
-  lnc_power_pkg::power_report_t      power_report  [NumNodes];
-  logic               [NumNodes-1:0] power_down;
-  logic               [NumNodes-1:0] node_reset;
-  rt_cfg_t                           rt_cfg;
-  logic                              irq;
+  apb_req_t                                    apb_req;
+  apb_rsp_t                                    apb_rsp;
+  node_events_t                                node_events   [NumNodes];
+  ring_events_t                                ring_events;
+  stop_events_t                                stop_events   [NumStops];
+  home_events_t                                home_events   [NumHomes];
+  bridge_events_t                              bridge_events;
+  lnc_power_pkg::power_report_t                power_report  [NumNodes];
+  logic                         [NumNodes-1:0] power_down;
+  logic                         [NumNodes-1:0] node_reset;
+  rt_cfg_t                                     rt_cfg;
+  logic                                        irq;
 
   lnc_regs #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
       .apb_rsp_t(apb_rsp_t)
   ) i_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .apb_req_i          (apb_req),
-      .apb_rsp_o          (apb_rsp),
-      .node_events_i      (node_events),
-      .ring_events_i      (ring_events),
-      .stop_events_i      (stop_events),
-      .home_events_i      (home_events),
-      .bridge_events_i    (bridge_events),
-      .power_report_i     (power_report),
-      .node_power_down_o  (power_down),
-      .node_reset_o       (node_reset),
-      .rt_cfg_o           (rt_cfg),
-      .irq_o              (irq)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .apb_req_i        (apb_req),
+      .apb_rsp_o        (apb_rsp),
+      .node_events_i    (node_events),
+      .ring_events_i    (ring_events),
+      .stop_events_i    (stop_events),
+      .home_events_i    (home_events),
+      .bridge_events_i  (bridge_events),
+      .power_report_i   (power_report),
+      .node_power_down_o(power_down),
+      .node_reset_o     (node_reset),
+      .rt_cfg_o         (rt_cfg),
+      .irq_o            (irq)
   );
 
   // Knobs
@@ -207,8 +207,8 @@ module lnc_regs_tb #(
   } reg_desc_t;
 
   reg_desc_t   reg_map                [int unsigned];
-  int unsigned counter_offsets        [$];
-  int unsigned readable_offsets       [$];
+  int unsigned counter_offsets        [       $];
+  int unsigned readable_offsets       [       $];
 
   // Header fields used every cycle
   int unsigned error_parity;
@@ -227,7 +227,7 @@ module lnc_regs_tb #(
   int unsigned power_off_shift;
   int unsigned power_on_shift;
   int unsigned power_event_all;
-  int unsigned link_position [NumHomes];
+  int unsigned link_position          [NumHomes];
   int unsigned expected_build;
   int unsigned config_reset;
 
@@ -364,42 +364,42 @@ module lnc_regs_tb #(
   endfunction
 
   // Model state
-  int unsigned           m_retry_limit;
-  int unsigned           m_resv_window;
-  int unsigned           m_filter_enable;
-  int unsigned           m_fill_timeout;
-  bit                    m_count_enable;
-  int unsigned           m_home_init;
-  int unsigned           m_status;
-  int unsigned           m_irq_enable;
-  int unsigned           m_parity_frame;
-  longint unsigned       m_error_addr    [NumHomes];
-  bit                    m_error_write   [NumHomes];
-  int unsigned           m_power_down;
-  int unsigned           m_power_status;
-  int unsigned           m_power_state;
-  int unsigned           m_power_event;
-  int unsigned           m_power_irq_enable;
-  int unsigned           m_node_reset;
-  longint unsigned       m_count         [int unsigned];
-  bit                    m_irq;
+  int unsigned                        m_retry_limit;
+  int unsigned                        m_resv_window;
+  int unsigned                        m_filter_enable;
+  int unsigned                        m_fill_timeout;
+  bit                                 m_count_enable;
+  int unsigned                        m_home_init;
+  int unsigned                        m_status;
+  int unsigned                        m_irq_enable;
+  int unsigned                        m_parity_frame;
+  longint unsigned                    m_error_addr       [NumHomes];
+  bit                                 m_error_write      [NumHomes];
+  int unsigned                        m_power_down;
+  int unsigned                        m_power_status;
+  int unsigned                        m_power_state;
+  int unsigned                        m_power_event;
+  int unsigned                        m_power_irq_enable;
+  int unsigned                        m_node_reset;
+  longint unsigned                    m_count            [int unsigned];
+  bit                                 m_irq;
 
   // Inputs of the previous cycle, which the block registers before use
-  node_events_t          p_node          [NumNodes];
-  ring_events_t          p_ring;
-  stop_events_t          p_stop          [NumStops];
-  lnc_power_pkg::power_report_t p_report [NumNodes];
-  home_events_t          p_home          [NumHomes];
-  bridge_events_t        p_bridge;
+  node_events_t                       p_node             [NumNodes];
+  ring_events_t                       p_ring;
+  stop_events_t                       p_stop             [NumStops];
+  lnc_power_pkg::power_report_t       p_report           [NumNodes];
+  home_events_t                       p_home             [NumHomes];
+  bridge_events_t                     p_bridge;
 
   // APB model: idle, waiting, responding
-  int                    m_apb_state;
-  bit                    m_apb_write;
-  int unsigned           m_apb_addr;
-  int unsigned           m_apb_wdata;
-  logic            [3:0] m_apb_strb;
-  bit                    m_apb_error;
-  int unsigned           m_apb_rdata;
+  int                                 m_apb_state;
+  bit                                 m_apb_write;
+  int unsigned                        m_apb_addr;
+  int unsigned                        m_apb_wdata;
+  logic                         [3:0] m_apb_strb;
+  bit                                 m_apb_error;
+  int unsigned                        m_apb_rdata;
 
   function automatic void model_reset();
     m_retry_limit = Cfg.retry_limit_reset;
@@ -415,12 +415,12 @@ module lnc_regs_tb #(
       m_error_addr[home]  = 0;
       m_error_write[home] = 0;
     end
-    m_power_down   = 0;
+    m_power_down = 0;
     m_power_status = 0;
-    m_power_state  = 0;
-    m_power_event  = 0;
+    m_power_state = 0;
+    m_power_event = 0;
     m_power_irq_enable = 0;
-    m_node_reset   = 0;
+    m_node_reset = 0;
     foreach (counter_offsets[index]) m_count[counter_offsets[index]] = 0;
     m_irq = 0;
     for (int node = 0; node < NumNodes; node++) p_node[node] = '0;
@@ -511,11 +511,14 @@ module lnc_regs_tb #(
       SrcNacksFull: total = 32'(p_home[unit].nack_full);
       SrcNacksInit: total = 32'(p_home[unit].nack_init);
       SrcStopProbeSlots:
-      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].probe_slot);
+      for (int position = 0; position < NumStops; position++)
+      total += 32'(p_stop[position].probe_slot);
       SrcStopProbeBusy:
-      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].probe_busy);
+      for (int position = 0; position < NumStops; position++)
+      total += 32'(p_stop[position].probe_busy);
       SrcStopNoticeBusy:
-      for (int position = 0; position < NumStops; position++) total += 32'(p_stop[position].notice_busy);
+      for (int position = 0; position < NumStops; position++)
+      total += 32'(p_stop[position].notice_busy);
       SrcLinkBlockSlots: total = 32'(p_stop[link_position[unit]].block_slot);
       SrcLinkBlockBusy: total = 32'(p_stop[link_position[unit]].block_busy);
       SrcAmos: total = 32'(p_node[unit].amo_done);
@@ -625,8 +628,8 @@ module lnc_regs_tb #(
     end
 
     // Status bits and first-error records
-    set   = error_set();
-    open  = ~(status_before & ~clear_bits);
+    set  = error_set();
+    open = ~(status_before & ~clear_bits);
     if ((set & clear_bits & status_before) != 0) set_clear_overlaps++;
     if ((clear_bits & status_before) != 0) clears_seen++;
     if (p_ring.parity_error && (open & error_parity) != 0)
@@ -663,14 +666,17 @@ module lnc_regs_tb #(
 
     // Power status and states follow their inputs one edge later
     m_power_status = 0;
-    m_power_state = 0;
+    m_power_state  = 0;
     for (int node = 0; node < NumNodes; node++) begin
       m_power_status |= 32'(power_report[node].drained) << (power_drained_shift + node);
       m_power_status |= 32'(power_report[node].flushed) << (power_flushed_shift + node);
       m_power_status |= 32'(power_report[node].windows_closed) << (power_windows_shift + node);
       m_power_status |= 32'(power_report[node].cold_done) << (power_cold_shift + node);
-      m_power_state |= (32'(power_report[node].state) << hdr("POWER_STATE_SHIFT", node)) &
-          hdr("POWER_STATE_MASK", node);
+      m_power_state |= (32'(power_report[node].state) << hdr(
+          "POWER_STATE_SHIFT", node
+      )) & hdr(
+          "POWER_STATE_MASK", node
+      );
     end
   endfunction
 
@@ -811,17 +817,17 @@ module lnc_regs_tb #(
       power_report[node].on_done = chance(error_pct);
     end
     for (int position = 0; position < NumStops; position++) begin
-      stop_events[position].probe_slot = chance(event_pct);
-      stop_events[position].probe_busy = chance(event_pct);
+      stop_events[position].probe_slot  = chance(event_pct);
+      stop_events[position].probe_busy  = chance(event_pct);
       stop_events[position].notice_busy = chance(event_pct);
-      stop_events[position].block_slot = chance(event_pct);
-      stop_events[position].block_busy = chance(event_pct);
+      stop_events[position].block_slot  = chance(event_pct);
+      stop_events[position].block_busy  = chance(event_pct);
     end
-    ring_events.probe_slot   = chance(event_pct);
-    ring_events.probe_busy   = chance(event_pct);
-    ring_events.notice_busy  = chance(event_pct);
-    ring_events.block_slot   = chance(event_pct);
-    ring_events.block_busy   = chance(event_pct);
+    ring_events.probe_slot = chance(event_pct);
+    ring_events.probe_busy = chance(event_pct);
+    ring_events.notice_busy = chance(event_pct);
+    ring_events.block_slot = chance(event_pct);
+    ring_events.block_busy = chance(event_pct);
     ring_events.parity_error = chance(error_pct);
     ring_events.parity_frame = frame_t'($urandom);
     ring_events.grant_change = chance(event_pct);
@@ -1270,7 +1276,7 @@ module lnc_regs_tb #(
     for (int node = 0; node < NumNodes; node++) begin
       int unsigned pulses;
       pulses = node_reset_pulses;
-      data = put(1 << node, "POWER_REQUEST_NODE_RESET") | put(1 << node, "POWER_REQUEST_DOWN");
+      data   = put(1 << node, "POWER_REQUEST_NODE_RESET") | put(1 << node, "POWER_REQUEST_DOWN");
       expect_write(hdr("POWER_REQUEST"), data, 4'hF, 1'b0, "node reset");
       expect_read(hdr("POWER_REQUEST"), put(1 << node, "POWER_REQUEST_DOWN"), "node reset read");
       if (node_reset_pulses != pulses + 1) fail("node reset request not pulsed once");
@@ -1283,15 +1289,20 @@ module lnc_regs_tb #(
     for (int round = 0; round < 4; round++) begin
       int unsigned expected_state;
       int unsigned expected_status;
-      expected_state = 0;
+      expected_state  = 0;
       expected_status = 0;
       for (int node = 0; node < NumNodes; node++) begin
         random_report(node);
         expected_state |= 32'(power_report[node].state) << hdr("POWER_STATE_SHIFT", node);
-        expected_status |= put(32'(power_report[node].drained) << node, "POWER_STATUS_DRAINED") |
-            put(32'(power_report[node].flushed) << node, "POWER_STATUS_FLUSHED") |
-            put(32'(power_report[node].windows_closed) << node, "POWER_STATUS_WINDOWS_CLOSED") |
-            put(32'(power_report[node].cold_done) << node, "POWER_STATUS_COLD_DONE");
+        expected_status |= put(
+            32'(power_report[node].drained) << node, "POWER_STATUS_DRAINED"
+        ) | put(
+            32'(power_report[node].flushed) << node, "POWER_STATUS_FLUSHED"
+        ) | put(
+            32'(power_report[node].windows_closed) << node, "POWER_STATUS_WINDOWS_CLOSED"
+        ) | put(
+            32'(power_report[node].cold_done) << node, "POWER_STATUS_COLD_DONE"
+        );
       end
       idle(2);
       expect_read(hdr("POWER_STATE"), expected_state, "POWER_STATE");
@@ -1351,8 +1362,8 @@ module lnc_regs_tb #(
       end else if (pick < 83) begin
         apb_write(hdr("POWER_REQUEST"), $urandom, 4'($urandom), error);
       end else if (pick < 85) begin
-        apb_write(chance(50) ? hdr("POWER_EVENT") : hdr("POWER_IRQ_ENABLE"), $urandom,
-                  4'($urandom), error);
+        apb_write(chance(50) ? hdr("POWER_EVENT") : hdr("POWER_IRQ_ENABLE"), $urandom, 4'($urandom),
+                  error);
       end else if (pick < 93) begin
         apb_write(random_offset(1'b0), random_value(), 4'($urandom), error);
       end else begin

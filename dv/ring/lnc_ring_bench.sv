@@ -112,20 +112,20 @@ module lnc_ring_bench #(
   ring_geometry geometry;
   ring_board    board;
   ring_model    model;
-  ring_agent    agents              [Stops];
+  ring_agent    agents                   [Stops];
 
   longint       cycle;
   bit           in_reset;
-  line_data_t   data_before         [ Loop];
-  slot_hdr_t    stage1_before       [Stops];
-  stop_cmd_t    cmd_before          [Stops];
-  logic         active_before       [Stops];
-  logic         bypass_before       [Stops];
+  line_data_t   data_before              [ Loop];
+  slot_hdr_t    stage1_before            [Stops];
+  stop_cmd_t    cmd_before               [Stops];
+  logic         active_before            [Stops];
+  logic         bypass_before            [Stops];
 
   // Monitor results
   longint       ring_ready_rise;
-  longint       first_view          [Stops];
-  int           bypass_sightings    [Stops];
+  longint       first_view               [Stops];
+  int           bypass_sightings         [Stops];
   int           count_probe_slot;
   int           count_block_slot;
   int           count_probe_busy;
@@ -133,14 +133,14 @@ module lnc_ring_bench #(
   int           count_block_busy;
   int           count_parity;
   int           count_grant_change;
-  frame_t       parity_frames       [    $];
-  longint       grant_cycle         [    $];
-  int           grant_who           [    $];
+  frame_t       parity_frames            [    $];
+  longint       grant_cycle              [    $];
+  int           grant_who                [    $];
   int           reserved_loops;
   int           block_reserved_loops;
   int           count_block_grant_change;
-  longint       block_grant_cycle   [    $];
-  int           block_grant_who     [    $];
+  longint       block_grant_cycle        [    $];
+  int           block_grant_who          [    $];
   int           loop_reserved;
   int           loop_reserved_frame;
   int           loop_block_reserved;
@@ -229,8 +229,8 @@ module lnc_ring_bench #(
     end
     for (int p = 0; p < Stops; p++) begin
       if (stop_events[p] !== model.stop_events[p]) begin
-        fail($sformatf("position %0d events %p, reference %p", p, stop_events[p],
-                       model.stop_events[p]));
+        fail($sformatf(
+             "position %0d events %p, reference %p", p, stop_events[p], model.stop_events[p]));
       end
     end
   endfunction
@@ -275,10 +275,13 @@ module lnc_ring_bench #(
       if (!active_before[p] && leaving != entering)
         fail($sformatf("position %0d changed a slot in bypass", p));
       foreign = entering.reserved && entering.reserved_for != geometry.id_at[p];
-      acted = active_before[p] && entering.ring_ready && hdr_parity_ok(entering);
-      refill = entering.kind == SlotBlock && cmd_before[p].remove && acted;
-      if ((!entering.valid || refill) && leaving.valid && foreign &&
-          message_of(leaving) != message_of(entering)) begin
+      acted   = active_before[p] && entering.ring_ready && hdr_parity_ok(entering);
+      refill  = entering.kind == SlotBlock && cmd_before[p].remove && acted;
+      if ((!entering.valid || refill) && leaving.valid && foreign && message_of(
+              leaving
+          ) != message_of(
+              entering
+          )) begin
         fail($sformatf("position %0d filled a slot reserved for %0d", p, entering.reserved_for));
       end
       if (entering.valid && leaving.valid && !refill) begin
@@ -320,8 +323,8 @@ module lnc_ring_bench #(
     count_block_grant_change += events.block_grant_change;
     if (events.block_grant_change) begin
       block_grant_cycle.push_back(cycle);
-      block_grant_who.push_back(u_master.block_grant_valid_q ?
-                                int'(u_master.block_grant_stop_q) : -1);
+      block_grant_who.push_back(
+          u_master.block_grant_valid_q ? int'(u_master.block_grant_stop_q) : -1);
     end
 
     // The slot that entered the master at this edge
@@ -346,8 +349,9 @@ module lnc_ring_bench #(
     end
     if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
       if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
-        fail($sformatf("block slot of frame %0d reserved for %0d", dut_hdr[0].frame,
-                       dut_hdr[0].reserved_for));
+        fail($sformatf(
+             "block slot of frame %0d reserved for %0d", dut_hdr[0].frame, dut_hdr[0].reserved_for
+             ));
       end
       loop_block_reserved++;
     end else if (dut_hdr[0].reserved) begin
@@ -842,14 +846,14 @@ module lnc_ring_bench #(
     int      victim;
     int      dest;
     int      probe_stop;
-    int      requesters[$];
+    int      requesters [$];
     ring_msg stuck;
     ring_msg probe;
     ring_msg block;
-    ring_msg waiting[int];
+    ring_msg waiting    [int];
     longint  start;
     int      both_loops;
-    int      holders[$];
+    int      holders    [$];
 
     apply_reset(2);
     wait_ready();
@@ -860,9 +864,11 @@ module lnc_ring_bench #(
     victim = home + 1;
     dest   = victim + 1;
     while (dest + 1 < Stops && !geometry.is_home(dest + 1)) dest++;
-    stuck  = board.make_block(victim, MsgWriteBack, geometry.pos_of[HomeStopBase], 0, 0);
-    start  = cycle + 2 * Loop;
-    while (!stuck.inserted && cycle - start <= 2 * block_bound(0)) begin
+    stuck = board.make_block(victim, MsgWriteBack, geometry.pos_of[HomeStopBase], 0, 0);
+    start = cycle + 2 * Loop;
+    while (!stuck.inserted && cycle - start <= 2 * block_bound(
+        0
+    )) begin
       while (agents[home].send_q.size() < 3) begin
         agents[home].queue(board.make_block(home, MsgDataReply, dest, 0, 0), cycle);
       end
@@ -928,7 +934,9 @@ module lnc_ring_bench #(
       requesters.push_back(p);
     end
     start = cycle;
-    while (cycle - start <= block_bound(requesters.size() - 1) + Loop) begin
+    while (cycle - start <= block_bound(
+        requesters.size() - 1
+    ) + Loop) begin
       bit all;
       all = 1;
       foreach (waiting[p]) if (!waiting[p].inserted) all = 0;
@@ -943,7 +951,9 @@ module lnc_ring_bench #(
              "block of position %0d took %0d cycles, bound %0d",
              p,
              waiting[p].insert_cycle - start,
-             block_bound(requesters.size() - 1)
+             block_bound(
+                 requesters.size() - 1
+             )
              ));
       end
     end
@@ -963,8 +973,9 @@ module lnc_ring_bench #(
       end
     end
     if (u_master.block_grant_valid_q) fail("block grant still held at the end");
-    $display("block_grant: %0d block grant changes, %0d reserved block loops, %0d left unreserved after the holder's block",
-             count_block_grant_change, block_reserved_loops, block_skipped_loops);
+    $display(
+        "block_grant: %0d block grant changes, %0d reserved block loops, %0d left unreserved after the holder's block",
+        count_block_grant_change, block_reserved_loops, block_skipped_loops);
   endtask
 
   // Dirty replies: the nearer taker marks the block, the farther removes it
@@ -1210,7 +1221,9 @@ module lnc_ring_bench #(
           list = waiting[p];
           foreach (list[k]) if (!list[k].inserted) done = 0;
         end
-        if (done && !released.exists(p) && grant_valid && int'(grant_stop) == geometry.id_at[p]) begin
+        if (done && !released.exists(
+                p
+            ) && grant_valid && int'(grant_stop) == geometry.id_at[p]) begin
           agents[p].force_starving = 0;
           released[p] = cycle;
         end

@@ -535,10 +535,10 @@ package lnc_ring_tb_pkg;
   // Reference ring: every stage of the loop, cycle by cycle
   class ring_model;
     ring_geometry geometry;
-    slot_hdr_t    hdr         [];
-    line_data_t   data        [];
-    bit           load        [];
-    bit           active      [];
+    slot_hdr_t    hdr               [];
+    line_data_t   data              [];
+    bit           load              [];
+    bit           active            [];
     stop_mask_t   present;
     int           phase;
     int           index;
@@ -550,20 +550,20 @@ package lnc_ring_tb_pkg;
     bit           block_grant_valid;
     int           block_grant_stop;
     int           block_rr_next;
-    int           rest          [];
-    stop_events_t stop_events   [];
-    stop_events_t stop_events_d [];
+    int           rest              [];
+    stop_events_t stop_events       [];
+    stop_events_t stop_events_d     [];
     longint       steps;
-    longint       trail_due   [$ ];
+    longint       trail_due         [$ ];
     ring_events_t events;
     bit           ring_ready;
 
     // Inputs for the next step
-    stop_cmd_t    cmd         [];
-    line_data_t   insert_data [];
-    bit           take        [];
-    bit           bypass      [];
-    slot_hdr_t    inject      [];
+    stop_cmd_t    cmd               [];
+    line_data_t   insert_data       [];
+    bit           take              [];
+    bit           bypass            [];
+    slot_hdr_t    inject            [];
 
     function new(ring_geometry geometry);
       this.geometry = geometry;
@@ -641,7 +641,7 @@ package lnc_ring_tb_pkg;
       end
       foreach (active[p]) active[p] = !bypass[p];
       stop_events = stop_events_d;
-      hdr  = nh;
+      hdr = nh;
       data = nd;
       load = nl;
       steps++;
@@ -710,9 +710,9 @@ package lnc_ring_tb_pkg;
       stop_events_d[pos].probe_slot = h.ring_ready && is_probe_slot(h.kind);
       stop_events_d[pos].block_slot = h.ring_ready && h.kind == SlotBlock;
       if (h.ring_ready && ok && out.valid) begin
-        stop_events_d[pos].probe_busy = is_probe_slot(h.kind) && out.msg != MsgEvictNotice;
+        stop_events_d[pos].probe_busy  = is_probe_slot(h.kind) && out.msg != MsgEvictNotice;
         stop_events_d[pos].notice_busy = is_probe_slot(h.kind) && out.msg == MsgEvictNotice;
-        stop_events_d[pos].block_busy = h.kind == SlotBlock;
+        stop_events_d[pos].block_busy  = h.kind == SlotBlock;
       end
       out.parity = hdr_parity(out) ^ !ok;
       out_load   = out.valid && h.kind == SlotBlock;
@@ -781,9 +781,9 @@ package lnc_ring_tb_pkg;
       collected = (checking && !fail) ? (link.starving & present) : '0;
       block_collected = (checking && !fail) ? (link.block_starving & present) : '0;
       old_valid = grant_valid;
-      old_stop  = grant_stop;
+      old_stop = grant_stop;
       old_block_valid = block_grant_valid;
-      old_block_stop  = block_grant_stop;
+      old_block_stop = block_grant_stop;
       if (index == geometry.loop_len - 1) begin
         if (checking) begin
           if (!(grant_valid && seen[grant_stop])) begin
@@ -840,8 +840,8 @@ package lnc_ring_tb_pkg;
     int           pos;
     stop_id_t     id;
     bit           home;
-    ring_msg      send_q          [ $];
-    trail_t       trail_q         [ $];
+    ring_msg      send_q               [ $];
+    trail_t       trail_q              [ $];
     int           respond_percent;
     bit           fixed_respond;
     probe_resp_t  fixed_resp;
@@ -853,7 +853,7 @@ package lnc_ring_tb_pkg;
     bit           bypassed;
     longint       bypass_since;
     bit           illegal;
-    int           illegal_counts  [10];
+    int           illegal_counts       [10];
     int           junk_commands;
     longint       first_valid;
     int           inserts;
@@ -951,8 +951,9 @@ package lnc_ring_tb_pkg;
       // Escalation of messages that waited too long
       if (starve_after > 0) begin
         foreach (send_q[i]) begin
-          if (!send_q[i].reserved_only && !is_block_msg(send_q[i].hdr.msg) &&
-              cycle - send_q[i].queued_cycle > starve_after) begin
+          if (!send_q[i].reserved_only && !is_block_msg(
+                  send_q[i].hdr.msg
+              ) && cycle - send_q[i].queued_cycle > starve_after) begin
             send_q[i].reserved_only = 1;
             if (!is_block_msg(send_q[i].hdr.msg)) send_q[i].hdr.escalated = 1;
           end

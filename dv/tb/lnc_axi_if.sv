@@ -101,10 +101,10 @@ interface lnc_axi_if (
 
   // No valid and no known-unknown control while in reset or after it
   lnc_tb_reset_settle #(
-    .Edges(1)
+      .Edges(1)
   ) u_reset_settle (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
   );
 
   a_reset_quiet :

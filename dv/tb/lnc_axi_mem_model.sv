@@ -254,7 +254,8 @@ package lnc_axi_mem_model_pkg;
       if (ar_since >= 0 && ar_limit > limit) limit = ar_limit;
       if (r_current != null && r_current.deadline - r_current.start > limit)
         limit = r_current.deadline - r_current.start;
-      foreach (reads[i]) if (reads[i].deadline - reads[i].start > limit) limit = reads[i].deadline - reads[i].start;
+      foreach (reads[i])
+      if (reads[i].deadline - reads[i].start > limit) limit = reads[i].deadline - reads[i].start;
       return limit;
     endfunction
 
@@ -265,9 +266,10 @@ package lnc_axi_mem_model_pkg;
       if (b_current != null && b_current.deadline - b_current.start > limit)
         limit = b_current.deadline - b_current.start;
       foreach (writes[i])
-        if (writes[i].deadline - writes[i].start > limit) limit = writes[i].deadline - writes[i].start;
+      if (writes[i].deadline - writes[i].start > limit)
+        limit = writes[i].deadline - writes[i].start;
       foreach (aw_deadlines[i])
-        if (aw_deadlines[i] - aw_starts[i] > limit) limit = aw_deadlines[i] - aw_starts[i];
+      if (aw_deadlines[i] - aw_starts[i] > limit) limit = aw_deadlines[i] - aw_starts[i];
       return limit;
     endfunction
 
@@ -278,7 +280,8 @@ package lnc_axi_mem_model_pkg;
       if (current != null && current.ax.id == burst.ax.id && current.deadline > burst.deadline)
         burst.deadline = current.deadline;
       foreach (queue[i])
-        if (queue[i].ax.id == burst.ax.id && queue[i].deadline > burst.deadline) burst.deadline = queue[i].deadline;
+      if (queue[i].ax.id == burst.ax.id && queue[i].deadline > burst.deadline)
+        burst.deadline = queue[i].deadline;
     endfunction
 
     function longint read_slack();
@@ -293,8 +296,10 @@ package lnc_axi_mem_model_pkg;
       longint slack;
       slack = Unlimited;
       if (b_current != null) slack = b_current.deadline - cycle;
-      foreach (writes[i]) if (writes[i].deadline - cycle < slack) slack = writes[i].deadline - cycle;
-      foreach (aw_deadlines[i]) if (aw_deadlines[i] - cycle < slack) slack = aw_deadlines[i] - cycle;
+      foreach (writes[i])
+      if (writes[i].deadline - cycle < slack) slack = writes[i].deadline - cycle;
+      foreach (aw_deadlines[i])
+      if (aw_deadlines[i] - cycle < slack) slack = aw_deadlines[i] - cycle;
       return slack;
     endfunction
 
@@ -303,8 +308,8 @@ package lnc_axi_mem_model_pkg;
       taken = cycle - burst.start;
       if (burst.checked && cycle > burst.deadline) begin
         late_responses++;
-        $error("%s: %s of 0x%010h answered %0d cycles after its deadline", name, write ? "write" : "read",
-               burst.ax.addr, cycle - burst.deadline);
+        $error("%s: %s of 0x%010h answered %0d cycles after its deadline", name,
+               write ? "write" : "read", burst.ax.addr, cycle - burst.deadline);
       end
       if (write && taken > latest_write) latest_write = taken;
       if (!write && taken > latest_read) latest_read = taken;
@@ -394,7 +399,8 @@ package lnc_axi_mem_model_pkg;
         r_current.beat++;
         r_current.presented = 1'b0;
         if (r_current.beat > r_current.ax.len) begin
-          if (r_current.resp != AxiRespOkay && ref_model != null) ref_model.memory_read_error(line_of(r_current.ax.addr));
+          if (r_current.resp != AxiRespOkay && ref_model != null)
+            ref_model.memory_read_error(line_of(r_current.ax.addr));
           finish_burst(r_current, 1'b0);
           r_current = null;
         end
@@ -408,14 +414,14 @@ package lnc_axi_mem_model_pkg;
         burst.deadline = aw_deadlines.pop_front();
         keep_id_order(burst, writes, b_current);
         burst.checked = within_shape(burst);
-        burst.start = aw_starts.pop_front();
+        burst.start   = aw_starts.pop_front();
         for (int n = 0; n <= int'(burst.ax.len); n++) burst.beats.push_back(w_queue.pop_front());
         burst.resp = decide_resp(burst.ax, 1'b1);
         burst.due  = cycle + ((write_latency == 0) ? 1 : write_latency) + pick(0, extra_latency);
         writes.push_back(burst);
         write_bursts++;
       end
-      read_urgent = keep_limits && read_slack() <= read_drain();
+      read_urgent  = keep_limits && read_slack() <= read_drain();
       write_urgent = keep_limits && write_slack() <= write_drain();
 
       // Write responses
@@ -444,7 +450,9 @@ package lnc_axi_mem_model_pkg;
         end
       end
       next.r_valid = 1'b0;
-      if (r_current != null && (r_current.presented || read_urgent || !chance(response_gap_percent))) begin
+      if (r_current != null && (r_current.presented || read_urgent || !chance(
+              response_gap_percent
+          ))) begin
         if (!r_current.presented) begin
           // A snapshot read takes the whole burst from memory at its first beat
           if (snapshot_reads && r_current.beat == 0) begin
@@ -510,9 +518,10 @@ package lnc_axi_mem_model_pkg;
     endfunction
 
     function void summary();
-      $display("%s: %0d read bursts, %0d write bursts, %0d error responses, peak %0d outstanding, longest read %0d and write %0d cycles, %0d late",
-               name, read_bursts, write_bursts, error_responses, peak_outstanding, latest_read, latest_write,
-               late_responses);
+      $display(
+          "%s: %0d read bursts, %0d write bursts, %0d error responses, peak %0d outstanding, longest read %0d and write %0d cycles, %0d late",
+          name, read_bursts, write_bursts, error_responses, peak_outstanding, latest_read,
+          latest_write, late_responses);
     endfunction
   endclass
 

@@ -40,7 +40,7 @@ package lnc_bound_tests_pkg;
     // Memories at the limits too: reads and writes of up to 256 cycles
     function void slow_memories();
       for (int h = 0; h < int'(cfg.num_homes); h++) begin
-        env.memories[h].read_latency = 200;
+        env.memories[h].read_latency  = 200;
         env.memories[h].write_latency = 180;
         env.memories[h].extra_latency = 0;
       end
@@ -48,7 +48,7 @@ package lnc_bound_tests_pkg;
 
     function void prompt_memories();
       for (int h = 0; h < int'(cfg.num_homes); h++) begin
-        env.memories[h].read_latency = 20;
+        env.memories[h].read_latency  = 20;
         env.memories[h].write_latency = 4;
         env.memories[h].extra_latency = 0;
       end
@@ -66,9 +66,10 @@ package lnc_bound_tests_pkg;
     endfunction
 
     function void report(string test, bit nacks_expected = 1'b1);
-      $display("%s: %0d escalated probes, %0d requests nacked while escalated, most reissues %0d, bound %0d", test,
-               escalated_total(), escalated_nacked, lnc_ring_stats::most_reissues_total,
-               lnc_ring_stats::reissue_bound);
+      $display(
+          "%s: %0d escalated probes, %0d requests nacked while escalated, most reissues %0d, bound %0d",
+          test, escalated_total(), escalated_nacked, lnc_ring_stats::most_reissues_total,
+          lnc_ring_stats::reissue_bound);
       require(escalated_total() != 0, "no request was escalated");
       if (nacks_expected) require(escalated_nacked != 0, "no escalated request was nacked");
     endfunction
@@ -143,7 +144,8 @@ package lnc_bound_tests_pkg;
         note_escalated_nacks(last);
       end
       lnc_ring_stats::measuring = 1'b0;
-      $display("bound_reply_places_full: node %0d wrote %0d nacks", owner, lnc_ring_stats::nacks_written[owner]);
+      $display("bound_reply_places_full: node %0d wrote %0d nacks", owner,
+               lnc_ring_stats::nacks_written[owner]);
       require(lnc_ring_stats::nacks_written[owner] != 0, "the owner nacked nothing");
       report("bound_reply_places_full");
       env.set_retry_limit(cfg.retry_limit_reset);
@@ -177,7 +179,7 @@ package lnc_bound_tests_pkg;
         longint escalated_before;
         longint notice_wait;
         parity = trial % 2;
-        addr = fresh(trial / 2 % 2, parity);
+        addr   = fresh(trial / 2 % 2, parity);
         load(owner, addr, op);
         run_op(owner, make_op(OpEvict, addr));
         for (int n = 0; n < int'(nodes); n++) begin
@@ -207,18 +209,22 @@ package lnc_bound_tests_pkg;
           end
         join
         if (lnc_ring_stats::escalated[requester] != escalated_before &&
-            write.accepted <= flush.finished + notice_wait) crossed++;
+            write.accepted <= flush.finished + notice_wait)
+          crossed++;
         if (notice_wait > longest_wait) longest_wait = notice_wait;
-        $display("bound_notice_behind_upstream_traffic: the notice waited %0d cycles after the flush, the store took %0d cycles%s",
-                 notice_wait, write.finished - write.accepted,
-                 lnc_ring_stats::escalated[requester] != escalated_before ? " and escalated" : "");
+        $display(
+            "bound_notice_behind_upstream_traffic: the notice waited %0d cycles after the flush, the store took %0d cycles%s",
+            notice_wait, write.finished - write.accepted,
+            lnc_ring_stats::escalated[requester] != escalated_before ? " and escalated" : "");
         wait_all(traffic);
         note_escalated_nacks(requester);
       end
       lnc_ring_stats::measuring = 1'b0;
-      $display("bound_notice_behind_upstream_traffic: %0d notices from node %0d", lnc_ring_stats::notices[owner], owner);
-      $display("bound_notice_behind_upstream_traffic: longest wait of a notice %0d cycles, %0d stores sent before the notice escalated",
-               longest_wait, crossed);
+      $display("bound_notice_behind_upstream_traffic: %0d notices from node %0d",
+               lnc_ring_stats::notices[owner], owner);
+      $display(
+          "bound_notice_behind_upstream_traffic: longest wait of a notice %0d cycles, %0d stores sent before the notice escalated",
+          longest_wait, crossed);
       require(lnc_ring_stats::notices[owner] != 0, "the owner sent no notice");
       // The owner's replies ride block slots and never queue behind its
       // notice, so the store need not be nacked once escalated. It must
@@ -253,7 +259,7 @@ package lnc_bound_tests_pkg;
         for (int n = 0; n < int'(nodes); n++) begin
           lnc_core_op op;
           op = make_op(OpStore, addr + 40'(8 * (n % 8)), 8, 64'h0b40_0000 + 64'(16 * trial + n));
-          env.cores[node(n + trial)].push(op);
+          env.cores[node(n+trial)].push(op);
           ops.push_back(op);
           env.cycles(1 + 3 * (trial % 8) + trial / 8);
         end
@@ -319,7 +325,8 @@ package lnc_bound_tests_pkg;
       // needs no escalated nack here, only its escalation
       report("bound_lr_spin", 1'b0);
       require(writes_escalated == 6, "a store took the line without escalating");
-      env.write_reg(lnc_reg_map::Config, 32'(cfg.retry_limit_reset) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
+      env.write_reg(lnc_reg_map::Config,
+                    32'(cfg.retry_limit_reset) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
       env.set_bounds(cfg.retry_limit_reset, cfg.fill_timeout_reset);
     endtask
 

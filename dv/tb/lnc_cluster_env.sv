@@ -204,15 +204,34 @@ package lnc_cluster_env_pkg;
     // Reissue bound of the Protocol document for this configuration and the
     // limits the models have kept so far
     function longint reissue_bound_now();
-      return reissue_bound(cfg.num_nodes, num_stops(cfg), cfg.num_frames, retry_limit,
-                           cfg.l2_sets * cfg.l2_ways, limit_arg(fill_accept_limit),
-                           limit_arg(recall_answer_limit), limit_arg(l1_limit),
-                           limit_arg(mem_read_limit), limit_arg(mem_write_limit));
+      return reissue_bound(
+          cfg.num_nodes,
+          num_stops(
+              cfg
+          ),
+          cfg.num_frames,
+          retry_limit,
+          cfg.l2_sets * cfg.l2_ways,
+          limit_arg(
+              fill_accept_limit
+          ),
+          limit_arg(
+              recall_answer_limit
+          ),
+          limit_arg(
+              l1_limit
+          ),
+          limit_arg(
+              mem_read_limit
+          ),
+          limit_arg(
+              mem_write_limit)
+      );
     endfunction
 
     function void hold_limit(longint current, ref longint held, ref longint expiry);
       if (current >= held || limits_cycle > expiry) begin
-        held = current;
+        held   = current;
         expiry = current >= Unlimited ? Unlimited : limits_cycle + current;
       end
     endfunction
@@ -226,10 +245,10 @@ package lnc_cluster_env_pkg;
       longint read;
       longint write;
       limits_cycle++;
-      fill = 0;
+      fill   = 0;
       recall = 0;
-      read = 0;
-      write = 0;
+      read   = 0;
+      write  = 0;
       for (int n = 0; n < int'(cfg.num_nodes); n++) begin
         longint lines;
         if (stall_cycles(cores[n].rsp_ready) > fill) fill = stall_cycles(cores[n].rsp_ready);
@@ -244,7 +263,7 @@ package lnc_cluster_env_pkg;
         if (memories[h].read_limit_in_force() > read) read = memories[h].read_limit_in_force();
         if (memories[h].write_limit_in_force() > write) write = memories[h].write_limit_in_force();
       end
-      mem_read_limit = read;
+      mem_read_limit  = read;
       mem_write_limit = write;
       if (fill_accept_limit > most_fill_accept) most_fill_accept = fill_accept_limit;
       if (recall_answer_limit > most_recall_answer) most_recall_answer = recall_answer_limit;
@@ -270,10 +289,29 @@ package lnc_cluster_env_pkg;
       longint before_grant;
       longint grant_queue;
       loop = 3 * cfg.num_frames;
-      escalated = escalated_nacks(cfg.num_nodes, num_stops(cfg), cfg.num_frames, limit,
-                                  cfg.l2_sets * cfg.l2_ways, limit_arg(fill_accept_limit),
-                                  limit_arg(recall_answer_limit), limit_arg(l1_limit),
-                                  limit_arg(mem_read_limit), limit_arg(mem_write_limit));
+      escalated = escalated_nacks(
+          cfg.num_nodes,
+          num_stops(
+              cfg
+          ),
+          cfg.num_frames,
+          limit,
+          cfg.l2_sets * cfg.l2_ways,
+          limit_arg(
+              fill_accept_limit
+          ),
+          limit_arg(
+              recall_answer_limit
+          ),
+          limit_arg(
+              l1_limit
+          ),
+          limit_arg(
+              mem_read_limit
+          ),
+          limit_arg(
+              mem_write_limit)
+      );
       if (escalated >= Unlimited) return Unlimited;
       requesters = cfg.num_nodes + (cfg.io_present ? 1 : 0);
       before_grant = (limit + 1) * ((limit + 2) * loop + 3);
@@ -300,7 +338,7 @@ package lnc_cluster_env_pkg;
     // flight, and the reference model starts each line again from memory.
     task reset_cluster(int unsigned length);
       line_addr_t known[$];
-      reset_length = length;
+      reset_length  = length;
       reset_request = 1'b1;
       while (clock_vif.rst_ni) @(posedge clock_vif.clk_i);
       @(posedge clock_vif.clk_i);
@@ -392,7 +430,7 @@ package lnc_cluster_env_pkg;
       int unsigned stops;
       int unsigned loop;
       stops = cfg.num_nodes + cfg.num_homes + (cfg.io_present ? 1 : 0);
-      loop = 3 * cfg.num_frames;
+      loop  = 3 * cfg.num_frames;
       return (6 + 5 * (stops - 1)) * loop + loop;
     endfunction
 
@@ -470,11 +508,19 @@ package lnc_cluster_env_pkg;
         polls++;
       end while ((value & all_homes) != all_homes && ref_model.cycle - start < limit);
       if ((value & all_homes) != all_homes)
-        fail($sformatf("HOME_INIT still 0x%0h after %0d cycles (%0d writes per home)", value,
-                       ref_model.cycle - start, init_writes_per_home()));
+        fail($sformatf(
+             "HOME_INIT still 0x%0h after %0d cycles (%0d writes per home)",
+             value,
+             ref_model.cycle - start,
+             init_writes_per_home()
+             ));
       else
-        $display("tb_cluster: HOME_INIT 0x%0h after %0d cycles, %0d polls", value, ref_model.cycle - start,
-                 polls);
+        $display(
+            "tb_cluster: HOME_INIT 0x%0h after %0d cycles, %0d polls",
+            value,
+            ref_model.cycle - start,
+            polls
+        );
     endtask
 
     // Protocol errors raise the interrupt in every test; home AXI errors
@@ -537,19 +583,26 @@ package lnc_cluster_env_pkg;
 
     function void summary(string test);
       if (lnc_ring_stats::stops > 0) begin
-        $display("ring monitor: %0d stops, most reissues of one request %0d (bound %0d), largest bound of a request %0d",
-                 lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
-                 lnc_ring_stats::most_run_bound);
-        $display("environment limits, largest in force: fill acceptance %0d, recall answer %0d, L1 lines %0d, memory read %0d, memory write %0d cycles",
-                 most_fill_accept, most_recall_answer, l1_limit, most_mem_read, most_mem_write);
+        $display(
+            "ring monitor: %0d stops, most reissues of one request %0d (bound %0d), largest bound of a request %0d",
+            lnc_ring_stats::stops, lnc_ring_stats::most_reissues_total,
+            lnc_ring_stats::reissue_bound, lnc_ring_stats::most_run_bound);
+        $display(
+            "environment limits, largest in force: fill acceptance %0d, recall answer %0d, L1 lines %0d, memory read %0d, memory write %0d cycles",
+            most_fill_accept, most_recall_answer, l1_limit, most_mem_read, most_mem_write);
         if (lnc_ring_stats::unbounded_runs != 0)
-          $display("ring monitor: %0d requests ran while a model was held without limit and had no bound",
-                   lnc_ring_stats::unbounded_runs);
+          $display(
+              "ring monitor: %0d requests ran while a model was held without limit and had no bound",
+              lnc_ring_stats::unbounded_runs
+          );
       end
       for (int h = 0; h < int'(cfg.num_homes); h++) begin
         if (memories[h].late_responses != 0)
-          fail($sformatf("memory%0d answered %0d bursts past its own latency limit", h,
-                         memories[h].late_responses));
+          fail($sformatf(
+               "memory%0d answered %0d bursts past its own latency limit",
+               h,
+               memories[h].late_responses
+               ));
       end
       for (int n = 0; n < int'(cfg.num_nodes); n++) cores[n].summary();
       for (int h = 0; h < int'(cfg.num_homes); h++) memories[h].summary();
@@ -564,8 +617,8 @@ package lnc_cluster_env_pkg;
                    lnc_ring_stats::bound_violations == 0) begin
         $display("TEST PASSED");
       end else begin
-        $error("%s: %0d failures, %0d reference model violations, %0d reissue bound violations", test,
-               failures, ref_model.violation_count, lnc_ring_stats::bound_violations);
+        $error("%s: %0d failures, %0d reference model violations, %0d reissue bound violations",
+               test, failures, ref_model.violation_count, lnc_ring_stats::bound_violations);
       end
     endfunction
   endclass

@@ -34,10 +34,10 @@ interface lnc_core_if (
   // node's flops sit behind a clock gate, so the first reset is checked
   // from its third edge.
   lnc_tb_reset_settle #(
-    .Edges(2)
+      .Edges(2)
   ) u_reset_settle (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
   );
 
   a_reset_quiet :

@@ -38,7 +38,8 @@ package lnc_core_model_pkg;
     endfunction
 
     // Seed of one stream: the test's seed, a core and a purpose
-    static function logic [63:0] derive(logic [63:0] test_seed, int unsigned core, int unsigned purpose);
+    static function logic [63:0] derive(logic [63:0] test_seed, int unsigned core,
+                                        int unsigned purpose);
       return mix(mix(test_seed ^ 64'h9e37_79b9_7f4a_7c15) + 64'(core) * 64'h1_0001 + 64'(purpose));
     endfunction
 
@@ -221,13 +222,14 @@ package lnc_core_model_pkg;
 
     function void seed(logic [63:0] test_seed);
       stimulus = new(lnc_random::derive(test_seed, node, 0));
-      timing = new(lnc_random::derive(test_seed, node, 1));
+      timing   = new(lnc_random::derive(test_seed, node, 1));
     endfunction
 
     // A channel's ready of this cycle, drawn from the core's own timing
     function bit draw_ready(lnc_backpressure channel);
-      if (channel.ready_percent >= 100 || channel.stalled >= channel.max_stall ||
-          timing.chance(channel.ready_percent)) begin
+      if (channel.ready_percent >= 100 || channel.stalled >= channel.max_stall || timing.chance(
+              channel.ready_percent
+          )) begin
         channel.stalled = 0;
         return 1'b1;
       end
@@ -269,12 +271,12 @@ package lnc_core_model_pkg;
     // Operations not yet finished end as lost, so that tests can go on.
     function void restart();
       foreach (outstanding[id]) begin
-        outstanding[id].op.lost = 1'b1;
+        outstanding[id].op.lost  = 1'b1;
         outstanding[id].op.error = 1'b1;
         finish(outstanding[id].op);
       end
       foreach (pending_ops[i]) begin
-        pending_ops[i].lost = 1'b1;
+        pending_ops[i].lost  = 1'b1;
         pending_ops[i].error = 1'b1;
         finish(pending_ops[i]);
       end
@@ -424,10 +426,11 @@ package lnc_core_model_pkg;
 
       // The L1 cannot merge a fill into a line it has written, so a node
       // that sends one before recalling the line loses the core's stores
-      if (response.kind == RspFill && response.state != LineI && holds(line) &&
-          l1[line].state == LineM && l1[line].data !== response.data) begin
-        $error("core%0d: %s filled %s over the L1's modified copy of line 0x%010h", node, op.describe(),
-               state_name(response.state), addr_of(line));
+      if (response.kind == RspFill && response.state != LineI && holds(
+              line
+          ) && l1[line].state == LineM && l1[line].data !== response.data) begin
+        $error("core%0d: %s filled %s over the L1's modified copy of line 0x%010h", node,
+               op.describe(), state_name(response.state), addr_of(line));
       end
 
       if (response.kind == RspError) begin
@@ -521,7 +524,9 @@ package lnc_core_model_pkg;
     function bit try_forced(lnc_core_op op, line_addr_t line);
       core_op_e kind;
       kind = op.request;
-      if (kind inside {CoreReadUnique, CoreUpgrade} && holds(line) && l1[line].state inside {LineE, LineM}) begin
+      if (kind inside {CoreReadUnique, CoreUpgrade} && holds(
+              line
+          ) && l1[line].state inside {LineE, LineM}) begin
         store_hit(op);
         return 1'b1;
       end

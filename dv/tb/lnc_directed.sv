@@ -40,7 +40,11 @@ package lnc_directed_pkg;
       home = home % int'(cfg.num_homes);
       do begin
         addr = line_addr(env.plan.directed(region), next_fresh[slot]++);
-      end while (line_home(cfg, line_of(addr)) != home || int'(line_parity(line_of(addr))) != parity);
+      end while (line_home(
+          cfg, line_of(addr)
+      ) != home || int'(line_parity(
+          line_of(addr)
+      )) != parity);
       return addr;
     endfunction
 
@@ -60,7 +64,9 @@ package lnc_directed_pkg;
       lnc_core_op op;
       load(core, addr, op);
       if (op.result !== value)
-        env.fail($sformatf("%s: core%0d read %0h at 0x%010h, expected %0h", what, core, op.result, addr, value));
+        env.fail($sformatf(
+                 "%s: core%0d read %0h at 0x%010h, expected %0h", what, core, op.result, addr, value
+                 ));
     endtask
 
     // A load that must miss in the L1 because the copy had to be recalled
@@ -144,12 +150,12 @@ package lnc_directed_pkg;
     // block or notice for the home is left on the ring and comes round again.
     function void hold_writes(int home);
       env.memories[home].aw_ready = new(0, 32'hffff_ffff);
-      env.memories[home].w_ready = new(0, 32'hffff_ffff);
+      env.memories[home].w_ready  = new(0, 32'hffff_ffff);
     endfunction
 
     function void release_writes(int home);
       env.memories[home].aw_ready = new(100);
-      env.memories[home].w_ready = new(100);
+      env.memories[home].w_ready  = new(100);
     endfunction
 
     // Lines of a home held M by every node but one, two per node at most
@@ -177,7 +183,7 @@ package lnc_directed_pkg;
     task flush_fillers(int home, addr_t lines[$], int owners[$]);
       stop_id_t home_stop;
       bit circulating;
-      home_stop = home_stop_id(home);
+      home_stop   = home_stop_id(home);
       circulating = 1'b0;
       foreach (lines[i]) begin
         lnc_core_op op;
@@ -192,7 +198,8 @@ package lnc_directed_pkg;
           break;
         end
       end
-      require(circulating, $sformatf("home %0d took every filler write-back while its writes were held", home));
+      require(circulating, $sformatf(
+              "home %0d took every filler write-back while its writes were held", home));
     endtask
 
     function longint bad_response_total();
@@ -205,7 +212,9 @@ package lnc_directed_pkg;
     // No probe may come back with neither or both response bits
     function void check_answered(string test);
       if (bad_response_total() != 0)
-        env.fail($sformatf("%s: %0d probes came back without exactly one answer", test, bad_response_total()));
+        env.fail($sformatf(
+                 "%s: %0d probes came back without exactly one answer", test, bad_response_total()
+                 ));
     endfunction
 
     // Several cores store to one line in rounds, the rest read it
@@ -229,7 +238,7 @@ package lnc_directed_pkg;
     task dir_r1_sharer_downstream_of_home();
       for (int home = 0; home < int'(cfg.num_homes); home++) begin
         int writer;
-        int sharer[2];
+        int sharer [2];
         writer = home == 0 ? 6 : 2;
         sharer[0] = home == 0 ? 1 : 5;
         sharer[1] = home == 0 ? 3 : 7;
@@ -237,7 +246,7 @@ package lnc_directed_pkg;
           addr_t addr;
           lnc_core_op op;
           logic [63:0] value;
-          addr = fresh(home, variant % 2);
+          addr  = fresh(home, variant % 2);
           value = 64'h0100_0000 + 64'(home * 16 + variant);
           load(sharer[0], addr, op);
           load(sharer[1], addr, op);
@@ -264,9 +273,9 @@ package lnc_directed_pkg;
         lnc_core_op read;
         lnc_core_op write;
         logic [63:0] value;
-        addr = fresh(0, offset % 4 == 0);
+        addr  = fresh(0, offset % 4 == 0);
         value = 64'h0200_0000 + 64'(offset);
-        read = make_op(OpLoad, addr);
+        read  = make_op(OpLoad, addr);
         write = make_op(OpStore, addr, 8, value);
         pair(0, read, 4, write, offset);
         env.cycles(300);
@@ -288,18 +297,19 @@ package lnc_directed_pkg;
         lnc_core_op read;
         lnc_core_op write;
         logic [63:0] value;
-        addr = fresh(1, offset % 4 == 0);
+        addr  = fresh(1, offset % 4 == 0);
         value = 64'h0201_0000 + 64'(offset + 8);
         load(2, addr, op);
         load(6, addr, op);
         env.cycles(60);
-        read = make_op(OpLoad, addr);
+        read  = make_op(OpLoad, addr);
         write = make_op(OpStore, addr, 8, value);
         pair(0, read, 4, write, offset);
         env.cycles(300);
         expect_value(0, addr, value, "dir_r2");
       end
-      $display("dir_r2: %0d reads of shared home-1 lines returned use-once", cover_fill_stale - stale);
+      $display("dir_r2: %0d reads of shared home-1 lines returned use-once",
+               cover_fill_stale - stale);
       require(cover_fill_stale != stale, "no read of a shared home-1 line was passed by the write");
     endtask
 
@@ -382,7 +392,7 @@ package lnc_directed_pkg;
             for (int i = 0; i < lines[n].size(); i++) begin
               lnc_core_op op;
               op = make_op(OpFlush, lines[n][i]);
-              env.cores[6 + n].push(op);
+              env.cores[6+n].push(op);
               ops.push_back(op);
             end
           end
@@ -391,12 +401,16 @@ package lnc_directed_pkg;
       join
       lnc_ring_stats::measuring = 1'b0;
       env.read_reg(lnc_reg_map::GrantChanges, grants);
-      $display("dir_r5: %0d grant changes, %0d escalated probes, notices from nodes 6 and 7: %0d %0d", grants,
-               escalated_total(), lnc_ring_stats::notices[6], lnc_ring_stats::notices[7]);
+      $display(
+          "dir_r5: %0d grant changes, %0d escalated probes, notices from nodes 6 and 7: %0d %0d",
+          grants, escalated_total(), lnc_ring_stats::notices[6], lnc_ring_stats::notices[7]);
       for (int n = 0; n < 2; n++) begin
         if (lnc_ring_stats::notices[6+n] < 16)
-          env.fail($sformatf("dir_r5: node %0d sent %0d notices for 16 E lines flushed", 6 + n,
-                             lnc_ring_stats::notices[6+n]));
+          env.fail($sformatf(
+                   "dir_r5: node %0d sent %0d notices for 16 E lines flushed",
+                   6 + n,
+                   lnc_ring_stats::notices[6+n]
+                   ));
       end
       require(grants != 0, "no escalation grant while the notices were sent");
       env.set_retry_limit(cfg.retry_limit_reset);
@@ -404,7 +418,7 @@ package lnc_directed_pkg;
 
     // R6: pending Upgrades against an escalated requester
     task dir_r6_upgrade_against_escalation();
-      addr_t addr;
+      addr_t  addr;
       longint escalated;
       env.set_retry_limit(1);
       lnc_ring_stats::clear();
@@ -426,14 +440,15 @@ package lnc_directed_pkg;
       end
       lnc_ring_stats::measuring = 1'b0;
       escalated = escalated_total();
-      $display("dir_r6: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      $display("dir_r6: %0d escalated probes, most reissues %0d", escalated,
+               lnc_ring_stats::most_reissues_total);
       require(escalated != 0, "no escalated probe among the Upgrades");
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
     // R7: starving stops hold their requests until granted
     task dir_r7_starving_stops_hold();
-      addr_t addr;
+      addr_t  addr;
       longint escalated;
       env.set_retry_limit(2);
       env.clear_counters();
@@ -466,7 +481,8 @@ package lnc_directed_pkg;
         for (int h = 0; h < int'(cfg.num_homes); h++) begin
           axi_req_t req;
           req = env.memories[h].vif.req;
-          if (req.ar_valid || (req.aw_valid && !in_state_region(cfg, req.aw.addr))) memory_violations++;
+          if (req.ar_valid || (req.aw_valid && !in_state_region(cfg, req.aw.addr)))
+            memory_violations++;
         end
       end
     endtask
@@ -479,7 +495,8 @@ package lnc_directed_pkg;
       logic [31:0] all_homes;
       all_homes = (32'h1 << cfg.num_homes) - 1;
       for (int n = 0; n < int'(nodes); n++) begin
-        for (int i = 0; i < 6; i++) env.cores[n].push(make_op(i % 2 ? OpLoad : OpStore, fresh(i % 2, n % 2), 8, 64'(i)));
+        for (int i = 0; i < 6; i++)
+        env.cores[n].push(make_op(i % 2 ? OpLoad : OpStore, fresh(i % 2, n % 2), 8, 64'(i)));
       end
       env.cycles(150);
       fork
@@ -504,7 +521,8 @@ package lnc_directed_pkg;
       @(posedge env.clock_vif.clk_i);
       env.apb.read(ApbAddrWidth'(lnc_reg_map::Id), value, slverr);
       if (slverr || value != 32'h4c4e_4352)
-        env.fail($sformatf("dir_r8: first ID read after reset returned 0x%08h (PSLVERR %0d)", value, slverr));
+        env.fail($sformatf(
+                 "dir_r8: first ID read after reset returned 0x%08h (PSLVERR %0d)", value, slverr));
       last_not_done = -1;
       do begin
         longint setup;
@@ -514,17 +532,20 @@ package lnc_directed_pkg;
       end while ((value & all_homes) != all_homes && env.ref_model.cycle < 200000);
       watching_init = 1'b0;
       wait_all(ops);
-      $display("dir_r8: last HOME_INIT poll not done at cycle %0d, first core port ready at %0d", last_not_done,
-               first_ready);
+      $display("dir_r8: last HOME_INIT poll not done at cycle %0d, first core port ready at %0d",
+               last_not_done, first_ready);
       // A poll whose setup cycle is s shows the events up to s - 1, so a
       // ready port before s means a port opened before the homes were done
       if (first_ready >= 0 && first_ready < last_not_done)
         env.fail("dir_r8: a core port was ready before every home had zeroed its state region");
       if (memory_violations != 0)
-        env.fail($sformatf("dir_r8: %0d memory-port cycles carried other traffic than state-region writes during initialization",
-                           memory_violations));
+        env.fail($sformatf(
+                 "dir_r8: %0d memory-port cycles carried other traffic than state-region writes during initialization",
+                 memory_violations
+                 ));
       env.enable_error_irq(1'b0);
-      foreach (ops[i]) if (ops[i].lost) env.fail("dir_r8: a request presented after reset was lost");
+      foreach (ops[i])
+        if (ops[i].lost) env.fail("dir_r8: a request presented after reset was lost");
       require(first_ready >= 0 && last_not_done >= 0, "reset did not restart initialization");
     endtask
 
@@ -543,13 +564,16 @@ package lnc_directed_pkg;
       env.cycles(400);
       env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
       env.set_memory(20, 0, 100);
-      if (!op.error) env.fail("dir_r9: a fill 120 cycles late completed without error under an 8-cycle timeout");
+      if (!op.error)
+        env.fail("dir_r9: a fill 120 cycles late completed without error under an 8-cycle timeout");
       env.read_reg(lnc_reg_map::ErrorStatus, status);
       env.read_reg(lnc_reg_map::ErrorCounters + 4, timeouts);
       env.read_reg(lnc_reg_map::ErrorCounters + 12, unmatched);
-      $display("dir_r9: ERROR_STATUS 0x%08h, FILL_TIMEOUTS %0d, UNMATCHED_BLOCKS %0d", status, timeouts, unmatched);
+      $display("dir_r9: ERROR_STATUS 0x%08h, FILL_TIMEOUTS %0d, UNMATCHED_BLOCKS %0d", status,
+               timeouts, unmatched);
       if (!status[1] || timeouts == 0) env.fail("dir_r9: the fill timeout was not reported");
-      if (!status[3] || unmatched == 0) env.fail("dir_r9: the late block was not reported as unmatched");
+      if (!status[3] || unmatched == 0)
+        env.fail("dir_r9: the late block was not reported as unmatched");
       // Ownership came back to the home: the line reads as memory holds it
       env.ref_model.allow_error_responses = 1'b0;
       expect_value(6, addr, take_word(env.memories[0].peek_line(line_of(addr)), 0, 8), "dir_r9");
@@ -566,7 +590,8 @@ package lnc_directed_pkg;
       logic [31:0] reads[MaxNodes];
       addr_t owned;
       for (int phase = 0; phase < 2; phase++) begin
-        env.write_reg(lnc_reg_map::Config, 32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) |
+        env.write_reg(lnc_reg_map::Config,
+                      32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) |
                       (phase == 0 ? 32'h1_0000 : 32'h0));
         env.clear_counters();
         for (int i = 0; i < 24; i++) begin
@@ -576,14 +601,16 @@ package lnc_directed_pkg;
         env.freeze_counters();
         read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
         read_node_counters(lnc_reg_map::NodeBankReads, reads);
-        $display("dir_r10: filter %s: node 7 saw %0d probes and read its banks %0d times", phase == 0 ? "on" : "off",
-                 seen[7], reads[7]);
+        $display("dir_r10: filter %s: node 7 saw %0d probes and read its banks %0d times",
+                 phase == 0 ? "on" : "off", seen[7], reads[7]);
         if (seen[7] == 0) env.fail("dir_r10: node 7 counted no probes");
-        if (phase == 0 && reads[7] != 0) env.fail("dir_r10: node 7 read its banks for lines it never held");
+        if (phase == 0 && reads[7] != 0)
+          env.fail("dir_r10: node 7 read its banks for lines it never held");
         if (phase == 1 && reads[7] != seen[7])
           env.fail("dir_r10: with the filter off node 7 skipped bank reads");
       end
-      env.write_reg(lnc_reg_map::Config, 32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
+      env.write_reg(lnc_reg_map::Config,
+                    32'(env.retry_limit) | (32'(cfg.resv_window_reset) << 8) | 32'h1_0000);
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
       // Lines node 7 does hold are still found
       owned = fresh(0, 1);
@@ -614,8 +641,8 @@ package lnc_directed_pkg;
           busiest = lnc_ring_stats::block_use(stop_id_t'(s));
       end
       $display("dir_r11: block-slot occupancy leaving home 0 %0d.%02d%%, busiest link %0d.%02d%%",
-               lnc_ring_stats::block_use(home_stop_id(0)) / 100, lnc_ring_stats::block_use(home_stop_id(0)) % 100,
-               busiest / 100, busiest % 100);
+               lnc_ring_stats::block_use(home_stop_id(0)) / 100, lnc_ring_stats::block_use(
+               home_stop_id(0)) % 100, busiest / 100, busiest % 100);
       if (lnc_ring_stats::block_use(home_stop_id(0)) < busiest)
         env.fail("dir_r11: a link other than the one leaving home 0 carried more blocks");
       require(lnc_ring_stats::block_busy[home_stop_id(0)] != 0, "no block left home 0");
@@ -628,8 +655,8 @@ package lnc_directed_pkg;
         if (!lnc_ring_stats::present[s]) continue;
         delays = {delays, $sformatf(" %0d:%0d", s, lnc_ring_stats::order_first_delay[0][s] - 1)};
         for (int n = 0; n < int'(nodes); n++)
-          require(lnc_ring_stats::order_first_delay[n][s] != 0,
-                  $sformatf("no probe of node %0d was seen at stop %0d", n, s));
+        require(lnc_ring_stats::order_first_delay[n][s] != 0, $sformatf(
+                "no probe of node %0d was seen at stop %0d", n, s));
       end
       $display("dir_r11: cycles from node 0's link to each stop's link (stop:cycles)%s", delays);
     endtask
@@ -663,7 +690,7 @@ package lnc_directed_pkg;
           ops.push_back(make_op(OpFlush, addr));
           env.cores[n].push(ops[ops.size()-1]);
           ops.push_back(make_op(OpLoad, bulk(0)));
-          env.cores[(n + 3) % nodes].push(ops[ops.size()-1]);
+          env.cores[(n+3)%nodes].push(ops[ops.size()-1]);
         end
       end
       wait_all(ops);
@@ -683,8 +710,8 @@ package lnc_directed_pkg;
         int writer;
         reader = trial % 2 ? 5 : 2;
         writer = trial % 2 ? 1 : 6;
-        data = fresh(trial % 2, 0);
-        flag = fresh(trial % 2, 1);
+        data   = fresh(trial % 2, 0);
+        flag   = fresh(trial % 2, 1);
         load(reader, data, op);
         slow_recalls(reader, 200);
         store(writer, data, 64'h0d30_0000 + 64'(trial));
@@ -696,7 +723,8 @@ package lnc_directed_pkg;
         if (flag_read.result == 64'h1) begin
           ordered++;
           if (op.result != 64'h0d30_0000 + 64'(trial))
-            env.fail($sformatf("dir_d3: core%0d saw the flag set and then old data %0h", reader, op.result));
+            env.fail($sformatf(
+                     "dir_d3: core%0d saw the flag set and then old data %0h", reader, op.result));
         end
       end
       require(ordered != 0, "the reader never saw the flag set");
@@ -767,8 +795,13 @@ package lnc_directed_pkg;
       lnc_core_op thrash[$];
       int unsigned open_before[MaxNodes];
       hot = env.plan.dma_base;
-      if (line_home(cfg, line_of(hot)) != 0 || !in_memory(cfg, hot + 40'hc0_0000) ||
-          in_state_region(cfg, hot + 40'hc0_0000))
+      if (line_home(
+              cfg, line_of(hot)
+          ) != 0 || !in_memory(
+              cfg, hot + 40'hc0_0000
+          ) || in_state_region(
+              cfg, hot + 40'hc0_0000
+          ))
         env.fail("dir_d5: the lines picked are not plain home-0 memory");
       for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
         open_before[n] = env.cores[n].max_outstanding;
@@ -785,7 +818,8 @@ package lnc_directed_pkg;
         for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
           for (int unsigned i = 0; i < D5ThrashLines; i++) begin
             addr_t addr;
-            addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000, (i / 3 + 32 * ((n + pass) % 4)) % 128);
+            addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000,
+                              (i / 3 + 32 * ((n + pass) % 4)) % 128);
             thrash.push_back(make_op(OpLoad, addr));
             env.cores[n].push(thrash[thrash.size()-1]);
           end
@@ -796,7 +830,8 @@ package lnc_directed_pkg;
       for (int round = 0; round < int'(D5Rounds); round++) begin
         lnc_core_op writes[$];
         for (int n = 0; n < 4; n++) begin
-          writes.push_back(make_op(OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
+          writes.push_back(make_op(
+                           OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
           env.cores[n].push(writes[n]);
         end
         wait_all(writes);
@@ -808,15 +843,21 @@ package lnc_directed_pkg;
       env.read_reg('h214, state_misses);
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
       escalated = escalated_total();
-      $display("dir_d5: %0d escalated probes, most reissues %0d (bound %0d), home 0: %0d state-cache misses, %0d nacks for them",
-               escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound, state_misses,
-               state_nacks);
+      $display(
+          "dir_d5: %0d escalated probes, most reissues %0d (bound %0d), home 0: %0d state-cache misses, %0d nacks for them",
+          escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
+          state_misses, state_nacks);
       for (int n = 0; n < int'(nodes); n++)
-        $display("dir_d5: node %0d sent %0d escalated probes, most reissues %0d", n, lnc_ring_stats::escalated[n],
-                 lnc_ring_stats::most_reissues[n]);
+        $display(
+            "dir_d5: node %0d sent %0d escalated probes, most reissues %0d",
+            n,
+            lnc_ring_stats::escalated[n],
+            lnc_ring_stats::most_reissues[n]
+        );
       require(escalated != 0, "no request was escalated");
       require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
-      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) env.cores[n].max_outstanding = open_before[n];
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
+        env.cores[n].max_outstanding = open_before[n];
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
@@ -828,7 +869,7 @@ package lnc_directed_pkg;
       base = env.plan.directed(7) + 40'h8_0000;
       for (int n = 0; n < int'(nodes); n++) begin
         for (int i = 0; i < 32; i++)
-          env.cores[n].push(make_op(OpLoad, base + addr_t'((n * 32 + i) * 2) * LineBytes));
+        env.cores[n].push(make_op(OpLoad, base + addr_t'((n * 32 + i) * 2) * LineBytes));
       end
       env.wait_quiet("dir_d6 warm-up", 200000);
       env.clear_counters();
@@ -845,8 +886,8 @@ package lnc_directed_pkg;
       env.freeze_counters();
       read_home_nacks(home_nacks);
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
-      $display("dir_d6: %0d probes, HOME_NACKS %0d, nacks on the ring %0d", lnc_ring_stats::total_issued(), home_nacks,
-               lnc_ring_stats::total_nacks());
+      $display("dir_d6: %0d probes, HOME_NACKS %0d, nacks on the ring %0d",
+               lnc_ring_stats::total_issued(), home_nacks, lnc_ring_stats::total_nacks());
       if (home_nacks != 0 || lnc_ring_stats::total_nacks() != 0)
         env.fail("dir_d6: a home nacked a probe to a distinct line whose state was cached");
       require(lnc_ring_stats::total_issued() >= 64'(nodes) * 32, "fewer probes than misses");
@@ -859,12 +900,20 @@ package lnc_directed_pkg;
         lnc_core_op misses[$];
         int unsigned open_most;
         home0_base = env.plan.directed(5);
-        if (line_home(cfg, line_of(home0_base)) != 0 || line_home(cfg, line_of(home0_base + LineBytes)) != 0 ||
-            !in_memory(cfg, home0_base + 40'h4000) || in_state_region(cfg, home0_base + 40'h4000))
+        if (line_home(
+                cfg, line_of(home0_base)
+            ) != 0 || line_home(
+                cfg, line_of(home0_base + LineBytes)
+            ) != 0 || !in_memory(
+                cfg, home0_base + 40'h4000
+            ) || in_state_region(
+                cfg, home0_base + 40'h4000
+            ))
           env.fail("dir_d6: the lines picked for home 0 are not plain home-0 memory");
         for (int n = 0; n < int'(nodes); n++) begin
           for (int i = 0; i < int'(cfg.num_mshrs); i++)
-            env.cores[n].push(make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4) * LineBytes));
+          env.cores[n].push(
+              make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4) * LineBytes));
         end
         env.wait_quiet("dir_d6 warm-up of home 0", 200000);
         env.set_memory(200, 0, 100);
@@ -873,7 +922,9 @@ package lnc_directed_pkg;
         lnc_ring_stats::measuring = 1'b1;
         for (int n = 0; n < int'(nodes); n++) begin
           for (int i = 0; i < int'(cfg.num_mshrs); i++) begin
-            misses.push_back(make_op(OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4 + 1) * LineBytes));
+            misses.push_back(
+                make_op(
+                OpLoad, home0_base + addr_t'((n * int'(cfg.num_mshrs) + i) * 4 + 1) * LineBytes));
             env.cores[n].push(misses[misses.size()-1]);
           end
         end
@@ -889,13 +940,16 @@ package lnc_directed_pkg;
           int unsigned open;
           open = 0;
           foreach (misses[j])
-            if (misses[j].accepted <= misses[i].accepted && misses[j].finished > misses[i].accepted) open++;
+          if (misses[j].accepted <= misses[i].accepted && misses[j].finished > misses[i].accepted)
+            open++;
           if (open > open_most) open_most = open;
         end
-        $display("dir_d6: home 0 with 200-cycle memory: %0d misses open at once, HOME_NACKS %0d, nacks on the ring %0d",
-                 open_most, home_nacks, lnc_ring_stats::total_nacks());
+        $display(
+            "dir_d6: home 0 with 200-cycle memory: %0d misses open at once, HOME_NACKS %0d, nacks on the ring %0d",
+            open_most, home_nacks, lnc_ring_stats::total_nacks());
         if (home_nacks != 0 || lnc_ring_stats::total_nacks() != 0)
-          env.fail("dir_d6: home 0 nacked a miss to a distinct cached line with every node's misses open");
+          env.fail(
+              "dir_d6: home 0 nacked a miss to a distinct cached line with every node's misses open");
         require(open_most > 16, "no more than 16 misses were open at home 0 at once");
       end
     endtask
@@ -911,9 +965,10 @@ package lnc_directed_pkg;
         addr = fresh(0, offset & 1);
         load(5, addr, op);
         run_op(5, make_op(OpEvict, addr));
-        for (int i = 0; i < 6; i++) env.cores[6 + i % 2].push(make_op(OpLoad, bulk(0)));
+        for (int i = 0; i < 6; i++) env.cores[6+i%2].push(make_op(OpLoad, bulk(0)));
         flush = make_op(OpFlush, addr);
-        probe = make_op(offset % 3 == 0 ? OpLoad : OpStore, addr, 8, 64'h0e10_0000 + 64'(offset + 6));
+        probe =
+            make_op(offset % 3 == 0 ? OpLoad : OpStore, addr, 8, 64'h0e10_0000 + 64'(offset + 6));
         pair(5, flush, 2, probe, offset);
       end
 
@@ -942,7 +997,9 @@ package lnc_directed_pkg;
         env.cores[5].push(flush);
         env.cycles(offset);
         foreach (probers[p]) begin
-          if (p == 0) probes.push_back(make_op(offset % 3 == 0 ? OpStore : OpLoad, addr, 8, 64'h0e11_0000 + 64'(offset)));
+          if (p == 0)
+            probes.push_back(
+                make_op(offset % 3 == 0 ? OpStore : OpLoad, addr, 8, 64'h0e11_0000 + 64'(offset)));
           else probes.push_back(make_op(OpLoad, addr));
           env.cores[probers[p]].push(probes[p]);
           env.cycles(1);
@@ -954,11 +1011,12 @@ package lnc_directed_pkg;
         wait_all(probes);
       end
       lnc_ring_stats::measuring = 1'b0;
-      $display("model_notice: %0d notices from node 5, most reissues %0d", lnc_ring_stats::notices[5],
-               lnc_ring_stats::most_reissues_total);
-      $display("model_notice: %0d probes answered inside node 5's windows, %0d of them in the window's last cycle, %0d of those as the notice came round",
-               lnc_ring_stats::window_checks[5], lnc_ring_stats::window_edge_probes[5],
-               lnc_ring_stats::window_edge_returns[5]);
+      $display("model_notice: %0d notices from node 5, most reissues %0d",
+               lnc_ring_stats::notices[5], lnc_ring_stats::most_reissues_total);
+      $display(
+          "model_notice: %0d probes answered inside node 5's windows, %0d of them in the window's last cycle, %0d of those as the notice came round",
+          lnc_ring_stats::window_checks[5], lnc_ring_stats::window_edge_probes[5],
+          lnc_ring_stats::window_edge_returns[5]);
       check_answered("model_notice_returns_at_window_end");
       require(lnc_ring_stats::window_edge_probes[5] != 0,
               "no probe was answered at node 5 one loop after its notice last passed");
@@ -971,20 +1029,22 @@ package lnc_directed_pkg;
         lnc_core_op evict;
         lnc_core_op again;
         logic [63:0] value;
-        addr = fresh(trial % 2, (trial / 2) % 2);
+        addr  = fresh(trial % 2, (trial / 2) % 2);
         value = 64'h0e20_0000 + 64'(trial);
         store(3, addr, value);
         if (trial < 8) begin
           evict = make_op(OpFlush, addr);
         end else begin
-          for (int way = 1; way <= int'(cfg.l2_ways); way++) env.cores[3].push(make_op(OpLoad, same_set(addr, way)));
+          for (int way = 1; way <= int'(cfg.l2_ways); way++)
+          env.cores[3].push(make_op(OpLoad, same_set(addr, way)));
           evict = make_op(OpLoad, same_set(addr, cfg.l2_ways + 1));
         end
         again = make_op(OpLoad, addr);
         env.cores[3].push(evict);
         env.cores[3].push(again);
         while (!evict.done || !again.done) env.cycles(1);
-        if (again.result != value) env.fail($sformatf("dir_m2: core3 read back %0h, expected %0h", again.result, value));
+        if (again.result != value)
+          env.fail($sformatf("dir_m2: core3 read back %0h, expected %0h", again.result, value));
       end
 
       // Home's writes held, so node 3's WriteBack is still going round when
@@ -1001,8 +1061,8 @@ package lnc_directed_pkg;
         lnc_core_op again;
         logic [63:0] value;
         longint released;
-        home = trial % 2;
-        addr = fresh(home, (trial / 2) % 2);
+        home  = trial % 2;
+        addr  = fresh(home, (trial / 2) % 2);
         value = 64'h0e21_0000 + 64'(trial);
         store(3, addr, value);
         own_fillers(home, 3, HeldFillers, fillers, owners);
@@ -1020,10 +1080,15 @@ package lnc_directed_pkg;
         note(evict);
         note(again);
         if (again.result != value)
-          env.fail($sformatf("dir_m2: core3 read back %0h after a held write-back, expected %0h", again.result, value));
+          env.fail($sformatf(
+                   "dir_m2: core3 read back %0h after a held write-back, expected %0h",
+                   again.result,
+                   value
+                   ));
         // The read can only be served once home takes the block, so an
         // earlier finish means the WriteBack never went round
-        require(again.finished > released, $sformatf("home %0d took node 3's WriteBack while its writes were held", home));
+        require(again.finished > released, $sformatf(
+                "home %0d took node 3's WriteBack while its writes were held", home));
       end
       lnc_ring_stats::measuring = 1'b0;
       check_answered("model_request_inside_own_window");
@@ -1041,7 +1106,8 @@ package lnc_directed_pkg;
       contend(addr, 16, 4, 1'b1);
       lnc_ring_stats::measuring = 1'b0;
       escalated = escalated_total();
-      $display("model_record: %0d escalated probes, most reissues %0d", escalated, lnc_ring_stats::most_reissues_total);
+      $display("model_record: %0d escalated probes, most reissues %0d", escalated,
+               lnc_ring_stats::most_reissues_total);
       require(escalated != 0, "no request was escalated");
 
       // Node 3 holds a home-1 line M under an LR with a 255-cycle
@@ -1065,21 +1131,22 @@ package lnc_directed_pkg;
         lnc_core_op first;
         lnc_core_op reads[$];
         int unsigned waited;
-        addr = fresh(1, (delay / 3) % 2);
+        addr  = fresh(1, (delay / 3) % 2);
         value = 64'h0e30_0000 + 64'(delay);
         store(3, addr, value);
         lr = make_op(OpLoadReserved, addr);
         run_op(3, lr);
         if (lr.error) env.fail("model_record: node 3's LR ended in Error");
         passes = lnc_ring_stats::escalated_passes[home1];
-        first = make_op(OpLoad, addr);
+        first  = make_op(OpLoad, addr);
         env.cores[0].push(first);
         waited = 0;
         while (lnc_ring_stats::escalated_passes[home1] == passes && waited < 2000) begin
           env.cycles(1);
           waited++;
         end
-        require(lnc_ring_stats::escalated_passes[home1] != passes, "node 0's read never passed home 1 escalated");
+        require(lnc_ring_stats::escalated_passes[home1] != passes,
+                "node 0's read never passed home 1 escalated");
         env.cycles(delay);
         foreach (readers[r]) begin
           reads.push_back(make_op(OpLoad, addr));
@@ -1089,14 +1156,20 @@ package lnc_directed_pkg;
         wait_all(reads);
         foreach (reads[r]) begin
           if (reads[r].result != value)
-            env.fail($sformatf("model_record: a read of 0x%010h returned %0h, expected node 3's %0h", addr,
-                               reads[r].result, value));
+            env.fail($sformatf(
+                     "model_record: a read of 0x%010h returned %0h, expected node 3's %0h",
+                     addr,
+                     reads[r].result,
+                     value
+                     ));
         end
       end
       lnc_ring_stats::measuring = 1'b0;
-      $display("model_record: %0d probes of other nodes passed home 1 in a record's third loop, %0d answers checked against records",
-               lnc_ring_stats::record_gap_passes[home1], lnc_ring_stats::record_checks[home1]);
-      require(lnc_ring_stats::record_gap_passes[home1] != 0, "no read passed home 1 in the third loop of a record");
+      $display(
+          "model_record: %0d probes of other nodes passed home 1 in a record's third loop, %0d answers checked against records",
+          lnc_ring_stats::record_gap_passes[home1], lnc_ring_stats::record_checks[home1]);
+      require(lnc_ring_stats::record_gap_passes[home1] != 0,
+              "no read passed home 1 in the third loop of a record");
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
@@ -1114,12 +1187,12 @@ package lnc_directed_pkg;
           lnc_core_op flush;
           lnc_core_op upgrade;
           logic [63:0] value;
-          addr = fresh(home, offset & 1);
+          addr  = fresh(home, offset & 1);
           value = 64'h0e40_0000 + (64'(home) << 16) + 64'(offset + 12);
           load(1, addr, op);
           load(4, addr, op);
           env.cycles(60);
-          flush = make_op(OpFlush, addr);
+          flush   = make_op(OpFlush, addr);
           upgrade = make_op(OpStore, addr, 8, value);
           pair(1, flush, 4, upgrade, offset);
           env.cycles(100);
@@ -1185,11 +1258,14 @@ package lnc_directed_pkg;
         steal = make_op(OpStore, addr + 40'd8, 8, 64'h0a25_0000 + 64'(delay));
         env.cores[6].push(steal);
         waited = 0;
-        while (!lnc_ring_stats::probe_out(6, line_of(addr)) && waited < 1000) begin
+        while (!lnc_ring_stats::probe_out(
+            6, line_of(addr)
+        ) && waited < 1000) begin
           env.cycles(1);
           waited++;
         end
-        require(lnc_ring_stats::probe_out(6, line_of(addr)), "node 6's ReadUnique never left node 6");
+        require(lnc_ring_stats::probe_out(6, line_of(addr)),
+                "node 6's ReadUnique never left node 6");
         env.cycles(delay);
         env.cores[1].push(store_op);
         while (!store_op.done || !steal.done) env.cycles(1);
@@ -1208,11 +1284,18 @@ package lnc_directed_pkg;
     // the order of the two counts within one edge.
     function void check_held_fill(int node, lnc_core_op op, longint offset, string test);
       for (int i = 0; i < lnc_ring_stats::watch_ack_cycle.size(); i++) begin
-        if (int'(lnc_ring_stats::watch_ack_stop[i]) != node || int'(lnc_ring_stats::watch_ack_source[i]) == node) continue;
+        if (int'(lnc_ring_stats::watch_ack_stop[i]) != node || int'(lnc_ring_stats::watch_ack_source[i]) == node)
+          continue;
         if (lnc_ring_stats::watch_ack_cycle[i] + 2 < op.finished + offset)
-          env.fail($sformatf("%s: node %0d acked a probe of stop %0d to 0x%010h at cycle %0d, before its core accepted the fill at %0d",
-                             test, node, lnc_ring_stats::watch_ack_source[i], op.addr,
-                             lnc_ring_stats::watch_ack_cycle[i] - offset, op.finished));
+          env.fail($sformatf(
+                   "%s: node %0d acked a probe of stop %0d to 0x%010h at cycle %0d, before its core accepted the fill at %0d",
+                   test,
+                   node,
+                   lnc_ring_stats::watch_ack_source[i],
+                   op.addr,
+                   lnc_ring_stats::watch_ack_cycle[i] - offset,
+                   op.finished
+                   ));
       end
     endfunction
 
@@ -1234,7 +1317,7 @@ package lnc_directed_pkg;
         slow_recalls(3, 120);
         env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a30_0000));
         env.cycles(30);
-        mine = make_op(OpStore, addr, 8, 64'h0a31_0000 + 64'(offset));
+        mine   = make_op(OpStore, addr, 8, 64'h0a31_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a32_0000 + 64'(offset));
         lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
@@ -1260,7 +1343,7 @@ package lnc_directed_pkg;
         slow_recalls(3, 200);
         env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a33_0000));
         env.cycles(30);
-        mine = make_op(OpStore, addr, 8, 64'h0a34_0000 + 64'(offset));
+        mine   = make_op(OpStore, addr, 8, 64'h0a34_0000 + 64'(offset));
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a35_0000 + 64'(offset));
         lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
@@ -1284,7 +1367,7 @@ package lnc_directed_pkg;
         slow_recalls(3, 200);
         env.cores[0].push(make_op(OpStore, shared_line, 8, 64'h0a36_0000));
         env.cycles(30);
-        mine = make_op(OpLoad, addr);
+        mine   = make_op(OpLoad, addr);
         theirs = make_op(OpStore, addr + 40'd8, 8, 64'h0a37_0000 + 64'(offset));
         lnc_ring_stats::watch(line_of(addr));
         pair(3, mine, 6, theirs, offset);
@@ -1307,7 +1390,7 @@ package lnc_directed_pkg;
       slow_recalls(3, 1500);
       foreach (lines[i]) begin
         ops.push_back(make_op(OpStore, lines[i], 8, 64'h0a40_0000 + 64'(i)));
-        env.cores[5 + i % 3].push(ops[ops.size()-1]);
+        env.cores[5+i%3].push(ops[ops.size()-1]);
       end
       wait_all(ops);
       fast_recalls(3);
@@ -1374,7 +1457,7 @@ package lnc_directed_pkg;
         longint stream_end;
         longint steals_start;
         stop_id_t home0;
-        home0 = home_stop_id(0);
+        home0   = home_stop_id(0);
         timeout = 2 * env.write_back_bound();
         for (int i = 0; i < 8; i++) begin
           owned.push_back(fresh(0, i % 2));
@@ -1408,27 +1491,38 @@ package lnc_directed_pkg;
         steals_start = env.cores[0].cycle;
         foreach (owned[i]) begin
           steals.push_back(make_op(i % 2 ? OpStore : OpLoad, owned[i], 8, 64'h0a52_0000 + 64'(i)));
-          env.cores[4 + i % 4].push(steals[i]);
+          env.cores[4+i%4].push(steals[i]);
         end
         wait_all(steals);
         wait_all(stream_ops);
-        streaming = 1'b0;
+        streaming  = 1'b0;
         stream_end = env.cores[0].cycle;
         while (env.dma.pending() != 0) env.cycles(1);
         lnc_ring_stats::measuring = 1'b0;
         env.write_reg(lnc_reg_map::FillTimeout, 32'(cfg.fill_timeout_reset));
         env.set_memory(20, 0, 100);
-        $display("dir_a5: block slots leaving home 0 %0d of %0d busy, longest stretch without a free one %0d cycles, %0d DMA reads, stream ran %0d cycles past the owned reads",
-                 lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0], lnc_ring_stats::full_run(home0),
-                 dma_reads, stream_end - steals_start);
-        $display("dir_a5: node 0's longest wait from an owner ack to its DataReply %0d cycles (block grant bound %0d)",
-                 lnc_ring_stats::longest_reply_wait[0], env.write_back_bound());
+        $display(
+            "dir_a5: block slots leaving home 0 %0d of %0d busy, longest stretch without a free one %0d cycles, %0d DMA reads, stream ran %0d cycles past the owned reads",
+            lnc_ring_stats::block_busy[home0], lnc_ring_stats::block_slots[home0],
+            lnc_ring_stats::full_run(home0), dma_reads, stream_end - steals_start);
+        $display(
+            "dir_a5: node 0's longest wait from an owner ack to its DataReply %0d cycles (block grant bound %0d)",
+            lnc_ring_stats::longest_reply_wait[0], env.write_back_bound());
         foreach (steals[i]) begin
           if (steals[i].error)
-            env.fail($sformatf("dir_a5: core%0d's access to 0x%010h owned by node 0 ended in Error", 4 + i % 4, owned[i]));
+            env.fail($sformatf(
+                     "dir_a5: core%0d's access to 0x%010h owned by node 0 ended in Error",
+                     4 + i % 4,
+                     owned[i]
+                     ));
           else if (i % 2 == 0 && steals[i].result != 64'h0a51_0000 + 64'(i))
-            env.fail($sformatf("dir_a5: core%0d read %0h at 0x%010h, expected node 0's %0h", 4 + i % 4,
-                               steals[i].result, owned[i], 64'h0a51_0000 + 64'(i)));
+            env.fail($sformatf(
+                     "dir_a5: core%0d read %0h at 0x%010h, expected node 0's %0h",
+                     4 + i % 4,
+                     steals[i].result,
+                     owned[i],
+                     64'h0a51_0000 + 64'(i)
+                     ));
         end
         require(stream_end - steals_start > 64'(timeout) + 64'(loop_cycles()),
                 "home 0's stream ended before a held reply could time out");
@@ -1461,9 +1555,12 @@ package lnc_directed_pkg;
           for (int n = 0; n < int'(nodes); n++) begin
             lnc_core_op op;
             addr_t line;
-            line = pool[(n * 3 + i + round) % PoolLines];
+            line = pool[(n*3+i+round)%PoolLines];
             if (i % 4 == 1) op = make_op(OpStore, addr, 8, {32'(round), 16'(n), 16'(i) | 16'h8000});
-            else op = make_op((i + n) % 3 == 0 ? OpStore : OpLoad, line, 8, {32'(round), 16'(n), 16'(i)});
+            else
+              op = make_op(
+                  (i + n) % 3 == 0 ? OpStore : OpLoad, line, 8, {32'(round), 16'(n), 16'(i)}
+              );
             env.cores[n].push(op);
             ops.push_back(op);
           end
@@ -1481,12 +1578,16 @@ package lnc_directed_pkg;
       lnc_ring_stats::measuring = 1'b0;
       escalated = escalated_total();
       gap_bound = 2 * loop_cycles();
-      $display("dir_f1: %0d escalated probes, most reissues %0d (bound %0d), longest wait between escalated sends %0d cycles (bound %0d)",
-               escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
-               lnc_ring_stats::most_escalated_gap, gap_bound);
+      $display(
+          "dir_f1: %0d escalated probes, most reissues %0d (bound %0d), longest wait between escalated sends %0d cycles (bound %0d)",
+          escalated, lnc_ring_stats::most_reissues_total, lnc_ring_stats::reissue_bound,
+          lnc_ring_stats::most_escalated_gap, gap_bound);
       if (lnc_ring_stats::most_escalated_gap > gap_bound)
-        env.fail($sformatf("dir_f1: an escalated request of stop %0d waited %0d cycles between two sends, over two loops",
-                           lnc_ring_stats::most_escalated_gap_stop, lnc_ring_stats::most_escalated_gap));
+        env.fail($sformatf(
+                 "dir_f1: an escalated request of stop %0d waited %0d cycles between two sends, over two loops",
+                 lnc_ring_stats::most_escalated_gap_stop,
+                 lnc_ring_stats::most_escalated_gap
+                 ));
       require(escalated != 0, "no request was escalated");
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
@@ -1515,7 +1616,8 @@ package lnc_directed_pkg;
         while (other.size() < mshrs - 1) begin
           addr_t candidate;
           candidate = fresh(trial % int'(cfg.num_homes), other.size() % 2);
-          if ((line_of(candidate) % cfg.l2_sets) != (line_of(base) % cfg.l2_sets)) other.push_back(candidate);
+          if ((line_of(candidate) % cfg.l2_sets) != (line_of(base) % cfg.l2_sets))
+            other.push_back(candidate);
         end
 
         // Node 0 holds the whole set Read-Only in its L1, shared with node 1
@@ -1541,7 +1643,8 @@ package lnc_directed_pkg;
         wait_all(ops);
         env.set_memory(20, 0, 100);
         foreach (ops[i]) if (ops[i].kind == OpStore && ops[i].sent == CoreUpgrade) upgrades++;
-        foreach (shared[i]) expect_value(1, shared[i], {32'h0f30_0000 + 32'(trial), 32'(i)}, "dir_f3");
+        foreach (shared[i])
+        expect_value(1, shared[i], {32'h0f30_0000 + 32'(trial), 32'(i)}, "dir_f3");
       end
       require(upgrades != 0, "no store was sent as an Upgrade");
     endtask

@@ -190,7 +190,7 @@ package lnc_dma_master_pkg;
       bit wrap_legal;
       bit decode_error;
       wrap_legal = txn.ax.len inside {8'd1, 8'd3, 8'd7, 8'd15} &&
-                   (txn.ax.addr & addr_t'(axi_bytes(txn.ax.size) - 1)) == 0;
+          (txn.ax.addr & addr_t'(axi_bytes(txn.ax.size) - 1)) == 0;
       decode_error = 1'b0;
       for (int n = 0; n <= int'(txn.ax.len); n++) begin
         addr_t addr;

@@ -32,9 +32,9 @@ package lnc_home_slot_pkg;
         for (int s = 0; s < NumStopIds; s++) reserved_for[h][s] = 0;
       end
       for (int s = 0; s < NumStopIds; s++) begin
-        holder_used[s] = 0;
+        holder_used[s]   = 0;
         holder_unused[s] = 0;
-        holder_busy[s] = 0;
+        holder_busy[s]   = 0;
       end
     endfunction
 
@@ -44,17 +44,20 @@ package lnc_home_slot_pkg;
         if (!present[h]) continue;
         holders = "";
         for (int s = 0; s < NumStopIds; s++) begin
-          if (reserved_for[h][s] != 0) holders = {holders, $sformatf(" %0d:%0d", s, reserved_for[h][s])};
+          if (reserved_for[h][s] != 0)
+            holders = {holders, $sformatf(" %0d:%0d", s, reserved_for[h][s])};
         end
-        $display("%s: home %0d: %0d block slots left, %0d empty, %0d of them while a reply was owed: reserved for the block-grant holder %0d, reply not ready %0d, other %0d",
-                 test, h, slots[h], empty[h], owed[h], reserved[h], not_ready[h], other[h]);
+        $display(
+            "%s: home %0d: %0d block slots left, %0d empty, %0d of them while a reply was owed: reserved for the block-grant holder %0d, reply not ready %0d, other %0d",
+            test, h, slots[h], empty[h], owed[h], reserved[h], not_ready[h], other[h]);
         $display("%s: home %0d: reserved slots lost by holder (stop:slots)%s", test, h,
                  holders == "" ? " none" : holders);
       end
       for (int s = 0; s < NumStopIds; s++) begin
         if (holder_used[s] + holder_unused[s] + holder_busy[s] == 0) continue;
-        $display("%s: stop %0d: reserved block slots reaching it: %0d used, %0d passed on empty, %0d busy",
-                 test, s, holder_used[s], holder_unused[s], holder_busy[s]);
+        $display(
+            "%s: stop %0d: reserved block slots reaching it: %0d used, %0d passed on empty, %0d busy",
+            test, s, holder_used[s], holder_unused[s], holder_busy[s]);
       end
     endfunction
   endclass
@@ -66,8 +69,8 @@ endpackage
 // nothing. The home owes a reply from the ack of a read until its DataReply
 // is inserted.
 module lnc_home_slot_monitor #(
-    parameter int unsigned      HomeIndex = 0,
-    parameter lnc_pkg::stop_id_t StopId   = '0
+    parameter int unsigned       HomeIndex = 0,
+    parameter lnc_pkg::stop_id_t StopId    = '0
 ) (
     input logic                clk_i,
     input logic                rst_ni,

@@ -34,13 +34,18 @@ package lnc_home_tests_pkg;
         bursts_before = env.memories[home].write_bursts;
         env.cycles(hold_cycles);
         if (env.memories[home].write_bursts != bursts_before) begin
-          env.fail($sformatf("%s: home %0d memory took %0d write bursts while its write channel was held",
-                             test, home, env.memories[home].write_bursts - bursts_before));
+          env.fail($sformatf(
+                   "%s: home %0d memory took %0d write bursts while its write channel was held",
+                   test,
+                   home,
+                   env.memories[home].write_bursts - bursts_before
+                   ));
         end
         env.memories[home].aw_ready = aw_saved;
-        env.memories[home].w_ready = w_saved;
-        $display("%s: hold %0d of home %0d's write channel for %0d loops done, %0d write bursts so far",
-                 test, h, home, loops, env.memories[home].write_bursts);
+        env.memories[home].w_ready  = w_saved;
+        $display(
+            "%s: hold %0d of home %0d's write channel for %0d loops done, %0d write bursts so far",
+            test, h, home, loops, env.memories[home].write_bursts);
       end
     endtask
 

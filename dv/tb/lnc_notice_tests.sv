@@ -35,7 +35,8 @@ package lnc_notice_tests_pkg;
       staged_at[stop][parity] = cycle;
     endfunction
 
-    static function void inserted(stop_id_t stop, bit parity, bit starving, bit reserved, longint cycle);
+    static function void inserted(stop_id_t stop, bit parity, bit starving, bit reserved,
+                                  longint cycle);
       longint wait_cycles;
       if (!measuring) return;
       wait_cycles = cycle - staged_at[stop][parity];
@@ -94,7 +95,7 @@ package lnc_notice_tests_pkg;
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
       lnc_notice_stats::clear();
-      lnc_notice_stats::watched = victim;
+      lnc_notice_stats::watched   = victim;
       lnc_notice_stats::measuring = 1'b1;
       // Even misses from the nodes upstream of the victim
       for (int n = 0; n < int'(Victim); n++) begin
@@ -108,9 +109,11 @@ package lnc_notice_tests_pkg;
       for (int round = 0; round < int'(Rounds); round++) begin
         for (int s = 0; s < int'(Sets); s++) begin
           for (int way = 0; way < int'(test.cfg.l2_ways); way++) begin
-            ops.push_back(test.make_op(OpLoad, test.same_set(bases[s], test.cfg.l2_ways * (round + 1) + way)));
+            ops.push_back(test.make_op(
+                          OpLoad, test.same_set(bases[s], test.cfg.l2_ways * (round + 1) + way)));
             env.cores[Victim].push(ops[ops.size()-1]);
-            ops.push_back(test.make_op(OpLoad, test.fresh_in(7, way % int'(test.cfg.num_homes), 0)));
+            ops.push_back(test.make_op(OpLoad, test.fresh_in(7, way % int'(test.cfg.num_homes), 0)
+                          ));
             env.cores[Victim].push(ops[ops.size()-1]);
           end
         end
@@ -121,18 +124,24 @@ package lnc_notice_tests_pkg;
 
       escalated = lnc_ring_stats::escalated[victim];
       bound = longint'(env.retry_limit + 1 + GrantLoops) * loop;
-      $display("dir_b3: node %0d sent %0d notices, %0d after asking for the grant (%0d of them in its reserved slot), longest wait %0d cycles (bound %0d)",
-               Victim, lnc_notice_stats::notices[victim], lnc_notice_stats::starved[victim],
-               lnc_notice_stats::starved_reserved[victim], lnc_notice_stats::most_wait[victim], bound);
-      $display("dir_b3: %0d escalated probes from node %0d, %0d cycles of grant to other stops", escalated, Victim,
-               lnc_notice_stats::other_grant_cycles);
+      $display(
+          "dir_b3: node %0d sent %0d notices, %0d after asking for the grant (%0d of them in its reserved slot), longest wait %0d cycles (bound %0d)",
+          Victim, lnc_notice_stats::notices[victim], lnc_notice_stats::starved[victim],
+          lnc_notice_stats::starved_reserved[victim], lnc_notice_stats::most_wait[victim], bound);
+      $display("dir_b3: %0d escalated probes from node %0d, %0d cycles of grant to other stops",
+               escalated, Victim, lnc_notice_stats::other_grant_cycles);
       if (lnc_notice_stats::most_wait[victim] > bound)
-        env.fail($sformatf("dir_b3: a notice of node %0d waited %0d cycles for a slot, over the bound of %0d", Victim,
-                           lnc_notice_stats::most_wait[victim], bound));
+        env.fail($sformatf(
+                 "dir_b3: a notice of node %0d waited %0d cycles for a slot, over the bound of %0d",
+                 Victim,
+                 lnc_notice_stats::most_wait[victim],
+                 bound
+                 ));
       test.require(lnc_notice_stats::starved_reserved[victim] != 0,
                    "no notice went out in the reserved slot after waiting past the retry limit");
-      test.require(escalated == 0 && lnc_notice_stats::other_grant_cycles == 0,
-                   "the grant was held by another stop or for an escalation while the notices waited");
+      test.require(
+          escalated == 0 && lnc_notice_stats::other_grant_cycles == 0,
+          "the grant was held by another stop or for an escalation while the notices waited");
       test.check_answered("dir_b3_notice_starved");
     endtask
   endclass
@@ -142,15 +151,15 @@ endpackage
 
 // Watches the notice registers of every node
 module lnc_notice_watch #(
-  parameter lnc_pkg::stop_id_t StopId = '0
+    parameter lnc_pkg::stop_id_t StopId = '0
 ) (
-  input logic                clk_i,
-  input logic                rst_ni,
-  input logic          [1:0] notice_valid_q,
-  input logic                notice_insert,
-  input logic                notice_parity,
-  input logic          [1:0] notice_starving_q,
-  input lnc_pkg::stop_view_t view_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                [1:0] notice_valid_q,
+    input logic                      notice_insert,
+    input logic                      notice_parity,
+    input logic                [1:0] notice_starving_q,
+    input lnc_pkg::stop_view_t       view_i
 );
   import lnc_notice_tests_pkg::*;
 
@@ -160,11 +169,12 @@ module lnc_notice_watch #(
   always @(posedge clk_i) begin
     if (rst_ni) begin
       for (int parity = 0; parity < 2; parity++) begin
-        if (notice_valid_q[parity] && !valid_seen[parity]) lnc_notice_stats::staged(StopId, 1'(parity), cycle);
+        if (notice_valid_q[parity] && !valid_seen[parity])
+          lnc_notice_stats::staged(StopId, 1'(parity), cycle);
       end
       if (notice_insert)
-        lnc_notice_stats::inserted(StopId, notice_parity, notice_starving_q[notice_parity], view_i.hdr.reserved,
-                                   cycle);
+        lnc_notice_stats::inserted(StopId, notice_parity, notice_starving_q[notice_parity],
+                                   view_i.hdr.reserved, cycle);
       valid_seen <= notice_valid_q;
     end else begin
       valid_seen <= '0;
@@ -175,9 +185,9 @@ endmodule
 
 // Watches the escalation grant
 module lnc_grant_watch (
-  input logic              clk_i,
-  input logic              grant_valid_o,
-  input lnc_pkg::stop_id_t grant_stop_o
+    input logic              clk_i,
+    input logic              grant_valid_o,
+    input lnc_pkg::stop_id_t grant_stop_o
 );
   import lnc_notice_tests_pkg::*;
 
@@ -185,19 +195,19 @@ module lnc_grant_watch (
 endmodule
 
 bind lnc_node lnc_notice_watch #(
-  .StopId(StopId)
+    .StopId(StopId)
 ) u_notice_watch (
-  .clk_i(clk_i),
-  .rst_ni(rst_ni),
-  .notice_valid_q(notice_valid_q),
-  .notice_insert(notice_insert),
-  .notice_parity(notice_parity),
-  .notice_starving_q(notice_starving_q),
-  .view_i(view_i)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .notice_valid_q(notice_valid_q),
+    .notice_insert(notice_insert),
+    .notice_parity(notice_parity),
+    .notice_starving_q(notice_starving_q),
+    .view_i(view_i)
 );
 
 bind lnc_ring_master lnc_grant_watch u_grant_watch (
-  .clk_i(clk_i),
-  .grant_valid_o(grant_valid_o),
-  .grant_stop_o(grant_stop_o)
+    .clk_i(clk_i),
+    .grant_valid_o(grant_valid_o),
+    .grant_stop_o(grant_stop_o)
 );

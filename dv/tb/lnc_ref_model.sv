@@ -311,8 +311,11 @@ package lnc_ref_model_pkg;
           result.old[slot] = old;
           result.value = merge_bytes(
               cand.value,
-              place_word(op.offset, size, amo_result(op.amo, old, op.operand, op.double_word)),
-              size_mask(op.offset, size)
+              place_word(
+                  op.offset, size, amo_result(op.amo, old, op.operand, op.double_word)
+              ),
+              size_mask(
+                  op.offset, size)
           );
         end
         default: result.value = merge_bytes(cand.value, op.data, op.mask);
@@ -372,8 +375,14 @@ package lnc_ref_model_pkg;
             if (index.exists(key)) begin
               if (entry.candidates[index[key]].absorb(next)) grew = 1'b1;
             end else if (entry.candidates.size() >= MaxCandidates) begin
-              violation($sformatf("%s: more than %0d possible states from %0d unresolved writes",
-                                  line_text(entry.line), MaxCandidates, entry.pending_count()));
+              violation($sformatf(
+                        "%s: more than %0d possible states from %0d unresolved writes",
+                        line_text(
+                            entry.line
+                        ),
+                        MaxCandidates,
+                        entry.pending_count()
+                        ));
               return;
             end else begin
               index[key] = entry.candidates.size();
@@ -399,7 +408,8 @@ package lnc_ref_model_pkg;
     endfunction
 
     function void record_history(lnc_ref_line entry);
-      foreach (entry.candidates[i]) entry.history[$sformatf("%h", entry.candidates[i].value)] = 1'b1;
+      foreach (entry.candidates[i])
+      entry.history[$sformatf("%h", entry.candidates[i].value)] = 1'b1;
     endfunction
 
     function void set_due(lnc_ref_line entry, int core, string reason);
@@ -655,9 +665,9 @@ package lnc_ref_model_pkg;
         // The L1 is never given E
         CoreReadShared: return kind == RspFill && state inside {LineI, LineS};
         CoreReadUnique: return kind == RspFill && state == LineM;
-        CoreUpgrade:    return kind inside {RspFill, RspGrant} && state == LineM;
+        CoreUpgrade: return kind inside {RspFill, RspGrant} && state == LineM;
         CoreAmo, CoreLoadReserved, CoreStoreConditional: return kind == RspDone && state == LineI;
-        default:        return kind == RspDone;
+        default: return kind == RspDone;
       endcase
     endfunction
 
@@ -769,7 +779,8 @@ package lnc_ref_model_pkg;
         // its value and the error changes nothing. Any other error is a fill
         // timeout, after which the home owns the line again with what memory
         // last took.
-        if (read_errors.exists(ticket.line) && read_errors[ticket.line] != 0) read_errors[ticket.line]--;
+        if (read_errors.exists(ticket.line) && read_errors[ticket.line] != 0)
+          read_errors[ticket.line]--;
         else restore_memory(entry);
         return;
       end
@@ -825,10 +836,14 @@ package lnc_ref_model_pkg;
         CoreLoadReserved: begin
           if (!response_sign_ok(response.data, ticket.request.double_word))
             violation({ticket.what, " returned a word that is not sign-extended"});
-          check_load(entry, ticket.observer, place_word(offset_of(ticket.request.addr),
-                     ticket.request.double_word ? 8 : 4, response.data[63:0]), size_mask(
-                     offset_of(ticket.request.addr), ticket.request.double_word ? 8 : 4),
-                     ticket.what);
+          check_load(entry, ticket.observer, place_word(
+                     offset_of(
+                         ticket.request.addr
+                     ),
+                     ticket.request.double_word ? 8 : 4,
+                     response.data[63:0]
+                     ), size_mask(offset_of(ticket.request.addr), ticket.request.double_word ? 8 : 4
+                     ), ticket.what);
           unwatch(entry, ticket.observer);
           reserved[core] = 1'b1;
           reserved_line[core] = entry.line;
@@ -1117,8 +1132,11 @@ package lnc_ref_model_pkg;
       end
       foreach (open_requests[key]) begin
         if (cycle - open_requests[key].start > request_timeout) begin
-          violation($sformatf("%s has not completed after %0d cycles, past the escalation bound",
-                              open_requests[key].what, request_timeout));
+          violation($sformatf(
+                    "%s has not completed after %0d cycles, past the escalation bound",
+                    open_requests[key].what,
+                    request_timeout
+                    ));
           open_requests[key].start = cycle;
         end
       end
@@ -1127,7 +1145,8 @@ package lnc_ref_model_pkg;
         // is twice the bound of one request
         if (cycle - open_dma[key].start > 2 * request_timeout) begin
           violation($sformatf(
-                    "%s has not completed after %0d cycles", open_dma[key].what, 2 * request_timeout));
+                    "%s has not completed after %0d cycles", open_dma[key].what, 2 * request_timeout
+                    ));
           open_dma[key].start = cycle;
         end
       end

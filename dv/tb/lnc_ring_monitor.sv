@@ -159,8 +159,12 @@ package lnc_ring_monitor_pkg;
       for (int n = first_half; n < int'(ring_cfg.num_nodes); n++) place(n, next);
       loop_length = 3 * ring_cfg.num_frames;
       placed = 1'b1;
-      if (next != stops) violation($sformatf("ring monitor: %0d stops attached, but only %0d have a place in the ring order",
-                                             stops, next));
+      if (next != stops)
+        violation($sformatf(
+                  "ring monitor: %0d stops attached, but only %0d have a place in the ring order",
+                  stops,
+                  next
+                  ));
     endfunction
 
     // Cycles from a probe on the link leaving its source to the same probe
@@ -267,7 +271,14 @@ package lnc_ring_monitor_pkg;
         if (count > run_bound[stop][tag] && !run_over[stop][tag]) begin
           violation($sformatf(
                     "ring monitor: stop %0d tag %0d line 0x%010h was reissued %0d times, over the bound of %0d",
-                    stop, tag, {run_line[stop][tag], 6'h0}, count, run_bound[stop][tag]));
+                    stop,
+                    tag,
+                    {
+                      run_line[stop][tag], 6'h0
+                    },
+                    count,
+                    run_bound[stop][tag]
+                    ));
         end
       end
     endfunction
@@ -275,16 +286,28 @@ package lnc_ring_monitor_pkg;
     // Order of the stops, from the cycle a probe first passes each one
     static function void check_order(stop_id_t stop, slot_hdr_t incoming, longint cycle);
       stop_id_t source;
-      longint delay;
+      longint   delay;
       source = incoming.source;
-      if (!sent_live[source][incoming.tag] || sent_line[source][incoming.tag] != incoming.line) return;
+      if (!sent_live[source][incoming.tag] || sent_line[source][incoming.tag] != incoming.line)
+        return;
       delay = cycle - sent_cycle[source][incoming.tag];
       order_checks[stop]++;
       order_first_delay[source][stop] = delay + 1;
-      if (position[stop] < 0 || position[source] < 0 || delay != longint'(pass_delay(source, stop))) begin
+      if (position[stop] < 0 || position[source] < 0 || delay != longint'(pass_delay(
+              source, stop
+          ))) begin
         violation($sformatf(
                   "ring monitor: a probe of stop %0d (line 0x%010h) reached stop %0d %0d cycles after it left, but the ring order puts them %0d cycles apart",
-                  source, {incoming.line, 6'h0}, stop, delay, pass_delay(source, stop)));
+                  source,
+                  {
+                    incoming.line, 6'h0
+                  },
+                  stop,
+                  delay,
+                  pass_delay(
+                      source, stop
+                  )
+                  ));
       end
       if (source == stop) sent_live[source][incoming.tag] = 1'b0;
     endfunction
@@ -293,13 +316,14 @@ package lnc_ring_monitor_pkg;
       int unsigned live;
       int found;
       found = -1;
-      live = 0;
+      live  = 0;
       escalated_passes[stop]++;
       for (int i = records[stop].size() - 1; i >= 0; i--) begin
         if (cycle - records[stop][i].last > longint'(3 * loop_length + 12)) records[stop].delete(i);
       end
       for (int i = 0; i < records[stop].size(); i++) begin
-        if (records[stop][i].line == probe.line && records[stop][i].source == probe.source) found = i;
+        if (records[stop][i].line == probe.line && records[stop][i].source == probe.source)
+          found = i;
         else if (cycle - records[stop][i].last <= longint'(3 * loop_length + 6)) live++;
       end
       // A home with every record in use records nothing, so a record is
@@ -315,7 +339,8 @@ package lnc_ring_monitor_pkg;
       end else begin
         records[stop][found].previous = records[stop][found].last;
         records[stop][found].last = cycle;
-        if (!records[stop][found].checked) records[stop][found].checked = !is_home(stop) || live < HomeRecords;
+        if (!records[stop][found].checked)
+          records[stop][found].checked = !is_home(stop) || live < HomeRecords;
       end
     endfunction
 
@@ -347,10 +372,12 @@ package lnc_ring_monitor_pkg;
       bit wrote_ack;
       bit wrote_nack;
       arrived = history[stop][(cycle-2)%8];
-      probe = history[stop][(cycle-5)%8];
-      if (!is_probe_kind(leaving.kind) || !leaving.ring_ready || !probe.valid || !probe.ring_ready ||
-          probe.kind != leaving.kind || probe.msg == MsgEvictNotice || probe.source == stop ||
-          arrived.resp.ack || arrived.resp.nack)
+      probe   = history[stop][(cycle-5)%8];
+      if (!is_probe_kind(
+              leaving.kind
+          ) || !leaving.ring_ready || !probe.valid || !probe.ring_ready ||
+              probe.kind != leaving.kind || probe.msg == MsgEvictNotice || probe.source == stop ||
+              arrived.resp.ack || arrived.resp.nack)
         return;
       pass = cycle - 5;
       wrote_ack = leaving.resp.ack && !leaving.resp.nack;
@@ -379,7 +406,14 @@ package lnc_ring_monitor_pkg;
         if (wrote_ack) begin
           violation($sformatf(
                     "ring monitor: stop %0d acked a probe of stop %0d to line 0x%010h %0d cycles after an escalated probe of stop %0d passed it, while that record lives",
-                    stop, probe.source, {probe.line, 6'h0}, since, records[stop][i].source));
+                    stop,
+                    probe.source,
+                    {
+                      probe.line, 6'h0
+                    },
+                    since,
+                    records[stop][i].source
+                    ));
         end
       end
 
@@ -399,7 +433,14 @@ package lnc_ring_monitor_pkg;
           if (!wrote_nack) begin
             violation($sformatf(
                       "ring monitor: node %0d %s a probe of stop %0d to line 0x%010h whose answer came %0d cycles after its ownership message last passed, inside its transfer window",
-                      stop, wrote_ack ? "acked" : "left unanswered", probe.source, {probe.line, 6'h0}, since));
+                      stop,
+                      wrote_ack ? "acked" : "left unanswered",
+                      probe.source,
+                      {
+                        probe.line, 6'h0
+                      },
+                      since
+                      ));
           end
         end
       end
@@ -418,11 +459,12 @@ package lnc_ring_monitor_pkg;
 
     // One clock edge at one stop: the link into the stop, the link leaving
     // it after the agent's command, and the stop's reset
-    static function void sample(stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving, bit bypass,
-                                bit in_reset, longint cycle);
+    static function void sample (stop_id_t stop, slot_hdr_t incoming, slot_hdr_t leaving,
+                                 bit bypass, bit in_reset, longint cycle);
       if (samples != 0 && cycle != sample_cycle) evaluate();
-      if (sampled[stop]) violation($sformatf("ring monitor: stop %0d sampled twice at edge %0d", stop, cycle));
-      sample_cycle = cycle;
+      if (sampled[stop])
+        violation($sformatf("ring monitor: stop %0d sampled twice at edge %0d", stop, cycle));
+      sample_cycle  = cycle;
       sampled[stop] = 1'b1;
       samples++;
       sample_in[stop] = incoming;
@@ -439,16 +481,19 @@ package lnc_ring_monitor_pkg;
       for (int s = 0; s < NumStopIds; s++) begin
         if (!sampled[s]) continue;
         if (sample_reset[s]) reset(stop_id_t'(s));
-        else observe_inserts(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s], sample_cycle);
+        else
+          observe_inserts(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s],
+                          sample_cycle);
       end
       for (int s = 0; s < NumStopIds; s++) begin
         if (!sampled[s] || sample_reset[s]) continue;
-        observe_arrivals(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s], sample_cycle);
+        observe_arrivals(stop_id_t'(s), sample_in[s], sample_out[s], sample_bypass[s],
+                         sample_cycle);
       end
       for (int s = 0; s < NumStopIds; s++) begin
         if (!sampled[s]) continue;
         for (int t = 0; t < int'(Tags); t++)
-          if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
+        if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
         sampled[s] = 1'b0;
       end
       samples = 0;
@@ -479,7 +524,14 @@ package lnc_ring_monitor_pkg;
             run_over[stop][tag] = 1'b1;
             violation($sformatf(
                       "ring monitor: stop %0d tag %0d line 0x%010h was nacked %0d times, over the bound of %0d",
-                      stop, tag, {run_line[stop][tag], 6'h0}, run_nacks[stop][tag], run_bound[stop][tag]));
+                      stop,
+                      tag,
+                      {
+                        run_line[stop][tag], 6'h0
+                      },
+                      run_nacks[stop][tag],
+                      run_bound[stop][tag]
+                      ));
           end
         end
       end
@@ -491,8 +543,7 @@ package lnc_ring_monitor_pkg;
       return_escalated[stop][1] = return_escalated[stop][0];
       return_escalated[stop][0] = incoming.escalated;
       return_valid[stop][0] = !bypass && incoming.ring_ready && incoming.valid &&
-                              is_probe_kind(incoming.kind) && incoming.source == stop &&
-                              incoming.msg != MsgEvictNotice;
+          is_probe_kind(incoming.kind) && incoming.source == stop && incoming.msg != MsgEvictNotice;
       return_tag[stop][0] = incoming.tag;
 
       // A stop removes its own probe when it returns and never refills that
@@ -506,13 +557,26 @@ package lnc_ring_monitor_pkg;
             if (measuring) reissues[stop]++;
             // Rule 6 and the escalation rule, checked on every reissue
             if (run_msg[stop][leaving.tag] == MsgUpgrade && leaving.msg == MsgUpgrade) begin
-              violation($sformatf("ring monitor: stop %0d tag %0d reissued a nacked Upgrade of line 0x%010h as Upgrade",
-                                  stop, leaving.tag, {leaving.line, 6'h0}));
+              violation($sformatf(
+                        "ring monitor: stop %0d tag %0d reissued a nacked Upgrade of line 0x%010h as Upgrade",
+                        stop,
+                        leaving.tag,
+                        {
+                          leaving.line, 6'h0
+                        }
+                        ));
             end
             if (retry_limit != 0 && run_nacks[stop][leaving.tag] > retry_limit && !leaving.escalated) begin
               violation($sformatf(
                         "ring monitor: stop %0d tag %0d reissued line 0x%010h unescalated after %0d nacks, past the retry limit of %0d",
-                        stop, leaving.tag, {leaving.line, 6'h0}, run_nacks[stop][leaving.tag], retry_limit));
+                        stop,
+                        leaving.tag,
+                        {
+                          leaving.line, 6'h0
+                        },
+                        run_nacks[stop][leaving.tag],
+                        retry_limit
+                        ));
             end
           end else begin
             if (measuring) first_issues[stop]++;
@@ -545,7 +609,7 @@ package lnc_ring_monitor_pkg;
                                           bit bypass, longint cycle);
       bit incoming_probe;
       incoming_probe = incoming.valid && incoming.ring_ready && is_probe_kind(incoming.kind) &&
-                       incoming.msg != MsgEvictNotice;
+          incoming.msg != MsgEvictNotice;
       if (incoming_probe) check_order(stop, incoming, cycle);
       if (incoming_probe && !bypass && incoming.source != stop) begin
         for (int i = 0; i < records[stop].size(); i++) begin
@@ -559,7 +623,9 @@ package lnc_ring_monitor_pkg;
         if (incoming.escalated) note_escalated(stop, incoming, cycle);
       end
       if (is_node(stop)) begin
-        if (incoming.valid && incoming.ring_ready && incoming.source == stop && is_ownership_message(incoming))
+        if (incoming.valid && incoming.ring_ready && incoming.source == stop && is_ownership_message(
+                incoming
+            ))
           note_window_pass(stop, incoming.line, cycle);
         if (leaving.valid && leaving.source == stop && is_ownership_message(leaving))
           note_window_pass(stop, leaving.line, cycle - 2);
@@ -579,7 +645,8 @@ package lnc_ring_monitor_pkg;
       if (history_count[stop] < 6) history_count[stop]++;
 
       if (measuring && leaving.ring_ready && leaving.kind == SlotBlock && !leaving.valid && !leaving.reserved) begin
-        if (cycle - last_free_block[stop] > longest_full_run[stop]) longest_full_run[stop] = cycle - last_free_block[stop];
+        if (cycle - last_free_block[stop] > longest_full_run[stop])
+          longest_full_run[stop] = cycle - last_free_block[stop];
         last_free_block[stop] = cycle;
       end
 
@@ -623,7 +690,7 @@ package lnc_ring_monitor_pkg;
     static function longint mean_probe_use(bit with_notices);
       longint sum;
       int unsigned count;
-      sum = 0;
+      sum   = 0;
       count = 0;
       for (int s = 0; s < NumStopIds; s++) begin
         if (!present[s] || probe_slots[s] == 0) continue;
@@ -634,7 +701,7 @@ package lnc_ring_monitor_pkg;
     endfunction
 
     static function void watch(line_addr_t line);
-      watching = 1'b1;
+      watching   = 1'b1;
       watch_line = line;
       watch_ack_cycle.delete();
       watch_ack_stop.delete();
@@ -643,7 +710,8 @@ package lnc_ring_monitor_pkg;
 
     // A probe of the stop to the line is on the ring
     static function bit probe_out(stop_id_t stop, line_addr_t line);
-      for (int t = 0; t < int'(Tags); t++) if (sent_live[stop][t] && sent_line[stop][t] == line) return 1'b1;
+      for (int t = 0; t < int'(Tags); t++)
+      if (sent_live[stop][t] && sent_line[stop][t] == line) return 1'b1;
       return 1'b0;
     endfunction
 

@@ -122,7 +122,7 @@ package lnc_same_line_tests_pkg;
     function bit kept_apart(core_op_e first_kind, core_op_e second_kind);
       bit first_atomic;
       bit second_atomic;
-      first_atomic = first_kind inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
+      first_atomic  = first_kind inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
       second_atomic = second_kind inside {CoreAmo, CoreLoadReserved, CoreStoreConditional};
       return (first_atomic && second_kind == CoreUpgrade) || (first_kind == CoreUpgrade && second_atomic);
     endfunction
@@ -149,8 +149,16 @@ package lnc_same_line_tests_pkg;
       if (!complete) begin
         foreach (ops[i]) begin
           if (!ops[i].done)
-            $display("%s: still open after %0d cycles: %s sent as %s, accepted at %0d", test, waited,
-                     ops[i].describe(), core_op_name(ops[i].sent), ops[i].accepted);
+            $display(
+                "%s: still open after %0d cycles: %s sent as %s, accepted at %0d",
+                test,
+                waited,
+                ops[i].describe(),
+                core_op_name(
+                    ops[i].sent
+                ),
+                ops[i].accepted
+            );
         end
         env.fail($sformatf("%s: a round did not complete within %0d cycles", test, limit));
       end
@@ -170,9 +178,20 @@ package lnc_same_line_tests_pkg;
       line = line_of(addr);
       if (!env.ref_model.lines.exists(line)) return;
       for (int n = 0; n < int'(nodes); n++) begin
-        if (env.cores[n].holds(line) && !env.ref_model.lines[line].has_value(env.cores[n].l1[line].data)) begin
-          env.fail($sformatf("%s: core%0d holds line 0x%010h %s with a value that is not the line's latest", test,
-                             n, addr, state_name(env.cores[n].l1[line].state)));
+        if (env.cores[n].holds(
+                line
+            ) && !env.ref_model.lines[line].has_value(
+                env.cores[n].l1[line].data
+            )) begin
+          env.fail($sformatf(
+                   "%s: core%0d holds line 0x%010h %s with a value that is not the line's latest",
+                   test,
+                   n,
+                   addr,
+                   state_name(
+                       env.cores[n].l1[line].state
+                   )
+                   ));
         end
       end
     endfunction
@@ -241,15 +260,19 @@ package lnc_same_line_tests_pkg;
         end
 
         // Cases of this round and their lines
-        for (int n = 0; n < int'(nodes) && index < cases &&
-             (first_only < 0 || int'(index / ((MaxDelay + 1) * NumKinds)) == first_only); n++) begin
+        for (
+            int n = 0;
+            n < int'(nodes) && index < cases &&
+             (first_only < 0 || int'(index / ((MaxDelay + 1) * NumKinds)) == first_only);
+            n++
+        ) begin
           lnc_same_line_case item;
           int unsigned pair;
           item = new();
           pair = index / (MaxDelay + 1);
           item.core = n;
-          item.first_kind = kinds[pair / NumKinds];
-          item.second_kind = kinds[pair % NumKinds];
+          item.first_kind = kinds[pair/NumKinds];
+          item.second_kind = kinds[pair%NumKinds];
           item.delay = index % (MaxDelay + 1);
           item.line_base = case_line(index % 2, (index / 2) % 2);
           item.other_line = case_line((index + 1) % 2, (index / 2 + 1) % 2);
@@ -289,9 +312,11 @@ package lnc_same_line_tests_pkg;
           logic [63:0] tag;
           tag = {16'h5a5a, 16'(index), 16'(i), 16'h0};
           items[i].first = request_op(items[i].first_kind, items[i].line_base, tag | 64'h1);
-          items[i].second = request_op(items[i].second_kind,
-                                       items[i].line_base + (items[i].delay % 2 ? 40'd8 : 40'd0),
-                                       tag | 64'h2);
+          items[i].second = request_op(
+              items[i].second_kind,
+              items[i].line_base + (items[i].delay % 2 ? 40'd8 : 40'd0),
+              tag | 64'h2
+          );
           if (variant == SameWriteInFlight)
             items[i].writer = make_op(OpStore, items[i].line_base + 40'd16, 8, tag | 64'h3);
         end
@@ -316,8 +341,17 @@ package lnc_same_line_tests_pkg;
         check_answers(test, ops);
         foreach (items[i]) begin
           if (!items[i].first.done || !items[i].second.done) begin
-            hung.push_back($sformatf("%s then %s %0d cycles later (core%0d)", core_op_name(items[i].first_kind),
-                                     core_op_name(items[i].second_kind), items[i].delay, items[i].core));
+            hung.push_back($sformatf(
+                           "%s then %s %0d cycles later (core%0d)",
+                           core_op_name(
+                               items[i].first_kind
+                           ),
+                           core_op_name(
+                               items[i].second_kind
+                           ),
+                           items[i].delay,
+                           items[i].core
+                           ));
           end
         end
         foreach (items[i]) begin
@@ -337,8 +371,17 @@ package lnc_same_line_tests_pkg;
         env.cycles(2 * loop_cycles() + 20);
         foreach (items[i]) begin
           if (!items[i].first.done || !items[i].second.done) continue;
-          check_copies($sformatf("%s: %s then %s %0d cycles later", test, core_op_name(items[i].first_kind),
-                                 core_op_name(items[i].second_kind), items[i].delay), items[i].line_base);
+          check_copies($sformatf(
+                       "%s: %s then %s %0d cycles later",
+                       test,
+                       core_op_name(
+                           items[i].first_kind
+                       ),
+                       core_op_name(
+                           items[i].second_kind
+                       ),
+                       items[i].delay
+                       ), items[i].line_base);
           if (variant == SameHeldFill && items[i].first.accepted >= 0 &&
               items[i].first_kind inside {CoreReadShared, CoreReadUnique, CoreUpgrade}) begin
             longint recalled;
@@ -358,12 +401,17 @@ package lnc_same_line_tests_pkg;
       $display("%s: %0d cases in %0d cycles", test, run, env.ref_model.cycle - start);
       foreach (hung[i]) $display("%s: never completed: %s", test, hung[i]);
       if (index < cases)
-        env.fail($sformatf("%s: stopped after %0d hung rounds, %0d of %0d cases not run", test, hung_rounds,
-                           cases - index, cases));
+        env.fail($sformatf(
+                 "%s: stopped after %0d hung rounds, %0d of %0d cases not run",
+                 test,
+                 hung_rounds,
+                 cases - index,
+                 cases
+                 ));
 
       // Pairs that went out together, by requested kinds
-      $display("%s: pairs open together (first request down, second across, of %0d delays each)", test,
-               MaxDelay + 1);
+      $display("%s: pairs open together (first request down, second across, of %0d delays each)",
+               test, MaxDelay + 1);
       foreach (kinds[a]) begin
         string row;
         row = $sformatf("%s: %12s", test, core_op_name(kinds[a]));
@@ -374,14 +422,23 @@ package lnc_same_line_tests_pkg;
         if (first_only >= 0 && a != first_only) continue;
         foreach (kinds[b]) begin
           if (!kept_apart(kinds[a], kinds[b]) && index >= cases)
-            require(overlaps[a][b] != 0, $sformatf("%s then %s were never open together", core_op_name(kinds[a]),
-                                                   core_op_name(kinds[b])));
+            require(overlaps[a][b] != 0, $sformatf(
+                    "%s then %s were never open together",
+                    core_op_name(
+                        kinds[a]
+                    ),
+                    core_op_name(
+                        kinds[b]
+                    )
+                    ));
         end
       end
       if (variant == SameHeldFill) begin
-        $display("%s: %0d of %0d first requests with a fill came only after the older recall was answered", test,
-                 held_fills, held_candidates);
-        require(held_fills * 2 >= held_candidates, "fewer than half of the fills were held behind the older recall");
+        $display(
+            "%s: %0d of %0d first requests with a fill came only after the older recall was answered",
+            test, held_fills, held_candidates);
+        require(held_fills * 2 >= held_candidates,
+                "fewer than half of the fills were held behind the older recall");
       end
     endtask
 
@@ -422,25 +479,31 @@ package lnc_same_line_tests_pkg;
         note(amo);
         note(steal);
         fast_recalls(0);
-        recalled = env.cores[0].recall_taken.exists(line_of(y)) ? env.cores[0].recall_taken[line_of(y)] : -1;
-        $display("dir_b1: trial %0d: read accepted %0d, filled %s at %0d with %s; recall of Y taken at %0d; AMO accepted %0d, done %0d",
-                 trial, read.accepted, state_name(read.fill_state), read.finished,
-                 read.result == old ? "the old value" : (read.result == old + 64'd1 ? "the AMO's value" : "another value"),
-                 recalled, amo.accepted, amo.finished);
-        if (overlapped(read, amo) && read.first_data >= recalled && recalled > read.accepted + 60) reached++;
+        recalled = env.cores[0].recall_taken.exists(line_of(y)) ?
+            env.cores[0].recall_taken[line_of(y)] : -1;
+        $display(
+            "dir_b1: trial %0d: read accepted %0d, filled %s at %0d with %s; recall of Y taken at %0d; AMO accepted %0d, done %0d",
+            trial, read.accepted, state_name(read.fill_state), read.finished,
+            read.result == old ? "the old value" : (read.result == old + 64'd1 ? "the AMO's value" : "another value"),
+            recalled, amo.accepted, amo.finished);
+        if (overlapped(read, amo) && read.first_data >= recalled && recalled > read.accepted + 60)
+          reached++;
         if (amo.error) begin
           env.fail($sformatf("dir_b1: trial %0d AMO ended in Error", trial));
           continue;
         end
         if (amo.result != old)
-          env.fail($sformatf("dir_b1: trial %0d AMO returned %0h, the line held %0h", trial, amo.result, old));
+          env.fail($sformatf(
+                   "dir_b1: trial %0d AMO returned %0h, the line held %0h", trial, amo.result, old
+                   ));
         env.cycles(2 * loop_cycles());
         check_copies("dir_b1", x);
         expect_value(0, x, old + 64'd1, "dir_b1");
         expect_value(6, x, old + 64'd1, "dir_b1");
       end
       set_same_line(1);
-      $display("dir_b1: %0d of 24 AMOs were sent while the read's fill was held behind the recall", reached);
+      $display("dir_b1: %0d of 24 AMOs were sent while the read's fill was held behind the recall",
+               reached);
       require(reached != 0, "no AMO was sent while the read's fill was held");
     endtask
 
@@ -476,7 +539,7 @@ package lnc_same_line_tests_pkg;
             first = make_op(OpStore, x, 8, mine);
           end
           slow_recalls(0, 60);
-          read = make_op(OpLoad, x);
+          read  = make_op(OpLoad, x);
           steal = make_op(OpStore, x + 40'd8, 8, theirs);
           if (offset < 0) begin
             env.cores[5].push(steal);
@@ -494,14 +557,19 @@ package lnc_same_line_tests_pkg;
           note(read);
           note(steal);
           fast_recalls(0);
-          recalled = env.cores[0].recall_taken.exists(line_of(x)) ? env.cores[0].recall_taken[line_of(x)] : -1;
+          recalled = env.cores[0].recall_taken.exists(line_of(x)) ?
+              env.cores[0].recall_taken[line_of(x)] : -1;
           if (recalled > read.accepted && recalled <= read.finished && steal.accepted < read.finished &&
               read.accepted < steal.finished)
             reached++;
           // The write-back came before the read, so the read returns it
           if (variant == 0 && read.result != mine)
-            env.fail($sformatf("dir_b2: offset %0d core0 read %0h back, expected its own %0h", offset, read.result,
-                               mine));
+            env.fail($sformatf(
+                     "dir_b2: offset %0d core0 read %0h back, expected its own %0h",
+                     offset,
+                     read.result,
+                     mine
+                     ));
           // A later store of core 0 must take the line from node 5 again
           store(0, x + 40'd16, later);
           env.cycles(2 * loop_cycles());
@@ -512,9 +580,11 @@ package lnc_same_line_tests_pkg;
         end
       end
       set_same_line(1);
-      $display("dir_b2: in %0d trials core 0 answered a recall of X while its read and node 5's write were open",
-               reached);
-      require(reached != 0, "core 0 answered no recall of X while its read and node 5's write were open");
+      $display(
+          "dir_b2: in %0d trials core 0 answered a recall of X while its read and node 5's write were open",
+          reached);
+      require(reached != 0,
+              "core 0 answered no recall of X while its read and node 5's write were open");
     endtask
 
     virtual task run_named(string name, int unsigned size, output bit found);

@@ -21,14 +21,16 @@ package lnc_system_tests_pkg;
       super.new(env);
     endfunction
 
-    function lnc_core_op amo(amo_op_e kind, addr_t addr, logic [63:0] operand, int unsigned size = 8);
+    function lnc_core_op amo(amo_op_e kind, addr_t addr, logic [63:0] operand,
+                             int unsigned size = 8);
       lnc_core_op op;
       op = make_op(OpAmo, addr, size, operand);
       op.amo = kind;
       return op;
     endfunction
 
-    function lnc_core_op raw_op(core_op_kind_e kind, addr_t addr, int unsigned size, logic [63:0] data = '0);
+    function lnc_core_op raw_op(core_op_kind_e kind, addr_t addr, int unsigned size,
+                                logic [63:0] data = '0);
       lnc_core_op op;
       op = new(kind, addr, size, data);
       return op;
@@ -81,9 +83,19 @@ package lnc_system_tests_pkg;
       for (int i = 0; i < 12; i++) begin
         ops.delete();
         for (int n = (i % 2) * 4; n < (i % 2) * 4 + 4 && n < int'(nodes); n++) begin
-          amo_op_e kinds[9] = '{AmoAdd, AmoSwap, AmoXor, AmoOr, AmoAnd, AmoMin, AmoMax, AmoMinu, AmoMaxu};
+          amo_op_e kinds[9] = '{
+              AmoAdd,
+              AmoSwap,
+              AmoXor,
+              AmoOr,
+              AmoAnd,
+              AmoMin,
+              AmoMax,
+              AmoMinu,
+              AmoMaxu
+          };
           lnc_core_op mixed;
-          mixed = amo(kinds[(i * 8 + n) % 9], mixed_word, {$urandom, $urandom}, (n % 2) ? 4 : 8);
+          mixed = amo(kinds[(i*8+n)%9], mixed_word, {$urandom, $urandom}, (n % 2) ? 4 : 8);
           ops.push_back(mixed);
           env.cores[n].push(mixed);
         end
@@ -119,15 +131,21 @@ package lnc_system_tests_pkg;
                   if (!sc.sc_fail) done_count++;
                 end
                 if (done_count < per_core)
-                  env.fail($sformatf("lr_sc_counter: core%0d finished %0d of %0d increments in %0d attempts", core,
-                                     done_count, per_core, attempts[core]));
+                  env.fail($sformatf(
+                           "lr_sc_counter: core%0d finished %0d of %0d increments in %0d attempts",
+                           core,
+                           done_count,
+                           per_core,
+                           attempts[core]
+                           ));
               end
             join_none
           end
           wait fork;
         end
       join
-      for (int n = 0; n < int'(nodes); n++) $display("lr_sc_counter: core%0d took %0d attempts", n, attempts[n]);
+      for (int n = 0; n < int'(nodes); n++)
+        $display("lr_sc_counter: core%0d took %0d attempts", n, attempts[n]);
       expect_value(3, counter, 64'(per_core * nodes), "lr_sc_counter");
     endtask
 
@@ -149,7 +167,8 @@ package lnc_system_tests_pkg;
         sc = make_op(OpStoreConditional, addr, 8, lr.result + 1);
         run_op(2, sc);
         if (refused(sc, "sc_fail_intervening_store")) return;
-        if (!sc.sc_fail) env.fail($sformatf("sc_fail_intervening_store: variant %0d SC succeeded", variant));
+        if (!sc.sc_fail)
+          env.fail($sformatf("sc_fail_intervening_store: variant %0d SC succeeded", variant));
         cover_sc_fail++;
       end
     endtask
@@ -163,7 +182,7 @@ package lnc_system_tests_pkg;
       lnc_core_op other;
       longint window;
       window = cfg.resv_window_reset;
-      addr = fresh(0, 1);
+      addr   = fresh(0, 1);
       store(2, addr, 64'h7700);
       lr = make_op(OpLoadReserved, addr);
       run_op(2, lr);
@@ -173,14 +192,15 @@ package lnc_system_tests_pkg;
       sc = make_op(OpStoreConditional, addr, 8, 64'h7702);
       run_op(2, sc);
       if (refused(sc, "resv_window_expires")) return;
-      if (!sc.sc_fail) env.fail("resv_window_expires: SC succeeded after another core stored past the window");
+      if (!sc.sc_fail)
+        env.fail("resv_window_expires: SC succeeded after another core stored past the window");
       expect_value(4, addr, 64'h7701, "resv_window_expires");
 
       // Inside the window the other store waits; whatever the SC does, the
       // store completes and the reference model orders both
       for (int delay = 0; delay < 3 * window; delay += 8) begin
         addr = fresh(1, delay / 8 % 2);
-        lr = make_op(OpLoadReserved, addr);
+        lr   = make_op(OpLoadReserved, addr);
         run_op(2, lr);
         other = make_op(OpStore, addr, 8, 64'h7800 + 64'(delay));
         sc = make_op(OpStoreConditional, addr, 8, 64'h7900 + 64'(delay));
@@ -201,14 +221,18 @@ package lnc_system_tests_pkg;
       for (int owner = 0; owner < int'(nodes); owner += 3) begin
         int other;
         other = (owner + 5) % nodes;
-        addr = fresh(owner % 2, 0);
+        addr  = fresh(owner % 2, 0);
         store(owner, addr, 64'h4400 + 64'(owner));
         op = amo(AmoAdd, addr, 64'd3);
         run_op(other, op);
         if (refused(op, "amo_modified_and_dma")) return;
         if (op.result != 64'h4400 + 64'(owner))
-          env.fail($sformatf("amo_modified_and_dma: AMO old value %0h, core%0d stored %0h", op.result, owner,
-                             64'h4400 + 64'(owner)));
+          env.fail($sformatf(
+                   "amo_modified_and_dma: AMO old value %0h, core%0d stored %0h",
+                   op.result,
+                   owner,
+                   64'h4400 + 64'(owner)
+                   ));
         expect_value(owner, addr, 64'h4403 + 64'(owner), "amo_modified_and_dma");
       end
       addr = fresh(1, 0);
@@ -263,9 +287,9 @@ package lnc_system_tests_pkg;
         lnc_core_op write;
         lnc_core_op sc;
         holder = holders[pair] % int'(nodes);
-        other = requesters[pair] % int'(nodes);
-        addr = fresh(pair, pair);
-        kept = 64'h3300_0000 + 64'(pair);
+        other  = requesters[pair] % int'(nodes);
+        addr   = fresh(pair, pair);
+        kept   = 64'h3300_0000 + 64'(pair);
         stored = 64'h3400_0000 + 64'(pair);
         store(holder, addr, kept);
         env.cycles(100);
@@ -288,22 +312,35 @@ package lnc_system_tests_pkg;
         // handshake, so a store that waited for the window to close could
         // not complete before window_end
         window_end = lr.accepted + longint'(window);
-        $display("amo_escalated_probe_breaks_reservation: core%0d LR accepted at %0d, core%0d store accepted at %0d and done at %0d, window ends at %0d or later; %0d window nacks",
-                 holder, lr.accepted, other, write.accepted, write.finished, window_end, window_nacks);
+        $display(
+            "amo_escalated_probe_breaks_reservation: core%0d LR accepted at %0d, core%0d store accepted at %0d and done at %0d, window ends at %0d or later; %0d window nacks",
+            holder, lr.accepted, other, write.accepted, write.finished, window_end, window_nacks);
         if (lnc_ring_stats::escalated[other] != escalated_before) escalations++;
         require(window_nacks >= 1, "the store was never nacked by the reservation window");
         if (window_nacks > retry_limit)
-          env.fail($sformatf("amo_escalated_probe_breaks_reservation: %0d window nacks, but only %0d probe may go out unescalated",
-                             window_nacks, retry_limit));
+          env.fail($sformatf(
+                   "amo_escalated_probe_breaks_reservation: %0d window nacks, but only %0d probe may go out unescalated",
+                   window_nacks,
+                   retry_limit
+                   ));
         if (write.finished >= window_end)
-          env.fail($sformatf("amo_escalated_probe_breaks_reservation: the escalated store completed at cycle %0d, not before the window's end at %0d",
-                             write.finished, window_end));
-        if (!sc.sc_fail) env.fail("amo_escalated_probe_breaks_reservation: the SC succeeded after the line was taken");
+          env.fail($sformatf(
+                   "amo_escalated_probe_breaks_reservation: the escalated store completed at cycle %0d, not before the window's end at %0d",
+                   write.finished,
+                   window_end
+                   ));
+        if (!sc.sc_fail)
+          env.fail(
+              "amo_escalated_probe_breaks_reservation: the SC succeeded after the line was taken");
         if (sc_failures != 1)
-          env.fail($sformatf("amo_escalated_probe_breaks_reservation: NODE_SC_FAILURES of node %0d reads %0d", holder,
-                             sc_failures));
+          env.fail($sformatf(
+                   "amo_escalated_probe_breaks_reservation: NODE_SC_FAILURES of node %0d reads %0d",
+                   holder,
+                   sc_failures
+                   ));
         expect_value((other + 1) % nodes, addr, kept, "amo_escalated_probe_breaks_reservation");
-        expect_value((other + 1) % nodes, addr + 40'd8, stored, "amo_escalated_probe_breaks_reservation");
+        expect_value((other + 1) % nodes, addr + 40'd8, stored,
+                     "amo_escalated_probe_breaks_reservation");
       end
       lnc_ring_stats::measuring = 1'b0;
       env.write_reg(lnc_reg_map::CounterControl, 32'h1);
@@ -331,7 +368,8 @@ package lnc_system_tests_pkg;
       foreach (bad[i]) begin
         run_op(i % nodes, bad[i]);
         note(bad[i]);
-        if (!bad[i].error) env.fail($sformatf("amo_errors: %s did not end in Error", bad[i].describe()));
+        if (!bad[i].error)
+          env.fail($sformatf("amo_errors: %s did not end in Error", bad[i].describe()));
       end
       expect_value(6, addr, 64'h1234_5678_9abc_def0, "amo_errors");
       op = amo(AmoAdd, addr, 64'd1);
@@ -358,7 +396,9 @@ package lnc_system_tests_pkg;
       env.enable_error_irq(1'b1);
       load(2, counter, op);
       base = op.result;
-      if (base != take_word(env.memories[line_home(cfg, line_of(counter))].peek_line(line_of(counter)), 0, 8))
+      if (base != take_word(
+              env.memories[line_home(cfg, line_of(counter))].peek_line(line_of(counter)), 0, 8
+          ))
         env.fail("amo_reset_in_flight: the counter after reset differs from memory");
       for (int n = 0; n < int'(nodes); n++) begin
         for (int i = 0; i < 4; i++) begin
@@ -422,10 +462,11 @@ package lnc_system_tests_pkg;
           while (holder < 0 && env.ref_model.cycle < 400000) begin
             env.cycles(3);
             for (int n = 0; n < int'(nodes) && holder < 0; n++)
-              if (lnc_ring_stats::escalated[n] != escalated_before[n]) holder = n;
+            if (lnc_ring_stats::escalated[n] != escalated_before[n]) holder = n;
           end
           if (holder >= 0) begin
-            $display("power_down_grant_holder: node %0d sent an escalated probe; powering it down", holder);
+            $display("power_down_grant_holder: node %0d sent an escalated probe; powering it down",
+                     holder);
             power_down_and_wake(32'(1) << holder);
           end
         end
@@ -452,14 +493,16 @@ package lnc_system_tests_pkg;
       env.write_reg(lnc_reg_map::PowerRequest, 32'h10);
       foreach (lines[i]) begin
         ops.push_back(make_op(OpLoad, lines[i]));
-        env.cores[5 + i % 3].push(ops[ops.size()-1]);
+        env.cores[5+i%3].push(ops[ops.size()-1]);
       end
       wait_power(4, 1'b1, 3000);
       wait_all(ops);
-      foreach (lines[i]) expect_value(7, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
+      foreach (lines[i])
+        expect_value(7, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
       env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
       wait_power(4, 1'b0, 3000);
-      foreach (lines[i]) expect_value(4, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
+      foreach (lines[i])
+        expect_value(4, lines[i], 64'h0e50_0000 + 64'(i), "model_drain_with_circulating_writeback");
 
       // Home 0's writes held while node 4 drains, so its write-backs come
       // round again and the readers probe the lines between two passes
@@ -482,28 +525,34 @@ package lnc_system_tests_pkg;
         env.cycles(loop_cycles());
         foreach (held[i]) begin
           reads.push_back(make_op(OpLoad, held[i]));
-          env.cores[5 + i % 3].push(reads[i]);
+          env.cores[5+i%3].push(reads[i]);
         end
         // A second wave once the first reads and the drain's write-backs
         // have left node 4, while their blocks still go round
         env.cycles(2 * loop_cycles());
         foreach (held[i]) begin
           reads.push_back(make_op(OpLoad, held[i]));
-          env.cores[1 + i % 3].push(reads[held.size() + i]);
+          env.cores[1+i%3].push(reads[held.size()+i]);
         end
         env.cycles(DrainLoops * loop_cycles());
         release_writes(0);
         wait_power(4, 1'b1, 3000);
         wait_all(reads);
         foreach (reads[i])
-          if (reads[i].result != 64'h0e51_0000 + 64'(i % held.size()))
-            env.fail($sformatf("model_drain_with_circulating_writeback: read %0d of 0x%010h returned %0h, expected %0h", i,
-                               held[i % held.size()], reads[i].result, 64'h0e51_0000 + 64'(i % held.size())));
+        if (reads[i].result != 64'h0e51_0000 + 64'(i % held.size()))
+          env.fail($sformatf(
+                   "model_drain_with_circulating_writeback: read %0d of 0x%010h returned %0h, expected %0h",
+                   i,
+                   held[i%held.size()],
+                   reads[i].result,
+                   64'h0e51_0000 + 64'(i % held.size())
+                   ));
         lnc_ring_stats::measuring = 1'b0;
         check_answered("model_drain_with_circulating_writeback");
         env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
         wait_power(4, 1'b0, 3000);
-        foreach (held[i]) expect_value(4, held[i], 64'h0e51_0000 + 64'(i), "model_drain_with_circulating_writeback");
+        foreach (held[i])
+        expect_value(4, held[i], 64'h0e51_0000 + 64'(i), "model_drain_with_circulating_writeback");
       end
     endtask
 

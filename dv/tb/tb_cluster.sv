@@ -13,7 +13,7 @@
 `endif
 
 module tb_cluster #(
-  parameter lnc_pkg::cfg_t Cfg = `LNC_TB_CFG_VALUE
+    parameter lnc_pkg::cfg_t Cfg = `LNC_TB_CFG_VALUE
 );
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
@@ -58,29 +58,29 @@ module tb_cluster #(
   logic irq;
 
   `LNC_TB_DUT #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_dut (
-    .clk_i(clk),
-    .rst_ni(rst_n),
-    .core_req_i(core_req),
-    .core_rsp_o(core_rsp),
-    .mem_req_o(mem_req),
-    .mem_rsp_i(mem_rsp),
-    .dma_req_i(dma_req),
-    .dma_rsp_o(dma_rsp),
-    .apb_req_i(apb_req),
-    .apb_rsp_o(apb_rsp),
-    .irq_o(irq)
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .core_req_i(core_req),
+      .core_rsp_o(core_rsp),
+      .mem_req_o(mem_req),
+      .mem_rsp_i(mem_rsp),
+      .dma_req_i(dma_req),
+      .dma_rsp_o(dma_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .irq_o(irq)
   );
 
   // Interfaces the models drive and watch
   virtual lnc_core_if core_vifs[MaxNodes];
-  virtual lnc_axi_if mem_vifs[MaxHomes];
+  virtual lnc_axi_if  mem_vifs [MaxHomes];
 
   for (genvar n = 0; n < Nodes; n++) begin : g_core
     lnc_core_if u_if (
-      .clk_i(clk),
-      .rst_ni(rst_n)
+        .clk_i (clk),
+        .rst_ni(rst_n)
     );
     assign core_req[n] = u_if.req;
     assign u_if.rsp = core_rsp[n];
@@ -92,27 +92,27 @@ module tb_cluster #(
 
   for (genvar h = 0; h < Homes; h++) begin : g_memory
     lnc_axi_if u_if (
-      .clk_i(clk),
-      .rst_ni(rst_n)
+        .clk_i (clk),
+        .rst_ni(rst_n)
     );
-    assign u_if.req = mem_req[h];
+    assign u_if.req   = mem_req[h];
     assign mem_rsp[h] = u_if.rsp;
     initial begin
-      u_if.name = $sformatf("memory%0d", h);
+      u_if.name   = $sformatf("memory%0d", h);
       mem_vifs[h] = u_if;
     end
   end
 
   lnc_axi_if u_dma_if (
-    .clk_i(clk),
-    .rst_ni(rst_n)
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
   assign dma_req = u_dma_if.req;
   assign u_dma_if.rsp = dma_rsp;
 
   lnc_apb_if u_apb_if (
-    .clk_i(clk),
-    .rst_ni(rst_n)
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
   assign apb_req = u_apb_if.req;
   assign u_apb_if.rsp = apb_rsp;
@@ -184,27 +184,46 @@ module tb_cluster #(
     end
   end
 
-  cover_fill_modified: cover property (@(posedge clk) |fill_modified);
-  cover_fill_shared: cover property (@(posedge clk) |fill_shared);
-  cover_fill_use_once: cover property (@(posedge clk) |fill_use_once);
-  cover_upgrade_with_data: cover property (@(posedge clk) |upgrade_with_data);
-  cover_sc_failure: cover property (@(posedge clk) |sc_failure);
-  cover_error_response: cover property (@(posedge clk) |error_response);
-  cover_recall_invalidate: cover property (@(posedge clk) |recall_invalidate);
-  cover_recall_share: cover property (@(posedge clk) |recall_share);
-  cover_recall_fetch: cover property (@(posedge clk) |recall_fetch);
-  cover_release_write_back: cover property (@(posedge clk) |release_write_back);
-  cover_release_evict: cover property (@(posedge clk) |release_evict);
-  cover_all_cores_wait: cover property (@(posedge clk) &request_waits);
-  cover_dma_write: cover property (@(posedge clk) dma_write);
-  cover_dma_read: cover property (@(posedge clk) dma_read);
-  cover_dma_fixed_burst: cover property (@(posedge clk)
+  cover_fill_modified :
+  cover property (@(posedge clk) |fill_modified);
+  cover_fill_shared :
+  cover property (@(posedge clk) |fill_shared);
+  cover_fill_use_once :
+  cover property (@(posedge clk) |fill_use_once);
+  cover_upgrade_with_data :
+  cover property (@(posedge clk) |upgrade_with_data);
+  cover_sc_failure :
+  cover property (@(posedge clk) |sc_failure);
+  cover_error_response :
+  cover property (@(posedge clk) |error_response);
+  cover_recall_invalidate :
+  cover property (@(posedge clk) |recall_invalidate);
+  cover_recall_share :
+  cover property (@(posedge clk) |recall_share);
+  cover_recall_fetch :
+  cover property (@(posedge clk) |recall_fetch);
+  cover_release_write_back :
+  cover property (@(posedge clk) |release_write_back);
+  cover_release_evict :
+  cover property (@(posedge clk) |release_evict);
+  cover_all_cores_wait :
+  cover property (@(posedge clk) &request_waits);
+  cover_dma_write :
+  cover property (@(posedge clk) dma_write);
+  cover_dma_read :
+  cover property (@(posedge clk) dma_read);
+  cover_dma_fixed_burst :
+  cover property (@(posedge clk)
                                          (dma_write && dma_req.aw.burst == AxiBurstFixed) ||
                                          (dma_read && dma_req.ar.burst == AxiBurstFixed));
-  cover_dma_slave_error: cover property (@(posedge clk) rst_n && dma_response == AxiRespSlverr);
-  cover_dma_decode_error: cover property (@(posedge clk) rst_n && dma_response == AxiRespDecerr);
-  cover_memory_read_error: cover property (@(posedge clk) memory_read_error != '0);
-  cover_interrupt: cover property (@(posedge clk) rst_n && irq);
+  cover_dma_slave_error :
+  cover property (@(posedge clk) rst_n && dma_response == AxiRespSlverr);
+  cover_dma_decode_error :
+  cover property (@(posedge clk) rst_n && dma_response == AxiRespDecerr);
+  cover_memory_read_error :
+  cover property (@(posedge clk) memory_read_error != '0);
+  cover_interrupt :
+  cover property (@(posedge clk) rst_n && irq);
 
   lnc_cluster_env env;
   lnc_victim_tests workloads;
@@ -244,7 +263,8 @@ module tb_cluster #(
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if (!$value$plusargs("size=%d", size)) size = 200;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 5_000_000;
-    allow_irq = $test$plusargs("allow_irq") || test == "mem_error" || test == "dir_r9_lost_fill_times_out";
+    allow_irq = $test$plusargs("allow_irq") || test == "mem_error" ||
+        test == "dir_r9_lost_fill_times_out";
 
     // Let the generate blocks hand over their interfaces
     #1;
@@ -260,8 +280,8 @@ module tb_cluster #(
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
 
-    $display("tb_cluster: test %s, %0d nodes, %0d homes, %0d frames, %0d MiB memory", test, Nodes, Homes,
-             Cfg.num_frames, (longint'(1) << Cfg.mem_bytes_log2) >> 20);
+    $display("tb_cluster: test %s, %0d nodes, %0d homes, %0d frames, %0d MiB memory", test, Nodes,
+             Homes, Cfg.num_frames, (longint'(1) << Cfg.mem_bytes_log2) >> 20);
     workloads.run(test, size);
     env.finish(test);
     env.check_error_status(allow_irq);

@@ -16,25 +16,25 @@
 // after every L1 copy is recalled, and end in Error only when misaligned or
 // outside memory.
 module lnc_tb_ideal_cluster #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter type core_req_t = lnc_pkg::core_req_t,
-  parameter type core_rsp_t = lnc_pkg::core_rsp_t,
-  parameter type axi_req_t = lnc_pkg::axi_req_t,
-  parameter type axi_rsp_t = lnc_pkg::axi_rsp_t,
-  parameter type apb_req_t = lnc_pkg::apb_req_t,
-  parameter type apb_rsp_t = lnc_pkg::apb_rsp_t
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter type core_req_t = lnc_pkg::core_req_t,
+    parameter type core_rsp_t = lnc_pkg::core_rsp_t,
+    parameter type axi_req_t = lnc_pkg::axi_req_t,
+    parameter type axi_rsp_t = lnc_pkg::axi_rsp_t,
+    parameter type apb_req_t = lnc_pkg::apb_req_t,
+    parameter type apb_rsp_t = lnc_pkg::apb_rsp_t
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  core_req_t core_req_i[Cfg.num_nodes],
-  output core_rsp_t core_rsp_o[Cfg.num_nodes],
-  output axi_req_t  mem_req_o [Cfg.num_homes],
-  input  axi_rsp_t  mem_rsp_i [Cfg.num_homes],
-  input  axi_req_t  dma_req_i,
-  output axi_rsp_t  dma_rsp_o,
-  input  apb_req_t  apb_req_i,
-  output apb_rsp_t  apb_rsp_o,
-  output logic      irq_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  core_req_t core_req_i[Cfg.num_nodes],
+    output core_rsp_t core_rsp_o[Cfg.num_nodes],
+    output axi_req_t  mem_req_o [Cfg.num_homes],
+    input  axi_rsp_t  mem_rsp_i [Cfg.num_homes],
+    input  axi_req_t  dma_req_i,
+    output axi_rsp_t  dma_rsp_o,
+    input  apb_req_t  apb_req_i,
+    output apb_rsp_t  apb_rsp_o,
+    output logic      irq_o
 );
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
@@ -145,8 +145,17 @@ module lnc_tb_ideal_cluster #(
     int home;
     home = line_home(Cfg, line);
     mem_req_o[home].aw_valid <= 1'b1;
-    mem_req_o[home].aw <= '{id: '0, addr: addr_of(line), len: 8'd1, size: 3'd5, burst: AxiBurstIncr,
-                            lock: 1'b0, cache: 4'b0011, prot: 3'b000, qos: 4'h0};
+    mem_req_o[home].aw <= '{
+        id: '0,
+        addr: addr_of(line),
+        len: 8'd1,
+        size: 3'd5,
+        burst: AxiBurstIncr,
+        lock: 1'b0,
+        cache: 4'b0011,
+        prot: 3'b000,
+        qos: 4'h0
+    };
     do @(posedge clk_i); while (!mem_rsp_i[home].aw_ready);
     mem_req_o[home].aw_valid <= 1'b0;
     for (int beat = 0; beat < 2; beat++) begin
@@ -165,14 +174,23 @@ module lnc_tb_ideal_cluster #(
   task automatic memory_read(line_addr_t line, output bit error);
     int home;
     line_data_t value;
-    home = line_home(Cfg, line);
+    home  = line_home(Cfg, line);
     error = 1'b0;
     mem_req_o[home].ar_valid <= 1'b1;
-    mem_req_o[home].ar <= '{id: '0, addr: addr_of(line), len: 8'd1, size: 3'd5, burst: AxiBurstIncr,
-                            lock: 1'b0, cache: 4'b0011, prot: 3'b000, qos: 4'h0};
+    mem_req_o[home].ar <= '{
+        id: '0,
+        addr: addr_of(line),
+        len: 8'd1,
+        size: 3'd5,
+        burst: AxiBurstIncr,
+        lock: 1'b0,
+        cache: 4'b0011,
+        prot: 3'b000,
+        qos: 4'h0
+    };
     do @(posedge clk_i); while (!mem_rsp_i[home].ar_ready);
     mem_req_o[home].ar_valid <= 1'b0;
-    mem_req_o[home].r_ready <= 1'b1;
+    mem_req_o[home].r_ready  <= 1'b1;
     for (int beat = 0; beat < 2; beat++) begin
       do @(posedge clk_i); while (!mem_rsp_i[home].r_valid);
       value[beat*256+:256] = mem_rsp_i[home].r.data;
@@ -199,23 +217,31 @@ module lnc_tb_ideal_cluster #(
     bit w_pend[Homes];
     bit all_done;
     for (int h = 0; h < Homes; h++) begin
-      issued[h] = 0;
-      acked[h] = 0;
+      issued[h]  = 0;
+      acked[h]   = 0;
       aw_pend[h] = 1'b0;
-      w_pend[h] = 1'b0;
+      w_pend[h]  = 1'b0;
       mem_req_o[h].b_ready <= 1'b1;
     end
     forever begin
       for (int h = 0; h < Homes; h++) begin
         if (!aw_pend[h] && !w_pend[h] && issued[h] < InitWrites) begin
           mem_req_o[h].aw_valid <= 1'b1;
-          mem_req_o[h].aw <= '{id: '0, addr: addr_of(state_line(h, issued[h] >> 1)) + addr_t'((issued[h] & 1) * 32),
-                               len: 8'd0, size: 3'd5, burst: AxiBurstIncr, lock: 1'b0, cache: 4'b0011,
-                               prot: 3'b000, qos: 4'h0};
+          mem_req_o[h].aw <= '{
+              id: '0,
+              addr: addr_of(state_line(h, issued[h] >> 1)) + addr_t'((issued[h] & 1) * 32),
+              len: 8'd0,
+              size: 3'd5,
+              burst: AxiBurstIncr,
+              lock: 1'b0,
+              cache: 4'b0011,
+              prot: 3'b000,
+              qos: 4'h0
+          };
           mem_req_o[h].w_valid <= 1'b1;
           mem_req_o[h].w <= '{data: '0, strb: '1, last: 1'b1};
           aw_pend[h] = 1'b1;
-          w_pend[h] = 1'b1;
+          w_pend[h]  = 1'b1;
           issued[h]++;
         end else begin
           if (!aw_pend[h]) mem_req_o[h].aw_valid <= 1'b0;
@@ -238,7 +264,7 @@ module lnc_tb_ideal_cluster #(
     end
     for (int h = 0; h < Homes; h++) begin
       mem_req_o[h].aw_valid <= 1'b0;
-      mem_req_o[h].w_valid <= 1'b0;
+      mem_req_o[h].w_valid  <= 1'b0;
     end
   endtask
 
@@ -282,7 +308,8 @@ module lnc_tb_ideal_cluster #(
   task automatic recall_own(int node, line_addr_t line, core_op_e op);
     if (dir[line][node] == LineI) return;
     case (op)
-      CoreReadShared, CoreReadUnique, CoreUpgrade: if (dir[line][node] == LineM) recall(node, line, RecallShare);
+      CoreReadShared, CoreReadUnique, CoreUpgrade:
+      if (dir[line][node] == LineM) recall(node, line, RecallShare);
       CoreCleanLine: recall(node, line, RecallShare);
       default: recall(node, line, RecallInvalidate);
     endcase
@@ -302,10 +329,14 @@ module lnc_tb_ideal_cluster #(
     int unsigned offset;
     logic [63:0] old;
     bit error;
-    line = line_of(request.addr);
-    size = request.double_word ? 8 : 4;
+    line   = line_of(request.addr);
+    size   = request.double_word ? 8 : 4;
     offset = offset_of(request.addr);
-    if (request.addr % size != 0 || !in_memory(Cfg, request.addr) || in_state_region(Cfg, request.addr)) begin
+    if (request.addr % size != 0 || !in_memory(
+            Cfg, request.addr
+        ) || in_state_region(
+            Cfg, request.addr
+        )) begin
       value.kind = RspError;
       respond(node, value);
       return;
@@ -323,9 +354,22 @@ module lnc_tb_ideal_cluster #(
     value.data[63:0] = request.double_word ? old : {{32{old[31]}}, old[31:0]};
     case (request.op)
       CoreAmo: begin
-        lines[line] = merge_bytes(lines[line], place_word(offset, size, amo_result(
-                                  request.amo, old, request_word(request.data, request.double_word),
-                                  request.double_word)), size_mask(offset, size));
+        lines[line] = merge_bytes(
+            lines[line],
+            place_word(
+                offset,
+                size,
+                amo_result(
+                    request.amo,
+                    old,
+                    request_word(
+                        request.data, request.double_word
+                    ),
+                    request.double_word)
+            ),
+            size_mask(
+                offset, size)
+        );
         dirty[line] = 1'b1;
         drop_reservations(node, line);
       end
@@ -338,7 +382,8 @@ module lnc_tb_ideal_cluster #(
         value.data = '0;
         value.data[0] = value.sc_fail;
         if (!value.sc_fail) begin
-          lines[line] = merge_bytes(lines[line], place_word(offset, size, request.data), size_mask(offset, size));
+          lines[line] = merge_bytes(lines[line], place_word(offset, size, request.data),
+                                    size_mask(offset, size));
           dirty[line] = 1'b1;
           drop_reservations(node, line);
         end
@@ -402,7 +447,7 @@ module lnc_tb_ideal_cluster #(
 
   // DMA slave: one burst at a time, each line made coherent first
   axi_ax_t dma_aw[$];
-  axi_w_t dma_w[$];
+  axi_w_t  dma_w [$];
   axi_ax_t dma_ar[$];
 
   always @(posedge clk_i or negedge rst_ni or negedge rst_n) begin
@@ -411,14 +456,14 @@ module lnc_tb_ideal_cluster #(
       dma_w.delete();
       dma_ar.delete();
       dma_aw_ready <= 1'b0;
-      dma_w_ready <= 1'b0;
+      dma_w_ready  <= 1'b0;
       dma_ar_ready <= 1'b0;
     end else begin
       if (dma_req_i.aw_valid && dma_aw_ready) dma_aw.push_back(dma_req_i.aw);
       if (dma_req_i.w_valid && dma_w_ready) dma_w.push_back(dma_req_i.w);
       if (dma_req_i.ar_valid && dma_ar_ready) dma_ar.push_back(dma_req_i.ar);
       dma_aw_ready <= ready && dma_aw.size() < 4;
-      dma_w_ready <= ready && dma_w.size() < 64;
+      dma_w_ready  <= ready && dma_w.size() < 64;
       dma_ar_ready <= ready && dma_ar.size() < 4;
     end
   end
@@ -429,7 +474,9 @@ module lnc_tb_ideal_cluster #(
   function automatic logic [1:0] dma_check(axi_ax_t ax);
     if (ax.burst inside {AxiBurstFixed, 2'b11} || ax.size > 3'd5) return AxiRespSlverr;
     if (ax.burst == AxiBurstWrap && (!(ax.len inside {8'd1, 8'd3, 8'd7, 8'd15}) ||
-                                     (ax.addr & addr_t'(axi_bytes(ax.size) - 1)) != 0)) begin
+                                     (ax.addr & addr_t'(axi_bytes(
+            ax.size
+        ) - 1)) != 0)) begin
       return AxiRespSlverr;
     end
     for (int n = 0; n <= int'(ax.len); n++) begin
@@ -508,7 +555,7 @@ module lnc_tb_ideal_cluster #(
     axi_data_t data[$];
     logic [1:0] beat_resp[$];
     bit failed[line_addr_t];
-    ax = dma_ar.pop_front();
+    ax   = dma_ar.pop_front();
     resp = dma_check(ax);
     for (int n = 0; n <= int'(ax.len); n++) begin
       addr_t base;
@@ -528,8 +575,7 @@ module lnc_tb_ideal_cluster #(
         if (error) begin
           beat_resp[n] = AxiRespSlverr;
           failed[line] = 1'b1;
-        end
-        else data[n] = lines[line][half*256+:256];
+        end else data[n] = lines[line][half*256+:256];
         if (dirty.exists(line) && dirty[line]) memory_write(line);
       end
     end
@@ -599,13 +645,13 @@ module lnc_tb_ideal_cluster #(
         if (apb_req_i.psel) begin
           known = apb_read(apb_req_i.paddr, value);
           if (apb_req_i.pwrite && !(apb_req_i.paddr inside {12'h018, 12'h024})) known = 1'b0;
-          apb_busy <= 1'b1;
+          apb_busy   <= 1'b1;
           apb_access <= 1'b0;
-          apb_write <= apb_req_i.pwrite;
-          apb_known <= known;
-          apb_addr <= apb_req_i.paddr;
-          apb_wdata <= apb_req_i.pwdata;
-          apb_value <= value;
+          apb_write  <= apb_req_i.pwrite;
+          apb_known  <= known;
+          apb_addr   <= apb_req_i.paddr;
+          apb_wdata  <= apb_req_i.pwdata;
+          apb_value  <= value;
         end
       end else if (!apb_access) begin
         apb_access <= 1'b1;
@@ -617,7 +663,7 @@ module lnc_tb_ideal_cluster #(
           else counter_control <= {31'h0, apb_wdata[0]};
         end
       end else begin
-        apb_busy <= 1'b0;
+        apb_busy   <= 1'b0;
         apb_access <= 1'b0;
       end
     end

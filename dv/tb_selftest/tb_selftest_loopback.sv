@@ -21,7 +21,7 @@ module tb_selftest_loopback;
 
   // Reset falls after time 0 so that every asynchronous reset sees an edge
   initial begin
-    clk = 1'b0;
+    clk   = 1'b0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
   end
@@ -29,8 +29,8 @@ module tb_selftest_loopback;
   always #5 clk = !clk;
 
   lnc_axi_if u_axi (
-    .clk_i(clk),
-    .rst_ni(rst_n)
+      .clk_i (clk),
+      .rst_ni(rst_n)
   );
 
   lnc_ref_model ref_model;
@@ -58,7 +58,7 @@ module tb_selftest_loopback;
     int unsigned kind;
     bit write;
     write = chance(50);
-    kind = pick(0, 99);
+    kind  = pick(0, 99);
     if (kind < 5) begin
       txn = dma.make_random(write, ErrorPage, 40'h1000, 1'b1, 1'b0);
       txn.expect_resp = AxiRespSlverr;
@@ -101,7 +101,7 @@ module tb_selftest_loopback;
     memory.inject_error(ErrorPage, ErrorPage + 40'hfff, 1'b0, AxiRespSlverr, -1);
     memory.inject_error(ErrorPage, ErrorPage + 40'hfff, 1'b1, AxiRespSlverr, -1);
     dma.set_backpressure(ready_percent);
-    dma.w_early_percent = 30;
+    dma.w_early_percent   = 30;
     dma.valid_gap_percent = 100 - ready_percent;
     if (corrupt) ref_model.quiet = 1'b1;
 
@@ -164,8 +164,9 @@ module tb_selftest_loopback;
     if (seen_narrow == 0 || seen_unaligned == 0 || seen_exclusive == 0 || seen_error == 0 ||
         seen_decode == 0 || seen_sparse == 0) begin
       failures++;
-      $error("loopback: stimulus missed a kind (narrow %0d unaligned %0d exclusive %0d error %0d decode %0d sparse %0d)",
-             seen_narrow, seen_unaligned, seen_exclusive, seen_error, seen_decode, seen_sparse);
+      $error(
+          "loopback: stimulus missed a kind (narrow %0d unaligned %0d exclusive %0d error %0d decode %0d sparse %0d)",
+          seen_narrow, seen_unaligned, seen_exclusive, seen_error, seen_decode, seen_sparse);
     end
     if (ref_model.loads_checked == 0) begin
       failures++;
@@ -190,9 +191,10 @@ module tb_selftest_loopback;
     memory.summary();
     dma.summary();
     ref_model.summary();
-    $display("loopback: bursts FIXED %0d INCR %0d WRAP %0d, narrow %0d, unaligned %0d, exclusive %0d, sparse strobes %0d, error page %0d, outside memory %0d",
-             seen_burst[0], seen_burst[1], seen_burst[2], seen_narrow, seen_unaligned, seen_exclusive,
-             seen_sparse, seen_error, seen_decode);
+    $display(
+        "loopback: bursts FIXED %0d INCR %0d WRAP %0d, narrow %0d, unaligned %0d, exclusive %0d, sparse strobes %0d, error page %0d, outside memory %0d",
+        seen_burst[0], seen_burst[1], seen_burst[2], seen_narrow, seen_unaligned, seen_exclusive,
+        seen_sparse, seen_error, seen_decode);
     if (!corrupt) failures += ref_model.violation_count;
     if (failures == 0) $display("TEST PASSED");
     else $error("loopback: %0d failures", failures);

@@ -8,15 +8,15 @@ module tb_selftest_ref_model;
   localparam addr_t LineBase = 40'h00_0004_0000;
 
   lnc_ref_model model;
-  line_addr_t line_a;
-  line_data_t initial_a;
-  int unsigned failures;
-  int unsigned scenarios;
+  line_addr_t   line_a;
+  line_data_t   initial_a;
+  int unsigned  failures;
+  int unsigned  scenarios;
 
   // Builders for port payloads
 
-  function automatic core_request_t request(core_op_e op, int id, addr_t addr, logic [63:0] data = '0,
-                                            amo_op_e amo = AmoAdd);
+  function automatic core_request_t request(core_op_e op, int id, addr_t addr,
+                                            logic [63:0] data = '0, amo_op_e amo = AmoAdd);
     core_request_t value;
     value = '0;
     value.op = op;
@@ -39,7 +39,8 @@ module tb_selftest_ref_model;
     return value;
   endfunction
 
-  function automatic line_data_t with_word(line_data_t base, int unsigned offset, logic [63:0] word);
+  function automatic line_data_t with_word(line_data_t base, int unsigned offset,
+                                           logic [63:0] word);
     return merge_bytes(base, place_word(offset, 8, word), size_mask(offset, 8));
   endfunction
 
@@ -49,7 +50,8 @@ module tb_selftest_ref_model;
 
   // Short forms of common port events
 
-  function automatic void fill(int core, int id, core_op_e op, line_state_e state, line_data_t data);
+  function automatic void fill(int core, int id, core_op_e op, line_state_e state,
+                               line_data_t data);
     model.core_request(core, request(op, id, LineBase));
     wait_cycles(3);
     model.core_response(core, response(id, RspFill, state, data), '0);
@@ -114,14 +116,14 @@ module tb_selftest_ref_model;
         return "never the latest";
       end
       4: begin
-        name = "a read during a DMA write sees the new data";
+        name   = "a read during a DMA write sees the new data";
         ticket = model.dma_write_begin("dma", line_a, dma_data, '1);
         fill(1, 1, CoreReadShared, LineS, dma_data);
         model.dma_write_end(ticket, 1'b1);
         return "";
       end
       5: begin
-        name = "a read during a DMA write sees the old data, and the copy is recalled";
+        name   = "a read during a DMA write sees the old data, and the copy is recalled";
         ticket = model.dma_write_begin("dma", line_a, dma_data, '1);
         fill(1, 1, CoreReadShared, LineS, initial_a);
         model.dma_write_end(ticket, 1'b1);
@@ -132,7 +134,7 @@ module tb_selftest_ref_model;
         return "";
       end
       6: begin
-        name = "a read after a completed DMA write returns the old data";
+        name   = "a read after a completed DMA write returns the old data";
         ticket = model.dma_write_begin("dma", line_a, dma_data, '1);
         wait_cycles(5);
         model.dma_write_end(ticket, 1'b1);
@@ -144,7 +146,8 @@ module tb_selftest_ref_model;
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd2));
         wait_cycles(10);
-        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_response(
+            1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
         model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
         model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd3));
         return "";
@@ -306,7 +309,7 @@ module tb_selftest_ref_model;
         return "never the latest";
       end
       27: begin
-        name = "a DMA read overlapping a DMA write sees it";
+        name   = "a DMA read overlapping a DMA write sees it";
         reader = model.dma_read_begin("dma read", line_a);
         ticket = model.dma_write_begin("dma", line_a, dma_data, '1);
         wait_cycles(3);
@@ -316,7 +319,7 @@ module tb_selftest_ref_model;
         return "";
       end
       28: begin
-        name = "a DMA read returns half old and half new data";
+        name   = "a DMA read returns half old and half new data";
         ticket = model.dma_write_begin("dma", line_a, dma_data, '1);
         reader = model.dma_read_begin("dma read", line_a);
         wait_cycles(3);
@@ -438,10 +441,12 @@ module tb_selftest_ref_model;
         for (int c = 0; c < 8; c++) model.core_request(c, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
         if (model.lines[line_a].candidates.size() > 2 * 8)
-          model.violation($sformatf("%0d states for eight twin AMOs", model.lines[line_a].candidates.size()));
+          model.violation($sformatf(
+                          "%0d states for eight twin AMOs", model.lines[line_a].candidates.size()));
         for (int k = 0; k < 8; k++) begin
-          model.core_response(answer_order[k], response(1, RspDone, LineI, with_word(
-                              initial_a, 0, initial_a[63:0] + 64'(old_rank[k]))), '0);
+          model.core_response(
+              answer_order[k], response(
+              1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'(old_rank[k]))), '0);
           wait_cycles(2);
         end
         model.compare_memory(line_a, with_word(initial_a, 0, initial_a[63:0] + 64'd8));
@@ -461,8 +466,15 @@ module tb_selftest_ref_model;
         for (int c = 0; c < 8; c++) model.core_request(c, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
         for (int k = 0; k < 8; k++) begin
-          model.core_response(answer_order[k], response(1, RspDone, LineI, with_word(
-                              initial_a, 0, initial_a[63:0] + 64'(k == 7 ? old_rank[2] : old_rank[k]))), '0);
+          model.core_response(answer_order[k], response(
+                              1,
+                              RspDone,
+                              LineI,
+                              with_word(
+                                  initial_a,
+                                  0,
+                                  initial_a[63:0] + 64'(k == 7 ? old_rank[2] : old_rank[k]))
+                              ), '0);
           wait_cycles(2);
         end
         return "no legal place";
@@ -476,7 +488,8 @@ module tb_selftest_ref_model;
         model.core_request(3, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
         model.core_response(2, response(1, RspDone, LineI, with_word(initial_a, 0, 64'hd0d0)), '0);
-        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_response(
+            1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
         model.core_response(0, response(1, RspDone, LineI, initial_a), '0);
         model.dma_write_end(ticket, 1'b1);
         model.core_response(3, response(1, RspDone, LineI, with_word(initial_a, 0, 64'h55)), '0);
@@ -488,7 +501,8 @@ module tb_selftest_ref_model;
         model.core_request(0, request(CoreAmo, 1, LineBase, 64'd1));
         model.core_request(1, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
-        model.core_response(1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
+        model.core_response(
+            1, response(1, RspDone, LineI, with_word(initial_a, 0, initial_a[63:0] + 64'd1)), '0);
         model.core_request(2, request(CoreAmo, 1, LineBase, 64'd1));
         wait_cycles(10);
         model.core_response(2, response(1, RspDone, LineI, initial_a), '0);
@@ -541,7 +555,7 @@ module tb_selftest_ref_model;
     line_a = line_of(LineBase);
     initial_a = initial_line(line_a);
 
-    for (int index = 0; ; index++) begin
+    for (int index = 0;; index++) begin
       model = new(Cfg);
       model.quiet = 1'b1;
       model.recall_grace = 1000;

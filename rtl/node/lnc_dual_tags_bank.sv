@@ -4,35 +4,35 @@
 // write accepted before it, because buffered entries for its set override
 // the RAM data way by way, newest entry first.
 module lnc_dual_tags_bank #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter int unsigned WriteBufferDepth = 4,
-  localparam int unsigned Sets = Cfg.l2_sets / 2,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned WayWidth = $clog2(Ways),
-  localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth - 1
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned WriteBufferDepth = 4,
+    localparam int unsigned Sets = Cfg.l2_sets / 2,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth - 1
 ) (
-  input  logic                                                      clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                                      rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Invalidate walk
-  input  logic                                                      clear_i,
-  output logic                                                      clear_busy_o,
-  output logic                                                      clear_done_o,
-  // Read of one set, data in the next cycle
-  input  logic                                                      read_valid_i,
-  input  logic                 [    SetWidth-1:0]                   read_set_i,
-  output logic                 [        Ways-1:0][LineTagWidth-1:0] read_tags_o,
-  output lnc_pkg::line_state_e [        Ways-1:0]                   read_states_o,
-  // Write of one way
-  input  logic                                                      write_valid_i,
-  output logic                                                      write_ready_o,
-  input  logic                 [    SetWidth-1:0]                   write_set_i,
-  input  logic                 [    WayWidth-1:0]                   write_way_i,
-  input  logic                 [LineTagWidth-1:0]                   write_tag_i,
-  input  lnc_pkg::line_state_e                                      write_state_i
+    input  logic                                                      clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                                      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Invalidate walk
+    input  logic                                                      clear_i,
+    output logic                                                      clear_busy_o,
+    output logic                                                      clear_done_o,
+    // Read of one set, data in the next cycle
+    input  logic                                                      read_valid_i,
+    input  logic                 [    SetWidth-1:0]                   read_set_i,
+    output logic                 [        Ways-1:0][LineTagWidth-1:0] read_tags_o,
+    output lnc_pkg::line_state_e [        Ways-1:0]                   read_states_o,
+    // Write of one way
+    input  logic                                                      write_valid_i,
+    output logic                                                      write_ready_o,
+    input  logic                 [    SetWidth-1:0]                   write_set_i,
+    input  logic                 [    WayWidth-1:0]                   write_way_i,
+    input  logic                 [LineTagWidth-1:0]                   write_tag_i,
+    input  lnc_pkg::line_state_e                                      write_state_i
 );
 
   import lnc_pkg::*;
@@ -155,18 +155,18 @@ module lnc_dual_tags_bank #(
   assign ram_wmask = clear_busy_q ? '1 : Ways'(1) << head.way;
 
   lnc_sram_1p #(
-    .Depth    (Sets),
-    .Width    (Ways * LaneWidth),
-    .LaneWidth(LaneWidth)
+      .Depth    (Sets),
+      .Width    (Ways * LaneWidth),
+      .LaneWidth(LaneWidth)
   ) u_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .req_i  (ram_write || read_valid_i),
-    .write_i(ram_write),
-    .addr_i (ram_set),
-    .wdata_i(ram_wdata),
-    .wmask_i(ram_wmask),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ram_write || read_valid_i),
+      .write_i(ram_write),
+      .addr_i (ram_set),
+      .wdata_i(ram_wdata),
+      .wmask_i(ram_wmask),
+      .rdata_o(ram_rdata)
   );
 
   // Buffered writes to the read set, newest wins

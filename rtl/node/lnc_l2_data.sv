@@ -6,41 +6,41 @@
 // and a line write done here, and snoop reads of the line meanwhile get the
 // merged line.
 module lnc_l2_data #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  localparam int unsigned Sets = Cfg.l2_sets,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned WayWidth = $clog2(Ways),
-  localparam int unsigned WordsPerLine = lnc_pkg::LineWidth / lnc_pkg::WordWidth,
-  localparam int unsigned WordIndexWidth = $clog2(WordsPerLine),
-  localparam int unsigned WordBytes = lnc_pkg::WordWidth / 8
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    localparam int unsigned Sets = Cfg.l2_sets,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways),
+    localparam int unsigned WordsPerLine = lnc_pkg::LineWidth / lnc_pkg::WordWidth,
+    localparam int unsigned WordIndexWidth = $clog2(WordsPerLine),
+    localparam int unsigned WordBytes = lnc_pkg::WordWidth / 8
 ) (
-  input  logic                                         clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                         rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Core side: line read, line write or word write
-  input  logic                                         core_valid_i,
-  output logic                                         core_ready_o,
-  input  logic                                         core_write_i,
-  input  logic                                         core_word_i,
-  input  logic                [          SetWidth-1:0] core_set_i,
-  input  logic                [          WayWidth-1:0] core_way_i,
-  input  lnc_pkg::line_data_t                          core_wdata_i,
-  input  logic                [    WordIndexWidth-1:0] core_word_index_i,
-  input  logic                [lnc_pkg::WordWidth-1:0] core_word_data_i,
-  input  logic                [         WordBytes-1:0] core_byte_enable_i,
-  output logic                                         core_rvalid_o,
-  output lnc_pkg::line_data_t                          core_rdata_o,
-  // Snoop side: line read, never refused
-  input  logic                                         snoop_valid_i,
-  input  logic                [          SetWidth-1:0] snoop_set_i,
-  input  logic                [          WayWidth-1:0] snoop_way_i,
-  output logic                                         snoop_rvalid_o,
-  output lnc_pkg::line_data_t                          snoop_rdata_o,
-  // Core side held back by a snoop read of the same bank
-  output logic                                         bank_conflict_o
+    input  logic                                         clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                         rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Core side: line read, line write or word write
+    input  logic                                         core_valid_i,
+    output logic                                         core_ready_o,
+    input  logic                                         core_write_i,
+    input  logic                                         core_word_i,
+    input  logic                [          SetWidth-1:0] core_set_i,
+    input  logic                [          WayWidth-1:0] core_way_i,
+    input  lnc_pkg::line_data_t                          core_wdata_i,
+    input  logic                [    WordIndexWidth-1:0] core_word_index_i,
+    input  logic                [lnc_pkg::WordWidth-1:0] core_word_data_i,
+    input  logic                [         WordBytes-1:0] core_byte_enable_i,
+    output logic                                         core_rvalid_o,
+    output lnc_pkg::line_data_t                          core_rdata_o,
+    // Snoop side: line read, never refused
+    input  logic                                         snoop_valid_i,
+    input  logic                [          SetWidth-1:0] snoop_set_i,
+    input  logic                [          WayWidth-1:0] snoop_way_i,
+    output logic                                         snoop_rvalid_o,
+    output lnc_pkg::line_data_t                          snoop_rdata_o,
+    // Core side held back by a snoop read of the same bank
+    output logic                                         bank_conflict_o
 );
 
   import lnc_pkg::*;
@@ -173,17 +173,17 @@ module lnc_l2_data #(
     assign snoop_here = access_snoop_q && access_snoop_bank_q == bank_t'(bank);
 
     lnc_sram_1p #(
-      .Depth(Lines / Banks),
-      .Width(LineWidth)
+        .Depth(Lines / Banks),
+        .Width(LineWidth)
     ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (core_here || snoop_here),
-      .write_i(core_here && access_write_q),
-      .addr_i (core_here ? access_core_row_q : access_snoop_row_q),
-      .wdata_i(access_wdata_q),
-      .wmask_i(1'b1),
-      .rdata_o(bank_rdata[bank])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (core_here || snoop_here),
+        .write_i(core_here && access_write_q),
+        .addr_i (core_here ? access_core_row_q : access_snoop_row_q),
+        .wdata_i(access_wdata_q),
+        .wmask_i(1'b1),
+        .rdata_o(bank_rdata[bank])
     );
 
 `ifndef SYNTHESIS

@@ -4,31 +4,31 @@
 // lowest free way that is not excluded, or else the way the tree points at,
 // stepping round any subtree whose ways are all excluded.
 module lnc_l2_plru #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  localparam int unsigned Sets = Cfg.l2_sets,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned WayWidth = $clog2(Ways)
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    localparam int unsigned Sets = Cfg.l2_sets,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned WayWidth = $clog2(Ways)
 ) (
-  input  logic                clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  input  logic                clear_i,
-  // Victim choice
-  input  logic [SetWidth-1:0] victim_set_i,
-  input  logic [    Ways-1:0] victim_free_i,
-  input  logic [    Ways-1:0] victim_exclude_i,
-  output logic                victim_valid_o,
-  output logic [WayWidth-1:0] victim_way_o,
-  // Touch ports, the later port applied on top of the earlier one
-  input  logic                early_touch_i,
-  input  logic [SetWidth-1:0] early_set_i,
-  input  logic [WayWidth-1:0] early_way_i,
-  input  logic                late_touch_i,
-  input  logic [SetWidth-1:0] late_set_i,
-  input  logic [WayWidth-1:0] late_way_i
+    input  logic                clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                clear_i,
+    // Victim choice
+    input  logic [SetWidth-1:0] victim_set_i,
+    input  logic [    Ways-1:0] victim_free_i,
+    input  logic [    Ways-1:0] victim_exclude_i,
+    output logic                victim_valid_o,
+    output logic [WayWidth-1:0] victim_way_o,
+    // Touch ports, the later port applied on top of the earlier one
+    input  logic                early_touch_i,
+    input  logic [SetWidth-1:0] early_set_i,
+    input  logic [WayWidth-1:0] early_way_i,
+    input  logic                late_touch_i,
+    input  logic [SetWidth-1:0] late_set_i,
+    input  logic [WayWidth-1:0] late_way_i
 );
 
   localparam int unsigned Levels = WayWidth;

@@ -313,7 +313,9 @@ module lnc_node #(
     assign source_notice[source] = source != SourceSnoop &&
         source_item[source].hdr.msg == MsgEvictNotice;
     assign source_request[source] = source_valid[source] && (source_notice[source] ?
-        !notice_valid_q[line_parity(source_item[source].hdr.line)] : !block_valid_q);
+        !notice_valid_q[line_parity(
+        source_item[source].hdr.line
+    )] : !block_valid_q);
   end
 
   // The grant index is not needed beside the one-hot grant
@@ -337,7 +339,7 @@ module lnc_node #(
   logic notice_load;
 
   always_comb begin
-    load_hdr  = '0;
+    load_hdr = '0;
     load_data = '0;
     notice_load_hdr = '0;
     for (int source = 0; source < NumSources; source++) begin
@@ -351,10 +353,10 @@ module lnc_node #(
     end
   end
 
-  assign notice_load = |(source_grant & source_notice);
+  assign notice_load  = |(source_grant & source_notice);
 
   assign source_ready = source_grant;
-  assign stage_load = grant_valid;
+  assign stage_load   = grant_valid;
 
   // Slot checks for the queue's inserts
   logic slot_free;
@@ -509,11 +511,11 @@ module lnc_node #(
   end
 
   assign power_o = '{
-      drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting && source_valid == '0,
-      flushed: l2_flushed && !send_waiting && source_valid == '0,
-      windows_closed: windows_closed,
-      cold_done: l2_cold_done && !snoop_clear_busy && cold_q
-  };
+          drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting && source_valid == '0,
+          flushed: l2_flushed && !send_waiting && source_valid == '0,
+          windows_closed: windows_closed,
+          cold_done: l2_cold_done && !snoop_clear_busy && cold_q
+      };
 
   always_comb begin
     events_o = request_events | snoop_events;
@@ -551,7 +553,9 @@ module lnc_node #(
   for (genvar parity = 0; parity < 2; parity++) begin : g_notice_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      notice_valid_q[parity] |-> notice_hdr_q[parity].msg == MsgEvictNotice &&
-                     line_parity(notice_hdr_q[parity].line) == 1'(parity))
+                     line_parity(
+        notice_hdr_q[parity].line
+    ) == 1'(parity))
     else $error("lnc_node: staged notice in the wrong parity register");
   end
 
@@ -566,7 +570,9 @@ module lnc_node #(
   // A source is taken only into a free staging register
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    stage_load |-> (notice_load ?
-                   notice_stage_free[line_parity(notice_load_hdr.line)] : block_stage_free))
+                   notice_stage_free[line_parity(
+      notice_load_hdr.line
+  )] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
 
   // The inserted block's data stays put for the registered command

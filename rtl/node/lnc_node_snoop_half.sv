@@ -799,10 +799,13 @@ module lnc_node_snoop_half #(
 
   // The probe seen and the Upgrade hold, taken at the decision, belong to
   // the probe that commits in the next cycle
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s2_valid_q |=> s3_valid_q && $past(probe_seen_valid_o) == is_invalidating(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |=> s3_valid_q && $past(
+      probe_seen_valid_o
+  ) == is_invalidating(
       s3_probe_q.msg
-  ) && $past(invalidation_valid_o) == s3_decision_q.sharer_invalidate);
+  ) && $past(
+      invalidation_valid_o
+  ) == s3_decision_q.sharer_invalidate);
 
   // Hand-overs come in the half's own parity
   assert property (@(posedge clk_i) disable iff (!rst_ni) dir_update_valid_i |-> line_parity(

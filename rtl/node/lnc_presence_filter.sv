@@ -5,32 +5,32 @@
 // writes over three cycles, and the two words last computed are bypassed to
 // younger updates and reads of the same set.
 module lnc_presence_filter #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  localparam int unsigned Sets = Cfg.l2_sets,
-  localparam int unsigned Ways = Cfg.l2_ways,
-  localparam int unsigned SetWidth = $clog2(Sets),
-  localparam int unsigned CountersPerSet = Cfg.filter_counters / Cfg.l2_sets,
-  localparam int unsigned HashWidth = $clog2(CountersPerSet),
-  localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    localparam int unsigned Sets = Cfg.l2_sets,
+    localparam int unsigned Ways = Cfg.l2_ways,
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned CountersPerSet = Cfg.filter_counters / Cfg.l2_sets,
+    localparam int unsigned HashWidth = $clog2(CountersPerSet),
+    localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth
 ) (
-  input  logic                clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Zeroing walk
-  input  logic                clear_i,
-  output logic                clear_busy_o,
-  output logic                clear_done_o,
-  // Probe read, answer in the next cycle
-  input  logic                read_valid_i,
-  input  lnc_pkg::line_addr_t read_line_i,
-  output logic                present_o,
-  // Counter update for a fill or an eviction
-  input  logic                update_valid_i,
-  output logic                update_ready_o,
-  input  lnc_pkg::line_addr_t update_line_i,
-  input  logic                update_increment_i
+    input  logic                clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Zeroing walk
+    input  logic                clear_i,
+    output logic                clear_busy_o,
+    output logic                clear_done_o,
+    // Probe read, answer in the next cycle
+    input  logic                read_valid_i,
+    input  lnc_pkg::line_addr_t read_line_i,
+    output logic                present_o,
+    // Counter update for a fill or an eviction
+    input  logic                update_valid_i,
+    output logic                update_ready_o,
+    input  lnc_pkg::line_addr_t update_line_i,
+    input  logic                update_increment_i
 );
 
   import lnc_pkg::*;
@@ -144,18 +144,18 @@ module lnc_presence_filter #(
   assign ram_write_counters = clear_busy_q ? '0 : write_counters_q;
 
   lnc_sram_1r1w #(
-    .Depth(Sets),
-    .Width($bits(counters_t))
+      .Depth(Sets),
+      .Width($bits(counters_t))
   ) u_counter_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .read_i      (update_fire),
-    .read_addr_i (word_of(update_line_i[SetWidth-1:0])),
-    .read_data_o (ram_counters),
-    .write_i     (ram_write),
-    .write_addr_i(ram_write_word),
-    .write_data_i(ram_write_counters),
-    .write_mask_i(1'b1)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (update_fire),
+      .read_addr_i (word_of(update_line_i[SetWidth-1:0])),
+      .read_data_o (ram_counters),
+      .write_i     (ram_write),
+      .write_addr_i(ram_write_word),
+      .write_data_i(ram_write_counters),
+      .write_mask_i(1'b1)
   );
 
   // Modify stage
@@ -196,18 +196,18 @@ module lnc_presence_filter #(
   present_bits_t ram_present;
 
   lnc_sram_1r1w #(
-    .Depth(Sets),
-    .Width(CountersPerSet)
+      .Depth(Sets),
+      .Width(CountersPerSet)
   ) u_present_ram (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .read_i      (read_valid_i),
-    .read_addr_i (word_of(read_line_i[SetWidth-1:0])),
-    .read_data_o (ram_present),
-    .write_i     (ram_write),
-    .write_addr_i(ram_write_word),
-    .write_data_i(present_bits(ram_write_counters)),
-    .write_mask_i(1'b1)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .read_i      (read_valid_i),
+      .read_addr_i (word_of(read_line_i[SetWidth-1:0])),
+      .read_data_o (ram_present),
+      .write_i     (ram_write),
+      .write_addr_i(ram_write_word),
+      .write_data_i(present_bits(ram_write_counters)),
+      .write_mask_i(1'b1)
   );
 
   // Probe answer

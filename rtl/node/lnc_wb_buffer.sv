@@ -2,35 +2,35 @@
 // write-back or notice has left the node. An allocation takes the lowest free
 // entry, and lookups compare every valid entry in parallel.
 module lnc_wb_buffer #(
-  parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
-  parameter int unsigned NumLookups = 2,
-  localparam int unsigned Entries = Cfg.wb_entries,
-  localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1
+    parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
+    parameter int unsigned NumLookups = 2,
+    localparam int unsigned Entries = Cfg.wb_entries,
+    localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1
 ) (
-  input  logic                                                 clk_i,
-  // Assertions sample the reset in disable iff
-  // verilator lint_off SYNCASYNCNET
-  input  logic                                                 rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  // Allocation
-  input  logic                                                 alloc_valid_i,
-  output logic                                                 alloc_ready_o,
-  input  lnc_pkg::line_addr_t                                  alloc_line_i,
-  input  lnc_pkg::line_data_t                                  alloc_data_i,
-  output logic                [EntryWidth-1:0]                 alloc_entry_o,
-  // Lookups by line address
-  input  lnc_pkg::line_addr_t [NumLookups-1:0]                 lookup_line_i,
-  output logic                [NumLookups-1:0]                 lookup_hit_o,
-  output logic                [NumLookups-1:0][EntryWidth-1:0] lookup_entry_o,
-  // Entry read
-  input  logic                [EntryWidth-1:0]                 read_entry_i,
-  output lnc_pkg::line_addr_t                                  read_line_o,
-  output lnc_pkg::line_data_t                                  read_data_o,
-  // Release
-  input  logic                                                 free_valid_i,
-  input  logic                [EntryWidth-1:0]                 free_entry_i,
-  // Occupancy
-  output logic                [   Entries-1:0]                 valid_o
+    input  logic                                                 clk_i,
+    // Assertions sample the reset in disable iff
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                                 rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // Allocation
+    input  logic                                                 alloc_valid_i,
+    output logic                                                 alloc_ready_o,
+    input  lnc_pkg::line_addr_t                                  alloc_line_i,
+    input  lnc_pkg::line_data_t                                  alloc_data_i,
+    output logic                [EntryWidth-1:0]                 alloc_entry_o,
+    // Lookups by line address
+    input  lnc_pkg::line_addr_t [NumLookups-1:0]                 lookup_line_i,
+    output logic                [NumLookups-1:0]                 lookup_hit_o,
+    output logic                [NumLookups-1:0][EntryWidth-1:0] lookup_entry_o,
+    // Entry read
+    input  logic                [EntryWidth-1:0]                 read_entry_i,
+    output lnc_pkg::line_addr_t                                  read_line_o,
+    output lnc_pkg::line_data_t                                  read_data_o,
+    // Release
+    input  logic                                                 free_valid_i,
+    input  logic                [EntryWidth-1:0]                 free_entry_i,
+    // Occupancy
+    output logic                [   Entries-1:0]                 valid_o
 );
 
   import lnc_pkg::*;

@@ -31,13 +31,13 @@ package lnc_node_pkg;
 
   // L2 to request engine: a miss, primary or secondary
   typedef struct packed {
-    msg_e       msg;
-    line_addr_t line;
-    core_id_t   id;
-    core_op_e   op;
-    amo_op_e    amo;
-    logic       double_word;
-    logic [WordWidth-1:0] data;
+    msg_e                       msg;
+    line_addr_t                 line;
+    core_id_t                   id;
+    core_op_e                   op;
+    amo_op_e                    amo;
+    logic                       double_word;
+    logic [WordWidth-1:0]       data;
     logic [LineOffsetWidth-1:0] offset;
   } miss_req_t;
 
@@ -52,9 +52,7 @@ package lnc_node_pkg;
   } fill_t;
 
   // L2 to request engine: the fill is installed and every waiting access answered
-  typedef struct packed {
-    mshr_index_t mshr;
-  } fill_done_t;
+  typedef struct packed {mshr_index_t mshr;} fill_done_t;
 
   // Snoop unit to L2: change the core-side copy of a line
   typedef enum logic [1:0] {
@@ -165,8 +163,6 @@ package lnc_node_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // Any node unit to the node's ring port: one block to send
-  typedef struct packed {
-    slot_hdr_t hdr;
-  } block_send_t;
+  typedef struct packed {slot_hdr_t hdr;} block_send_t;
 
 endpackage

@@ -402,8 +402,11 @@ module lnc_ring_stop #(
   assert property (view_o.valid == (active_q && hdr1_q.ring_ready && hdr_parity_ok(hdr1_q)));
 
   stop_link_view :
-  assert property (##1 view_o.valid == $past(link_view_o.valid) &&
-                   hdr1_q == $past(link_view_o.hdr));
+  assert property (##1 view_o.valid == $past(
+      link_view_o.valid
+  ) && hdr1_q == $past(
+      link_view_o.hdr
+  ));
 
   // Stamps and reservations pass every stop untouched
   stop_stamps_kept :
@@ -481,7 +484,9 @@ module lnc_ring_stop #(
 
   stop_events_busy :
   assert property ((events_o.probe_busy || events_o.notice_busy || events_o.block_busy) |->
-                   slot_o.hdr.valid && hdr_parity_ok(slot_o.hdr));
+                   slot_o.hdr.valid && hdr_parity_ok(
+      slot_o.hdr
+  ));
 
   // Parity is regenerated on a good header and a bad one stays bad
   stop_parity_good :

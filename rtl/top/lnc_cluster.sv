@@ -43,20 +43,20 @@ module lnc_cluster #(
   );
 
   // Ring links, indexed by position after the master
-  slot_t      link[NumStops+1];
-  stop_view_t view[NumStops];
-  line_data_t view_data[NumStops];
-  stop_view_t link_view[NumStops];
-  line_data_t link_view_data[NumStops];
-  stop_cmd_t  cmd[NumStops];
-  line_data_t insert_data[NumStops];
-  logic       take[NumStops];
+  slot_t                                            link               [   NumStops+1];
+  stop_view_t                                       view               [     NumStops];
+  line_data_t                                       view_data          [     NumStops];
+  stop_view_t                                       link_view          [     NumStops];
+  line_data_t                                       link_view_data     [     NumStops];
+  stop_cmd_t                                        cmd                [     NumStops];
+  line_data_t                                       insert_data        [     NumStops];
+  logic                                             take               [     NumStops];
 
-  logic         ring_ready;
-  ring_events_t ring_events;
+  logic                                             ring_ready;
+  ring_events_t                                     ring_events;
 
   // Occupancy of the slot leaving each stop, indexed by ring position
-  stop_events_t stop_events[NumStops];
+  stop_events_t                                     stop_events        [     NumStops];
 
   // Power control of the nodes
   node_power_ctrl_t                                 power_ctrl         [Cfg.num_nodes];

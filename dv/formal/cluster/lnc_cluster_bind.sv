@@ -14,51 +14,51 @@ bind lnc_cluster lnc_cluster_sva #(
     .take_i(take),
     .link_i(link),
     .tag_write_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_valid_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_valid_i
     }),
     .tag_ready_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_ready_o,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_ready_o
     }),
     .tag_line_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.bank_write_line,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.bank_write_line
     }),
     .tag_way_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_way_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_way_i
     }),
     .tag_state_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.write_state_i,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.write_state_i
     }),
     .tag_clear_i({
-        g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
-        g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
-        g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
-        g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o
+      g_agent[4].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+      g_agent[4].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+      g_agent[3].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[1].u_half.u_bank.clear_busy_o,
+      g_agent[2].g_node.i_node.u_snoop.g_halves[0].u_half.u_bank.clear_busy_o
     })
 );

@@ -32,29 +32,29 @@ module lnc_cluster_checks #(
     localparam int unsigned Ways = Cfg.l2_ways,
     localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1
 ) (
-    input logic                                            clk_i,
+    input logic                                                        clk_i,
     // Synchronized cluster reset
-    input logic                                            rst_ni,
-    input lnc_pkg::core_req_t   [Nodes-1:0]                core_req_i,
-    input lnc_pkg::core_rsp_t   [Nodes-1:0]                core_rsp_i,
-    input lnc_pkg::axi_req_t                               dma_req_i,
-    input lnc_pkg::axi_rsp_t                               dma_rsp_i,
-    input lnc_pkg::slot_hdr_t   [Stops-1:0]                view_hdr_i,
-    input logic                 [Stops-1:0]                view_valid_i,
-    input lnc_pkg::stop_cmd_t   [Stops-1:0]                cmd_i,
-    input logic                 [Stops-1:0]                take_i,
-    input lnc_pkg::slot_hdr_t   [Stops-1:0]                out_hdr_i,
-    input lnc_pkg::slot_hdr_t                              master_hdr_i,
-    input logic                 [Nodes-1:0][1:0]           tag_write_i,
-    input lnc_pkg::line_addr_t  [Nodes-1:0][1:0]           tag_line_i,
-    input logic                 [Nodes-1:0][1:0][WayWidth-1:0] tag_way_i,
-    input lnc_pkg::line_state_e [Nodes-1:0][1:0]           tag_state_i,
-    input logic                 [Nodes-1:0][1:0]           tag_clear_i,
+    input logic                                                        rst_ni,
+    input lnc_pkg::core_req_t   [        Nodes-1:0]                    core_req_i,
+    input lnc_pkg::core_rsp_t   [        Nodes-1:0]                    core_rsp_i,
+    input lnc_pkg::axi_req_t                                           dma_req_i,
+    input lnc_pkg::axi_rsp_t                                           dma_rsp_i,
+    input lnc_pkg::slot_hdr_t   [        Stops-1:0]                    view_hdr_i,
+    input logic                 [        Stops-1:0]                    view_valid_i,
+    input lnc_pkg::stop_cmd_t   [        Stops-1:0]                    cmd_i,
+    input logic                 [        Stops-1:0]                    take_i,
+    input lnc_pkg::slot_hdr_t   [        Stops-1:0]                    out_hdr_i,
+    input lnc_pkg::slot_hdr_t                                          master_hdr_i,
+    input logic                 [        Nodes-1:0][1:0]               tag_write_i,
+    input lnc_pkg::line_addr_t  [        Nodes-1:0][1:0]               tag_line_i,
+    input logic                 [        Nodes-1:0][1:0][WayWidth-1:0] tag_way_i,
+    input lnc_pkg::line_state_e [        Nodes-1:0][1:0]               tag_state_i,
+    input logic                 [        Nodes-1:0][1:0]               tag_clear_i,
     // The two watched lines, even and odd
-    input lnc_pkg::line_addr_t  [1:0]                      line_i,
+    input lnc_pkg::line_addr_t  [              1:0]                    line_i,
     // Picks the ownership-carrying message that is followed around the ring
-    input logic                                            watch_i,
-    input logic                 [$clog2(Stops)-1:0]        watch_stop_i
+    input logic                                                        watch_i,
+    input logic                 [$clog2(Stops)-1:0]                    watch_stop_i
 );
 
   import lnc_pkg::*;
@@ -220,7 +220,7 @@ module lnc_cluster_checks #(
 
   // Headers one and two cycles back
   slot_hdr_t [Stops-1:0] out_last;
-  slot_hdr_t [1:0]       master_in_last;
+  slot_hdr_t [      1:0] master_in_last;
 
   always_ff @(posedge clk_i) begin
     out_last       <= out_hdr_i;
@@ -258,17 +258,17 @@ module lnc_cluster_checks #(
   logic        [Nodes-1:0][Ids-1:0]      id_quiet;
   logic        [Nodes-1:0][Ids-1:0]      id_atomic;
   age_t        [Nodes-1:0][Ids-1:0]      id_age;
-  line_state_e [Nodes-1:0][1:0]          l1;
-  value_t      [Nodes-1:0][1:0]          l1_data;
-  value_t      [1:0]                     value;
-  logic        [1:0]                     value_known;
-  epoch_t      [1:0]                     epoch;
-  logic        [1:0]                     dma_write_open;
+  line_state_e [Nodes-1:0][    1:0]      l1;
+  value_t      [Nodes-1:0][    1:0]      l1_data;
+  value_t      [      1:0]               value;
+  logic        [      1:0]               value_known;
+  epoch_t      [      1:0]               epoch;
+  logic        [      1:0]               dma_write_open;
 
-  logic [Nodes-1:0] req_fire;
-  logic [Nodes-1:0] rsp_fire;
-  logic [Nodes-1:0] rcl_fire;
-  logic [Nodes-1:0] rel_fire;
+  logic        [Nodes-1:0]               req_fire;
+  logic        [Nodes-1:0]               rsp_fire;
+  logic        [Nodes-1:0]               rcl_fire;
+  logic        [Nodes-1:0]               rel_fire;
 
   for (genvar n = 0; n < Nodes; n++) begin : g_fire
     assign req_fire[n] = core_req_i[n].req_valid && core_rsp_i[n].req_ready;
@@ -286,15 +286,15 @@ module lnc_cluster_checks #(
 
   typedef logic [DmaCountWidth-1:0] dma_count_t;
 
-  logic                                 aw_fire;
-  logic                                 b_fire;
-  logic       [1:0]                     dma_write_start;
+  logic                                       aw_fire;
+  logic                                       b_fire;
+  logic       [       1:0]                    dma_write_start;
   logic       [DmaIds-1:0][DmaDepth-1:0][1:0] dma_queue;
-  dma_count_t [DmaIds-1:0]              dma_count;
-  logic       [1:0]                     atomic_start;
-  logic       [1:0]                     atomic_open;
-  logic       [1:0]                     write_open;
-  logic       [1:0]                     released;
+  dma_count_t [DmaIds-1:0]                    dma_count;
+  logic       [       1:0]                    atomic_start;
+  logic       [       1:0]                    atomic_open;
+  logic       [       1:0]                    write_open;
+  logic       [       1:0]                    released;
 
   assign aw_fire = dma_req_i.aw_valid && dma_rsp_i.aw_ready;
   assign b_fire = dma_rsp_i.b_valid && dma_req_i.b_ready;
@@ -355,9 +355,9 @@ module lnc_cluster_checks #(
 
   // A fill that no write overlapped: the request saw no write open when it
   // was accepted, and none started or was open since
-  logic [Nodes-1:0][1:0] fill_quiet;
-  logic [1:0]            learn;
-  value_t [1:0]          learnt;
+  logic   [Nodes-1:0][1:0] fill_quiet;
+  logic   [      1:0]      learn;
+  value_t [      1:0]      learnt;
 
   for (genvar n = 0; n < Nodes; n++) begin : g_quiet
     for (genvar b = 0; b < 2; b++) begin : g_line
@@ -460,8 +460,9 @@ module lnc_cluster_checks #(
         line = line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth);
         id_line[n][core_req_i[n].req.id] <= which_line(line, line_i);
         id_epoch[n][core_req_i[n].req.id] <= line_parity(line) ? epoch[1] : epoch[0];
-        id_quiet[n][core_req_i[n].req.id] <= line_parity(line) ?
-            !write_open[1] && !dma_write_start[1] && !atomic_start[1] :
+        id_quiet[n][core_req_i[n].req.id] <= line_parity(
+            line
+        ) ? !write_open[1] && !dma_write_start[1] && !atomic_start[1] :
             !write_open[0] && !dma_write_start[0] && !atomic_start[0];
         id_atomic[n][core_req_i[n].req.id] <= is_atomic_write(core_req_i[n].req.op);
       end
@@ -501,24 +502,26 @@ module lnc_cluster_checks #(
 
   // Probe answers: per stop, the probe it saw three cycles back and whether
   // that was its own probe coming home
-  logic      [Stops-1:0]      seen_other;
-  logic      [Stops-1:0]      seen_own;
-  logic      [Stops-1:0][2:0] other_history;
-  logic      [Stops-1:0][2:0] own_history;
-  msg_e      [Stops-1:0][2:0] msg_history;
+  logic       [Stops-1:0]      seen_other;
+  logic       [Stops-1:0]      seen_own;
+  logic       [Stops-1:0][2:0] other_history;
+  logic       [Stops-1:0][2:0] own_history;
+  msg_e       [Stops-1:0][2:0] msg_history;
   line_addr_t [Stops-1:0][2:0] line_history;
-  stop_id_t  [Stops-1:0][2:0] source_history;
-  logic      [Stops-1:0][2:0] escalated_history;
-  logic      [Stops-1:0]      answer;
-  logic      [Stops-1:0]      erase;
+  stop_id_t   [Stops-1:0][2:0] source_history;
+  logic       [Stops-1:0][2:0] escalated_history;
+  logic       [Stops-1:0]      answer;
+  logic       [Stops-1:0]      erase;
 
   for (genvar p = 0; p < Stops; p++) begin : g_answer
     localparam stop_id_t Id = stop_at_position(Cfg, p);
 
-    assign seen_other[p] = view_valid_i[p] && is_request(view_hdr_i[p]) &&
-        view_hdr_i[p].source != Id;
-    assign seen_own[p] = view_valid_i[p] && is_request(view_hdr_i[p]) &&
-        view_hdr_i[p].source == Id && cmd_i[p].remove;
+    assign seen_other[p] = view_valid_i[p] && is_request(
+        view_hdr_i[p]
+    ) && view_hdr_i[p].source != Id;
+    assign seen_own[p] = view_valid_i[p] && is_request(
+        view_hdr_i[p]
+    ) && view_hdr_i[p].source == Id && cmd_i[p].remove;
     assign answer[p] = view_valid_i[p] && cmd_i[p].resp_write && cmd_i[p].resp != RespNone;
     assign erase[p] = view_valid_i[p] && cmd_i[p].resp_write && cmd_i[p].resp == RespNone &&
         view_hdr_i[p].resp != RespNone;
@@ -534,7 +537,7 @@ module lnc_cluster_checks #(
     end
 
     always_ff @(posedge clk_i) begin
-      msg_history[p]  <= {msg_history[p][1:0], view_hdr_i[p].msg};
+      msg_history[p] <= {msg_history[p][1:0], view_hdr_i[p].msg};
       line_history[p] <= {line_history[p][1:0], view_hdr_i[p].line};
       source_history[p] <= {source_history[p][1:0], view_hdr_i[p].source};
       escalated_history[p] <= {escalated_history[p][1:0], view_hdr_i[p].escalated};
@@ -544,7 +547,7 @@ module lnc_cluster_checks #(
   // Escalated requests: a node's own escalated probe comes home acked, and
   // the core's request for that line is answered later
   logic [Nodes-1:0][1:0] escalation_won;
-  logic [1:0]            escalated_done;
+  logic [      1:0]      escalated_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,9 +560,10 @@ module lnc_cluster_checks #(
       end
       for (int unsigned p = 0; p < Stops; p++) begin
         for (int unsigned b = 0; b < 2; b++) begin
-          if (stop_at_position(Cfg, p) < stop_id_t'(Nodes) && own_history[p][2] &&
-              escalated_history[p][2] && line_history[p][2] == line_i[b] &&
-              view_hdr_i[p].resp.ack) begin
+          if (stop_at_position(
+                  Cfg, p
+              ) < stop_id_t'(Nodes) && own_history[p][2] && escalated_history[p][2] &&
+                  line_history[p][2] == line_i[b] && view_hdr_i[p].resp.ack) begin
             escalation_won[stop_at_position(Cfg, p)][b] <= 1'b1;
           end
         end
@@ -596,10 +600,14 @@ module lnc_cluster_checks #(
       end
       for (int unsigned p = 0; p < Stops; p++) begin
         for (int unsigned b = 0; b < 2; b++) begin
-          if (stop_at_position(Cfg, p) < stop_id_t'(Nodes) && own_history[p][2] &&
-              line_history[p][2] == line_i[b] && view_hdr_i[p].resp.nack &&
-              line_open[stop_at_position(Cfg, p)][b] &&
-              reissues[stop_at_position(Cfg, p)][b] != '1) begin
+          if (stop_at_position(
+                  Cfg, p
+              ) < stop_id_t'(Nodes) && own_history[p][2] && line_history[p][2] == line_i[b] &&
+                  view_hdr_i[p].resp.nack && line_open[stop_at_position(
+                  Cfg, p
+              )][b] && reissues[stop_at_position(
+                  Cfg, p
+              )][b] != '1) begin
             reissues[stop_at_position(Cfg, p)][b] <= reissues[stop_at_position(Cfg, p)][b] + 1'b1;
           end
         end
@@ -620,9 +628,9 @@ module lnc_cluster_checks #(
   end
 
   // Ownership-carrying message followed around the ring
-  logic      [Stops-1:0] insert_ok;
-  logic      [Stops-1:0] take_ok;
-  logic      [Stops-1:0] remove_ok;
+  logic [Stops-1:0] insert_ok;
+  logic [Stops-1:0] take_ok;
+  logic [Stops-1:0] remove_ok;
 
   for (genvar p = 0; p < Stops; p++) begin : g_commands
     localparam stop_id_t Id = stop_at_position(Cfg, p);
@@ -633,19 +641,21 @@ module lnc_cluster_checks #(
         view_hdr_i[p].valid && !cmd_i[p].remove;
   end
 
-  logic      watch_live;
-  position_t watch_position;
-  slot_hdr_t watch_message;
-  logic [1:0] watch_accepts;
-  logic      watch_start;
-  slot_hdr_t watch_insert;
+  logic                  watch_live;
+  position_t             watch_position;
+  slot_hdr_t             watch_message;
+  logic      [      1:0] watch_accepts;
+  logic                  watch_start;
+  slot_hdr_t             watch_insert;
   logic      [Stops-1:0] watch_here;
-  logic      watch_accept_now;
-  logic      watch_remove_now;
+  logic                  watch_accept_now;
+  logic                  watch_remove_now;
 
   assign watch_insert = cmd_i[watch_stop_i].insert_hdr;
   assign watch_start = !watch_live && watch_i && int'(watch_stop_i) < Stops &&
-      insert_ok[watch_stop_i] && carries_ownership(watch_insert);
+      insert_ok[watch_stop_i] && carries_ownership(
+      watch_insert
+  );
 
   always_comb begin
     watch_accept_now = 1'b0;
@@ -698,13 +708,13 @@ module lnc_cluster_checks #(
 
   // Corner-case bookkeeping for the cover points: messages of each watched
   // line travelling the ring, and the last acked ReadUnique
-  logic [1:0]            notice_travelling;
-  logic [1:0]            write_back_travelling;
-  stop_id_t [1:0]        notice_sender;
-  logic [Nodes-1:0]      reply_travelling;
-  stop_id_t [Nodes-1:0]  reply_dest;
-  logic [1:0][PositionWidth:0] unique_acked;
-  stop_id_t [1:0]        unique_source;
+  logic     [      1:0]                  notice_travelling;
+  logic     [      1:0]                  write_back_travelling;
+  stop_id_t [      1:0]                  notice_sender;
+  logic     [Nodes-1:0]                  reply_travelling;
+  stop_id_t [Nodes-1:0]                  reply_dest;
+  logic     [      1:0][PositionWidth:0] unique_acked;
+  stop_id_t [      1:0]                  unique_source;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -738,8 +748,9 @@ module lnc_cluster_checks #(
             unique_source[b] <= stop_at_position(Cfg, p);
           end
         end
-        if (insert_ok[p] && cmd_i[p].insert_hdr.msg == MsgDataReply &&
-            stop_at_position(Cfg, p) < stop_id_t'(Nodes)) begin
+        if (insert_ok[p] && cmd_i[p].insert_hdr.msg == MsgDataReply && stop_at_position(
+                Cfg, p
+            ) < stop_id_t'(Nodes)) begin
           reply_travelling[stop_at_position(Cfg, p)] <= 1'b1;
           reply_dest[stop_at_position(Cfg, p)]       <= cmd_i[p].insert_hdr.dest;
         end

@@ -7,32 +7,32 @@ module lnc_cluster_formal #(
     localparam int unsigned Nodes = Cfg.num_nodes,
     localparam int unsigned Stops = lnc_pkg::num_stops(Cfg)
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
+    input logic                                                 clk_i,
+    input logic                                                 rst_ni,
     // Free choices of the cores
-    input logic                [Nodes-1:0]           issue_i,
-    input logic                [Nodes-1:0]           issue_line_i,
-    input lnc_pkg::core_op_e   [Nodes-1:0]           issue_op_i,
-    input logic                [Nodes-1:0]           evict_i,
-    input logic                [Nodes-1:0]           evict_line_i,
-    input logic                [Nodes-1:0]           store_i,
-    input logic                [Nodes-1:0]           store_line_i,
-    input logic                [Nodes-1:0][DataBits-1:0] store_value_i,
-    input logic                [Nodes-1:0]           rsp_ready_i,
-    input logic                [Nodes-1:0]           rcl_ready_i,
+    input logic               [        Nodes-1:0]               issue_i,
+    input logic               [        Nodes-1:0]               issue_line_i,
+    input lnc_pkg::core_op_e  [        Nodes-1:0]               issue_op_i,
+    input logic               [        Nodes-1:0]               evict_i,
+    input logic               [        Nodes-1:0]               evict_line_i,
+    input logic               [        Nodes-1:0]               store_i,
+    input logic               [        Nodes-1:0]               store_line_i,
+    input logic               [        Nodes-1:0][DataBits-1:0] store_value_i,
+    input logic               [        Nodes-1:0]               rsp_ready_i,
+    input logic               [        Nodes-1:0]               rcl_ready_i,
     // Memory and DMA master
-    input logic                                      mem_accept_i,
-    input logic                                      mem_answer_i,
-    input logic                [1:0][DataBits-1:0]   mem_contents_i,
-    input logic                                      dma_read_i,
-    input logic                                      dma_write_i,
-    input logic                                      dma_line_i,
-    input lnc_pkg::axi_strb_t                        dma_strb_i,
-    input logic                [DataBits-1:0]        dma_data_i,
-    input logic                                      dma_ready_i,
+    input logic                                                 mem_accept_i,
+    input logic                                                 mem_answer_i,
+    input logic               [              1:0][DataBits-1:0] mem_contents_i,
+    input logic                                                 dma_read_i,
+    input logic                                                 dma_write_i,
+    input logic                                                 dma_line_i,
+    input lnc_pkg::axi_strb_t                                   dma_strb_i,
+    input logic               [     DataBits-1:0]               dma_data_i,
+    input logic                                                 dma_ready_i,
     // Message followed by the block checks
-    input logic                                      watch_i,
-    input logic                [$clog2(Stops)-1:0]   watch_stop_i
+    input logic                                                 watch_i,
+    input logic               [$clog2(Stops)-1:0]               watch_stop_i
 );
 
   import lnc_pkg::*;
@@ -56,28 +56,37 @@ module lnc_cluster_formal #(
   localparam int unsigned MemRead = 10 * (Stall + 1);
   localparam int unsigned MemWrite = 7 * (Stall + 1);
   localparam int unsigned ReissueBound = lnc_reissue_bound_pkg::reissue_bound(
-      Nodes, Stops, Cfg.num_frames, Cfg.retry_limit_reset, Cfg.l2_sets * Cfg.l2_ways, FillAccept,
-      RecallAnswer, L1Lines, MemRead, MemWrite);
+      Nodes,
+      Stops,
+      Cfg.num_frames,
+      Cfg.retry_limit_reset,
+      Cfg.l2_sets * Cfg.l2_ways,
+      FillAccept,
+      RecallAnswer,
+      L1Lines,
+      MemRead,
+      MemWrite
+  );
 
   // One even and one odd line, both of home 0
   line_addr_t [1:0] lines;
 
   assign lines = {line_addr_t'(1), line_addr_t'(0)};
 
-  core_req_t [Nodes-1:0] core_req;
-  core_rsp_t [Nodes-1:0] core_rsp;
-  axi_req_t              mem_req;
-  axi_rsp_t              mem_rsp;
-  axi_req_t              dma_req;
-  axi_rsp_t              dma_rsp;
-  slot_hdr_t [Stops-1:0] view_hdr;
-  logic      [Stops-1:0] view_valid;
-  stop_cmd_t [Stops-1:0] cmd;
-  logic      [Stops-1:0] take;
-  slot_hdr_t [Stops-1:0] out_hdr;
-  slot_hdr_t             master_hdr;
-  logic                  agents_ready;
-  logic                  rst_sync_n;
+  core_req_t   [Nodes-1:0]                               core_req;
+  core_rsp_t   [Nodes-1:0]                               core_rsp;
+  axi_req_t                                              mem_req;
+  axi_rsp_t                                              mem_rsp;
+  axi_req_t                                              dma_req;
+  axi_rsp_t                                              dma_rsp;
+  slot_hdr_t   [Stops-1:0]                               view_hdr;
+  logic        [Stops-1:0]                               view_valid;
+  stop_cmd_t   [Stops-1:0]                               cmd;
+  logic        [Stops-1:0]                               take;
+  slot_hdr_t   [Stops-1:0]                               out_hdr;
+  slot_hdr_t                                             master_hdr;
+  logic                                                  agents_ready;
+  logic                                                  rst_sync_n;
   logic        [Nodes-1:0][1:0]                          tag_write;
   line_addr_t  [Nodes-1:0][1:0]                          tag_line;
   logic        [Nodes-1:0][1:0][$clog2(Cfg.l2_ways)-1:0] tag_way;

@@ -3,22 +3,22 @@ module lnc_cluster_formal_core #(
     parameter int unsigned DataBits = 2,
     parameter int unsigned Stall = 4
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  lnc_pkg::line_addr_t [1:0]         line_i,
-    output lnc_pkg::core_req_t                req_o,
-    input  lnc_pkg::core_rsp_t                rsp_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  lnc_pkg::line_addr_t [         1:0] line_i,
+    output lnc_pkg::core_req_t                 req_o,
+    input  lnc_pkg::core_rsp_t                 rsp_i,
     // Free choices of the solver
-    input  logic                              issue_i,
-    input  logic                              issue_line_i,
-    input  lnc_pkg::core_op_e                 issue_op_i,
-    input  logic                              evict_i,
-    input  logic                              evict_line_i,
-    input  logic                              store_i,
-    input  logic                              store_line_i,
+    input  logic                               issue_i,
+    input  logic                               issue_line_i,
+    input  lnc_pkg::core_op_e                  issue_op_i,
+    input  logic                               evict_i,
+    input  logic                               evict_line_i,
+    input  logic                               store_i,
+    input  logic                               store_line_i,
     input  logic                [DataBits-1:0] store_value_i,
-    input  logic                              rsp_ready_i,
-    input  logic                              rcl_ready_i
+    input  logic                               rsp_ready_i,
+    input  logic                               rcl_ready_i
 );
 
   import lnc_pkg::*;
@@ -26,34 +26,34 @@ module lnc_cluster_formal_core #(
   typedef logic [DataBits-1:0] value_t;
   localparam int unsigned StallWidth = $clog2(Stall + 1);
 
-  line_state_e [1:0] l1_q;
-  value_t      [1:0] data_q;
-  logic        [1:0] busy_q;
-  core_op_e    [1:0] op_q;
-  logic              req_valid_q;
-  core_request_t     req_q;
+  line_state_e   [           1:0] l1_q;
+  value_t        [           1:0] data_q;
+  logic          [           1:0] busy_q;
+  core_op_e      [           1:0] op_q;
+  logic                           req_valid_q;
+  core_request_t                  req_q;
   // Releases wait in order, an eviction or recall answer behind another
-  logic [1:0]            rel_count_q;
-  core_release_t [1:0]   rel_q;
-  logic                  rel_valid_q;
-  logic [StallWidth-1:0] rsp_wait_q;
-  logic [StallWidth-1:0] rcl_wait_q;
+  logic          [           1:0] rel_count_q;
+  core_release_t [           1:0] rel_q;
+  logic                           rel_valid_q;
+  logic          [StallWidth-1:0] rsp_wait_q;
+  logic          [StallWidth-1:0] rcl_wait_q;
 
   // Handshakes, with ready forced after Stall cycles of waiting
-  logic rsp_ready;
-  logic rcl_ready;
-  logic req_fire;
-  logic rsp_fire;
-  logic rcl_fire;
-  logic rel_fire;
+  logic                           rsp_ready;
+  logic                           rcl_ready;
+  logic                           req_fire;
+  logic                           rsp_fire;
+  logic                           rcl_fire;
+  logic                           rel_fire;
 
   assign rsp_ready = rsp_ready_i || rsp_wait_q == StallWidth'(Stall);
   assign rel_valid_q = rel_count_q != '0;
   assign rcl_ready = (rcl_ready_i || rcl_wait_q == StallWidth'(Stall)) && rel_count_q != 2'd2;
-  assign req_fire  = req_valid_q && rsp_i.req_ready;
-  assign rsp_fire  = rsp_i.rsp_valid && rsp_ready;
-  assign rcl_fire  = rsp_i.rcl_valid && rcl_ready;
-  assign rel_fire  = rel_valid_q && rsp_i.rel_ready;
+  assign req_fire = req_valid_q && rsp_i.req_ready;
+  assign rsp_fire = rsp_i.rsp_valid && rsp_ready;
+  assign rcl_fire = rsp_i.rcl_valid && rcl_ready;
+  assign rel_fire = rel_valid_q && rsp_i.rel_ready;
 
   always_comb begin
     req_o           = '0;
@@ -151,23 +151,23 @@ module lnc_cluster_formal_core #(
           count    = count - 1'b1;
         end
         if (rcl_fire) begin
-          queue[count]       = '0;
-          queue[count].kind  = (l1_q[answer_line] == LineM) ? ReleaseData : ReleaseAck;
-          queue[count].line  = rsp_i.rcl.line;
+          queue[count] = '0;
+          queue[count].kind = (l1_q[answer_line] == LineM) ? ReleaseData : ReleaseAck;
+          queue[count].line = rsp_i.rcl.line;
           queue[count].dirty = l1_q[answer_line] == LineM;
-          queue[count].data  = (l1_q[answer_line] == LineM) ? line_data_t'(data_q[answer_line]) : '0;
-          count              = count + 1'b1;
+          queue[count].data = (l1_q[answer_line] == LineM) ? line_data_t'(data_q[answer_line]) : '0;
+          count = count + 1'b1;
           if (rsp_i.rcl.kind == RecallInvalidate) l1_q[answer_line] <= LineI;
           else if (rsp_i.rcl.kind == RecallShare && l1_q[answer_line] != LineI) begin
             l1_q[answer_line] <= LineS;
           end
         end else if (evict_ok) begin
-          queue[count]       = '0;
-          queue[count].kind  = (l1_q[evict_line_i] == LineM) ? ReleaseWriteBack : ReleaseEvict;
-          queue[count].line  = line_i[evict_line_i];
+          queue[count] = '0;
+          queue[count].kind = (l1_q[evict_line_i] == LineM) ? ReleaseWriteBack : ReleaseEvict;
+          queue[count].line = line_i[evict_line_i];
           queue[count].dirty = l1_q[evict_line_i] == LineM;
           queue[count].data  = (l1_q[evict_line_i] == LineM) ? line_data_t'(data_q[evict_line_i]) : '0;
-          count              = count + 1'b1;
+          count = count + 1'b1;
           l1_q[evict_line_i] <= LineI;
         end
         rel_q       <= queue;

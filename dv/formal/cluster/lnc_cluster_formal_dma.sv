@@ -5,37 +5,37 @@ module lnc_cluster_formal_dma #(
     parameter bit Writes = 1'b1,
     parameter int unsigned Stall = 4
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  lnc_pkg::line_addr_t [1:0]         line_i,
-    output lnc_pkg::axi_req_t                 req_o,
-    input  lnc_pkg::axi_rsp_t                 rsp_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  lnc_pkg::line_addr_t [         1:0] line_i,
+    output lnc_pkg::axi_req_t                  req_o,
+    input  lnc_pkg::axi_rsp_t                  rsp_i,
     // Free choices of the solver
-    input  logic                              read_i,
-    input  logic                              write_i,
-    input  logic                              line_choice_i,
-    input  lnc_pkg::axi_strb_t                strb_i,
+    input  logic                               read_i,
+    input  logic                               write_i,
+    input  logic                               line_choice_i,
+    input  lnc_pkg::axi_strb_t                 strb_i,
     input  logic                [DataBits-1:0] data_i,
-    input  logic                              ready_i
+    input  logic                               ready_i
 );
 
   import lnc_pkg::*;
 
   localparam int unsigned StallWidth = $clog2(Stall + 1);
 
-  logic     ar_valid_q;
-  logic     reading_q;
-  logic     aw_valid_q;
-  logic     writing_q;
-  logic     w_valid_q;
-  logic     w_beat_q;
-  logic     b_wait_q;
-  axi_ax_t  ar_q;
-  axi_ax_t  aw_q;
-  axi_w_t   w_q;
-  logic [StallWidth-1:0] wait_q;
+  logic                     ar_valid_q;
+  logic                     reading_q;
+  logic                     aw_valid_q;
+  logic                     writing_q;
+  logic                     w_valid_q;
+  logic                     w_beat_q;
+  logic                     b_wait_q;
+  axi_ax_t                  ar_q;
+  axi_ax_t                  aw_q;
+  axi_w_t                   w_q;
+  logic    [StallWidth-1:0] wait_q;
 
-  logic ready;
+  logic                     ready;
 
   assign ready = ready_i || wait_q == StallWidth'(Stall);
 

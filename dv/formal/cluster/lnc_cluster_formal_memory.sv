@@ -5,15 +5,15 @@ module lnc_cluster_formal_memory #(
     parameter int unsigned DataBits = 2,
     parameter int unsigned Stall = 4
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  lnc_pkg::line_addr_t [1:0] line_i,
-    input  lnc_pkg::axi_req_t         req_i,
-    output lnc_pkg::axi_rsp_t         rsp_o,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  lnc_pkg::line_addr_t [1:0]               line_i,
+    input  lnc_pkg::axi_req_t                       req_i,
+    output lnc_pkg::axi_rsp_t                       rsp_o,
     // Free choices of the solver
-    input  logic                      accept_i,
-    input  logic                      answer_i,
-    input  logic [1:0][DataBits-1:0]  contents_i
+    input  logic                                    accept_i,
+    input  logic                                    answer_i,
+    input  logic                [1:0][DataBits-1:0] contents_i
 );
 
   import lnc_pkg::*;
@@ -29,25 +29,25 @@ module lnc_cluster_formal_memory #(
   localparam int unsigned StallWidth = $clog2(Stall + 1);
   localparam int unsigned StateBits = 4;
 
-  phase_e  phase_q;
-  logic    write_turn_q;
-  axi_id_t id_q;
-  addr_t   addr_q;
-  logic [7:0] beat_q;
-  logic [7:0] len_q;
-  logic [StallWidth-1:0] wait_q;
+  phase_e                   phase_q;
+  logic                     write_turn_q;
+  axi_id_t                  id_q;
+  addr_t                    addr_q;
+  logic    [           7:0] beat_q;
+  logic    [           7:0] len_q;
+  logic    [StallWidth-1:0] wait_q;
 
   // Contents are unknown at reset: the lines take a free value
-  value_t [1:0]           line_data_q;
-  logic [StateBits-1:0]   state_bits_q;
+  value_t  [           1:0] line_data_q;
+  logic    [ StateBits-1:0] state_bits_q;
 
-  logic go;
-  logic ar_fire;
-  logic aw_fire;
-  logic w_fire;
-  logic r_fire;
-  logic b_fire;
-  addr_t beat_addr;
+  logic                     go;
+  logic                     ar_fire;
+  logic                     aw_fire;
+  logic                     w_fire;
+  logic                     r_fire;
+  logic                     b_fire;
+  addr_t                    beat_addr;
 
   assign go = accept_i || answer_i || wait_q == StallWidth'(Stall);
   assign beat_addr = addr_q + (addr_t'(beat_q) << 5);

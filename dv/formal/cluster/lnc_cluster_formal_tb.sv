@@ -26,27 +26,27 @@ module lnc_cluster_formal_tb;
   end
 
   // Free choices of the harness, drawn at the falling edge
-  logic      [Nodes-1:0]               issue;
-  logic      [Nodes-1:0]               issue_line;
-  core_op_e  [Nodes-1:0]               issue_op;
-  logic      [Nodes-1:0]               evict;
-  logic      [Nodes-1:0]               evict_line;
-  logic      [Nodes-1:0]               store;
-  logic      [Nodes-1:0]               store_line;
-  logic      [Nodes-1:0][DataBits-1:0] store_value;
-  logic      [Nodes-1:0]               rsp_ready;
-  logic      [Nodes-1:0]               rcl_ready;
-  logic                                mem_accept;
-  logic                                mem_answer;
-  logic      [1:0][DataBits-1:0]       mem_contents;
-  logic                                dma_read;
-  logic                                dma_write;
-  logic                                dma_line;
-  axi_strb_t                           dma_strb;
-  logic      [DataBits-1:0]            dma_data;
-  logic                                dma_ready;
-  logic                                watch;
-  logic      [$clog2(Stops)-1:0]       watch_stop;
+  logic      [        Nodes-1:0]               issue;
+  logic      [        Nodes-1:0]               issue_line;
+  core_op_e  [        Nodes-1:0]               issue_op;
+  logic      [        Nodes-1:0]               evict;
+  logic      [        Nodes-1:0]               evict_line;
+  logic      [        Nodes-1:0]               store;
+  logic      [        Nodes-1:0]               store_line;
+  logic      [        Nodes-1:0][DataBits-1:0] store_value;
+  logic      [        Nodes-1:0]               rsp_ready;
+  logic      [        Nodes-1:0]               rcl_ready;
+  logic                                        mem_accept;
+  logic                                        mem_answer;
+  logic      [              1:0][DataBits-1:0] mem_contents;
+  logic                                        dma_read;
+  logic                                        dma_write;
+  logic                                        dma_line;
+  axi_strb_t                                   dma_strb;
+  logic      [     DataBits-1:0]               dma_data;
+  logic                                        dma_ready;
+  logic                                        watch;
+  logic      [$clog2(Stops)-1:0]               watch_stop;
 
   always @(negedge clk) begin
     for (int unsigned n = 0; n < Nodes; n++) begin
@@ -61,43 +61,43 @@ module lnc_cluster_formal_tb;
       rsp_ready[n]   <= 1'($urandom);
       rcl_ready[n]   <= 1'($urandom);
     end
-    mem_accept <= 1'($urandom);
-    mem_answer <= 1'($urandom);
+    mem_accept   <= 1'($urandom);
+    mem_answer   <= 1'($urandom);
     mem_contents <= {DataBits'($urandom), DataBits'($urandom)};
-    dma_read   <= ($urandom % 100) < dma_percent;
-    dma_write  <= ($urandom % 100) < dma_percent;
-    dma_line   <= 1'($urandom);
-    dma_strb   <= ($urandom % 2) ? '1 : {$urandom, $urandom};
-    dma_data   <= DataBits'($urandom);
-    dma_ready  <= 1'($urandom);
-    watch      <= ($urandom % 4) == 0;
-    watch_stop <= $bits(watch_stop)'($urandom % Stops);
+    dma_read     <= ($urandom % 100) < dma_percent;
+    dma_write    <= ($urandom % 100) < dma_percent;
+    dma_line     <= 1'($urandom);
+    dma_strb     <= ($urandom % 2) ? '1 : {$urandom, $urandom};
+    dma_data     <= DataBits'($urandom);
+    dma_ready    <= 1'($urandom);
+    watch        <= ($urandom % 4) == 0;
+    watch_stop   <= $bits(watch_stop)'($urandom % Stops);
   end
 
   lnc_cluster_formal u_harness (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .issue_i      (issue),
-      .issue_line_i (issue_line),
-      .issue_op_i   (issue_op),
-      .evict_i      (evict),
-      .evict_line_i (evict_line),
-      .store_i      (store),
-      .store_line_i (store_line),
-      .store_value_i(store_value),
-      .rsp_ready_i  (rsp_ready),
-      .rcl_ready_i  (rcl_ready),
-      .mem_accept_i (mem_accept),
-      .mem_answer_i (mem_answer),
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .issue_i       (issue),
+      .issue_line_i  (issue_line),
+      .issue_op_i    (issue_op),
+      .evict_i       (evict),
+      .evict_line_i  (evict_line),
+      .store_i       (store),
+      .store_line_i  (store_line),
+      .store_value_i (store_value),
+      .rsp_ready_i   (rsp_ready),
+      .rcl_ready_i   (rcl_ready),
+      .mem_accept_i  (mem_accept),
+      .mem_answer_i  (mem_answer),
       .mem_contents_i(mem_contents),
-      .dma_read_i   (dma_read),
-      .dma_write_i  (dma_write),
-      .dma_line_i   (dma_line),
-      .dma_strb_i   (dma_strb),
-      .dma_data_i   (dma_data),
-      .dma_ready_i  (dma_ready),
-      .watch_i      (watch),
-      .watch_stop_i (watch_stop)
+      .dma_read_i    (dma_read),
+      .dma_write_i   (dma_write),
+      .dma_line_i    (dma_line),
+      .dma_strb_i    (dma_strb),
+      .dma_data_i    (dma_data),
+      .dma_ready_i   (dma_ready),
+      .watch_i       (watch),
+      .watch_stop_i  (watch_stop)
   );
 
   // Activity seen, so that a quiet run does not pass

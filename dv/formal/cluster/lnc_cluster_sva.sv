@@ -10,14 +10,14 @@ module lnc_cluster_sva #(
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
-    input lnc_pkg::core_req_t                                    core_req_i[Nodes],
-    input lnc_pkg::core_rsp_t                                    core_rsp_i[Nodes],
+    input lnc_pkg::core_req_t                                    core_req_i [  Nodes],
+    input lnc_pkg::core_rsp_t                                    core_rsp_i [  Nodes],
     input lnc_pkg::axi_req_t                                     dma_req_i,
     input lnc_pkg::axi_rsp_t                                     dma_rsp_i,
-    input lnc_pkg::stop_view_t                                   view_i[Stops],
-    input lnc_pkg::stop_cmd_t                                    cmd_i[Stops],
-    input logic                                                  take_i[Stops],
-    input lnc_pkg::slot_t                                        link_i[Stops+1],
+    input lnc_pkg::stop_view_t                                   view_i     [  Stops],
+    input lnc_pkg::stop_cmd_t                                    cmd_i      [  Stops],
+    input logic                                                  take_i     [  Stops],
+    input lnc_pkg::slot_t                                        link_i     [Stops+1],
     input logic                 [Checked-1:0][1:0]               tag_write_i,
     input logic                 [Checked-1:0][1:0]               tag_ready_i,
     input lnc_pkg::line_addr_t  [Checked-1:0][1:0]               tag_line_i,
@@ -51,11 +51,11 @@ module lnc_cluster_sva #(
 
     // Watch the first line of each parity that a core asks for, and follow
     // a random ownership-carrying message
-    line_addr_t [1:0]             lines;
-    line_addr_t [1:0]             lines_q;
-    logic       [1:0]             latched;
-    logic                         watch;
-    logic [$clog2(Stops)-1:0]     watch_stop;
+    line_addr_t [              1:0] lines;
+    line_addr_t [              1:0] lines_q;
+    logic       [              1:0] latched;
+    logic                           watch;
+    logic       [$clog2(Stops)-1:0] watch_stop;
 
     always_comb begin
       lines = lines_q;
@@ -76,7 +76,7 @@ module lnc_cluster_sva #(
         lines_q <= lines;
         for (int unsigned n = 0; n < Nodes; n++) begin
           if (core_req[n].req_valid && core_rsp[n].req_ready) begin
-            latched[line_parity(line_addr_t'(core_req[n].req.addr >> LineOffsetWidth))] <= 1'b1;
+            latched[line_parity(line_addr_t'(core_req[n].req.addr>>LineOffsetWidth))] <= 1'b1;
           end
         end
       end

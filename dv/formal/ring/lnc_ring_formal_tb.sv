@@ -255,8 +255,9 @@ module lnc_ring_formal_tb;
     $display(
         "reserved for others %0d watched returns %0d grant cycles %0d bypassed stop cycles %0d",
         reserved_passed, watched_returns, grants, bypassed_cycles);
-    $display("block grant cycles %0d, both grants held by different stops %0d, reserved block inserts %0d",
-             block_grants, both_grants, reserved_block_inserts);
+    $display(
+        "block grant cycles %0d, both grants held by different stops %0d, reserved block inserts %0d",
+        block_grants, both_grants, reserved_block_inserts);
     if (inserts < cycles / 10 || removes < cycles / 20 || takes == 0 || resp_writes == 0 ||
         refills == 0 || reserved_passed == 0 || watched_returns == 0 || grants == 0 ||
         block_grants == 0 || both_grants == 0 || reserved_block_inserts == 0 ||

@@ -31,8 +31,8 @@ module tb_lnc_power_cluster;
   end
 
   // Device under test with idle cores and DMA
-  core_req_t core_req[NumNodes];
-  core_rsp_t core_rsp[NumNodes];
+  core_req_t core_req[     NumNodes];
+  core_rsp_t core_rsp[     NumNodes];
   axi_req_t  mem_req [Cfg.num_homes];
   axi_rsp_t  mem_rsp [Cfg.num_homes];
   axi_req_t  dma_req;
@@ -196,8 +196,8 @@ module tb_lnc_power_cluster;
       polls++;
     end while (((data >> (4 * node)) & 32'hF) != state && polls < 500);
     if (((data >> (4 * node)) & 32'hF) != state) begin
-      fail($sformatf("%s: node %0d state %0d, expected %0d", what, node, (data >> (4 * node)) & 4'hF,
-                     state));
+      fail($sformatf(
+           "%s: node %0d state %0d, expected %0d", what, node, (data >> (4 * node)) & 4'hF, state));
     end
   endtask
 
@@ -289,9 +289,9 @@ module tb_lnc_power_cluster;
 
   initial begin
     logic [31:0] data;
-    errors = 0;
+    errors  = 0;
     apb_req = '0;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     #1 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
