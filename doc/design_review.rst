@@ -538,8 +538,9 @@ bound, same-core requests to one line and the throughput figure.
      - The answer settles the oldest reply in command order. The others
        leave the entry and send recalls of their own. An assertion checks
        that an answer settles at most one reply.
-     - ``random_mixed_formal_seed13`` in Verilator (its simulator run passes
-       without the fix), ``random_mixed_formal_seed102``
+     - ``l2/l2_two_replies_on_one_recall_entry``,
+       ``random_mixed_formal_seed13`` in Verilator,
+       ``random_mixed_formal_seed102``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -1283,4 +1283,8 @@ the core models have drawn other stimulus since. Without the fix that
 assertion failed in Verilator from random state with seeds 1, 13 and 18
 of 1 to 60, and every other seed passed. ``random_mixed_formal_seed13``
 keeps seed 13 with its stimulus seed. The simulator's run of it passes
-with and without the fix, so only the Verilator run checks the fix.
+with and without the fix, so only the Verilator run checks the fix. The L2
+test ``l2/l2_two_replies_on_one_recall_entry`` builds the case directly. It
+parks an owner fetch and an owner give-up of one line on the recall entry
+of a ``FlushLine``, and without the fix the assertion fails in both
+simulators.

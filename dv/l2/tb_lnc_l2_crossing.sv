@@ -3,7 +3,9 @@
 // write-back or, with +late_giveup, between the write-back and the answer.
 // With +cross=clean, share or fetch, the recall crossed is a CleanLine's
 // RecallShare, an owner share's or an owner fetch's, and an invalidation
-// without data follows the write-back before the answer.
+// without data follows the write-back before the answer. With +shared_entry
+// there is no crossing: a FlushLine's recall is out when an owner fetch and
+// an owner give-up of the line arrive, and both replies ride on its entry.
 module tb_lnc_l2_crossing;
 
   import lnc_pkg::*;
@@ -25,6 +27,7 @@ module tb_lnc_l2_crossing;
   typedef enum int {
     HandshakeRequest,
     HandshakeRelease,
+    HandshakeRecall,
     HandshakeResponse,
     HandshakeMiss,
     HandshakeFill,
@@ -35,6 +38,7 @@ module tb_lnc_l2_crossing;
     unique case (channel)
       HandshakeRequest: return core_req.req_valid && core_rsp.req_ready;
       HandshakeRelease: return core_req.rel_valid && core_rsp.rel_ready;
+      HandshakeRecall: return core_rsp.rcl_valid && core_req.rcl_ready;
       HandshakeResponse: return core_rsp.rsp_valid && core_req.rsp_ready;
       HandshakeMiss: return miss_valid && miss_ready;
       HandshakeFill: return fill_valid && fill_ready;
@@ -140,6 +144,7 @@ module tb_lnc_l2_crossing;
   line_data_t stored_value;
   core_response_t response;
   bit late_giveup;
+  bit shared_entry;
   string cross_source;
 
   // Wait for the recall of the line, then write the line back and take the
@@ -235,8 +240,101 @@ module tb_lnc_l2_crossing;
       fail("read after the invalidation not answered with the line's new data");
   endtask
 
+  // Two owner replies on the recall entry of a FlushLine. The L1's answer
+  // carries data for one reply only, so it settles the older, the fetch,
+  // and the give-up sends a recall of its own, which the L1 acks.
+  task automatic two_replies_on_entry();
+    longint unsigned start;
+    core_req.rcl_ready = 1'b0;
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = CoreFlushLine;
+    core_req.req.id = core_id_t'(5);
+    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+    start = cycle;
+    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+    if (!core_rsp.rcl_valid) begin
+      fail("no recall for the FlushLine");
+      return;
+    end
+    if (core_rsp.rcl.kind != RecallInvalidate || core_rsp.rcl.line != Line)
+      fail($sformatf(
+           "FlushLine's recall is kind %0d of line %h, expected an invalidation of %h",
+           core_rsp.rcl.kind,
+           core_rsp.rcl.line,
+           Line
+           ));
+
+    snoop(SnoopFetch);
+    repeat (3) @(posedge clk);
+    snoop(SnoopGiveUp);
+    repeat (4) @(posedge clk);
+    if (replies.size() != 0) fail("owner reply sent before the recall's answer");
+
+    // The L1 gives up its modified copy
+    @(negedge clk);
+    core_req.rcl_ready = 1'b1;
+    wait_for(HandshakeRecall);
+    release_line(ReleaseData, stored_value);
+
+    // Later recalls find the L1 without the line, and the FlushLine, once
+    // the line is gone, asks the home and gets its grant
+    start = cycle;
+    while ((!idle || core_req.rel_valid || responses.size() == 0) && cycle - start < Timeout) begin
+      @(posedge clk);
+      if (miss_valid && miss_ready && miss.line == Line) begin
+        if (miss.msg != MsgFlushLine) fail($sformatf("miss %0d after the give-up", miss.msg));
+        @(negedge clk);
+        fill_valid = 1'b1;
+        fill = '{
+            mshr: mshr_index_t'(2),
+            line: Line,
+            state: LineI,
+            grant: 1'b1,
+            error: 1'b0,
+            data: '0
+        };
+        wait_for(HandshakeFill);
+        @(negedge clk);
+        fill_valid = 1'b0;
+      end
+      if (core_rsp.rcl_valid && core_req.rcl_ready) release_line(ReleaseAck, '0);
+    end
+    if (!idle) fail("recall entries, reply slots or requests still busy");
+
+    // Both replies carry the L1's data, dirty against memory, fetch first
+    if (replies.size() != 2) begin
+      fail($sformatf("%0d owner replies, expected 2", replies.size()));
+    end else begin
+      foreach (replies[i]) begin
+        if (replies[i].line != Line) fail($sformatf("reply %0d names line %h", i, replies[i].line));
+        if (replies[i].data != stored_value)
+          fail($sformatf("reply %0d does not carry the L1's data", i));
+        if (!replies[i].dirty) fail($sformatf("reply %0d of modified data marked clean", i));
+      end
+    end
+    foreach (recalls[i]) begin
+      if (recalls[i].line != Line || recalls[i].kind != RecallInvalidate)
+        fail($sformatf("recall %0d is kind %0d of line %h", i, recalls[i].kind, recalls[i].line));
+    end
+    if (recalls.size() != 2) fail($sformatf("%0d recalls, expected 2", recalls.size()));
+    if (responses.size() != 1 || responses[0].kind != RspDone)
+      fail("FlushLine not answered with Done");
+
+    // The give-up took the line, so a read misses and gets the L1's data back
+    miss_and_fill(CoreReadShared, 4, MsgReadShared, 1, LineS, stored_value,
+                  "read after the give-up did not miss");
+    if (core_rsp.rsp.kind != RspFill || core_rsp.rsp.data != stored_value)
+      fail("read after the give-up not answered with the L1's data");
+  endtask
+
   initial begin
     late_giveup  = $test$plusargs("late_giveup");
+    shared_entry = $test$plusargs("shared_entry");
     cross_source = "";
     void'($value$plusargs("cross=%s", cross_source));
     errors = 0;
@@ -275,6 +373,10 @@ module tb_lnc_l2_crossing;
 
     if (cross_source != "") begin
       cross_then_invalidate();
+      finish_test();
+    end
+    if (shared_entry) begin
+      two_replies_on_entry();
       finish_test();
     end
 
