@@ -1,5 +1,7 @@
-// Node smoke test: one lnc_node on a proof-size ring with a scripted home,
-// a scripted remote node and a core model checked against a reference memory.
+// Node tests: one lnc_node on a proof-size ring with a scripted home, a
+// scripted remote node and a core model checked against a reference memory.
+// With +notice_parity the I/O stop keeps every even probe slot busy, and an
+// even notice must ask for the grant and leave while odd notices go out.
 module tb_lnc_node;
 
   import lnc_pkg::*;
@@ -9,6 +11,7 @@ module tb_lnc_node;
   localparam int unsigned Loop = ring_stages(Cfg);
   localparam stop_id_t HomeId = home_stop_id(0);
   localparam stop_id_t RemoteId = stop_id_t'(2);
+  localparam stop_id_t IoId = stop_id_t'(IoStopId);
   localparam int unsigned Lines = 1 << (Cfg.mem_bytes_log2 - LineOffsetWidth);
 
   logic clk;
@@ -83,8 +86,11 @@ module tb_lnc_node;
   node_events_t events;
   node_power_status_t power_status;
 
+  int unsigned retry_limit;
+  bit notice_test;
+
   assign rt_cfg = '{
-          retry_limit: RetryCountWidth'(Cfg.retry_limit_reset),
+          retry_limit: RetryCountWidth'(retry_limit),
           fill_timeout: 16'(Cfg.fill_timeout_reset),
           resv_window: 8'(Cfg.resv_window_reset),
           filter_enable: 1'b1
@@ -110,10 +116,46 @@ module tb_lnc_node;
       .events_o     (events)
   );
 
-  // The I/O stop and node 1 stay idle
-  assign cmd[0] = StopCmdIdle;
+  // Scripted I/O stop. While blocking, it parks a ReadOnce of an unused even
+  // line in every even probe slot it may use, so no even slot reaches the
+  // node empty. A parked probe never comes back to be removed, so it steps
+  // aside when the master reserves its slot for another stop, and is taken
+  // off once blocking ends.
+  localparam line_addr_t FillerLine = 34'h3f0;
+
+  logic blocking;
+  int unsigned fillers;
+
+  always @(negedge clk) begin
+    stop_cmd_t command;
+    slot_hdr_t hdr;
+    logic ours;
+    command = StopCmdIdle;
+    hdr = view[0].hdr;
+    ours = hdr.valid && hdr.source == IoId && hdr.line == FillerLine;
+    if (!rst_n) begin
+      fillers = 0;
+    end else if (view[0].valid && hdr.kind == SlotProbeEven) begin
+      if (ours && (!blocking || (hdr.reserved && hdr.reserved_for != IoId))) begin
+        command.remove = 1'b1;
+        fillers--;
+      end else if (blocking && !hdr.valid && !(hdr.reserved && hdr.reserved_for != IoId)) begin
+        command.insert = 1'b1;
+        command.insert_hdr = '0;
+        command.insert_hdr.valid = 1'b1;
+        command.insert_hdr.msg = MsgReadOnce;
+        command.insert_hdr.line = FillerLine;
+        command.insert_hdr.source = IoId;
+        fillers++;
+      end
+    end
+    cmd[0] <= command;
+  end
+
   assign insert_data[0] = '0;
   assign take[0] = 1'b0;
+
+  // Node 1 stays idle
   assign cmd[3] = StopCmdIdle;
   assign insert_data[3] = '0;
   assign take[3] = 1'b0;
@@ -156,6 +198,8 @@ module tb_lnc_node;
   slot_hdr_t reply_queue[$];
   int unsigned writebacks_taken;
   int unsigned notices_taken;
+  longint unsigned notice_cycle[Lines];
+  int unsigned odd_notices;
 
   function automatic logic reply_pending(line_addr_t line);
     foreach (reply_queue[i]) if (reply_queue[i].line == line) return 1'b1;
@@ -220,11 +264,12 @@ module tb_lnc_node;
       home_pipe[2] = home_pipe[1];
       home_pipe[1] = home_pipe[0];
 
-      // Probe decision: answer only while the home owns the line
+      // Probe decision: answer only while the home owns the line. The I/O
+      // stop's parked probes get no answer.
       if (is_probe_kind(
               hdr.kind
           ) && hdr.valid && hdr.msg inside {[MsgReadShared : MsgFlushLine]} &&
-              hdr.source != HomeId) begin
+              hdr.source != HomeId && hdr.source != IoId) begin
         int line;
         line = int'(hdr.line);
         decision.valid = 1'b1;
@@ -250,6 +295,8 @@ module tb_lnc_node;
         cached[int'(hdr.line)] = 1'b0;
         command.remove = 1'b1;
         notices_taken++;
+        notice_cycle[int'(hdr.line)] = cycle;
+        if (line_parity(hdr.line)) odd_notices++;
       end
       if (hdr.kind == SlotBlock && hdr.valid) begin
         if (hdr.msg == MsgWriteBack) begin
@@ -492,6 +539,12 @@ module tb_lnc_node;
           latest[index] = l1_data[index];
         end
       end
+      CoreFlushLine: begin
+        if (response.kind != RspDone)
+          fail($sformatf("flush of %h answered kind %0d", line, response.kind));
+        if (l1_state[index] != LineI)
+          fail($sformatf("flush of %h done with the L1 holding it", line));
+      end
       default: ;
     endcase
   endtask
@@ -510,35 +563,68 @@ module tb_lnc_node;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    next_id = '0;
-    recalls = 0;
-    writebacks_taken = 0;
-    notices_taken = 0;
-    remote_done = 1'b0;
-    remote_countdown = 0;
-    remote_tag = 2'd1;
-    core_req = '0;
-    core_req.rsp_ready = 1'b1;
-    core_req.rcl_ready = 1'b1;
-    for (int line = 0; line < Lines; line++) begin
-      latest[line] = pattern(line, 0);
-      memory[line] = latest[line];
-      dirty[line] = 1'b0;
-      cached[line] = 1'b0;
-      window[line] = 0;
-      l1_state[line] = LineI;
-      l1_dirty[line] = 1'b0;
-    end
-    // Another sharer of C makes the home grant S
-    cached[int'(LineC)] = 1'b1;
-    rst_n = 1'b0;
-    wait_cycles(3);
-    #1 rst_n = 1'b1;
-    wait (ring_ready);
+  // Notices of both parities. An even line is flushed from E while every
+  // even slot is busy, and odd lines are flushed and read back meanwhile, so
+  // odd notices keep going out. The even notice must ask for the grant after
+  // the retry limit in loops of its own waiting, whatever the odd notices
+  // do (Node document, The ring port), and then leave in the first reserved
+  // even slot. The bound allows the limit plus one loop of waiting, two
+  // loops for the master's window, one for the reserved slot to come round,
+  // one to reach the home and one to spare.
+  localparam line_addr_t EvenLine = 34'h120;
+  localparam int NumOdd = 4;
+  localparam line_addr_t OddLines[NumOdd] = '{34'h121, 34'h123, 34'h125, 34'h127};
 
+  task automatic notice_parity();
+    longint unsigned staged;
+    longint unsigned bound;
+    int unsigned odd_sent;
+    int unsigned odd_before;
+
+    // The home grants E to lines nobody else caches
+    core_access(CoreReadShared, EvenLine, 1'b0);
+    foreach (OddLines[i]) core_access(CoreReadShared, OddLines[i], 1'b0);
+    if (!dirty[int'(EvenLine)]) fail("even line not granted E by the home");
+
+    blocking = 1'b1;
+    wait_cycles(2 * Loop);
+    if (fillers == 0) fail("the I/O stop parked no probe in the even slots");
+
+    core_access(CoreFlushLine, EvenLine, 1'b0);
+    staged = cycle;
+    bound = staged + longint'((retry_limit + 6) * Loop);
+    odd_before = odd_notices;
+
+    // Odd notices, about one every five loops, until well past the bound
+    while (cycle < bound + 4 * Loop) begin
+      foreach (OddLines[i]) begin
+        core_access(CoreFlushLine, OddLines[i], 1'b0);
+        core_access(CoreReadShared, OddLines[i], 1'b0);
+      end
+    end
+    odd_sent = odd_notices - odd_before;
+
+    if (dirty[int'(EvenLine)]) begin
+      fail($sformatf("even notice staged at cycle %0d not at the home by cycle %0d", staged, cycle
+           ));
+    end else if (notice_cycle[int'(EvenLine)] > bound) begin
+      fail($sformatf(
+           "even notice staged at cycle %0d reached the home at %0d, bound %0d",
+           staged,
+           notice_cycle[int'(EvenLine)],
+           bound
+           ));
+    end
+    $display("even notice staged at %0d, at the home at %0d, bound %0d; %0d odd notices meanwhile",
+             staged, notice_cycle[int'(EvenLine)], bound, odd_sent);
+    if (odd_sent < 4) fail("too few odd notices went out beside the even one");
+
+    blocking = 1'b0;
+    wait_cycles(2 * Loop);
+    if (fillers != 0) fail("parked probes left on the ring");
+  endtask
+
+  task automatic smoke();
     // Read miss filled by the home, E grant
     core_access(CoreReadShared, LineA, 1'b0);
     if (!dirty[int'(LineA)]) fail("read of an uncached line not granted E by the home");
@@ -581,6 +667,46 @@ module tb_lnc_node;
              notices_taken);
     if (writebacks_taken < 2 || notices_taken < 1 || recalls < 1)
       fail("smoke test did not exercise write-backs, notices and recalls");
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    next_id = '0;
+    recalls = 0;
+    writebacks_taken = 0;
+    notices_taken = 0;
+    odd_notices = 0;
+    remote_done = 1'b0;
+    remote_countdown = 0;
+    remote_tag = 2'd1;
+    // The notice test runs at the product's reset limit, so that odd
+    // notices come several times within one count of the even notice
+    notice_test = $test$plusargs("notice_parity");
+    retry_limit = notice_test ? 6 : Cfg.retry_limit_reset;
+    blocking = 1'b0;
+    core_req = '0;
+    core_req.rsp_ready = 1'b1;
+    core_req.rcl_ready = 1'b1;
+    for (int line = 0; line < Lines; line++) begin
+      latest[line] = pattern(line, 0);
+      memory[line] = latest[line];
+      dirty[line] = 1'b0;
+      cached[line] = 1'b0;
+      window[line] = 0;
+      l1_state[line] = LineI;
+      l1_dirty[line] = 1'b0;
+    end
+    // Another sharer of C makes the home grant S
+    cached[int'(LineC)] = 1'b1;
+    rst_n = 1'b0;
+    wait_cycles(3);
+    #1 rst_n = 1'b1;
+    wait (ring_ready);
+
+    if (notice_test) notice_parity();
+    else smoke();
+
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

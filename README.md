@@ -222,7 +222,10 @@ covered 98.8% of the RTL's lines and 97.4% of its branches, against the
 requirements' 90%, and hit all 31 cover points that the simulations build.
 `doc/test_plan_top.rst` (Coverage) says what is left out and why.
 
-The mutant table `dv/mutants/mutants.tsv` holds 30 rows across the units.
+The mutant table `dv/mutants/mutants.tsv` holds 31 rows across the units.
+Row 34 was written by hand rather than drawn. It lets a notice insert of
+either parity restart both of the node's notice counts, and
+`node/node_notice_parity` fails on it.
 One row is waived with its reason in `dv/mutants/waivers.tsv`, and two
 survivors are proved equivalent by `make mutants-prove`, which CI runs.
 
@@ -323,8 +326,6 @@ Known weaknesses:
   recall of the line is out, so it may read the array and apply its state
   change while an older reply of the same line is still parked. This comes
   from reading the code and was not seen in a run.
-- The per-parity notice counting in the node has no test that fails
-  without it.
 - `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
   are past the size at which a module is to be split.
 - The new stage C compares of the L2 (the park of a maintenance request
