@@ -519,7 +519,8 @@ bound, same-core requests to one line and the throughput figure.
        after a later miss had brought the line back installed it as M.
      - high
      - A grant with state I installs nothing.
-     - ``l2/l2_same_line_pairs``
+     - ``l2/l2_same_line_pairs`` (its F11 sequence, in which the miss pick
+       lets a later read of the line go out ahead of a ``CleanLine``)
    * - F12
      - A ``CleanLine`` or ``FlushLine`` that missed beside another miss of
        its line went to the ring after the fill had brought the line back,

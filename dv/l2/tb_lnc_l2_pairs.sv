@@ -1,8 +1,8 @@
 // Two requests of one core to one line, every ordered pair of operations
 // 0 to 8 cycles apart, with the first fill held at the core port or behind
-// the fill barrier in part of the runs, and the B1 and B2 sequences of the
-// design review. Expected values come from the bench's model of the L1 and
-// the line, applied in the order of the responses.
+// the fill barrier in part of the runs, and the B1, B2 and F11 sequences of
+// the design review. Expected values come from the bench's model of the L1
+// and the line, applied in the order of the responses.
 module tb_lnc_l2_pairs;
 
   import lnc_pkg::*;
@@ -42,6 +42,8 @@ module tb_lnc_l2_pairs;
   // Controls of the sequence
   bit hold_rsp;
   bit hold_rcl;
+  bit hold_fill;
+  line_addr_t held_line;
   int unsigned rsp_ready_rate;
   int unsigned stores_rate;
 
@@ -422,7 +424,7 @@ module tb_lnc_l2_pairs;
           if (fill_mshr < 0 && mshrs[m].valid && !mshrs[m].offered && mshrs[m].timer == 0 &&
               !needs_probe(
                   m
-              )) begin
+              ) && !(hold_fill && mshrs[m].line == held_line)) begin
             fill_mshr = m;
             mshrs[m].offered = 1'b1;
             fill_valid <= 1'b1;
@@ -676,6 +678,35 @@ module tb_lnc_l2_pairs;
     close(line);
   endtask
 
+  // F11: a CleanLine and a later read of its line both wait for the miss
+  // port behind a miss that the request engine cannot take yet. The miss
+  // pick passes the read first, so the read's fill brings the line back
+  // before the CleanLine leaves, and the CleanLine's grant of state I then
+  // finds the line in the L2. It must install nothing.
+  task automatic sequence_f11();
+    line_addr_t line;
+    line_addr_t other;
+    run_name = "F11 CleanLine behind a read of its line";
+    line = fresh_line();
+    other = fresh_line();
+
+    // The FlushLine's grant is held, so the read of the same line waits at
+    // the miss port, unmerged
+    held_line = other;
+    hold_fill = 1'b1;
+    request(CoreFlushLine, 6, other);
+    request(CoreReadShared, 7, other);
+    repeat (6) @(posedge clk);
+
+    // The pick after id 7 starts again from id 0, so the read goes first
+    request(CoreCleanLine, 5, line);
+    request(CoreReadShared, 3, line);
+    repeat (6) @(posedge clk);
+    hold_fill = 1'b0;
+    close(line);
+    close(other);
+  endtask
+
   int unsigned runs;
   int only_pair;
   int only_first;
@@ -695,6 +726,8 @@ module tb_lnc_l2_pairs;
     resv_line = '1;
     hold_rsp = 1'b0;
     hold_rcl = 1'b0;
+    hold_fill = 1'b0;
+    held_line = '0;
     rsp_ready_rate = 70;
     stores_rate = 75;
     answer_wait = 0;
@@ -736,6 +769,7 @@ module tb_lnc_l2_pairs;
       sequence_b2(SnoopGiveUp);
       sequence_b2(SnoopShare);
       sequence_b2(SnoopFetch);
+      sequence_f11();
     end
     for (int first = 0; first < NumOps && only_pair < 0; first++) begin
       for (int second = 0; second < NumOps; second++) begin

@@ -210,9 +210,10 @@ The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
 The rows added in this release were run during its integration, and each
-copy failed its test except two, which are listed under Known weaknesses
-(B1 and F11). Row F13's copy fails the L2 test
-`l2/l2_two_replies_on_one_recall_entry` in the simulator.
+copy failed its test except row B1, which is listed under Known weaknesses.
+Rows F11 and F13 have new L2 tests whose copies fail in the simulator, the
+F11 sequence of `l2/l2_same_line_pairs` and
+`l2/l2_two_replies_on_one_recall_entry`.
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6 and B2 have no
 one-line change, each with its reason in the table.
@@ -321,7 +322,14 @@ Known weaknesses:
   bound, which are counted and printed rather than checked.
 - Taking the park of review row B1 out of a copy is not caught, because
   the recall path also holds every recall behind a response of its line.
-  Taking the fix of row F11 out is not caught by its test either.
+- A `CleanLine` or `FlushLine` that misses, followed by a read of the same
+  line that misses too, can be passed by the read when both wait for the
+  miss port, because the miss pick is a round robin over core ids. The
+  read's fill then brings the line back, and the maintenance request still
+  goes out for a line the node holds. Row F12's park covers only the other
+  order. This was seen in the F11 sequence of `l2/l2_same_line_pairs`, with
+  the bench's stand-in for the request engine, and its effect in the
+  cluster was not run.
 - A second owner reply of a line parks only when the L1 copy is dirty or a
   recall of the line is out, so it may read the array and apply its state
   change while an older reply of the same line is still parked. This comes
