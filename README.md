@@ -210,13 +210,14 @@ The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
 The rows added in this release were run during its integration, and each
-copy failed its test except row B1, which is listed under Known weaknesses.
-Rows F11 and F13 have new L2 tests whose copies fail in the simulator, the
-F11 sequence of `l2/l2_same_line_pairs` and
-`l2/l2_two_replies_on_one_recall_entry`.
+copy failed its test except those of rows B1, F11 and F13. Row F11's copy
+now fails the F11 sequence of `l2/l2_same_line_pairs` and row F13's fails
+`l2/l2_two_replies_on_one_recall_entry`, both in the simulator. Taking out
+the park of row B1 changes nothing the core sees, so that row is of
+kind `none`.
 The older rows were last run whole on the previous release, where 29 of
-30 rows with a change failed their test. Rows A2, A6 and B2 have no
-one-line change, each with its reason in the table.
+30 rows with a change failed their test. Rows A2, A6, B1 and B2 have no
+change to run, each with its reason in the table.
 
 CI measures coverage on its own Verilator runs. On this release they
 covered 98.8% of the RTL's lines and 97.4% of its branches, against the
@@ -320,8 +321,6 @@ Known weaknesses:
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
-- Taking the park of review row B1 out of a copy is not caught, because
-  the recall path also holds every recall behind a response of its line.
 - A `CleanLine` or `FlushLine` that misses, followed by a read of the same
   line that misses too, can be passed by the read when both wait for the
   miss port, because the miss pick is a round robin over core ids. The
