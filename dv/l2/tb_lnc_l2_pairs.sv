@@ -698,8 +698,10 @@ module tb_lnc_l2_pairs;
     request(CoreReadShared, 7, other);
     repeat (6) @(posedge clk);
 
-    // The pick after id 7 starts again from id 0, so the read goes first
+    // The CleanLine misses first, with no other miss of its line out. The
+    // miss pick after id 7 starts again from id 0, so the read goes first.
     request(CoreCleanLine, 5, line);
+    repeat (20) @(posedge clk);
     request(CoreReadShared, 3, line);
     repeat (6) @(posedge clk);
     hold_fill = 1'b0;

@@ -212,9 +212,9 @@ changed line or, for row F1, a patch, and runs its covering test there.
 The rows added in this release were run during its integration, and each
 copy failed its test except those of rows B1, F11 and F13. Row F11's copy
 now fails the F11 sequence of `l2/l2_same_line_pairs` and row F13's fails
-`l2/l2_two_replies_on_one_recall_entry`, both in the simulator. Taking out
-the park of row B1 changes nothing the core sees, so that row is of
-kind `none`.
+`l2/l2_two_replies_on_one_recall_entry`, both in the simulator and in
+Verilator. Taking out the park of row B1 changes nothing the core sees, so
+that row is of kind `none`.
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6, B1 and B2 have no
 change to run, each with its reason in the table.
