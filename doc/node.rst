@@ -260,7 +260,9 @@ module                contents
                       (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
                       and the eviction path (``lnc_l2_evict``)
 ``lnc_l2_table``      request table of the core requests
-``lnc_l2_recall``     recall entries, owner-reply slots and the recall scan
+``lnc_l2_recall``     recall entries and owner-reply slots
+``lnc_l2_scan``       the sets that owe a recall and the scan's pick, inside
+                      ``lnc_l2_recall``
 ``lnc_l2_barrier``    the fill barrier's epoch counts, inside ``lnc_l2_recall``
 ====================  ================================================================
 

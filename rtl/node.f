@@ -16,6 +16,7 @@ node/lnc_node_snoop.sv
 node/lnc_l2_pkg.sv
 node/lnc_l2_table.sv
 node/lnc_l2_barrier.sv
+node/lnc_l2_scan.sv
 node/lnc_l2_recall.sv
 node/lnc_l2_evict.sv
 node/lnc_l2_victim.sv

@@ -6,6 +6,7 @@
 ../../rtl/node/lnc_node_snoop_half.sv
 ../../rtl/node/lnc_node_snoop.sv
 ../../rtl/node/lnc_l2_barrier.sv
+../../rtl/node/lnc_l2_scan.sv
 ../../rtl/node/lnc_l2_recall.sv
 tb_lnc_node_snoop_ref.sv
 tb_lnc_node_snoop.sv

@@ -620,75 +620,27 @@ module lnc_l2_recall #(
       .fill_clear_o(fill_clear_o)
   );
 
-  // Sets that hold a mark with no entry. The scan takes the lowest such
-  // set, found in two levels (a group of sets, then a set in it) and
-  // registered, so the pick trails owe_q by a cycle. The cycle after a scan
-  // finishes is skipped, because the pick may still name the set it cleared.
-  localparam int unsigned GroupSize = (Sets < 16) ? Sets : 16;
-  localparam int unsigned Groups = Sets / GroupSize;
-  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
-  localparam int unsigned MemberWidth = $clog2(GroupSize);
+  // Sets that hold a mark with no entry
+  logic owed;
 
-  logic [Sets-1:0] owe_q;
-  logic scan_busy_q;
-  logic scan_settle_q;
-  logic owe_any_q;
-  set_t owe_set_q;
-  logic [Groups-1:0] group_any;
-  logic [GroupWidth-1:0] owe_group;
-  logic [GroupSize-1:0] group_bits;
-  logic [MemberWidth-1:0] owe_member;
-  set_t owe_set;
+  lnc_l2_scan #(
+      .Cfg(Cfg)
+  ) u_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .owe_valid_i (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)),
+      .owe_set_i   (mark_line_i[SetWidth-1:0]),
+      .room_i      (free_any),
+      .scan_valid_o(scan_valid_o),
+      .scan_set_o  (scan_set_o),
+      .scan_take_i (scan_take_i),
+      .done_valid_i(scan_done_valid_i),
+      .done_set_i  (scan_done_set_i),
+      .keep_i      (scan_keep_i),
+      .owed_o      (owed)
+  );
 
-  for (genvar group = 0; group < Groups; group++) begin : g_owe_groups
-    assign group_any[group] = owe_q[group*GroupSize+:GroupSize] != '0;
-  end
-
-  always_comb begin
-    owe_group = '0;
-    for (int group = Groups - 1; group >= 0; group--) begin
-      if (group_any[group]) owe_group = GroupWidth'(group);
-    end
-    group_bits = owe_q[32'(owe_group)*GroupSize+:GroupSize];
-    owe_member = '0;
-    for (int member = GroupSize - 1; member >= 0; member--) begin
-      if (group_bits[member]) owe_member = MemberWidth'(member);
-    end
-    owe_set = set_t'(32'(owe_group) * GroupSize + 32'(owe_member));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owe_any_q <= 1'b0;
-      owe_set_q <= '0;
-      scan_settle_q <= 1'b0;
-    end else begin
-      owe_any_q <= group_any != '0;
-      owe_set_q <= owe_set;
-      scan_settle_q <= scan_done_valid_i;
-    end
-  end
-
-  assign scan_valid_o = owe_any_q && free_any && !scan_busy_q && !scan_settle_q;
-  assign scan_set_o   = owe_set_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owe_q <= '0;
-      scan_busy_q <= 1'b0;
-    end else begin
-      if (scan_take_i) scan_busy_q <= 1'b1;
-      if (scan_done_valid_i) begin
-        scan_busy_q <= 1'b0;
-        owe_q[scan_done_set_i] <= scan_keep_i;
-      end
-      if (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)) begin
-        owe_q[mark_line_i[SetWidth-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  assign idle_o = valid_q == '0 && slot_valid_q == '0 && owe_q == '0 && !rcl_valid_q;
+  assign idle_o = valid_q == '0 && slot_valid_q == '0 && !owed && !rcl_valid_q;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -738,10 +690,6 @@ module lnc_l2_recall #(
         answer_slot
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
-
-  // The registered scan pick names a set that still owes a recall
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_valid_o |-> owe_q[scan_set_o])
-  else $error("lnc_l2_recall: scan of set %0d that owes no recall", scan_set_o);
 `endif
 
 endmodule
