@@ -540,6 +540,21 @@ bound, same-core requests to one line and the throughput figure.
        that an answer settles at most one reply.
      - ``random_mixed_formal_seed13`` in Verilator (its simulator run passes
        without the fix), ``random_mixed_formal_seed102``
+   * - F14
+     - An owner reply parked only when the L1 copy was dirty or a recall of
+       its line was out. Once an answer had settled the first of two parked
+       fetches of a line, the second waited for a recall of its own behind
+       another line's recall, and a give-up of the line that came meanwhile
+       read the array and invalidated the line. The second fetch's answer
+       then matched no way and read another line's data.
+     - high
+     - A reply also parks while an older reply of its line is parked. Each
+       parked reply sends its own recall, and is settled by an answer, only
+       once the older parked replies of its line have left, because the
+       slots send their recalls lowest slot first. Assertions check that no
+       reply passes a parked reply of its line.
+     - ``l2/l2_reply_behind_parked_reply``,
+       ``l2/l2_reply_behind_parked_reply_wrapped``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

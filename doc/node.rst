@@ -449,6 +449,18 @@ so the entry's answer settles the older reply in command order. The other
 leaves the entry, stays parked and sends a recall of its own, which the L1
 answers with ``ReleaseAck``, and its data then comes from the array.
 
+Replies of one line act in command order, so an owner reply also parks
+while an older reply of its line is parked, whatever the L1 holds. Each
+parked reply notes the older parked replies of its line when it takes its
+slot. It sends its own recall, and an answer settles it, only once those
+have left, because the reply slots send their recalls lowest slot first and
+a younger reply may sit in a lower slot. Take two fetches and then a
+give-up of an M line that the L1 has written back across the first fetch's
+recall. The first fetch's answer settles it, and the second must send a
+recall of its own, which may wait behind another line's recall on the
+channel. If the give-up went ahead meanwhile, it would invalidate the line,
+and the second fetch's answer would then find no way to read.
+
 Fill barrier
 ~~~~~~~~~~~~
 

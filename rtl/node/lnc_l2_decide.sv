@@ -359,10 +359,10 @@ module lnc_l2_decide #(
               SnoopFetch: reply_kind_o = RecallFetch;
               default: reply_kind_o = RecallInvalidate;
             endcase
-            // An L1 write-back that crossed a recall of the line still out
-            // has cleared l1_dirty, but the reply must still wait for that
-            // answer, or it would drop the line the answer writes
-            if (result_hit_i && ((hit_l1 && hit_l1_dirty) || (answer_hit_i && answer_sent_i))) begin
+            // A reply waits behind a parked reply of its line, and for a recall
+            // of the line still out even where a crossing write-back has cleared
+            // l1_dirty, or it would drop the line the answer writes
+            if (result_hit_i && ((hit_l1 && hit_l1_dirty) || answer_sent_i || slot_hit_i)) begin
               reply_park_o = 1'b1;
               resv_clear_o = c_snoop_i.action != SnoopFetch;
             end else begin

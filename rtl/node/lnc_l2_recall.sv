@@ -228,6 +228,15 @@ module lnc_l2_recall #(
         ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
   end
 
+  // Replies of one line act in command order, so each parked reply notes
+  // the older parked replies of its line and waits until they have left.
+  logic [ReplyEntries-1:0][ReplyEntries-1:0] slot_wait_q;
+  logic [ReplyEntries-1:0] slot_first;
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_slot_first
+    assign slot_first[slot] = slot_wait_q[slot] == '0;
+  end
+
   // Two replies of a line can ride on one entry, but an answer carries data
   // for one reply only. It settles the oldest, and the others leave the
   // entry and send recalls of their own later.
@@ -237,7 +246,7 @@ module lnc_l2_recall #(
       int unsigned slot;
       slot = 32'(slot_head_q) + 32'(step);
       if (slot >= ReplyEntries) slot = slot - ReplyEntries;
-      if (answer_candidate[slot]) begin
+      if (answer_candidate[slot] && slot_first[slot]) begin
         answer_slot = '0;
         answer_slot[slot] = 1'b1;
       end
@@ -384,7 +393,7 @@ module lnc_l2_recall #(
     end
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       slot_ready[slot] = slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] &&
-          !slot_piggy_q[slot] && !outstanding(slot_line_q[slot]) &&
+          !slot_piggy_q[slot] && slot_first[slot] && !outstanding(slot_line_q[slot]) &&
           !blocked(slot_line_q[slot], block_valid_i, block_line_i);
     end
   end
@@ -521,12 +530,14 @@ module lnc_l2_recall #(
       slot_reserved_q <= '0;
       slot_counted_q <= '0;
       slot_epoch_q <= '0;
+      slot_wait_q <= '0;
     end else begin
       if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
       if (answer_valid_i) begin
         for (int slot = 0; slot < ReplyEntries; slot++) begin
           if (answer_slot[slot]) slot_park_q[slot] <= 1'b0;
           if (answer_candidate[slot] && !answer_slot[slot]) slot_piggy_q[slot] <= 1'b0;
+          slot_wait_q[slot] <= slot_wait_q[slot] & ~answer_slot;
         end
       end
       if (reply_fill_valid_i) slot_ready_q[reply_fill_slot_i] <= 1'b1;
@@ -551,6 +562,7 @@ module lnc_l2_recall #(
         slot_epoch_q[slot_tail_q] <= epoch_cur;
         slot_reserved_q[slot_tail_q] <= take_reserved;
         slot_counted_q[slot_tail_q] <= reply_park_i && adoptable == '0;
+        slot_wait_q[slot_tail_q] <= reply_park_i ? line_slot : '0;
         slot_tail_q <= (slot_tail_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_tail_q + 1'b1;
       end
     end
@@ -690,6 +702,37 @@ module lnc_l2_recall #(
         answer_slot
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
+
+  // Replies of one line in command order: none passes a parked one, and a
+  // parked reply waits only behind older parked replies of its line
+  function automatic logic parked_line(line_addr_t line);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_line_q[slot] == line) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_alloc_i && !reply_park_i |-> !parked_line(
+      reply_line_i
+  ))
+  else
+    $error("lnc_l2_recall: owner reply of line %h passes a parked reply", $sampled(reply_line_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_alloc_i && reply_park_i |-> query_line_i == reply_line_i);
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_wait_checks
+    for (genvar older = 0; older < ReplyEntries; older++) begin : g_older
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       slot_valid_q[slot] && slot_wait_q[slot][older] |->
+                       slot_valid_q[older] && slot_park_q[older] &&
+                       slot_line_q[older] == slot_line_q[slot])
+      else
+        $error("lnc_l2_recall: reply slot %0d waits behind slot %0d of another line", slot, older);
+    end
+  end
 `endif
 
 endmodule

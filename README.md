@@ -321,10 +321,6 @@ Known weaknesses:
   F13's test catches its removal in Verilator only, because the simulator
   draws other stimulus from the same seed, and the fix-removal runner uses
   the simulator.
-- A second owner reply of a line parks only when the L1 copy is dirty or a
-  recall of the line is out, so it may read the array and apply its state
-  change while an older reply of the same line is still parked. This comes
-  from reading the code and was not seen in a run.
 - The per-parity notice counting in the node has no test that fails
   without it.
 - `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
@@ -394,8 +390,9 @@ Known weaknesses:
   earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
   two watched lines in one run), so their data property is weak there.
-- `dv/l2/tb_lnc_l2_crossing.sv` and `dv/l2/tb_lnc_l2_pairs.sv` each repeat
-  about 60 lines of the L2 bench's set-up.
+- `dv/l2/tb_lnc_l2_crossing.sv`, `dv/l2/tb_lnc_l2_pairs.sv` and
+  `dv/l2/tb_lnc_l2_replies.sv` each repeat about 60 lines of the L2 bench's
+  set-up.
 - The random numbers of the DMA master and the memory models still come
   from their threads' generators, so they shift when the code in those
   threads changes.
