@@ -42,39 +42,60 @@ module lnc_l2_barrier #(
   logic all_clear;
   logic flip;
 
-  // The counts step by one, so both neighbours are formed from the
-  // registers and the late up and down decisions only pick one
-  count_t [1:0] count_plus;
-  count_t [1:0] count_minus;
+  // The up and down decisions come late in stage C, so they are registered
+  // and reach the counts a cycle later. Every zero test reads the count with
+  // the registered step applied, from flags kept beside the counts, so no
+  // fill passes early.
+  count_t [1:0] count_next;
   logic [1:0] count_inc;
   logic [1:0] count_dec;
+  logic [1:0] inc_q;
+  logic [1:0] dec_q;
+  logic [1:0] zero_q;
+  logic [1:0] one_q;
+  logic [1:0] count_zero;
 
   for (genvar epoch = 0; epoch < 2; epoch++) begin : g_count_step
-    assign count_plus[epoch]  = count_q[epoch] + count_t'(1);
-    assign count_minus[epoch] = count_q[epoch] - count_t'(1);
-    assign count_inc[epoch]   = up_valid_i && up_epoch_i == 1'(epoch);
-    assign count_dec[epoch]   = down_valid_i && down_epoch_i == 1'(epoch);
+    assign count_inc[epoch] = up_valid_i && up_epoch_i == 1'(epoch);
+    assign count_dec[epoch] = down_valid_i && down_epoch_i == 1'(epoch);
+
+    always_comb begin
+      count_next[epoch] = count_q[epoch];
+      if (inc_q[epoch] && !dec_q[epoch]) count_next[epoch] = count_q[epoch] + count_t'(1);
+      if (dec_q[epoch] && !inc_q[epoch]) count_next[epoch] = count_q[epoch] - count_t'(1);
+    end
+
+    // A step up leaves a mark, and a step down alone empties only a count of one
+    assign count_zero[epoch] = (inc_q[epoch] == dec_q[epoch]) ? zero_q[epoch] :
+        dec_q[epoch] && one_q[epoch];
   end
 
-  assign all_clear = count_q[0] == '0 && count_q[1] == '0;
+  assign all_clear = count_zero[0] && count_zero[1];
   assign fill_clear_o = (all_clear && quiet_q == QuietCycles[$bits(
       quiet_q
-  )-1:0]) || (fill_wait_q && epoch_q != wait_epoch_q && count_q[wait_epoch_q] == '0);
+  )-1:0]) || (fill_wait_q && epoch_q != wait_epoch_q && count_zero[wait_epoch_q]);
   assign flip = fill_wait_q && epoch_q == wait_epoch_q && flip_timer_q == '0 &&
-      count_q[!epoch_q] == '0;
+      count_zero[!epoch_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '{default: '0};
+      inc_q <= '0;
+      dec_q <= '0;
+      zero_q <= '1;
+      one_q <= '0;
       epoch_q <= 1'b0;
       quiet_q <= '0;
       fill_wait_q <= 1'b0;
       wait_epoch_q <= 1'b0;
       flip_timer_q <= '0;
     end else begin
+      inc_q <= count_inc;
+      dec_q <= count_dec;
       for (int epoch = 0; epoch < 2; epoch++) begin
-        if (count_inc[epoch] && !count_dec[epoch]) count_q[epoch] <= count_plus[epoch];
-        if (count_dec[epoch] && !count_inc[epoch]) count_q[epoch] <= count_minus[epoch];
+        count_q[epoch] <= count_next[epoch];
+        zero_q[epoch]  <= count_next[epoch] == '0;
+        one_q[epoch]   <= count_next[epoch] == count_t'(1);
       end
       if (probe_seen_i) begin
         quiet_q <= '0;
@@ -96,9 +117,18 @@ module lnc_l2_barrier #(
 `ifndef SYNTHESIS
   // Assertions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   down_valid_i |-> count_q[down_epoch_i] != '0 ||
+                   down_valid_i |-> !count_zero[down_epoch_i] ||
                    (up_valid_i && epoch_q == down_epoch_i))
   else $error("lnc_l2_barrier: probe mark count underflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_q != '0 |-> (dec_q & ~inc_q & zero_q) == '0);
+
+  // The flags follow the lagging counts
+  for (genvar epoch = 0; epoch < 2; epoch++) begin : g_flag_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     zero_q[epoch] == (count_q[epoch] == '0) &&
+                     one_q[epoch] == (count_q[epoch] == count_t'(1)));
+  end
 `endif
 
 endmodule
