@@ -554,7 +554,8 @@ bound, same-core requests to one line and the throughput figure.
        slots send their recalls lowest slot first. Assertions check that no
        reply passes a parked reply of its line.
      - ``l2/l2_reply_behind_parked_reply``,
-       ``l2/l2_reply_behind_parked_reply_wrapped``
+       ``l2/l2_reply_behind_parked_reply_wrapped``,
+       ``l2/l2_reply_behind_parked_reply_crossed``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

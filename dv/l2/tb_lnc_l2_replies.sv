@@ -1,11 +1,14 @@
-// Directed test of lnc_l2: three owner replies of one line, where the
-// first parks on its own recall, the L1 writes the line back across that
-// recall, and the third comes once the first has left while the second
-// still waits for a recall of its own. The recall channel is held by a
-// recall of another line meanwhile. With +rotate=N, N replies of a third
-// line go first, so that the reply slots wrap between the second and the
-// third reply. Expected replies come from the bench's model of the line and
-// the L1, taken in command order.
+// Directed tests of lnc_l2: owner replies of one line that must act in
+// command order while an older one waits for a recall of its own. In the
+// first sequence a fetch parks on its recall, the L1 writes the line back
+// across it, a second fetch parks behind it, and a give-up comes once the
+// first has left while the second's recall is held behind another line's.
+// With +rotate=N, N replies of a third line go first, so that the reply
+// slots wrap between the second fetch and the give-up. With +crossed, the
+// core's read recalls the line, a fetch parks for a recall of its own, the
+// L1 writes the line back across the read's recall, and a give-up rides on
+// that recall. Expected replies and responses come from the bench's model
+// of the line and the L1, taken in command order.
 module tb_lnc_l2_replies;
 
   import lnc_pkg::*;
@@ -367,13 +370,86 @@ module tb_lnc_l2_replies;
     if (kind == RecallInvalidate) l1_holds[line] = 1'b0;
   endtask
 
+  // Take and answer every recall from the model, and fill every miss with
+  // the line's latest value, until the L2 is idle with every reply out
+  task automatic drain();
+    longint unsigned start;
+    start = cycle;
+    while ((!idle || replies.size() < expected_replies.size()) && cycle - start < Timeout) begin
+      @(posedge clk);
+      if (core_rsp.rcl_valid) begin
+        core_recall_t recall;
+        recall = core_rsp.rcl;
+        take_recall(recall.line, recall.kind);
+        answer(recall.line, recall.kind);
+      end
+      if (miss_valid && miss_ready) begin
+        line_addr_t line;
+        line = miss.line;
+        if (miss.msg != MsgReadShared)
+          fail($sformatf("miss %0d of line %h, expected a read", miss.msg, line));
+        @(negedge clk);
+        fill_valid = 1'b1;
+        fill = '{
+            mshr: mshr_index_t'(3),
+            line: line,
+            state: LineS,
+            grant: 1'b0,
+            error: 1'b0,
+            data: latest[line]
+        };
+        wait_for(EventFill);
+        @(negedge clk);
+        fill_valid = 1'b0;
+      end
+    end
+    if (!idle) fail("recall entries, reply slots or requests still busy");
+  endtask
+
+  // The read of a line by id, answered with the line's latest value
+  task automatic check_read(int id, line_addr_t line);
+    int found;
+    found = 0;
+    foreach (responses[index]) begin
+      if (responses[index].id == core_id_t'(id)) begin
+        found++;
+        if (responses[index].kind != RspFill || responses[index].data != latest[line])
+          fail($sformatf("read of %h not answered with the line's latest value", line));
+      end
+    end
+    if (found != 1) fail($sformatf("read of %h answered %0d times", line, found));
+  endtask
+
+  // The core's read recalls X with RecallShare, and a fetch of X parks for
+  // a recall of its own behind it. The L1 writes X back across the read's
+  // recall, so a give-up that comes next rides on that recall. Its answer
+  // must not settle the give-up ahead of the fetch.
+  task automatic crossed_sequence();
+    request(CoreReadShared, 7, LineX);
+    wait_for(EventRecall);
+    if (core_rsp.rcl.line != LineX || core_rsp.rcl.kind != RecallShare)
+      fail("read's recall of X not on the channel");
+    snoop(LineX, SnoopFetch);
+    repeat (2) @(posedge clk);
+    write_back(LineX);
+    repeat (2) @(posedge clk);
+    snoop(LineX, SnoopGiveUp);
+    repeat (2) @(posedge clk);
+    take_recall(LineX, RecallShare);
+    answer(LineX, RecallShare);
+    drain();
+    check_read(7, LineX);
+  endtask
+
   int rotate;
+  bit crossed;
   line_addr_t lines[3] = '{LineX, LineY, LineZ};
   int unsigned seen;
 
   initial begin
     rotate = 0;
     void'($value$plusargs("rotate=%d", rotate));
+    crossed = $test$plusargs("crossed");
     errors = 0;
     cycle = 0;
     core_req = '0;
@@ -420,51 +496,42 @@ module tb_lnc_l2_replies;
     own_line(LineX, 3, 0);
     repeat (4) @(posedge clk);
 
-    // The first fetch of X parks on its recall, which stays on the channel.
-    // The L1 then writes X back across it, and a second fetch parks because
-    // that recall is out.
-    snoop(LineX, SnoopFetch);
-    wait_for(EventRecall);
-    if (!core_rsp.rcl_valid || core_rsp.rcl.line != LineX || core_rsp.rcl.kind != RecallFetch)
-      fail("first fetch's recall not on the channel");
-    write_back(LineX);
-    snoop(LineX, SnoopFetch);
+    if (crossed) begin
+      crossed_sequence();
+    end else begin
+      // The first fetch of X parks on its recall, which stays on the channel.
+      // The L1 then writes X back across it, and a second fetch parks because
+      // that recall is out.
+      snoop(LineX, SnoopFetch);
+      wait_for(EventRecall);
+      if (!core_rsp.rcl_valid || core_rsp.rcl.line != LineX || core_rsp.rcl.kind != RecallFetch)
+        fail("first fetch's recall not on the channel");
+      write_back(LineX);
+      snoop(LineX, SnoopFetch);
 
-    // A read of Y recalls the L1's copy; the recall waits behind the fetch's
-    request(CoreReadShared, 5, LineY);
-    repeat (4) @(posedge clk);
-    take_recall(LineX, RecallFetch);
-    repeat (2) @(posedge clk);
-    if (!core_rsp.rcl_valid || core_rsp.rcl.line != LineY)
-      fail("read's recall of Y not on the channel behind the fetch's");
+      // A read of Y recalls the L1's copy; the recall waits behind the fetch's
+      request(CoreReadShared, 5, LineY);
+      repeat (4) @(posedge clk);
+      take_recall(LineX, RecallFetch);
+      repeat (2) @(posedge clk);
+      if (!core_rsp.rcl_valid || core_rsp.rcl.line != LineY)
+        fail("read's recall of Y not on the channel behind the fetch's");
 
-    // The first fetch's answer. The second fetch's recall cannot go out
-    // while Y's holds the channel.
-    answer(LineX, RecallFetch);
-    wait_for(EventReply);
-    repeat (2) @(posedge clk);
+      // The first fetch's answer. The second fetch's recall cannot go out
+      // while Y's holds the channel.
+      answer(LineX, RecallFetch);
+      wait_for(EventReply);
+      repeat (2) @(posedge clk);
 
-    // The give-up of X comes while the second fetch waits
-    snoop(LineX, SnoopGiveUp);
-    repeat (4) @(posedge clk);
+      // The give-up of X comes while the second fetch waits
+      snoop(LineX, SnoopGiveUp);
+      repeat (4) @(posedge clk);
 
-    // Y's recall and answer, then every recall that follows, from the model
-    take_recall(LineY, RecallShare);
-    answer(LineY, RecallShare);
-    begin
-      longint unsigned start;
-      start = cycle;
-      while ((!idle || replies.size() < expected_replies.size()) && cycle - start < Timeout) begin
-        @(posedge clk);
-        if (core_rsp.rcl_valid) begin
-          core_recall_t recall;
-          recall = core_rsp.rcl;
-          take_recall(recall.line, recall.kind);
-          answer(recall.line, recall.kind);
-        end
-      end
+      // Y's recall and answer, then every recall that follows, from the model
+      take_recall(LineY, RecallShare);
+      answer(LineY, RecallShare);
+      drain();
     end
-    if (!idle) fail("recall entries, reply slots or requests still busy");
 
     // Replies in command order, each with the line as it stood then
     if (replies.size() != expected_replies.size())
@@ -490,29 +557,19 @@ module tb_lnc_l2_replies;
       end
     end
 
-    // The read of Y gets the L1's written value
-    seen = responses.size();
-    begin
-      bit found;
-      found = 1'b0;
-      foreach (responses[index]) begin
-        if (responses[index].id == core_id_t'(5)) begin
-          found = 1'b1;
-          if (responses[index].kind != RspFill || responses[index].data != latest[LineY])
-            fail("read of Y not answered with the L1's written value");
-        end
-      end
-      if (!found) fail("read of Y not answered");
-    end
+    if (!crossed) check_read(5, LineY);
 
     // The give-up took X, so a read misses and gets the line from outside
-    request(CoreReadShared, 6, LineX);
-    miss_and_fill(LineX, MsgReadShared, 2, LineS);
-    wait_for(EventResponse);
-    @(negedge clk);
-    if (responses.size() != seen + 1 || responses[seen].kind != RspFill ||
-        responses[seen].data != latest[LineX])
-      fail("read of X after the give-up not answered with the line's value");
+    if (!crossed) begin
+      seen = responses.size();
+      request(CoreReadShared, 6, LineX);
+      miss_and_fill(LineX, MsgReadShared, 2, LineS);
+      wait_for(EventResponse);
+      @(negedge clk);
+      if (responses.size() != seen + 1 || responses[seen].kind != RspFill ||
+          responses[seen].data != latest[LineX])
+        fail("read of X after the give-up not answered with the line's value");
+    end
 
     repeat (10) @(posedge clk);
     $display("recalls %0d replies %0d", recalls.size(), replies.size());
