@@ -346,6 +346,8 @@ fill whose victim has an ``Upgrade`` on     the fill waits and the next victim i
 the ring                                    tried
 owner reply whose line the L1 may hold      parks in its reply slot until the L1
 modified, or whose line has a recall out    answers
+owner reply behind a parked reply of its    parks, and sends its own recall once
+line                                        the older replies have left
 ==========================================  =====================================
 
 Parked core requests and waiting fills are woken by any event that may
@@ -471,6 +473,12 @@ has been seen for six cycles, so that any probe ahead of it has reached the
 tags. Otherwise the fill closes the current epoch six cycles after it first
 tries, and passes once every mark of the closed epoch is answered. Hits go
 on meanwhile, and marks made after the fill do not hold it.
+
+Stage C decides a count's step late in its cycle, so the step is
+registered and reaches the count a cycle later. Each test of a count for
+zero allows for the step still in its register, from two flags kept beside
+each count, so a fill passes in the same cycle as it would with the count
+stepped at once.
 
 A fill installs its line and sends the waiting requests back to the
 pipeline, where they hit. Those requests stay bound to the fill's MSHR, so
