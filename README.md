@@ -211,7 +211,8 @@ takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
 The rows added in this release were run during its integration, and each
 copy failed its test except three, which are listed under Known weaknesses
-(B1, F11 and F13).
+(B1, F11 and F13). Row F14 came later and was run on its own, and its copy
+fails its test.
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6 and B2 have no
 one-line change, each with its reason in the table.
