@@ -260,7 +260,9 @@ module                contents
                       (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
                       and the eviction path (``lnc_l2_evict``)
 ``lnc_l2_table``      request table of the core requests
-``lnc_l2_recall``     recall entries, owner-reply slots and the recall scan
+``lnc_l2_recall``     recall entries and owner-reply slots
+``lnc_l2_scan``       the sets that owe a recall and the scan's pick, inside
+                      ``lnc_l2_recall``
 ``lnc_l2_barrier``    the fill barrier's epoch counts, inside ``lnc_l2_recall``
 ====================  ================================================================
 
@@ -344,6 +346,8 @@ fill whose victim has an ``Upgrade`` on     the fill waits and the next victim i
 the ring                                    tried
 owner reply whose line the L1 may hold      parks in its reply slot until the L1
 modified, or whose line has a recall out    answers
+owner reply behind a parked reply of its    parks, and sends its own recall once
+line                                        the older replies have left
 ==========================================  =====================================
 
 Parked core requests and waiting fills are woken by any event that may
@@ -447,6 +451,18 @@ so the entry's answer settles the older reply in command order. The other
 leaves the entry, stays parked and sends a recall of its own, which the L1
 answers with ``ReleaseAck``, and its data then comes from the array.
 
+Replies of one line act in command order, so an owner reply also parks
+while an older reply of its line is parked, whatever the L1 holds. Each
+parked reply notes the older parked replies of its line when it takes its
+slot. It sends its own recall, and an answer settles it, only once those
+have left, because the reply slots send their recalls lowest slot first and
+a younger reply may sit in a lower slot. Take two fetches and then a
+give-up of an M line that the L1 has written back across the first fetch's
+recall. The first fetch's answer settles it, and the second must send a
+recall of its own, which may wait behind another line's recall on the
+channel. If the give-up went ahead meanwhile, it would invalidate the line,
+and the second fetch's answer would then find no way to read.
+
 Fill barrier
 ~~~~~~~~~~~~
 
@@ -457,6 +473,12 @@ has been seen for six cycles, so that any probe ahead of it has reached the
 tags. Otherwise the fill closes the current epoch six cycles after it first
 tries, and passes once every mark of the closed epoch is answered. Hits go
 on meanwhile, and marks made after the fill do not hold it.
+
+Stage C decides a count's step late in its cycle, so the step is
+registered and reaches the count a cycle later. Each test of a count for
+zero allows for the step still in its register, from two flags kept beside
+each count, so a fill passes in the same cycle as it would with the count
+stepped at once.
 
 A fill installs its line and sends the waiting requests back to the
 pipeline, where they hit. Those requests stay bound to the fill's MSHR, so

@@ -228,6 +228,15 @@ module lnc_l2_recall #(
         ((answer_sent_entry != '0) ? slot_piggy_q[slot] : slot_sent_q[slot]);
   end
 
+  // Replies of one line act in command order, so each parked reply notes
+  // the older parked replies of its line and waits until they have left.
+  logic [ReplyEntries-1:0][ReplyEntries-1:0] slot_wait_q;
+  logic [ReplyEntries-1:0] slot_first;
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_slot_first
+    assign slot_first[slot] = slot_wait_q[slot] == '0;
+  end
+
   // Two replies of a line can ride on one entry, but an answer carries data
   // for one reply only. It settles the oldest, and the others leave the
   // entry and send recalls of their own later.
@@ -237,7 +246,7 @@ module lnc_l2_recall #(
       int unsigned slot;
       slot = 32'(slot_head_q) + 32'(step);
       if (slot >= ReplyEntries) slot = slot - ReplyEntries;
-      if (answer_candidate[slot]) begin
+      if (answer_candidate[slot] && slot_first[slot]) begin
         answer_slot = '0;
         answer_slot[slot] = 1'b1;
       end
@@ -384,7 +393,7 @@ module lnc_l2_recall #(
     end
     for (int slot = 0; slot < ReplyEntries; slot++) begin
       slot_ready[slot] = slot_valid_q[slot] && slot_park_q[slot] && !slot_sent_q[slot] &&
-          !slot_piggy_q[slot] && !outstanding(slot_line_q[slot]) &&
+          !slot_piggy_q[slot] && slot_first[slot] && !outstanding(slot_line_q[slot]) &&
           !blocked(slot_line_q[slot], block_valid_i, block_line_i);
     end
   end
@@ -521,12 +530,14 @@ module lnc_l2_recall #(
       slot_reserved_q <= '0;
       slot_counted_q <= '0;
       slot_epoch_q <= '0;
+      slot_wait_q <= '0;
     end else begin
       if (send_load && send_is_slot) slot_sent_q[send_slot] <= 1'b1;
       if (answer_valid_i) begin
         for (int slot = 0; slot < ReplyEntries; slot++) begin
           if (answer_slot[slot]) slot_park_q[slot] <= 1'b0;
           if (answer_candidate[slot] && !answer_slot[slot]) slot_piggy_q[slot] <= 1'b0;
+          slot_wait_q[slot] <= slot_wait_q[slot] & ~answer_slot;
         end
       end
       if (reply_fill_valid_i) slot_ready_q[reply_fill_slot_i] <= 1'b1;
@@ -551,6 +562,7 @@ module lnc_l2_recall #(
         slot_epoch_q[slot_tail_q] <= epoch_cur;
         slot_reserved_q[slot_tail_q] <= take_reserved;
         slot_counted_q[slot_tail_q] <= reply_park_i && adoptable == '0;
+        slot_wait_q[slot_tail_q] <= reply_park_i ? line_slot : '0;
         slot_tail_q <= (slot_tail_q == slot_t'(ReplyEntries - 1)) ? '0 : slot_tail_q + 1'b1;
       end
     end
@@ -620,75 +632,27 @@ module lnc_l2_recall #(
       .fill_clear_o(fill_clear_o)
   );
 
-  // Sets that hold a mark with no entry. The scan takes the lowest such
-  // set, found in two levels (a group of sets, then a set in it) and
-  // registered, so the pick trails owe_q by a cycle. The cycle after a scan
-  // finishes is skipped, because the pick may still name the set it cleared.
-  localparam int unsigned GroupSize = (Sets < 16) ? Sets : 16;
-  localparam int unsigned Groups = Sets / GroupSize;
-  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
-  localparam int unsigned MemberWidth = $clog2(GroupSize);
+  // Sets that hold a mark with no entry
+  logic owed;
 
-  logic [Sets-1:0] owe_q;
-  logic scan_busy_q;
-  logic scan_settle_q;
-  logic owe_any_q;
-  set_t owe_set_q;
-  logic [Groups-1:0] group_any;
-  logic [GroupWidth-1:0] owe_group;
-  logic [GroupSize-1:0] group_bits;
-  logic [MemberWidth-1:0] owe_member;
-  set_t owe_set;
+  lnc_l2_scan #(
+      .Cfg(Cfg)
+  ) u_scan (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .owe_valid_i (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)),
+      .owe_set_i   (mark_line_i[SetWidth-1:0]),
+      .room_i      (free_any),
+      .scan_valid_o(scan_valid_o),
+      .scan_set_o  (scan_set_o),
+      .scan_take_i (scan_take_i),
+      .done_valid_i(scan_done_valid_i),
+      .done_set_i  (scan_done_set_i),
+      .keep_i      (scan_keep_i),
+      .owed_o      (owed)
+  );
 
-  for (genvar group = 0; group < Groups; group++) begin : g_owe_groups
-    assign group_any[group] = owe_q[group*GroupSize+:GroupSize] != '0;
-  end
-
-  always_comb begin
-    owe_group = '0;
-    for (int group = Groups - 1; group >= 0; group--) begin
-      if (group_any[group]) owe_group = GroupWidth'(group);
-    end
-    group_bits = owe_q[32'(owe_group)*GroupSize+:GroupSize];
-    owe_member = '0;
-    for (int member = GroupSize - 1; member >= 0; member--) begin
-      if (group_bits[member]) owe_member = MemberWidth'(member);
-    end
-    owe_set = set_t'(32'(owe_group) * GroupSize + 32'(owe_member));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owe_any_q <= 1'b0;
-      owe_set_q <= '0;
-      scan_settle_q <= 1'b0;
-    end else begin
-      owe_any_q <= group_any != '0;
-      owe_set_q <= owe_set;
-      scan_settle_q <= scan_done_valid_i;
-    end
-  end
-
-  assign scan_valid_o = owe_any_q && free_any && !scan_busy_q && !scan_settle_q;
-  assign scan_set_o   = owe_set_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owe_q <= '0;
-      scan_busy_q <= 1'b0;
-    end else begin
-      if (scan_take_i) scan_busy_q <= 1'b1;
-      if (scan_done_valid_i) begin
-        scan_busy_q <= 1'b0;
-        owe_q[scan_done_set_i] <= scan_keep_i;
-      end
-      if (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)) begin
-        owe_q[mark_line_i[SetWidth-1:0]] <= 1'b1;
-      end
-    end
-  end
-
-  assign idle_o = valid_q == '0 && slot_valid_q == '0 && owe_q == '0 && !rcl_valid_q;
+  assign idle_o = valid_q == '0 && slot_valid_q == '0 && !owed && !rcl_valid_q;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -739,9 +703,36 @@ module lnc_l2_recall #(
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_count) <= ReplyEntries);
 
-  // The registered scan pick names a set that still owes a recall
-  assert property (@(posedge clk_i) disable iff (!rst_ni) scan_valid_o |-> owe_q[scan_set_o])
-  else $error("lnc_l2_recall: scan of set %0d that owes no recall", scan_set_o);
+  // Replies of one line in command order: none passes a parked one, and a
+  // parked reply waits only behind older parked replies of its line
+  function automatic logic parked_line(line_addr_t line);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < ReplyEntries; slot++) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_line_q[slot] == line) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_alloc_i && !reply_park_i |-> !parked_line(
+      reply_line_i
+  ))
+  else
+    $error("lnc_l2_recall: owner reply of line %h passes a parked reply", $sampled(reply_line_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reply_alloc_i && reply_park_i |-> query_line_i == reply_line_i);
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_wait_checks
+    for (genvar older = 0; older < ReplyEntries; older++) begin : g_older
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       slot_valid_q[slot] && slot_wait_q[slot][older] |->
+                       slot_valid_q[older] && slot_park_q[older] &&
+                       slot_line_q[older] == slot_line_q[slot])
+      else
+        $error("lnc_l2_recall: reply slot %0d waits behind slot %0d of another line", slot, older);
+    end
+  end
 `endif
 
 endmodule

@@ -214,7 +214,8 @@ copy failed its test except those of rows B1, F11 and F13. Row F11's copy
 now fails the F11 sequence of `l2/l2_same_line_pairs` and row F13's fails
 `l2/l2_two_replies_on_one_recall_entry`, both in the simulator and in
 Verilator. Taking out the park of row B1 changes nothing the core sees, so
-that row is of kind `none`.
+that row is of kind `none`. Row F14 came later and was run on its own,
+and its copy fails its test.
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6, B1 and B2 have no
 change to run, each with its reason in the table.
@@ -329,10 +330,6 @@ Known weaknesses:
   order. This was seen in the F11 sequence of `l2/l2_same_line_pairs`, with
   the bench's stand-in for the request engine, and its effect in the
   cluster was not run.
-- A second owner reply of a line parks only when the L1 copy is dirty or a
-  recall of the line is out, so it may read the array and apply its state
-  change while an older reply of the same line is still parked. This comes
-  from reading the code and was not seen in a run.
 - `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
   are past the size at which a module is to be split.
 - The new stage C compares of the L2 (the park of a maintenance request
@@ -400,6 +397,8 @@ Known weaknesses:
   earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
   two watched lines in one run), so their data property is weak there.
+- `dv/l2/tb_lnc_l2_replies.sv` repeats about 60 lines of the set-up that
+  the other directed L2 benches share in `dv/l2/tb_lnc_l2_bench.svh`.
 - The random numbers of the DMA master and the memory models still come
   from their threads' generators, so they shift when the code in those
   threads changes.
