@@ -36,6 +36,8 @@ module lnc_node_req_tb;
   logic [1:0] notice_starving;
   logic probe_seen_valid;
   probe_seen_t probe_seen;
+  logic recalled_valid;
+  line_addr_t recalled_line;
   stop_view_t view;
   line_data_t view_data;
   stop_cmd_t cmd;
@@ -68,8 +70,8 @@ module lnc_node_req_tb;
       .notice_starving_i (notice_starving),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
-      .recalled_valid_i  (1'b0),
-      .recalled_line_i   ('0),
+      .recalled_valid_i  (recalled_valid),
+      .recalled_line_i   (recalled_line),
       .view_i            (view),
       .view_data_i       (view_data),
       .cmd_o             (cmd),
@@ -195,6 +197,7 @@ module lnc_node_req_tb;
   int reserve_frame;
   bit reserve_other;
   line_data_t last_value;
+  int recalls_sent;
   int open_frame;
   int done_delay_min;
   int done_delay_max;
@@ -1390,6 +1393,52 @@ module lnc_node_req_tb;
     if (merges < 12) fail($sformatf("only %0d misses merged", merges));
   endtask
 
+  // Victim recalls of the L2 that meet a queued Upgrade of their line, at
+  // each phase against the probe slots of its parity. Every such Upgrade
+  // leaves as a ReadUnique, also when a free slot passes in the cycle after
+  // the recall.
+  task automatic test_recall_upgrade();
+    int open_next;
+    open_next = 0;
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          int n = 700 + phase * 8 + offset * 2 + parity;
+          line_addr_t line = line_of(n, parity[0], offset[0]);
+          line_addr_t other = line_of(n + 100, parity[0], 0);
+          slot_hdr_t h;
+          set_world(line, 0, 1);
+          set_world(other, 0, 1);
+          repeat (phase) @(posedge clk);
+          queue_miss(MsgUpgrade, other, cycle + 1);
+          queue_miss(MsgUpgrade, line, cycle + 1);
+          while (!requests.exists(line)) @(posedge clk);
+          repeat (offset) @(posedge clk);
+          #1;
+          if (!requests[line].inserted) begin
+            recalled_valid = 1'b1;
+            recalled_line = line;
+            requests[line].expect_msg = MsgReadUnique;
+            recalls_sent++;
+          end
+          @(posedge clk);
+          #1 recalled_valid = 1'b0;
+          @(negedge clk);
+          h = ring_hdr[0];
+          if (recalled_line == line && is_probe_kind(
+                  h.kind
+              ) && !h.valid && !h.reserved && (h.kind == SlotProbeOdd) == line[0])
+            open_next++;
+          wait_idle();
+        end
+      end
+    end
+    $display("recalls on a queued Upgrade: %0d, free slot in the next cycle: %0d", recalls_sent,
+             open_next);
+    if (recalls_sent < 6) fail($sformatf("only %0d recalls met a queued Upgrade", recalls_sent));
+    if (open_next == 0) fail("no free slot passed while a recall match was in flight");
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1405,6 +1454,9 @@ module lnc_node_req_tb;
     fill_ready_percent = 80;
     probe_seen_valid = 1'b0;
     probe_seen = '0;
+    recalled_valid = 1'b0;
+    recalled_line = '0;
+    recalls_sent = 0;
     mshr_window = '0;
     notice_starving = '0;
     grant_withheld = 1'b0;
@@ -1464,6 +1516,7 @@ module lnc_node_req_tb;
       "escalation_mix": test_escalation_mix();
       "escalation_steady": test_escalation_steady();
       "merge_at_insert": test_merge_at_insert();
+      "recall_upgrade": test_recall_upgrade();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

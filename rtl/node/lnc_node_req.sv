@@ -133,11 +133,27 @@ module lnc_node_req #(
   logic [NumMshrs-1:0] line_parity_bits;
   logic [NumMshrs-1:0] blocked;
   logic [NumMshrs-1:0] escalation_live;
-  logic [NumMshrs-1:0] recalled;
+  logic [NumMshrs-1:0] recalled_match_q;
   logic insert_fire;
   index_t insert_index;
   logic use_held;
   logic starving_q;
+
+  // Victim recall of the L2
+  // The recalled line is compared with every MSHR's line into a register,
+  // which keeps the compare off the issue pick. Every Upgrade therefore waits
+  // in the cycle of a recall, and an Upgrade of the recalled line waits one
+  // more, in which its message turns into ReadUnique.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recalled_match_q <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        recalled_match_q[i] <= recalled_valid_i && state_q[i] inside {StQueued, StHeld} &&
+            recalled_line_i == line_q[i];
+      end
+    end
+  end
 
   // An Upgrade waits out the commit cycle of an invalidating probe to its
   // line, which may still turn it into a ReadUnique
@@ -145,9 +161,9 @@ module lnc_node_req #(
     assign queued[i] = state_q[i] == StQueued;
     assign held[i] = state_q[i] == StHeld;
     assign line_parity_bits[i] = line_q[i][0];
-    assign recalled[i] = recalled_valid_i && recalled_line_i == line_q[i];
     assign blocked[i] = mshr_window_i[i] || (msg_now[i] == MsgUpgrade &&
-        ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled[i]));
+        ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled_valid_i ||
+         recalled_match_q[i]));
     assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
   end
 
@@ -529,7 +545,7 @@ module lnc_node_req #(
             stale_q[i] <= 1'b1;
           end
         end
-        if (recalled[i] && msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+        if (recalled_match_q[i] && msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
           msg_q[i] <= MsgReadUnique;
         end
 
@@ -714,13 +730,30 @@ module lnc_node_req #(
   ))
   else $error("lnc_node_req: returned probe without its response read");
 
-  // The L2 recalls no victim that an Upgrade on the ring still needs
+  // The L2 recalls no victim that an Upgrade on the ring still needs, and no
+  // Upgrade of a recalled line leaves while its match is in flight
   for (genvar g = 0; g < NumMshrs; g++) begin : gen_recalled
+    logic recalled;
+
+    assign recalled = recalled_valid_i && recalled_line_i == line_q[g];
+
     mshr_recalled_not_sent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      recalled[g] && msg_now[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
+      recalled && msg_now[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
     else $error("lnc_node_req: victim recall of line %h under a sent Upgrade", line_q[g]);
+
+    mshr_recalled_converted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recalled && state_q[g] inside {StQueued, StHeld} |=> ##1 msg_now[g] != MsgUpgrade ||
+        !(state_q[g] inside {StQueued, StHeld, StInFlight}))
+    else $error("lnc_node_req: Upgrade of recalled line %h not turned into ReadUnique", line_q[g]);
   end
+
+  mshr_upgrade_after_recall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire && msg_now[insert_index] == MsgUpgrade |->
+      !recalled_valid_i && !recalled_match_q[insert_index])
+  else $error("lnc_node_req: Upgrade inserted while a victim recall of its line was matched");
 
   // No fill without an ack
   mshr_fill_acked :
