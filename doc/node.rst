@@ -25,7 +25,8 @@ the LR reservation.
 
 The request engine keeps its probe issue in a module of its own,
 ``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
-the escalation of each parity and the starvation request.
+the escalation of each parity and the starvation request. The fill offer
+to the L2 is in ``lnc_node_req_fill``.
 
 Ports of ``lnc_node``
 ---------------------

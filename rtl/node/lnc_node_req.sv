@@ -373,82 +373,35 @@ module lnc_node_req #(
     end
   end
 
-  // Fill selection, held until the L2 takes it. The L2's admission and
-  // compare stage read the fill's line and state, so these are registered
-  // at the selection, apart from the index that selects the data. Only the
-  // stale mark of a Read-Only fill can change while the fill is offered,
-  // and it is read through a one-hot copy of the index.
-  logic fill_active_q;
-  index_t fill_index_q;
-  logic [NumMshrs-1:0] fill_select_q;
-  line_addr_t fill_line_q;
-  line_state_e fill_base_q;
-  logic fill_grant_q;
-  logic fill_error_q;
+  // Fill offer
   logic [NumMshrs-1:0] ready_set;
-  index_t ready_index;
-  index_t fill_pointer_q;
   logic fill_fire;
-  line_state_e ready_state;
+  index_t fill_index;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_ready_set
     assign ready_set[i] = state_q[i] == StReady;
   end
 
-  assign ready_index = index_t'(mshr_rotate_pick(MaxMshrs'(ready_set), fill_pointer_q));
-
-  assign fill_fire   = fill_active_q && fill_ready_i;
-
-  // State of the picked fill, leaving out the stale mark
-  always_comb begin
-    if (error_q[ready_index] || msg_now[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
-      ready_state = LineI;
-    end else if (msg_now[ready_index] != MsgReadShared) begin
-      ready_state = LineM;
-    end else if (exclusive_q[ready_index]) begin
-      ready_state = LineE;
-    end else begin
-      ready_state = LineS;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_active_q  <= 1'b0;
-      fill_index_q   <= '0;
-      fill_select_q  <= '0;
-      fill_line_q    <= '0;
-      fill_base_q    <= LineI;
-      fill_grant_q   <= 1'b0;
-      fill_error_q   <= 1'b0;
-      fill_pointer_q <= '0;
-    end else if (fill_fire || !fill_active_q) begin
-      fill_active_q <= !fill_fire && |ready_set;
-      fill_index_q  <= ready_index;
-      fill_select_q <= NumMshrs'(1) << ready_index;
-      fill_line_q   <= line_q[ready_index];
-      fill_base_q   <= ready_state;
-      fill_grant_q  <= !has_data_q[ready_index];
-      fill_error_q  <= error_q[ready_index];
-      if (!fill_fire && |ready_set) fill_pointer_q <= ready_index + 1'b1;
-    end
-  end
-
-  logic fill_stale;
-
-  assign fill_stale = (stale_q & fill_select_q) != '0;
-
-  always_comb begin
-    fill_o = '0;
-    fill_o.mshr = fill_index_q;
-    fill_o.line = fill_line_q;
-    fill_o.state = (fill_base_q == LineS && fill_stale) ? LineI : fill_base_q;
-    fill_o.grant = fill_grant_q;
-    fill_o.error = fill_error_q;
-    fill_o.data = data_q[fill_index_q];
-  end
-
-  assign fill_valid_o = fill_active_q;
+  lnc_node_req_fill #(
+      .Cfg   (Cfg),
+      .fill_t(fill_t)
+  ) u_fill (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ready_i     (ready_set),
+      .line_i      (line_q),
+      .msg_i       (msg_now),
+      .exclusive_i (exclusive_q),
+      .error_i     (error_q),
+      .has_data_i  (has_data_q),
+      .stale_i     (stale_q),
+      .data_i      (data_q),
+      .fill_valid_o(fill_valid_o),
+      .fill_ready_i(fill_ready_i),
+      .fill_o      (fill_o),
+      .fill_fire_o (fill_fire),
+      .fill_index_o(fill_index)
+  );
 
   // Timeout notice selection, held until the send queue takes it
   logic notice_active_q;
@@ -619,7 +572,7 @@ module lnc_node_req #(
           state_q[i] <= StReady;
         end
 
-        if (fill_fire && fill_index_q == index_t'(i)) begin
+        if (fill_fire && fill_index == index_t'(i)) begin
           state_q[i] <= StFilling;
         end
 
@@ -758,16 +711,8 @@ module lnc_node_req #(
   // No fill without an ack
   mshr_fill_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o |-> acked_q[fill_index_q] && state_q[fill_index_q] == StReady)
+    fill_valid_o |-> acked_q[fill_index] && state_q[fill_index] == StReady)
   else $error("lnc_node_req: fill without an ack");
-
-  // The registered fill fields match the MSHR they were taken from
-  mshr_fill_registered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o |-> fill_select_q == NumMshrs'(1) << fill_index_q &&
-    fill_line_q == line_q[fill_index_q] && fill_grant_q == !has_data_q[fill_index_q] &&
-    fill_error_q == error_q[fill_index_q])
-  else $error("lnc_node_req: fill registers differ from MSHR %0d", fill_index_q);
 
   mshr_block_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
@@ -806,17 +751,6 @@ module lnc_node_req #(
   end
 
   // Handshakes hold their payload
-  fill_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
-      fill_o.mshr
-  ) && $stable(
-      fill_o.line
-  ) && $stable(
-      fill_o.data
-  ))
-  else $error("lnc_node_req: fill dropped or changed before it was taken");
-
   notice_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_send_valid_o && !block_send_ready_i |=> block_send_valid_o && $stable(
