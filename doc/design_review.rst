@@ -540,6 +540,18 @@ bound, same-core requests to one line and the throughput figure.
        that an answer settles at most one reply.
      - ``random_mixed_formal_seed13`` in Verilator (its simulator run passes
        without the fix), ``random_mixed_formal_seed102``
+   * - F15
+     - The core sent an ``Upgrade`` and then evicted its clean copy, so the
+       line's way kept its protection without an L1 bit and became the only
+       victim of a fill into the same set. That fill slept on the way in the
+       request engine's one fill place, and the ``Upgrade``'s own fill,
+       which would end the protection, waited behind it. Both MSHRs nacked
+       their lines for good.
+     - high
+     - The L2 reports the offered fill asleep, and the request engine then
+       offers another ready fill in its place. The sleeping fill is offered
+       again in its round-robin turn.
+     - ``node/node_fill_behind_sleep``, ``node_req/fill_sleep``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -76,7 +76,13 @@ miss                    ``lnc_l2``            ``lnc_node_req``                  
                                                                                 into the MSHR a cycle after the allocation.
 fill                    ``lnc_node_req``      ``lnc_l2``                        ``fill_t``. Data or an Upgrade grant with the
                                                                                 state to keep. State I means the data serves the
-                                                                                waiting accesses only (stale fill).
+                                                                                waiting accesses only (stale fill). Held until
+                                                                                taken or until the L2 reports it asleep.
+fill sleeping           ``lnc_l2``            ``lnc_node_req``                  A level from a register: the offered fill could
+                                                                                not install in its last pass, no pass of it is in
+                                                                                the pipeline and none is admitted in this cycle.
+                                                                                The request engine may then offer another ready
+                                                                                fill instead.
 stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level. The L2 reads it in the
                                                                                 hand-over cycle to decide whether a Read-Only fill
                                                                                 is kept.
@@ -100,10 +106,11 @@ invalidation hold       ``lnc_node_snoop``    ``lnc_node_req``                  
                                                                                 a level for one cycle at the commit, from one
                                                                                 register for both halves. A queued Upgrade of
                                                                                 that line waits one frame.
-victim recall           ``lnc_l2``            ``lnc_node_req``                  The line of a victim recall that a fill decided,
-                                                                                a pulse one cycle after the decision. A queued
-                                                                                Upgrade of that line turns into ReadUnique and is
-                                                                                not inserted in that cycle.
+victim recall           ``lnc_l2``            ``lnc_node_req``                  The line of a victim recall that a fill decided, a
+                                                                                pulse one cycle after the decision. No queued
+                                                                                Upgrade is inserted in that cycle. One of that
+                                                                                line also waits the next cycle, while the
+                                                                                registered match turns it into ReadUnique.
 snoop command           ``lnc_node_snoop``    ``lnc_l2``                        ``snoop_cmd_t``. Change the core-side copy
                                                                                 (invalidate, share, give up) or fetch data. The L2
                                                                                 takes a command in the cycle it is offered, ahead
@@ -379,12 +386,37 @@ like any other. Its recall marks the ``Upgrade`` lost, so it leaves as a
 ``Upgrade`` can get its MSHR meanwhile, so the decision itself is passed to
 the table and to the request engine a cycle later, before that ``Upgrade``
 can be inserted. We do not let such an ``Upgrade`` hold the fill back,
-because the fill keeps its own MSHR and the request engine offers fills
-one at a time: with two MSHRs and two ways, a fill into a set whose two
-lines both wait to be upgraded held the other MSHR's fill behind it, and
-the node stopped until another node's probe took one of the two lines.
-Runs of ``random_mixed_formal`` with seeds other than its listed one
-stalled a node this way for 478 cycles and for good.
+because the fill keeps its own MSHR: with two MSHRs and two ways, a fill
+into a set whose two lines both wait to be upgraded held the other MSHR's
+fill behind it, and the node stopped until another node's probe took one
+of the two lines. Runs of ``random_mixed_formal`` with seeds other than
+its listed one stalled a node this way for 478 cycles and for good.
+
+The request engine compares the recalled line with the line of every
+queued MSHR into a register, because the compare feeding the probe pick
+in the same cycle missed the clock. In the cycle of the recall it holds
+back every queued ``Upgrade``, whatever its line, and in the next cycle
+the one whose line matched. That one turns into a ``ReadUnique`` at the
+end of the second cycle. An unrelated ``Upgrade`` loses at most one slot
+this way.
+
+An ``Upgrade`` that is already in an MSHR does keep its way, and that
+way can still become the only victim a fill may take. The core may give
+its copy back with a clean eviction while its ``Upgrade`` is out, which
+clears the L1 bit of the way, and victims are chosen among the ways the
+L1 does not hold first. Take a set of two ways holding X and Z, both in
+the L1. The core sends an ``Upgrade`` of X, then evicts X, and a read of
+Y in the same set follows. If Y's data comes back first, Y's fill takes
+X's way as its victim every time and sleeps, and X's fill (now a
+``ReadUnique`` after a nack) is ready behind it. With one fill offered at
+a time the node stopped here, with both MSHRs nacking probes to X and Y.
+The L2 therefore reports the offered fill asleep, and the request engine
+then offers another ready fill in its place. X's fill installs in its
+own way, the ``Upgrade``'s entry is answered, and Y's fill finds the way
+free of protection when its turn comes again. A sleeping fill is offered
+again in round-robin order, so a fill that waits for a recall answer is
+still tried every few cycles. ``node_fill_behind_sleep`` of the node
+testbench drives this case.
 
 Recalls
 ~~~~~~~

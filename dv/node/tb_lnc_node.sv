@@ -390,7 +390,11 @@ module tb_lnc_node;
   core_response_t rsp_last;
   int unsigned recalls;
 
-  // Recall answers, one at a time
+  // Clean eviction asked for by a test
+  logic evict_pending;
+  line_addr_t evict_line;
+
+  // Recall answers, one at a time, and clean evictions
   always @(posedge clk) begin
     if (rst_n && core_rsp.rcl_valid && core_req.rcl_ready) begin
       core_recall_t recall;
@@ -417,14 +421,26 @@ module tb_lnc_node;
       core_req.rel <= release_message;
     end else if (core_req.rel_valid && core_rsp.rel_ready) begin
       core_req.rel_valid <= 1'b0;
+    end else if (rst_n && evict_pending && !core_req.rel_valid) begin
+      core_release_t release_message;
+      release_message = '0;
+      release_message.line = evict_line;
+      release_message.kind = ReleaseEvict;
+      l1_state[int'(evict_line)] = LineI;
+      evict_pending = 1'b0;
+      core_req.rel_valid <= 1'b1;
+      core_req.rel <= release_message;
     end
   end
+
+  core_response_t answers[core_id_t];
 
   always @(posedge clk) begin
     rsp_seen <= 1'b0;
     if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready) begin
       rsp_seen <= 1'b1;
       rsp_last <= core_rsp.rsp;
+      answers[core_rsp.rsp.id] = core_rsp.rsp;
     end
   end
 
@@ -496,6 +512,78 @@ module tb_lnc_node;
     endcase
   endtask
 
+  // Request sent without waiting for its answer
+  task automatic core_send(core_request_t request);
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = request;
+    do @(posedge clk); while (!core_rsp.req_ready);
+    #1 core_req.req_valid = 1'b0;
+  endtask
+
+  task automatic wait_answer(core_id_t id, int unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (!answers.exists(id) && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // A fill that sleeps on a way protected for an Upgrade, with that
+  // Upgrade's own fill ready behind it. The core sends an Upgrade of X and
+  // then gives its copy back, so X's way keeps its protection without an L1
+  // copy. Z fills the other way of the set and stays in the L1, so X's way
+  // is the only victim for a fill of Y. The home nacks X for a while, so the
+  // fill of Y is offered first.
+  task automatic fill_behind_sleep();
+    localparam line_addr_t LineX = 34'h120;
+    localparam line_addr_t LineZ = 34'h124;
+    localparam line_addr_t LineY = 34'h128;
+    core_request_t upgrade;
+    core_request_t read;
+
+    cached[int'(LineX)] = 1'b1;
+    core_access(CoreReadShared, LineX, 1'b0);
+    if (l1_state[int'(LineX)] != LineS) fail("read of a cached line not granted S");
+    core_access(CoreReadShared, LineZ, 1'b0);
+
+    upgrade = '0;
+    upgrade.op = CoreUpgrade;
+    upgrade.id = next_id;
+    upgrade.addr = addr_t'(LineX) << LineOffsetWidth;
+    next_id++;
+    read = '0;
+    read.op = CoreReadShared;
+    read.id = next_id;
+    read.addr = addr_t'(LineY) << LineOffsetWidth;
+    next_id++;
+
+    window[int'(LineX)] = 3 * Loop;
+    core_send(upgrade);
+    wait_cycles(8);
+    evict_line = LineX;
+    evict_pending = 1'b1;
+    wait_cycles(4);
+    if (evict_pending) fail("clean eviction of X not sent");
+    core_send(read);
+    wait_answer(upgrade.id, 2000);
+    wait_answer(read.id, 2000);
+
+    if (!answers.exists(upgrade.id)) begin
+      fail("Upgrade of X not answered");
+    end else if (answers[upgrade.id].kind != RspFill || answers[upgrade.id].state != LineM ||
+                 answers[upgrade.id].data != latest[int'(LineX)]) begin
+      fail($sformatf(
+           "Upgrade of X without its L1 copy answered kind %0d state %0d",
+           answers[upgrade.id].kind,
+           answers[upgrade.id].state
+           ));
+    end
+    if (!answers.exists(read.id)) begin
+      fail("read of Y not answered");
+    end else if (answers[read.id].kind != RspFill || answers[read.id].data != latest[int'(LineY)]) begin
+      fail("read of Y answered wrongly");
+    end
+  endtask
+
   // Lines of set 0 (even) and set 1 (odd)
   localparam line_addr_t LineA = 34'h100;
   localparam line_addr_t LineB = 34'h104;
@@ -520,6 +608,8 @@ module tb_lnc_node;
     remote_done = 1'b0;
     remote_countdown = 0;
     remote_tag = 2'd1;
+    evict_pending = 1'b0;
+    evict_line = '0;
     core_req = '0;
     core_req.rsp_ready = 1'b1;
     core_req.rcl_ready = 1'b1;
@@ -538,6 +628,16 @@ module tb_lnc_node;
     wait_cycles(3);
     #1 rst_n = 1'b1;
     wait (ring_ready);
+
+    if ($test$plusargs("fill_behind_sleep")) begin
+      fill_behind_sleep();
+      if (errors == 0) begin
+        $display("TEST PASSED");
+        $finish;
+      end else begin
+        $fatal(1, "%0d checks failed", errors);
+      end
+    end
 
     // Read miss filled by the home, E grant
     core_access(CoreReadShared, LineA, 1'b0);

@@ -27,6 +27,7 @@ module lnc_node_req_tb;
   miss_req_t miss;
   logic fill_valid;
   logic fill_ready;
+  logic fill_sleeping;
   fill_t fill;
   logic fill_done_valid;
   fill_done_t fill_done;
@@ -61,6 +62,7 @@ module lnc_node_req_tb;
       .miss_i            (miss),
       .fill_valid_o      (fill_valid),
       .fill_ready_i      (fill_ready),
+      .fill_sleeping_i   (fill_sleeping),
       .fill_o            (fill),
       .fill_done_valid_i (fill_done_valid),
       .fill_done_i       (fill_done),
@@ -186,6 +188,14 @@ module lnc_node_req_tb;
   int notices_seen;
   int expect_notices;
   int fill_ready_percent;
+  logic fill_ready_draw;
+  // A fill of sleep_line sleeps in the L2 until the fill of wake_line is taken
+  bit sleep_on;
+  line_addr_t sleep_line;
+  line_addr_t wake_line;
+  bit sleep_woken;
+  int sleeps_reported;
+  int sleep_phase;
   bit block_parity[2];
   bit grant_on;
   bit grant_withheld;
@@ -343,11 +353,11 @@ module lnc_node_req_tb;
     if (!rst_n) begin
       miss_valid <= 1'b0;
       miss <= '0;
-      fill_ready <= 1'b0;
+      fill_ready_draw <= 1'b0;
       fill_done_valid <= 1'b0;
       fill_done <= '0;
     end else begin
-      fill_ready <= ($urandom_range(99) < fill_ready_percent);
+      fill_ready_draw <= ($urandom_range(99) < fill_ready_percent);
       fill_done_valid <= 1'b0;
       if (miss_valid && miss_ready) begin
         if (!requests.exists(miss.line)) begin
@@ -375,6 +385,20 @@ module lnc_node_req_tb;
         fill_done.mshr  <= done_index_queue.pop_front();
       end
     end
+  end
+
+  // A sleeping fill is tried again every sixth cycle, and the L2 reports it
+  // asleep for one cycle after each try
+  logic fill_blocked;
+
+  assign fill_blocked = sleep_on && fill_valid && fill.line == sleep_line && !sleep_woken;
+  assign fill_ready = fill_ready_draw && !fill_blocked;
+  assign fill_sleeping = fill_blocked && sleep_phase == 0;
+
+  always @(posedge clk) begin
+    sleep_phase <= (sleep_phase == 5) ? 0 : sleep_phase + 1;
+    if (rst_n && fill_sleeping) sleeps_reported++;
+    if (rst_n && sleep_on && fill_valid && fill_ready && fill.line == wake_line) sleep_woken = 1'b1;
   end
 
   // Readiness from the model: a new line is taken while an MSHR is free
@@ -1393,6 +1417,32 @@ module lnc_node_req_tb;
     if (merges < 12) fail($sformatf("only %0d misses merged", merges));
   endtask
 
+  // A fill that sleeps in the L2 until the fill of another MSHR is taken,
+  // as a fill does on a way protected for that MSHR's Upgrade. The Upgrade
+  // is nacked once, so the sleeping fill is offered first.
+  task automatic test_fill_sleep();
+    line_addr_t a = line_of(600, 0, 0);
+    line_addr_t b = line_of(601, 1, 1);
+    line_addr_t c = line_of(602, 0, 1);
+    set_world(a);
+    set_world(b, 0, 1, 1);
+    set_world(c, 0, 0, 0, 0, 0, 40);
+    sleep_on = 1'b1;
+    sleep_line = a;
+    wake_line = b;
+    sleep_woken = 1'b0;
+    sleeps_reported = 0;
+    fill_ready_percent = 100;
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgUpgrade, b);
+    queue_miss(MsgReadShared, c);
+    wait_idle(4000);
+    if (!sleep_woken) fail("fill of the Upgrade's line never offered past the sleeping fill");
+    if (sleeps_reported == 0) fail("the blocked fill was never offered first");
+    $display("sleeps reported: %0d", sleeps_reported);
+    sleep_on = 1'b0;
+  endtask
+
   // Victim recalls of the L2 that meet a queued Upgrade of their line, at
   // each phase against the probe slots of its parity. Every such Upgrade
   // leaves as a ReadUnique, also when a free slot passes in the cycle after
@@ -1457,6 +1507,10 @@ module lnc_node_req_tb;
     recalled_valid = 1'b0;
     recalled_line = '0;
     recalls_sent = 0;
+    sleep_on = 1'b0;
+    sleep_woken = 1'b0;
+    sleeps_reported = 0;
+    sleep_phase = 0;
     mshr_window = '0;
     notice_starving = '0;
     grant_withheld = 1'b0;
@@ -1516,6 +1570,7 @@ module lnc_node_req_tb;
       "escalation_mix": test_escalation_mix();
       "escalation_steady": test_escalation_steady();
       "merge_at_insert": test_merge_at_insert();
+      "fill_sleep": test_fill_sleep();
       "recall_upgrade": test_recall_upgrade();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -28,6 +28,7 @@ module lnc_l2 #(
     // Fills from the request engine
     input  logic                                   fill_valid_i,
     output logic                                   fill_ready_o,
+    output logic                                   fill_sleeping_o,
     input  lnc_node_pkg::fill_t                    fill_i,
     input  logic                       [Mshrs-1:0] mshr_stale_i,
     output logic                                   fill_done_valid_o,
@@ -764,6 +765,10 @@ module lnc_l2 #(
   assign fill_ready_o = fill_take ||
       (fill_answering_q && !answer_left && !answer_inflight && !fill_mark_valid);
   assign fill_taken_valid = fill_ready_o;
+
+  // No pass of the fill is in the pipeline while it sleeps, and none is
+  // admitted, so the request engine may offer another fill in its place
+  assign fill_sleeping_o = fill_sleep_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

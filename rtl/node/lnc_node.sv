@@ -79,6 +79,7 @@ module lnc_node #(
   miss_req_t miss;
   logic fill_valid;
   logic fill_ready;
+  logic fill_sleeping;
   fill_t fill;
   logic fill_done_valid;
   fill_done_t fill_done;
@@ -176,6 +177,7 @@ module lnc_node #(
       .miss_o            (miss),
       .fill_valid_i      (fill_valid),
       .fill_ready_o      (fill_ready),
+      .fill_sleeping_o   (fill_sleeping),
       .fill_i            (fill),
       .mshr_stale_i      (mshr_stale),
       .fill_done_valid_o (fill_done_valid),
@@ -224,6 +226,7 @@ module lnc_node #(
       .miss_i            (miss),
       .fill_valid_o      (fill_valid),
       .fill_ready_i      (fill_ready),
+      .fill_sleeping_i   (fill_sleeping),
       .fill_o            (fill),
       .fill_done_valid_i (fill_done_valid),
       .fill_done_i       (fill_done),

@@ -31,6 +31,7 @@ module lnc_node_req #(
     // Fills to the L2
     output logic                                 fill_valid_o,
     input  logic                                 fill_ready_i,
+    input  logic                                 fill_sleeping_i,
     output fill_t                                fill_o,
     input  logic                                 fill_done_valid_i,
     input  fill_done_t                           fill_done_i,
@@ -386,21 +387,22 @@ module lnc_node_req #(
       .Cfg   (Cfg),
       .fill_t(fill_t)
   ) u_fill (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ready_i     (ready_set),
-      .line_i      (line_q),
-      .msg_i       (msg_now),
-      .exclusive_i (exclusive_q),
-      .error_i     (error_q),
-      .has_data_i  (has_data_q),
-      .stale_i     (stale_q),
-      .data_i      (data_q),
-      .fill_valid_o(fill_valid_o),
-      .fill_ready_i(fill_ready_i),
-      .fill_o      (fill_o),
-      .fill_fire_o (fill_fire),
-      .fill_index_o(fill_index)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_i        (ready_set),
+      .line_i         (line_q),
+      .msg_i          (msg_now),
+      .exclusive_i    (exclusive_q),
+      .error_i        (error_q),
+      .has_data_i     (has_data_q),
+      .stale_i        (stale_q),
+      .data_i         (data_q),
+      .fill_valid_o   (fill_valid_o),
+      .fill_ready_i   (fill_ready_i),
+      .fill_sleeping_i(fill_sleeping_i),
+      .fill_o         (fill_o),
+      .fill_fire_o    (fill_fire),
+      .fill_index_o   (fill_index)
   );
 
   // Timeout notice selection, held until the send queue takes it

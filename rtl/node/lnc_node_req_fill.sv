@@ -1,5 +1,8 @@
 // Fill offer of the node request engine. We pick a ready MSHR round robin and
-// hold its fill until the L2 takes it.
+// hold its fill until the L2 takes it. While the L2 reports the offered fill
+// asleep and another MSHR is ready, we offer that one instead, so a fill
+// that waits on a way protected for an Upgrade never keeps that Upgrade's
+// own fill out. The sleeping fill is offered again once its turn comes.
 module lnc_node_req_fill #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type fill_t = lnc_node_pkg::fill_t,
@@ -23,6 +26,7 @@ module lnc_node_req_fill #(
     // L2
     output logic                                 fill_valid_o,
     input  logic                                 fill_ready_i,
+    input  logic                                 fill_sleeping_i,
     output fill_t                                fill_o,
     output logic                                 fill_fire_o,
     output logic                [IndexWidth-1:0] fill_index_o
@@ -48,6 +52,8 @@ module lnc_node_req_fill #(
   index_t fill_pointer_q;
   index_t ready_index;
   line_state_e ready_state;
+  logic fill_swap;
+  logic fill_load;
 
   assign ready_index = index_t'(mshr_rotate_pick(MaxMshrs'(ready_i), fill_pointer_q));
 
@@ -64,7 +70,11 @@ module lnc_node_req_fill #(
     end
   end
 
+  // Another ready MSHR replaces a sleeping fill. The pointer already lies
+  // past the offered MSHR, so the pick lands on another one.
   assign fill_fire_o = fill_active_q && fill_ready_i;
+  assign fill_swap   = fill_active_q && fill_sleeping_i && (ready_i & ~fill_select_q) != '0;
+  assign fill_load   = fill_fire_o || !fill_active_q || fill_swap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,7 +86,7 @@ module lnc_node_req_fill #(
       fill_grant_q   <= 1'b0;
       fill_error_q   <= 1'b0;
       fill_pointer_q <= '0;
-    end else if (fill_fire_o || !fill_active_q) begin
+    end else if (fill_load) begin
       fill_active_q <= !fill_fire_o && |ready_i;
       fill_index_q  <= ready_index;
       fill_select_q <= NumMshrs'(1) << ready_index;
@@ -115,10 +125,10 @@ module lnc_node_req_fill #(
     fill_error_q == error_i[fill_index_q])
   else $error("lnc_node_req_fill: fill registers differ from MSHR %0d", fill_index_q);
 
-  // An offered fill stays until it is taken
+  // An offered fill stays until it is taken or the L2 reports it asleep
   fill_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
+    fill_valid_o && !fill_ready_i && !fill_sleeping_i |=> fill_valid_o && $stable(
       fill_o.mshr
   ) && $stable(
       fill_o.line
@@ -126,5 +136,18 @@ module lnc_node_req_fill #(
       fill_o.data
   ))
   else $error("lnc_node_req_fill: fill dropped or changed before it was taken");
+
+  // A replaced fill leaves for another ready MSHR
+  fill_swap_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_swap |=> fill_valid_o && $past(
+      fill_index_q
+  ) != fill_index_q)
+  else $error("lnc_node_req_fill: sleeping fill replaced by itself");
+
+  // Sleep is reported only for an offered fill that was not taken
+  fill_sleep_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_sleeping_i |-> fill_valid_o && !fill_ready_i)
+  else $error("lnc_node_req_fill: sleep reported without an offered fill");
 
 endmodule

@@ -333,13 +333,10 @@ Known weaknesses:
   beside another miss and the park behind an untaken fill) were
   synthesized only in the one `make synth` run on the release RTL, not
   laid out.
-- The request engine offers the L2 one fill at a time, so a slow fill
-  delays the one behind it, whose MSHR meanwhile nacks probes under rule 5.
-  A sleeping fill that blocks this one place while a protected way waits
-  for a grant queued behind it could still stop a node if the L1 gave up a
-  copy whose `Upgrade` is on the ring. The core model never evicts a line
-  with a request of its own open, and a scratch test that forced such
-  evictions did not hang.
+- The request engine offers the L2 one fill at a time. While the L2 holds
+  a fill to answer its waiting requests, the fill behind it waits, and its
+  MSHR meanwhile nacks probes under rule 5. A fill that sleeps gives its
+  place to the next ready one.
 - The miss-ready path still runs from the L2's miss registers through the
   request engine's line compare back into the L2 in one cycle.
 - A node's transfer window is one cycle longer than rule 9 needs, because
