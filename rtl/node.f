@@ -10,6 +10,7 @@ node/lnc_wb_buffer.sv
 node/lnc_node_amo.sv
 node/lnc_node_req_issue.sv
 node/lnc_node_req_fill.sv
+node/lnc_node_req_notice.sv
 node/lnc_node_req.sv
 node/lnc_node_snoop_windows.sv
 node/lnc_node_snoop_half.sv

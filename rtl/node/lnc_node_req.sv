@@ -405,46 +405,34 @@ module lnc_node_req #(
       .fill_index_o   (fill_index)
   );
 
-  // Timeout notice selection, held until the send queue takes it
-  logic notice_active_q;
-  index_t notice_index_q;
+  // Fill-timeout notices
   logic [NumMshrs-1:0] notice_set;
-  index_t notice_pick;
-  index_t notice_pointer_q;
+  tag_t [NumMshrs-1:0] mshr_tags;
   logic notice_fire;
+  index_t notice_index;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_notice_set
     assign notice_set[i] = state_q[i] == StNotice;
+    assign mshr_tags[i]  = mshr_tag(index_t'(i), generation_q[i]);
   end
 
-  assign notice_pick = index_t'(mshr_rotate_pick(MaxMshrs'(notice_set), notice_pointer_q));
-
-  assign notice_fire = notice_active_q && block_send_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      notice_active_q  <= 1'b0;
-      notice_index_q   <= '0;
-      notice_pointer_q <= '0;
-    end else if (notice_fire || !notice_active_q) begin
-      notice_active_q <= !notice_fire && |notice_set;
-      notice_index_q  <= notice_pick;
-      if (!notice_fire && |notice_set) notice_pointer_q <= notice_pick + 1'b1;
-    end
-  end
-
-  always_comb begin
-    block_send_o = '0;
-    block_send_o.hdr.valid = 1'b1;
-    block_send_o.hdr.msg = MsgEvictNotice;
-    block_send_o.hdr.line = line_q[notice_index_q];
-    block_send_o.hdr.source = StopId;
-    block_send_o.hdr.tag = mshr_tag(notice_index_q, generation_q[notice_index_q]);
-    block_send_o.hdr.error = 1'b1;
-  end
-
-  assign block_send_valid_o = notice_active_q;
-  assign block_send_data_o  = '0;
+  lnc_node_req_notice #(
+      .Cfg         (Cfg),
+      .StopId      (StopId),
+      .block_send_t(block_send_t)
+  ) u_notice (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .due_i             (notice_set),
+      .line_i            (line_q),
+      .tag_i             (mshr_tags),
+      .block_send_valid_o(block_send_valid_o),
+      .block_send_ready_i(block_send_ready_i),
+      .block_send_o      (block_send_o),
+      .block_send_data_o (block_send_data_o),
+      .notice_fire_o     (notice_fire),
+      .notice_index_o    (notice_index)
+  );
 
   // Per-MSHR timers: lost probe while in flight, fill timeout while won
   logic [NumMshrs-1:0] probe_lost;
@@ -570,7 +558,7 @@ module lnc_node_req #(
           state_q[i] <= exclusive_q[i] ? StNotice : StReady;
         end
 
-        if (notice_fire && notice_index_q == index_t'(i)) begin
+        if (notice_fire && notice_index == index_t'(i)) begin
           state_q[i] <= StReady;
         end
 
@@ -752,14 +740,7 @@ module lnc_node_req #(
     else $error("lnc_node_req: retry count moved while held");
   end
 
-  // Handshakes hold their payload
-  notice_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_send_valid_o && !block_send_ready_i |=> block_send_valid_o && $stable(
-      block_send_o
-  ))
-  else $error("lnc_node_req: notice dropped or changed before it was taken");
-
+  // Fill done only for a taken fill
   fill_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_done_valid_i |-> state_q[fill_done_i.mshr] == StFilling)
