@@ -320,7 +320,9 @@ Known weaknesses:
   Taking the fix of row F11 out is not caught by its test either. Row
   F13's test catches its removal in Verilator only, because the simulator
   draws other stimulus from the same seed, and the fix-removal runner uses
-  the simulator.
+  the simulator. Taking the fix of row F8 out is no longer caught by its
+  test, because the fix of row F15 also ends the hang that the test shows.
+  With both fixes taken out of one copy, the test fails.
 - A second owner reply of a line parks only when the L1 copy is dirty or a
   recall of the line is out, so it may read the array and apply its state
   change while an older reply of the same line is still parked. This comes
