@@ -407,10 +407,11 @@ its copy back with a clean eviction while its ``Upgrade`` is out, which
 clears the L1 bit of the way, and victims are chosen among the ways the
 L1 does not hold first. Take a set of two ways holding X and Z, both in
 the L1. The core sends an ``Upgrade`` of X, then evicts X, and a read of
-Y in the same set follows. If Y's data comes back first, Y's fill takes
-X's way as its victim every time and sleeps, and X's fill (now a
-``ReadUnique`` after a nack) is ready behind it. With one fill offered at
-a time the node stopped here, with both MSHRs nacking probes to X and Y.
+Y in the same set follows. If the home nacks the ``Upgrade`` once, Y's
+data comes back first. Y's fill then takes X's way as its victim every
+time and sleeps, and X's fill (a ``ReadUnique`` after the nack) is ready
+behind it. With one fill offered at a time the node stopped here, with
+both MSHRs nacking probes to X and Y.
 The L2 therefore reports the offered fill asleep, and the request engine
 then offers another ready fill in its place. X's fill installs in its
 own way, the ``Upgrade``'s entry is answered, and Y's fill finds the way
