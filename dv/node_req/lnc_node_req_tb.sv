@@ -27,6 +27,7 @@ module lnc_node_req_tb;
   miss_req_t miss;
   logic fill_valid;
   logic fill_ready;
+  logic fill_sleeping;
   fill_t fill;
   logic fill_done_valid;
   fill_done_t fill_done;
@@ -36,6 +37,8 @@ module lnc_node_req_tb;
   logic [1:0] notice_starving;
   logic probe_seen_valid;
   probe_seen_t probe_seen;
+  logic recalled_valid;
+  line_addr_t recalled_line;
   stop_view_t view;
   line_data_t view_data;
   stop_cmd_t cmd;
@@ -59,6 +62,7 @@ module lnc_node_req_tb;
       .miss_i            (miss),
       .fill_valid_o      (fill_valid),
       .fill_ready_i      (fill_ready),
+      .fill_sleeping_i   (fill_sleeping),
       .fill_o            (fill),
       .fill_done_valid_i (fill_done_valid),
       .fill_done_i       (fill_done),
@@ -68,8 +72,8 @@ module lnc_node_req_tb;
       .notice_starving_i (notice_starving),
       .probe_seen_valid_i(probe_seen_valid),
       .probe_seen_i      (probe_seen),
-      .recalled_valid_i  (1'b0),
-      .recalled_line_i   ('0),
+      .recalled_valid_i  (recalled_valid),
+      .recalled_line_i   (recalled_line),
       .view_i            (view),
       .view_data_i       (view_data),
       .cmd_o             (cmd),
@@ -184,6 +188,14 @@ module lnc_node_req_tb;
   int notices_seen;
   int expect_notices;
   int fill_ready_percent;
+  logic fill_ready_draw;
+  // A fill of sleep_line sleeps in the L2 until the fill of wake_line is taken
+  bit sleep_on;
+  line_addr_t sleep_line;
+  line_addr_t wake_line;
+  bit sleep_woken;
+  int sleeps_reported;
+  int sleep_phase;
   bit block_parity[2];
   bit grant_on;
   bit grant_withheld;
@@ -195,6 +207,7 @@ module lnc_node_req_tb;
   int reserve_frame;
   bit reserve_other;
   line_data_t last_value;
+  int recalls_sent;
   int open_frame;
   int done_delay_min;
   int done_delay_max;
@@ -340,11 +353,11 @@ module lnc_node_req_tb;
     if (!rst_n) begin
       miss_valid <= 1'b0;
       miss <= '0;
-      fill_ready <= 1'b0;
+      fill_ready_draw <= 1'b0;
       fill_done_valid <= 1'b0;
       fill_done <= '0;
     end else begin
-      fill_ready <= ($urandom_range(99) < fill_ready_percent);
+      fill_ready_draw <= ($urandom_range(99) < fill_ready_percent);
       fill_done_valid <= 1'b0;
       if (miss_valid && miss_ready) begin
         if (!requests.exists(miss.line)) begin
@@ -372,6 +385,20 @@ module lnc_node_req_tb;
         fill_done.mshr  <= done_index_queue.pop_front();
       end
     end
+  end
+
+  // A sleeping fill is tried again every sixth cycle, and the L2 reports it
+  // asleep for one cycle after each try
+  logic fill_blocked;
+
+  assign fill_blocked = sleep_on && fill_valid && fill.line == sleep_line && !sleep_woken;
+  assign fill_ready = fill_ready_draw && !fill_blocked;
+  assign fill_sleeping = fill_blocked && sleep_phase == 0;
+
+  always @(posedge clk) begin
+    sleep_phase <= (sleep_phase == 5) ? 0 : sleep_phase + 1;
+    if (rst_n && fill_sleeping) sleeps_reported++;
+    if (rst_n && sleep_on && fill_valid && fill_ready && fill.line == wake_line) sleep_woken = 1'b1;
   end
 
   // Readiness from the model: a new line is taken while an MSHR is free
@@ -1390,6 +1417,78 @@ module lnc_node_req_tb;
     if (merges < 12) fail($sformatf("only %0d misses merged", merges));
   endtask
 
+  // A fill that sleeps in the L2 until the fill of another MSHR is taken,
+  // as a fill does on a way protected for that MSHR's Upgrade. The Upgrade
+  // is nacked once, so the sleeping fill is offered first.
+  task automatic test_fill_sleep();
+    line_addr_t a = line_of(600, 0, 0);
+    line_addr_t b = line_of(601, 1, 1);
+    line_addr_t c = line_of(602, 0, 1);
+    set_world(a);
+    set_world(b, 0, 1, 1);
+    set_world(c, 0, 0, 0, 0, 0, 40);
+    sleep_on = 1'b1;
+    sleep_line = a;
+    wake_line = b;
+    sleep_woken = 1'b0;
+    sleeps_reported = 0;
+    fill_ready_percent = 100;
+    queue_miss(MsgReadShared, a);
+    queue_miss(MsgUpgrade, b);
+    queue_miss(MsgReadShared, c);
+    wait_idle(4000);
+    if (!sleep_woken) fail("fill of the Upgrade's line never offered past the sleeping fill");
+    if (sleeps_reported == 0) fail("the blocked fill was never offered first");
+    $display("sleeps reported: %0d", sleeps_reported);
+    sleep_on = 1'b0;
+  endtask
+
+  // Victim recalls of the L2 that meet a queued Upgrade of their line, at
+  // each phase against the probe slots of its parity. Every such Upgrade
+  // leaves as a ReadUnique, also when a free slot passes in the cycle after
+  // the recall.
+  task automatic test_recall_upgrade();
+    int open_next;
+    open_next = 0;
+    for (int phase = 0; phase < 3; phase++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          int n = 700 + phase * 8 + offset * 2 + parity;
+          line_addr_t line = line_of(n, parity[0], offset[0]);
+          line_addr_t other = line_of(n + 100, parity[0], 0);
+          slot_hdr_t h;
+          set_world(line, 0, 1);
+          set_world(other, 0, 1);
+          repeat (phase) @(posedge clk);
+          queue_miss(MsgUpgrade, other, cycle + 1);
+          queue_miss(MsgUpgrade, line, cycle + 1);
+          while (!requests.exists(line)) @(posedge clk);
+          repeat (offset) @(posedge clk);
+          #1;
+          if (!requests[line].inserted) begin
+            recalled_valid = 1'b1;
+            recalled_line = line;
+            requests[line].expect_msg = MsgReadUnique;
+            recalls_sent++;
+          end
+          @(posedge clk);
+          #1 recalled_valid = 1'b0;
+          @(negedge clk);
+          h = ring_hdr[0];
+          if (recalled_line == line && is_probe_kind(
+                  h.kind
+              ) && !h.valid && !h.reserved && (h.kind == SlotProbeOdd) == line[0])
+            open_next++;
+          wait_idle();
+        end
+      end
+    end
+    $display("recalls on a queued Upgrade: %0d, free slot in the next cycle: %0d", recalls_sent,
+             open_next);
+    if (recalls_sent < 6) fail($sformatf("only %0d recalls met a queued Upgrade", recalls_sent));
+    if (open_next == 0) fail("no free slot passed while a recall match was in flight");
+  endtask
+
   task automatic test_random();
     fill_ready_percent = 60;
     random_traffic(200);
@@ -1405,6 +1504,13 @@ module lnc_node_req_tb;
     fill_ready_percent = 80;
     probe_seen_valid = 1'b0;
     probe_seen = '0;
+    recalled_valid = 1'b0;
+    recalled_line = '0;
+    recalls_sent = 0;
+    sleep_on = 1'b0;
+    sleep_woken = 1'b0;
+    sleeps_reported = 0;
+    sleep_phase = 0;
     mshr_window = '0;
     notice_starving = '0;
     grant_withheld = 1'b0;
@@ -1464,6 +1570,8 @@ module lnc_node_req_tb;
       "escalation_mix": test_escalation_mix();
       "escalation_steady": test_escalation_steady();
       "merge_at_insert": test_merge_at_insert();
+      "fill_sleep": test_fill_sleep();
+      "recall_upgrade": test_recall_upgrade();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

@@ -31,6 +31,7 @@ module lnc_node_req #(
     // Fills to the L2
     output logic                                 fill_valid_o,
     input  logic                                 fill_ready_i,
+    input  logic                                 fill_sleeping_i,
     output fill_t                                fill_o,
     input  logic                                 fill_done_valid_i,
     input  fill_done_t                           fill_done_i,
@@ -133,11 +134,27 @@ module lnc_node_req #(
   logic [NumMshrs-1:0] line_parity_bits;
   logic [NumMshrs-1:0] blocked;
   logic [NumMshrs-1:0] escalation_live;
-  logic [NumMshrs-1:0] recalled;
+  logic [NumMshrs-1:0] recalled_match_q;
   logic insert_fire;
   index_t insert_index;
   logic use_held;
   logic starving_q;
+
+  // Victim recall of the L2
+  // The recalled line is compared with every MSHR's line into a register,
+  // which keeps the compare off the issue pick. Every Upgrade therefore waits
+  // in the cycle of a recall, and an Upgrade of the recalled line waits one
+  // more, in which its message turns into ReadUnique.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recalled_match_q <= '0;
+    end else begin
+      for (int i = 0; i < NumMshrs; i++) begin
+        recalled_match_q[i] <= recalled_valid_i && state_q[i] inside {StQueued, StHeld} &&
+            recalled_line_i == line_q[i];
+      end
+    end
+  end
 
   // An Upgrade waits out the commit cycle of an invalidating probe to its
   // line, which may still turn it into a ReadUnique
@@ -145,9 +162,9 @@ module lnc_node_req #(
     assign queued[i] = state_q[i] == StQueued;
     assign held[i] = state_q[i] == StHeld;
     assign line_parity_bits[i] = line_q[i][0];
-    assign recalled[i] = recalled_valid_i && recalled_line_i == line_q[i];
     assign blocked[i] = mshr_window_i[i] || (msg_now[i] == MsgUpgrade &&
-        ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled[i]));
+        ((probe_seen_valid_i && probe_seen_i.line == line_q[i]) || recalled_valid_i ||
+         recalled_match_q[i]));
     assign escalation_live[i] = escalated_q[i] && state_q[i] inside {StHeld, StInFlight, StResponse};
   end
 
@@ -357,123 +374,65 @@ module lnc_node_req #(
     end
   end
 
-  // Fill selection, held until the L2 takes it. The L2's admission and
-  // compare stage read the fill's line and state, so these are registered
-  // at the selection, apart from the index that selects the data. Only the
-  // stale mark of a Read-Only fill can change while the fill is offered,
-  // and it is read through a one-hot copy of the index.
-  logic fill_active_q;
-  index_t fill_index_q;
-  logic [NumMshrs-1:0] fill_select_q;
-  line_addr_t fill_line_q;
-  line_state_e fill_base_q;
-  logic fill_grant_q;
-  logic fill_error_q;
+  // Fill offer
   logic [NumMshrs-1:0] ready_set;
-  index_t ready_index;
-  index_t fill_pointer_q;
   logic fill_fire;
-  line_state_e ready_state;
+  index_t fill_index;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_ready_set
     assign ready_set[i] = state_q[i] == StReady;
   end
 
-  assign ready_index = index_t'(mshr_rotate_pick(MaxMshrs'(ready_set), fill_pointer_q));
+  lnc_node_req_fill #(
+      .Cfg   (Cfg),
+      .fill_t(fill_t)
+  ) u_fill (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_i        (ready_set),
+      .line_i         (line_q),
+      .msg_i          (msg_now),
+      .exclusive_i    (exclusive_q),
+      .error_i        (error_q),
+      .has_data_i     (has_data_q),
+      .stale_i        (stale_q),
+      .data_i         (data_q),
+      .fill_valid_o   (fill_valid_o),
+      .fill_ready_i   (fill_ready_i),
+      .fill_sleeping_i(fill_sleeping_i),
+      .fill_o         (fill_o),
+      .fill_fire_o    (fill_fire),
+      .fill_index_o   (fill_index)
+  );
 
-  assign fill_fire   = fill_active_q && fill_ready_i;
-
-  // State of the picked fill, leaving out the stale mark
-  always_comb begin
-    if (error_q[ready_index] || msg_now[ready_index] inside {MsgCleanLine, MsgFlushLine}) begin
-      ready_state = LineI;
-    end else if (msg_now[ready_index] != MsgReadShared) begin
-      ready_state = LineM;
-    end else if (exclusive_q[ready_index]) begin
-      ready_state = LineE;
-    end else begin
-      ready_state = LineS;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_active_q  <= 1'b0;
-      fill_index_q   <= '0;
-      fill_select_q  <= '0;
-      fill_line_q    <= '0;
-      fill_base_q    <= LineI;
-      fill_grant_q   <= 1'b0;
-      fill_error_q   <= 1'b0;
-      fill_pointer_q <= '0;
-    end else if (fill_fire || !fill_active_q) begin
-      fill_active_q <= !fill_fire && |ready_set;
-      fill_index_q  <= ready_index;
-      fill_select_q <= NumMshrs'(1) << ready_index;
-      fill_line_q   <= line_q[ready_index];
-      fill_base_q   <= ready_state;
-      fill_grant_q  <= !has_data_q[ready_index];
-      fill_error_q  <= error_q[ready_index];
-      if (!fill_fire && |ready_set) fill_pointer_q <= ready_index + 1'b1;
-    end
-  end
-
-  logic fill_stale;
-
-  assign fill_stale = (stale_q & fill_select_q) != '0;
-
-  always_comb begin
-    fill_o = '0;
-    fill_o.mshr = fill_index_q;
-    fill_o.line = fill_line_q;
-    fill_o.state = (fill_base_q == LineS && fill_stale) ? LineI : fill_base_q;
-    fill_o.grant = fill_grant_q;
-    fill_o.error = fill_error_q;
-    fill_o.data = data_q[fill_index_q];
-  end
-
-  assign fill_valid_o = fill_active_q;
-
-  // Timeout notice selection, held until the send queue takes it
-  logic notice_active_q;
-  index_t notice_index_q;
+  // Fill-timeout notices
   logic [NumMshrs-1:0] notice_set;
-  index_t notice_pick;
-  index_t notice_pointer_q;
+  tag_t [NumMshrs-1:0] mshr_tags;
   logic notice_fire;
+  index_t notice_index;
 
   for (genvar i = 0; i < NumMshrs; i++) begin : g_notice_set
     assign notice_set[i] = state_q[i] == StNotice;
+    assign mshr_tags[i]  = mshr_tag(index_t'(i), generation_q[i]);
   end
 
-  assign notice_pick = index_t'(mshr_rotate_pick(MaxMshrs'(notice_set), notice_pointer_q));
-
-  assign notice_fire = notice_active_q && block_send_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      notice_active_q  <= 1'b0;
-      notice_index_q   <= '0;
-      notice_pointer_q <= '0;
-    end else if (notice_fire || !notice_active_q) begin
-      notice_active_q <= !notice_fire && |notice_set;
-      notice_index_q  <= notice_pick;
-      if (!notice_fire && |notice_set) notice_pointer_q <= notice_pick + 1'b1;
-    end
-  end
-
-  always_comb begin
-    block_send_o = '0;
-    block_send_o.hdr.valid = 1'b1;
-    block_send_o.hdr.msg = MsgEvictNotice;
-    block_send_o.hdr.line = line_q[notice_index_q];
-    block_send_o.hdr.source = StopId;
-    block_send_o.hdr.tag = mshr_tag(notice_index_q, generation_q[notice_index_q]);
-    block_send_o.hdr.error = 1'b1;
-  end
-
-  assign block_send_valid_o = notice_active_q;
-  assign block_send_data_o  = '0;
+  lnc_node_req_notice #(
+      .Cfg         (Cfg),
+      .StopId      (StopId),
+      .block_send_t(block_send_t)
+  ) u_notice (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .due_i             (notice_set),
+      .line_i            (line_q),
+      .tag_i             (mshr_tags),
+      .block_send_valid_o(block_send_valid_o),
+      .block_send_ready_i(block_send_ready_i),
+      .block_send_o      (block_send_o),
+      .block_send_data_o (block_send_data_o),
+      .notice_fire_o     (notice_fire),
+      .notice_index_o    (notice_index)
+  );
 
   // Per-MSHR timers: lost probe while in flight, fill timeout while won
   logic [NumMshrs-1:0] probe_lost;
@@ -529,7 +488,7 @@ module lnc_node_req #(
             stale_q[i] <= 1'b1;
           end
         end
-        if (recalled[i] && msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
+        if (recalled_match_q[i] && msg_now[i] == MsgUpgrade && state_q[i] inside {StQueued, StHeld}) begin
           msg_q[i] <= MsgReadUnique;
         end
 
@@ -599,11 +558,11 @@ module lnc_node_req #(
           state_q[i] <= exclusive_q[i] ? StNotice : StReady;
         end
 
-        if (notice_fire && notice_index_q == index_t'(i)) begin
+        if (notice_fire && notice_index == index_t'(i)) begin
           state_q[i] <= StReady;
         end
 
-        if (fill_fire && fill_index_q == index_t'(i)) begin
+        if (fill_fire && fill_index == index_t'(i)) begin
           state_q[i] <= StFilling;
         end
 
@@ -714,27 +673,36 @@ module lnc_node_req #(
   ))
   else $error("lnc_node_req: returned probe without its response read");
 
-  // The L2 recalls no victim that an Upgrade on the ring still needs
+  // The L2 recalls no victim that an Upgrade on the ring still needs, and no
+  // Upgrade of a recalled line leaves while its match is in flight
   for (genvar g = 0; g < NumMshrs; g++) begin : gen_recalled
+    logic recalled;
+
+    assign recalled = recalled_valid_i && recalled_line_i == line_q[g];
+
     mshr_recalled_not_sent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      recalled[g] && msg_now[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
+      recalled && msg_now[g] == MsgUpgrade |-> !(state_q[g] inside {StInFlight, StResponse, StWon, StReady}))
     else $error("lnc_node_req: victim recall of line %h under a sent Upgrade", line_q[g]);
+
+    mshr_recalled_converted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      recalled && state_q[g] inside {StQueued, StHeld} |=> ##1 msg_now[g] != MsgUpgrade ||
+        !(state_q[g] inside {StQueued, StHeld, StInFlight}))
+    else $error("lnc_node_req: Upgrade of recalled line %h not turned into ReadUnique", line_q[g]);
   end
+
+  mshr_upgrade_after_recall :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire && msg_now[insert_index] == MsgUpgrade |->
+      !recalled_valid_i && !recalled_match_q[insert_index])
+  else $error("lnc_node_req: Upgrade inserted while a victim recall of its line was matched");
 
   // No fill without an ack
   mshr_fill_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o |-> acked_q[fill_index_q] && state_q[fill_index_q] == StReady)
+    fill_valid_o |-> acked_q[fill_index] && state_q[fill_index] == StReady)
   else $error("lnc_node_req: fill without an ack");
-
-  // The registered fill fields match the MSHR they were taken from
-  mshr_fill_registered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o |-> fill_select_q == NumMshrs'(1) << fill_index_q &&
-    fill_line_q == line_q[fill_index_q] && fill_grant_q == !has_data_q[fill_index_q] &&
-    fill_error_q == error_q[fill_index_q])
-  else $error("lnc_node_req: fill registers differ from MSHR %0d", fill_index_q);
 
   mshr_block_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
@@ -772,25 +740,7 @@ module lnc_node_req #(
     else $error("lnc_node_req: retry count moved while held");
   end
 
-  // Handshakes hold their payload
-  fill_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fill_valid_o && !fill_ready_i |=> fill_valid_o && $stable(
-      fill_o.mshr
-  ) && $stable(
-      fill_o.line
-  ) && $stable(
-      fill_o.data
-  ))
-  else $error("lnc_node_req: fill dropped or changed before it was taken");
-
-  notice_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_send_valid_o && !block_send_ready_i |=> block_send_valid_o && $stable(
-      block_send_o
-  ))
-  else $error("lnc_node_req: notice dropped or changed before it was taken");
-
+  // Fill done only for a taken fill
   fill_done_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_done_valid_i |-> state_q[fill_done_i.mshr] == StFilling)
