@@ -1,8 +1,8 @@
 // Two requests of one core to one line, every ordered pair of operations
 // 0 to 8 cycles apart, with the first fill held at the core port or behind
-// the fill barrier in part of the runs, and the B1, B2 and F11 sequences of
-// the design review. Expected values come from the bench's model of the L1
-// and the line, applied in the order of the responses.
+// the fill barrier in part of the runs, and the B1, B2, F11 and F16
+// sequences of the design review. Expected values come from the bench's
+// model of the L1 and the line, applied in the order of the responses.
 module tb_lnc_l2_pairs;
 
   import lnc_pkg::*;
@@ -383,6 +383,19 @@ module tb_lnc_l2_pairs;
           shared_by_clean[dir.line] = 1'b1;
         dual_state[dir.line] = (dir.op == DirEvict) ? LineI : dir.state;
       end
+      // A CleanLine or FlushLine goes to the ring only for a line the node
+      // does not hold. The home would probe this node for it, and a node
+      // never answers its own probe.
+      if (miss_valid && miss_ready && miss.msg inside {MsgCleanLine, MsgFlushLine} &&
+          dual_state.exists(
+              miss.line
+          ) && dual_state[miss.line] != LineI)
+        fail($sformatf(
+             "%s miss taken for line %h, which the node holds in state %0d",
+             miss.msg.name(),
+             miss.line,
+             dual_state[miss.line]
+             ));
       if (miss_valid && miss_ready) accept_miss(miss);
       if (fill_valid && fill_ready) begin
         mshrs[fill_mshr].taken = 1'b1;
@@ -678,17 +691,30 @@ module tb_lnc_l2_pairs;
     close(line);
   endtask
 
-  // F11: a CleanLine and a later read of its line both wait for the miss
-  // port behind a miss that the request engine cannot take yet. The miss
-  // pick passes the read first, so the read's fill brings the line back
-  // before the CleanLine leaves, and the CleanLine's grant of state I then
-  // finds the line in the L2. It must install nothing.
-  task automatic sequence_f11();
+  // F11 and F16: a CleanLine or FlushLine and a later read of its line both
+  // wait for the miss port behind a miss that the request engine cannot take
+  // yet. The maintenance miss must leave first. Were the read picked ahead of
+  // it, the read's fill would bring the line back, the maintenance request
+  // would leave for a line the node holds, and its grant of state I would
+  // find the line in the L2, where it must install nothing.
+  task automatic sequence_maintenance_first(core_op_e maintenance, bit held_shared);
     line_addr_t line;
     line_addr_t other;
-    run_name = "F11 CleanLine behind a read of its line";
+    run_name = $sformatf(
+        "%s %s%s behind a read of its line",
+        maintenance == CoreCleanLine ? "F11" : "F16",
+        maintenance.name(),
+        held_shared ? " of a shared line" : ""
+    );
     line = fresh_line();
     other = fresh_line();
+
+    // A FlushLine of a line held S drops the copy and then misses
+    if (held_shared) begin
+      setup(line, 1'b0);
+      if (dual_state[line] != LineS) snoop(line, SnoopShare);
+      wait_until("the shared line to settle", settled);
+    end
 
     // The FlushLine's grant is held, so the read of the same line waits at
     // the miss port, unmerged
@@ -698,9 +724,10 @@ module tb_lnc_l2_pairs;
     request(CoreReadShared, 7, other);
     repeat (6) @(posedge clk);
 
-    // The CleanLine misses first, with no other miss of its line out. The
-    // miss pick after id 7 starts again from id 0, so the read goes first.
-    request(CoreCleanLine, 5, line);
+    // The maintenance request misses first, with no other miss of its line
+    // out. The miss pick after id 7 starts again from id 0, so a pick by id
+    // alone would take the read first.
+    request(maintenance, 5, line);
     repeat (20) @(posedge clk);
     request(CoreReadShared, 3, line);
     repeat (6) @(posedge clk);
@@ -771,7 +798,9 @@ module tb_lnc_l2_pairs;
       sequence_b2(SnoopGiveUp);
       sequence_b2(SnoopShare);
       sequence_b2(SnoopFetch);
-      sequence_f11();
+      sequence_maintenance_first(CoreCleanLine, 1'b0);
+      sequence_maintenance_first(CoreFlushLine, 1'b0);
+      sequence_maintenance_first(CoreFlushLine, 1'b1);
     end
     for (int first = 0; first < NumOps && only_pair < 0; first++) begin
       for (int second = 0; second < NumOps; second++) begin
