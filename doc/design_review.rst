@@ -519,8 +519,8 @@ bound, same-core requests to one line and the throughput figure.
        after a later miss had brought the line back installed it as M.
      - high
      - A grant with state I installs nothing.
-     - ``l2/l2_same_line_pairs`` (its F11 sequence, in which the miss pick
-       lets a later read of the line go out ahead of a ``CleanLine``)
+     - none since F16, which keeps the later miss from going out first.
+       Until then the F11 sequence of ``l2/l2_same_line_pairs`` reached it.
    * - F12
      - A ``CleanLine`` or ``FlushLine`` that missed beside another miss of
        its line went to the ring after the fill had brought the line back,
@@ -542,6 +542,25 @@ bound, same-core requests to one line and the throughput figure.
      - ``l2/l2_two_replies_on_one_recall_entry``,
        ``random_mixed_formal_seed13`` in Verilator,
        ``random_mixed_formal_seed102``
+   * - F16
+     - A ``CleanLine`` or ``FlushLine`` that missed and a later read of its
+       line that missed too both waited for the miss port, and the miss
+       pick, a rotating priority over the ids, could take the read first.
+       The read's fill brought the line back, and the maintenance request
+       then went to the ring for a line the node held. Its probe would reach
+       only the node itself, which never answers its own probe, and a
+       ``FlushLine`` of a line held S would leave the node's copy behind.
+       This was seen with the L2 bench's stand-in for the request engine,
+       not in the cluster.
+     - high
+     - The request table offers the misses of one line in the order they
+       missed. Each entry keeps the set of older waiting misses of its
+       line, registered when stage C decides its miss, and is not picked
+       while one of them waits. An assertion checks that no miss of its line
+       goes out ahead of a waiting ``CleanLine`` or ``FlushLine``.
+     - ``l2/l2_same_line_pairs`` (its F11 and F16 sequences, with a check
+       that a ``CleanLine`` or ``FlushLine`` leaves only for a line the
+       node does not hold)
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

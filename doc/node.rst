@@ -372,6 +372,17 @@ another request, and takes such a miss only once the line's MSHR is done.
 A fill therefore never waits for such a miss, and the fill of a
 ``CleanLine`` or ``FlushLine`` (a grant with state I) waits for no miss.
 
+Such a request must not leave for a line that another miss of the same
+core is about to bring back. A node never answers its own probe, so the
+request would wait for itself, and a ``FlushLine`` of a line the node then
+held S would leave the node's copy behind. A ``CleanLine`` or
+``FlushLine`` that finds another miss of its line out parks until that
+miss is filled. The other order is kept by the miss pick: the table offers
+the misses of one line in the order they missed, so a read that misses
+after a waiting ``FlushLine`` leaves only after it. Each entry keeps the set
+of older waiting misses of its line, registered when stage C decides its
+miss, and the pick reads only that set and the entries' phases.
+
 A victim whose ``Upgrade`` still waits in the table for an MSHR is taken
 like any other. Its recall marks the ``Upgrade`` lost, so it leaves as a
 ``ReadUnique``. The recall may take some cycles to reach the core, and the

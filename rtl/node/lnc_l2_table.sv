@@ -174,6 +174,34 @@ module lnc_l2_table #(
     assign mark_match[entry] = line[entry] == fill_mark_line_i;
   end
 
+  // Misses of one line are offered in the order they missed. A read that
+  // passed a waiting CleanLine or FlushLine of its line would bring the line
+  // back with its fill, and the maintenance request would then leave for a
+  // line the node holds. Each entry keeps the set of older misses of its
+  // line, taken when the compare stage decides the miss, so the pick sees
+  // only flops.
+  logic [Entries-1:0] miss_waiting;
+  logic [Entries-1:0] query_match;
+  logic [Entries-1:0][Entries-1:0] older_q;
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_older
+    assign miss_waiting[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss;
+    assign query_match[entry]  = line[entry] == query_line_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        older_q[entry] <= older_q[entry] & miss_waiting;
+      end
+      if (outcome_valid_i && outcome_i == OutcomeMiss) begin
+        older_q[outcome_id_i] <= miss_waiting & query_match;
+      end
+    end
+  end
+
   // Miss choice by rotating priority
   logic [Entries-1:0] miss_request;
   logic [Entries-1:0] miss_grant;
@@ -181,8 +209,8 @@ module lnc_l2_table #(
   logic miss_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
-    assign miss_request[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss &&
-        !(miss_valid_q && miss_select_q[entry]);
+    assign miss_request[entry] = miss_waiting[entry] && !(miss_valid_q && miss_select_q[entry]) &&
+        (older_q[entry] & miss_waiting) == '0;
   end
 
   lnc_rr_arbiter #(
@@ -416,7 +444,7 @@ module lnc_l2_table #(
     line_waiting_o = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       if (valid_q[entry] && phase_q[entry] inside {PhaseNeedMiss, PhaseWaitFill} &&
-          line[entry] == query_line_i) begin
+          query_match[entry]) begin
         line_waiting_o = 1'b1;
       end
     end
@@ -442,6 +470,26 @@ module lnc_l2_table #(
                    miss_valid_o |-> miss_req_q == req_q[miss_id_q] &&
                    miss_select_q == Entries'(1) << miss_id_q)
   else $error("lnc_l2_table: miss register differs from entry %0d", miss_id_q);
+
+  // A waiting CleanLine or FlushLine has no miss of its line out ahead of it
+  logic maintenance_passed;
+
+  always_comb begin
+    maintenance_passed = 1'b0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int other = 0; other < Entries; other++) begin
+        if (miss_waiting[entry] && req_q[entry].op inside {CoreCleanLine, CoreFlushLine} &&
+            valid_q[other] && phase_q[other] == PhaseWaitFill && line[other] == line[entry]) begin
+          maintenance_passed = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !maintenance_passed)
+  else
+    $error("lnc_l2_table: a miss of its line went out ahead of a waiting CleanLine or FlushLine");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)
   else $error("lnc_l2_table: pick without a ready entry");
 

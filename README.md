@@ -210,14 +210,16 @@ The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
 The rows added in this release were run during its integration, and each
-copy failed its test except those of rows B1, F11 and F13. Row F11's copy
-now fails the F11 sequence of `l2/l2_same_line_pairs` and row F13's fails
-`l2/l2_two_replies_on_one_recall_entry`, both in the simulator and in
+copy failed its test except those of rows B1, F11 and F13. Row F13's copy
+now fails `l2/l2_two_replies_on_one_recall_entry`, in the simulator and in
 Verilator. Taking out the park of row B1 changes nothing the core sees, so
-that row is of kind `none`.
+that row is of kind `none`. Row F11's copy failed the F11 sequence of
+`l2/l2_same_line_pairs` until the fix of row F16 kept that order from
+arising, and that row is now of kind `none` too. Row F16's copy fails
+`l2/l2_same_line_pairs` in the simulator.
 The older rows were last run whole on the previous release, where 29 of
-30 rows with a change failed their test. Rows A2, A6, B1 and B2 have no
-change to run, each with its reason in the table.
+30 rows with a change failed their test. Rows A2, A6, B1, B2 and F11 have
+no change to run, each with its reason in the table.
 
 CI measures coverage on its own Verilator runs. On this release they
 covered 98.8% of the RTL's lines and 97.4% of its branches, against the
@@ -321,14 +323,14 @@ Known weaknesses:
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
-- A `CleanLine` or `FlushLine` that misses, followed by a read of the same
-  line that misses too, can be passed by the read when both wait for the
-  miss port, because the miss pick is a round robin over core ids. The
-  read's fill then brings the line back, and the maintenance request still
-  goes out for a line the node holds. Row F12's park covers only the other
-  order. This was seen in the F11 sequence of `l2/l2_same_line_pairs`, with
-  the bench's stand-in for the request engine, and its effect in the
-  cluster was not run.
+- The fix of review row F16, which keeps a read from passing a waiting
+  `CleanLine` or `FlushLine` of its line at the miss pick, was run only in
+  `l2/l2_same_line_pairs`, with the bench's stand-in for the request
+  engine. No top-level test drives that order, so what the cluster did
+  without the fix was not seen.
+- Since row F16, the grant of state I that row F11 keeps from installing
+  no longer finds its line back in any test, so row F11's fix is no longer
+  covered and its fix-removal row is of kind `none`.
 - A second owner reply of a line parks only when the L1 copy is dirty or a
   recall of the line is out, so it may read the array and apply its state
   change while an older reply of the same line is still parked. This comes
