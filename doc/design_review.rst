@@ -550,8 +550,9 @@ bound, same-core requests to one line and the throughput figure.
        then went to the ring for a line the node held. Its probe would reach
        only the node itself, which never answers its own probe, and a
        ``FlushLine`` of a line held S would leave the node's copy behind.
-       This was seen with the L2 bench's stand-in for the request engine,
-       not in the cluster.
+       With the fix taken out of a copy, ``dir_f16_read_behind_maintenance``
+       saw a request nacked past the reissue bound in its first trial (a
+       ``CleanLine``), the interrupt raised and the watchdog expire.
      - high
      - The request table offers the misses of one line in the order they
        missed. Each entry keeps the set of older waiting misses of its
@@ -560,7 +561,7 @@ bound, same-core requests to one line and the throughput figure.
        goes out ahead of a waiting ``CleanLine`` or ``FlushLine``.
      - ``l2/l2_same_line_pairs`` (its F11 and F16 sequences, with a check
        that a ``CleanLine`` or ``FlushLine`` leaves only for a line the
-       node does not hold)
+       node does not hold), ``dir_f16_read_behind_maintenance``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -82,6 +82,9 @@ package lnc_core_model_pkg;
     bit force_request;
     core_op_e request;
 
+    // A request id the test asks for, waited for until it is free (-1: any)
+    int want_id;
+
     // Results
     bit done;
     bit error;
@@ -106,6 +109,7 @@ package lnc_core_model_pkg;
       pause = 0;
       force_request = 1'b0;
       request = CoreReadShared;
+      want_id = -1;
       done = 1'b0;
       error = 1'b0;
       hit = 1'b0;
@@ -477,7 +481,19 @@ package lnc_core_model_pkg;
       lnc_core_request record;
       int id;
       if (free_ids.size() == 0 || outstanding.size() >= max_outstanding) return 1'b0;
-      id = free_ids.pop_front();
+      if (op.want_id < 0) begin
+        id = free_ids.pop_front();
+      end else begin
+        id = -1;
+        foreach (free_ids[i]) begin
+          if (free_ids[i] == op.want_id) begin
+            id = op.want_id;
+            free_ids.delete(i);
+            break;
+          end
+        end
+        if (id < 0) return 1'b0;
+      end
       record = new();
       record.op = op;
       record.line = line_of(op.addr);

@@ -72,10 +72,114 @@ package lnc_victim_tests_pkg;
       require(with_data != 0, "no Upgrade lost its copy to the victim recall");
     endtask
 
+    // F16: core 0's CleanLine or FlushLine of X misses while the L2's miss
+    // port holds a read of W, which waits for the MSHR of a FlushLine of W
+    // whose grant is held behind the recall of Y. A read of X misses 20
+    // cycles later. The ids are chosen so that a pick by id alone takes the
+    // read of X first once the port frees: its fill would bring X back, and
+    // the maintenance request would leave for a line that node 0 holds.
+    task dir_f16_read_behind_maintenance();
+      int unsigned reached;
+      reached = 0;
+      set_same_line(SameLineOpen);
+      for (int trial = 0; trial < 4; trial++) begin
+        core_op_e kind;
+        addr_t x;
+        addr_t w;
+        addr_t y;
+        lnc_core_op op;
+        lnc_core_op steal;
+        lnc_core_op flush;
+        lnc_core_op blocked;
+        lnc_core_op maintenance;
+        lnc_core_op read;
+        lnc_core_op ops[$];
+        longint recalled;
+        longint limit;
+        longint waited;
+        bit complete;
+        kind = trial % 2 ? CoreFlushLine : CoreCleanLine;
+        x = fresh(trial % 2, (trial / 2) % 2);
+        w = fresh((trial + 1) % 2, 0);
+        y = fresh((trial + 1) % 2, 1);
+
+        // Fills of node 0 held behind the recall of Y
+        load(0, y, op);
+        slow_recalls(0, HoldStall);
+        steal = make_op(OpStore, y, 8, 64'h0f16_0000 + 64'(trial));
+        env.cores[5].push(steal);
+        env.cycles(30);
+
+        // The miss port held by the read of W
+        flush = request_op(CoreFlushLine, w, '0);
+        flush.want_id = 6;
+        blocked = request_op(CoreReadShared, w, '0);
+        blocked.want_id = 7;
+        env.cores[0].push(flush);
+        env.cores[0].push(blocked);
+        env.cycles(6);
+
+        // The maintenance request, then the read of its line
+        maintenance = request_op(kind, x, '0);
+        maintenance.want_id = 5;
+        env.cores[0].push(maintenance);
+        env.cycles(20);
+        read = request_op(CoreReadShared, x, '0);
+        read.want_id = 3;
+        env.cores[0].push(read);
+
+        ops = '{steal, flush, blocked, maintenance, read};
+        limit = env.ref_model.request_timeout + 200;
+        waited = 0;
+        complete = 1'b0;
+        while (!complete && waited < limit) begin
+          env.cycles(1);
+          waited++;
+          complete = 1'b1;
+          foreach (ops[i]) if (!ops[i].done) complete = 1'b0;
+        end
+        fast_recalls(0);
+        recalled = env.cores[0].recall_taken.exists(line_of(y)) ?
+            env.cores[0].recall_taken[line_of(y)] : -1;
+        $display(
+            "dir_f16: trial %0d %s: maintenance accepted %0d, done %0d; read accepted %0d, done %0d; recall of Y taken at %0d",
+            trial, kind.name(), maintenance.accepted, maintenance.finished, read.accepted,
+            read.finished, recalled);
+        if (!complete) begin
+          foreach (ops[i]) begin
+            if (!ops[i].done)
+              env.fail($sformatf(
+                       "dir_f16: trial %0d: %s still open after %0d cycles",
+                       trial,
+                       ops[i].describe(),
+                       limit
+                       ));
+          end
+          break;
+        end
+        foreach (ops[i]) note(ops[i]);
+
+        // Both requests of X waited for the port until the held grant came
+        if (read.accepted >= 0 && read.accepted < recalled && maintenance.finished > recalled)
+          reached++;
+        if (read.finished < maintenance.finished)
+          env.fail(
+              $sformatf(
+              "dir_f16: trial %0d: the read of X was answered before the %s", trial, kind.name()));
+        env.cycles(2 * loop_cycles());
+        check_copies("dir_f16", x);
+        expect_value(6, x, initial_word(x), "dir_f16");
+      end
+      set_same_line(1);
+      $display("dir_f16: %0d of 4 trials held both requests of X at the miss port", reached);
+      require(reached == 4, "a read of X that did not wait beside the maintenance request");
+    endtask
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
         "dir_upgrade_meets_victim_recall": dir_upgrade_meets_victim_recall();
+        "dir_f16_read_behind_maintenance": dir_f16_read_behind_maintenance();
         default: super.run_named(name, size, found);
       endcase
     endtask

@@ -216,7 +216,9 @@ Verilator. Taking out the park of row B1 changes nothing the core sees, so
 that row is of kind `none`. Row F11's copy failed the F11 sequence of
 `l2/l2_same_line_pairs` until the fix of row F16 kept that order from
 arising, and that row is now of kind `none` too. Row F16's copy fails
-`l2/l2_same_line_pairs` in the simulator.
+`l2/l2_same_line_pairs` in the simulator, and `dir_f16_read_behind_maintenance`
+on that copy ends in the watchdog, after a request of its line was nacked
+past the reissue bound.
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6, B1, B2 and F11 have
 no change to run, each with its reason in the table.
@@ -323,11 +325,6 @@ Known weaknesses:
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
-- The fix of review row F16, which keeps a read from passing a waiting
-  `CleanLine` or `FlushLine` of its line at the miss pick, was run only in
-  `l2/l2_same_line_pairs`, with the bench's stand-in for the request
-  engine. No top-level test drives that order, so what the cluster did
-  without the fix was not seen.
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
