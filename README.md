@@ -328,6 +328,9 @@ Known weaknesses:
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
+- The miss order of row F16 adds 256 registers to each node's request
+  table. It was synthesized only with the table as its own top, where it
+  met the clock, and not in the cluster or in a layout.
 - A second owner reply of a line parks only when the L1 copy is dirty or a
   recall of the line is out, so it may read the array and apply its state
   change while an older reply of the same line is still parked. This comes
