@@ -84,6 +84,16 @@ after a later ``ReadUnique`` of the same line would clear the node's
 record of the new M copy in the L1, and a later probe would be served from
 the L2's older data.
 
+For the same reason the core gives up no copy of a line (``ReleaseEvict``
+or ``ReleaseWriteBack``) while a request of its own to that line is open.
+From the request until the core has taken its response, the L1's copy
+leaves only through a recall, which the node orders against the response.
+The node decides a response some cycles before it offers it, so a give-up
+taken in between would cross it. An ``Upgrade``'s ``Grant`` would then
+reach an L1 that holds no copy, and a give-up taken just before a ``Fill``
+of M would clear the node's record of the new M copy. The testbench
+checks this rule at every core port.
+
 Reset and initialization
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -130,8 +140,8 @@ request             response
                     this access only (the line is not kept)
 ``ReadUnique``      ``Fill`` with state M
 ``Upgrade``         ``Grant`` (no data) when the L1's copy is still current, or
-                    ``Fill`` with state M when it was lost while the request
-                    waited
+                    ``Fill`` with state M when a recall took it while the
+                    request waited
 ``CleanLine``       ``Done`` once the line is clean in the L2 and in memory
 ``FlushLine``       ``Done`` once no cache of the cluster holds the line
 AMO                 ``Done`` with the old value in ``data[63:0]``, sign-extended

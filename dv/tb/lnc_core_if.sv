@@ -59,4 +59,37 @@ interface lnc_core_if (
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp.rcl_valid |-> !$isunknown(rsp.rcl))
   else $error("core%0d: unknown recall", node);
 
+  // The core gives up no copy of a line while a request of its own to that
+  // line is open (Interface document, Core port). Recall answers are exempt.
+  logic [(1 << CoreIdWidth)-1:0] open_q;
+  line_addr_t open_line_q[1 << CoreIdWidth];
+  logic give_up;
+  logic give_up_crossed;
+
+  assign give_up = req.rel_valid && rsp.rel_ready &&
+      req.rel.kind inside {ReleaseEvict, ReleaseWriteBack};
+
+  always_comb begin
+    give_up_crossed = 1'b0;
+    for (int id = 0; id < (1 << CoreIdWidth); id++) begin
+      if (open_q[id] && open_line_q[id] == req.rel.line) give_up_crossed = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      if (rsp.rsp_valid && req.rsp_ready) open_q[rsp.rsp.id] <= 1'b0;
+      if (req.req_valid && rsp.req_ready) begin
+        open_q[req.req.id] <= 1'b1;
+        open_line_q[req.req.id] <= line_addr_t'(req.req.addr >> LineOffsetWidth);
+      end
+    end
+  end
+
+  a_no_give_up_while_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) give_up |-> !give_up_crossed)
+  else $error("core%0d: L1 gave up line %0h while a request of it was open", node, req.rel.line);
+
 endinterface
