@@ -248,21 +248,24 @@ was read.
 ``lnc_l2`` itself holds stages A to C and the fill hand-shake, and the
 work is split into these modules:
 
-====================  ================================================================
-module                contents
-====================  ================================================================
-``lnc_l2_admit``      source arbitration of stage A and the flush walk's position
-``lnc_l2_tags``       tag RAMs with the write overlay of stage B
-``lnc_l2_decide``     stage C: tag write, data access, outcome, recall and reply work
-``lnc_l2_victim``     stage C's victim choice and pseudo-LRU, snoop hazards and the
-                      directory update payload
-``lnc_l2_late``       stages D and R, with the data array, the response queue
-                      (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
-                      and the eviction path (``lnc_l2_evict``)
-``lnc_l2_table``      request table of the core requests
-``lnc_l2_recall``     recall entries, owner-reply slots and the recall scan
-``lnc_l2_barrier``    the fill barrier's epoch counts, inside ``lnc_l2_recall``
-====================  ================================================================
+======================  ==================================================================
+module                  contents
+======================  ==================================================================
+``lnc_l2_admit``        source arbitration of stage A and the flush walk's position
+``lnc_l2_tags``         tag RAMs with the write overlay of stage B
+``lnc_l2_decide``       stage C: the outcome, tag write, data access and recall of a
+                        core request, and the line that stage C writes
+``lnc_l2_decide_line``  stage C for snoop commands, releases, fills, recall scans
+                        and the flush walk: tag write, data access, recall and reply work
+``lnc_l2_victim``       stage C's victim choice and pseudo-LRU, snoop hazards and the
+                        directory update payload
+``lnc_l2_late``         stages D and R, with the data array, the response queue
+                        (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
+                        and the eviction path (``lnc_l2_evict``)
+``lnc_l2_table``        request table of the core requests
+``lnc_l2_recall``       recall entries, owner-reply slots and the recall scan
+``lnc_l2_barrier``      the fill barrier's epoch counts, inside ``lnc_l2_recall``
+======================  ==================================================================
 
 Admission
 ~~~~~~~~~

@@ -19,6 +19,7 @@ node/lnc_l2_barrier.sv
 node/lnc_l2_recall.sv
 node/lnc_l2_evict.sv
 node/lnc_l2_victim.sv
+node/lnc_l2_decide_line.sv
 node/lnc_l2_decide.sv
 node/lnc_l2_admit.sv
 node/lnc_l2_atomics.sv

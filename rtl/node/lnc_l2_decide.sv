@@ -1,8 +1,8 @@
 // Compare stage of the L2 pipeline. It takes the registered tag result of
 // the operation in the stage and decides everything the operation does in
-// its pass: the tag write, the data access, the directory update, the
-// outcome_o of a core request, recall and reply bookkeeping, and whether a
-// fill installs, evicts or waits. The pseudo-LRU state lives here too.
+// its pass. Core requests are decided here, down to their outcome, and every
+// other operation in lnc_l2_decide_line. The victim choice and the
+// pseudo-LRU state sit in lnc_l2_victim.
 module lnc_l2_decide #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     localparam int unsigned Ways = Cfg.l2_ways,
@@ -156,27 +156,14 @@ module lnc_l2_decide #(
   logic hit_l1;
   logic hit_l1_dirty;
   logic [Ways-1:0] zombies;
-  logic zombie_match;
-  l2_way_t match_way;
   logic snoop_hazard;
   logic handover_ok;
 
   assign c_set = c_line_i[SetWidth-1:0];
   assign c_parity = line_parity(c_line_i);
-  assign hit_way_o = result_hit_way_i;
-  assign hit_state_o = result_hit_i ? result_states_i[hit_way_o] : LineI;
   assign hit_l1 = result_l1_i[hit_way_o];
   assign hit_l1_dirty = result_l1_dirty_i[hit_way_o];
   assign handover_ok = handover_i[c_parity];
-
-  assign zombie_match = (result_match_i & zombies) != '0;
-
-  always_comb begin
-    match_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (result_match_i[way]) match_way = l2_way_t'(way);
-    end
-  end
 
   // Victim, hazards and the directory payload
   logic victim_hazard;
@@ -191,9 +178,7 @@ module lnc_l2_decide #(
   logic c_core;
   logic c_dir_want;
   logic c_dir_go;
-  logic no_install;
   line_state_e fill_state;
-  logic walk_hold;
 
   assign c_core = c_valid_i && c_op_i == OpCore;
 
@@ -215,11 +200,8 @@ module lnc_l2_decide #(
   // An Upgrade whose L1 copy is gone, by a probe, a recall or an eviction
   // that crossed it, is answered with data
   assign upgrade_lost_o = c_lost_i || !result_hit_i || !hit_l1;
-  // A CleanLine's or FlushLine's grant comes with state I and installs
-  // nothing, even where a later miss has brought the line back
-  assign no_install = fill_i.error || fill_i.state == LineI ||
-      (fill_i.state == LineS && mshr_stale_i[fill_i.mshr] && !fill_i.grant) ||
-      (fill_i.grant && !result_hit_i);
+
+  // State a fill installs
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
   lnc_l2_victim #(
@@ -271,24 +253,140 @@ module lnc_l2_decide #(
   assign tag_line = (c_op_i == OpWalk) ? {result_tags_i[walk_way_i], c_set} :
       (c_op_i == OpFill && !result_hit_i && !victim_free[victim_way]) ? victim_line_o : c_line_i;
 
+  assign tag_write_line_o = tag_line;
+  assign resv_line_o = tag_line;
+
+  // Snoop commands, releases, fills, recall scans and the flush walk
+  logic line_tag_write;
+  line_state_e line_tag_write_state;
+  logic line_tag_write_l1;
+  logic line_tag_write_l1_dirty;
+  logic line_data_valid;
+  logic line_dir_want;
+  late_t line_late;
+  logic line_recall_valid;
+  logic line_plru_touch;
+  logic line_resv_clear;
+
+  lnc_l2_decide_line #(
+      .Cfg(Cfg)
+  ) u_line (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .c_valid_i           (c_valid_i),
+      .c_op_i              (c_op_i),
+      .c_line_i            (c_line_i),
+      .c_snoop_i           (c_snoop_i),
+      .result_hit_i        (result_hit_i),
+      .result_hit_way_i    (result_hit_way_i),
+      .result_match_i      (result_match_i),
+      .result_tags_i       (result_tags_i),
+      .result_states_i     (result_states_i),
+      .result_l1_i         (result_l1_i),
+      .result_l1_dirty_i   (result_l1_dirty_i),
+      .result_epoch_i      (result_epoch_i),
+      .zombies_i           (zombies),
+      .victim_free_i       (victim_free),
+      .victim_valid_i      (victim_valid),
+      .victim_way_i        (victim_way),
+      .victim_line_i       (victim_line_o),
+      .snoop_hazard_i      (snoop_hazard),
+      .victim_hazard_i     (victim_hazard),
+      .walk_hazard_i       (walk_hazard),
+      .handover_ok_i       (handover_ok),
+      .walk_way_i          (walk_way_i),
+      .busy_ways_i         (busy_ways_i),
+      .entry_ways_i        (entry_ways_i),
+      .line_locked_i       (line_locked_i),
+      .answer_hit_i        (answer_hit_i),
+      .answer_sent_i       (answer_sent_i),
+      .answer_reply_i      (answer_reply_i),
+      .answer_slot_i       (answer_slot_i),
+      .answer_kind_i       (answer_kind_i),
+      .answer_action_i     (answer_action_i),
+      .answer_dirty_i      (answer_dirty_i),
+      .answer_inval_i      (answer_inval_i),
+      .answer_epoch_i      (answer_epoch_i),
+      .answer_entry_i      (answer_entry_i),
+      .answer_crossed_i    (answer_crossed_i),
+      .slot_hit_i          (slot_hit_i),
+      .cancel_hit_i        (cancel_hit_i),
+      .epoch_i             (epoch_i),
+      .recall_room_i       (recall_room_i),
+      .reply_tail_i        (reply_tail_i),
+      .victim_upgrade_i    (victim_upgrade_i),
+      .room_wb_i           (room_wb_i),
+      .room_send_i         (room_send_i),
+      .fill_clear_i        (fill_clear_i),
+      .miss_valid_i        (miss_valid_i),
+      .miss_line_i         (miss_line_i),
+      .fill_i              (fill_i),
+      .mshr_stale_i        (mshr_stale_i),
+      .fill_state_i        (fill_state),
+      .release_kind_i      (release_kind_i),
+      .release_dirty_i     (release_dirty_i),
+      .dir_update_ready_i  (dir_update_ready_i),
+      .amo_busy_i          (amo_busy_i),
+      .hit_way_o           (hit_way_o),
+      .hit_state_o         (hit_state_o),
+      .tag_write_o         (line_tag_write),
+      .tag_write_way_o     (tag_write_way_o),
+      .tag_write_state_o   (line_tag_write_state),
+      .tag_write_l1_o      (line_tag_write_l1),
+      .tag_write_l1_dirty_o(line_tag_write_l1_dirty),
+      .tag_write_epoch_o   (tag_write_epoch_o),
+      .data_valid_o        (line_data_valid),
+      .data_write_o        (data_write_o),
+      .data_way_o          (data_way_o),
+      .data_wsel_o         (data_wsel_o),
+      .dir_want_o          (line_dir_want),
+      .c_late_o            (line_late),
+      .mark_valid_o        (mark_valid_o),
+      .mark_own_epoch_o    (mark_own_epoch_o),
+      .mark_epoch_o        (mark_epoch_o),
+      .slot_invalidate_o   (slot_invalidate_o),
+      .mark_way_o          (mark_way_o),
+      .unmark_valid_o      (unmark_valid_o),
+      .unmark_epoch_o      (unmark_epoch_o),
+      .recall_valid_o      (line_recall_valid),
+      .recall_line_o       (recall_line_o),
+      .recall_way_o        (recall_way_o),
+      .found_valid_o       (found_valid_o),
+      .found_line_o        (found_line_o),
+      .found_way_o         (found_way_o),
+      .found_epoch_o       (found_epoch_o),
+      .scan_done_o         (scan_done_o),
+      .scan_keep_o         (scan_keep_o),
+      .answer_valid_o      (answer_valid_o),
+      .recall_cancel_o     (recall_cancel_o),
+      .reply_alloc_o       (reply_alloc_o),
+      .reply_park_o        (reply_park_o),
+      .reply_kind_o        (reply_kind_o),
+      .fill_check_o        (fill_check_o),
+      .fill_take_o         (fill_take_o),
+      .fill_sleep_o        (fill_sleep_o),
+      .fill_mark_valid_o   (fill_mark_valid_o),
+      .fill_mark_answer_o  (fill_mark_answer_o),
+      .plru_touch_o        (line_plru_touch),
+      .plru_touch_way_o    (plru_touch_way),
+      .resv_clear_o        (line_resv_clear),
+      .release_take_o      (release_take_o),
+      .walk_next_o         (walk_next_o)
+  );
+
+  // Core requests
+  // Every other operation keeps the decision of lnc_l2_decide_line, whose
+  // outputs hold their idle values for a core request.
   always_comb begin
-    tag_write_o = 1'b0;
-    tag_write_line_o = tag_line;
-    tag_write_way_o = hit_way_o;
-    tag_write_state_o = hit_state_o;
-    tag_write_l1_o = hit_l1;
-    tag_write_l1_dirty_o = hit_l1_dirty;
-    tag_write_epoch_o = result_epoch_i[hit_way_o];
-    data_valid_o = 1'b0;
-    data_write_o = 1'b0;
-    data_way_o = hit_way_o;
-    data_wsel_o = DataRelease;
-    c_dir_want = 1'b0;
-    c_late_o = '0;
+    tag_write_o = line_tag_write;
+    tag_write_state_o = line_tag_write_state;
+    tag_write_l1_o = line_tag_write_l1;
+    tag_write_l1_dirty_o = line_tag_write_l1_dirty;
+    data_valid_o = line_data_valid;
+    c_dir_want = line_dir_want;
+    c_late_o = line_late;
     c_late_o.rsp = '{id: c_id_i, kind: RspFill, state: LineS, sc_fail: 1'b0, data: '0};
     c_late_o.rsp_line = c_line_i;
-    c_late_o.reply_slot = reply_tail_i;
-    c_late_o.evict_line = c_line_i;
     c_late_o.amo_req = '{
         op: c_req_i.op,
         amo: c_req_i.amo,
@@ -301,270 +399,13 @@ module lnc_l2_decide #(
     outcome_valid_o = c_core;
     outcome_o = OutcomeRetry;
     outcome_msg_o = MsgReadShared;
-    mark_valid_o = 1'b0;
-    mark_own_epoch_o = 1'b0;
-    mark_epoch_o = 1'b0;
-    slot_invalidate_o = 1'b0;
-    mark_way_o = hit_way_o;
-    unmark_valid_o = 1'b0;
-    unmark_epoch_o = 1'b0;
-    recall_valid_o = 1'b0;
-    recall_line_o = c_line_i;
-    recall_way_o = hit_way_o;
+    recall_valid_o = line_recall_valid;
     recall_kind_o = RecallInvalidate;
-    found_valid_o = 1'b0;
-    found_line_o = c_line_i;
-    found_way_o = '0;
-    found_epoch_o = 1'b0;
-    scan_done_o = 1'b0;
-    scan_keep_o = 1'b0;
-    answer_valid_o = 1'b0;
-    recall_cancel_o = 1'b0;
-    reply_alloc_o = 1'b0;
-    reply_park_o = 1'b0;
-    reply_kind_o = RecallInvalidate;
-    fill_check_o = 1'b0;
-    fill_take_o = 1'b0;
-    fill_sleep_o = 1'b0;
-    fill_mark_valid_o = 1'b0;
-    fill_mark_answer_o = 1'b0;
-    plru_touch = 1'b0;
-    plru_touch_way = hit_way_o;
-    resv_clear_o = 1'b0;
-    resv_line_o = tag_line;
-    release_take_o = 1'b0;
-    walk_next_o = 1'b0;
-    walk_hold = 1'b0;
+    plru_touch = line_plru_touch;
+    resv_clear_o = line_resv_clear;
 
     if (c_valid_i) begin
       unique case (c_op_i)
-        // Snoop commands finish here; only a reply that needs the L1's data waits
-        OpSnoop: begin
-          if (!c_snoop_i.need_data && slot_hit_i) begin
-            // The line's owner reply still waits for the L1, so the
-            // invalidation is applied when the reply leaves
-            slot_invalidate_o = 1'b1;
-            resv_clear_o = 1'b1;
-          end else if (!c_snoop_i.need_data) begin
-            tag_write_o = result_hit_i;
-            tag_write_state_o = LineI;
-            tag_write_l1_dirty_o = 1'b0;
-            tag_write_epoch_o = epoch_i;
-            mark_valid_o = result_hit_i && hit_l1;
-            resv_clear_o = 1'b1;
-          end else begin
-            reply_alloc_o = 1'b1;
-            unique case (c_snoop_i.action)
-              SnoopShare: reply_kind_o = RecallShare;
-              SnoopFetch: reply_kind_o = RecallFetch;
-              default: reply_kind_o = RecallInvalidate;
-            endcase
-            // An L1 write-back that crossed a recall of the line still out
-            // has cleared l1_dirty, but the reply must still wait for that
-            // answer, or it would drop the line the answer writes
-            if (result_hit_i && ((hit_l1 && hit_l1_dirty) || (answer_hit_i && answer_sent_i))) begin
-              reply_park_o = 1'b1;
-              resv_clear_o = c_snoop_i.action != SnoopFetch;
-            end else begin
-              data_valid_o = result_hit_i;
-              c_late_o.reply = 1'b1;
-              c_late_o.reply_dirty = hit_state_o == LineM;
-              c_late_o.data_sel = result_hit_i ? DataArray : DataNone;
-              unique case (c_snoop_i.action)
-                SnoopShare: begin
-                  tag_write_o = result_hit_i;
-                  tag_write_state_o = LineS;
-                  resv_clear_o = 1'b1;
-                end
-                SnoopFetch: ;
-                default: begin
-                  tag_write_o = result_hit_i;
-                  tag_write_state_o = LineI;
-                  tag_write_l1_dirty_o = 1'b0;
-                  tag_write_epoch_o = epoch_i;
-                  mark_valid_o = result_hit_i && hit_l1;
-                  resv_clear_o = 1'b1;
-                end
-              endcase
-            end
-          end
-        end
-
-        // Releases write their line in their own pass
-        OpRelease: begin
-          release_take_o = 1'b1;
-          tag_write_way_o = match_way;
-          data_way_o = match_way;
-          tag_write_state_o = result_states_i[match_way];
-          tag_write_l1_o = result_l1_i[match_way];
-          tag_write_l1_dirty_o = result_l1_dirty_i[match_way];
-          tag_write_epoch_o = result_epoch_i[match_way];
-          if (release_kind_i inside {ReleaseAck, ReleaseData} ||
-              (cancel_hit_i && !(result_states_i[match_way] == LineI && result_l1_i[match_way]))) begin
-            // A recall answer, or an L1 eviction that makes a recall not yet
-            // sent unnecessary, settles the recall and any reply waiting on it
-            answer_valid_o = 1'b1;
-            recall_cancel_o = !(release_kind_i inside {ReleaseAck, ReleaseData});
-            tag_write_o = result_match_i != '0;
-            if (release_dirty_i && result_states_i[match_way] != LineI) begin
-              tag_write_state_o = LineM;
-            end
-            unique case (answer_kind_i)
-              RecallShare: tag_write_l1_dirty_o = 1'b0;
-              RecallFetch: ;
-              default: begin
-                tag_write_l1_o = 1'b0;
-                tag_write_l1_dirty_o = 1'b0;
-              end
-            endcase
-            if (recall_cancel_o || answer_crossed_i) begin
-              tag_write_l1_o = 1'b0;
-              tag_write_l1_dirty_o = 1'b0;
-            end
-            if (answer_reply_i) begin
-              // The owner reply that waited for this answer leaves now. A
-              // sharer invalidation that came in meanwhile keeps the line invalid.
-              c_late_o.reply = 1'b1;
-              c_late_o.reply_slot = answer_slot_i;
-              c_late_o.reply_dirty = answer_dirty_i || result_states_i[match_way] == LineM ||
-                  release_dirty_i;
-              if (answer_action_i == RecallShare && result_states_i[match_way] != LineI) begin
-                tag_write_state_o = LineS;
-              end
-              if (answer_action_i == RecallInvalidate) begin
-                tag_write_state_o = LineI;
-                tag_write_l1_o = 1'b0;
-                resv_clear_o = 1'b1;
-              end
-              // A copy the L1 keeps after the answer now owes a recall,
-              // counted in the reply's epoch_i
-              if (answer_inval_i) begin
-                tag_write_state_o = LineI;
-                tag_write_epoch_o = answer_epoch_i;
-                mark_valid_o = tag_write_l1_o;
-                mark_own_epoch_o = 1'b1;
-                mark_epoch_o = answer_epoch_i;
-                mark_way_o = match_way;
-                resv_clear_o = 1'b1;
-              end
-              if (release_dirty_i) begin
-                data_valid_o = tag_write_state_o != LineI;
-                data_write_o = 1'b1;
-                c_late_o.data_sel = DataRelease;
-                c_late_o.answer = 1'b1;
-              end else begin
-                data_valid_o = 1'b1;
-                c_late_o.data_sel = DataArray;
-              end
-            end else if (release_dirty_i) begin
-              data_valid_o = 1'b1;
-              data_write_o = 1'b1;
-            end
-          end else if (result_states_i[match_way] == LineI && result_l1_i[match_way]) begin
-            // An L1 eviction crossing the recall of an invalidated copy. Its
-            // data still goes to the array, where an owner reply that waits
-            // for a recall of the line will read it.
-            data_valid_o = release_dirty_i;
-            data_write_o = 1'b1;
-            if (!(answer_hit_i && answer_sent_i)) begin
-              tag_write_o = 1'b1;
-              tag_write_l1_o = 1'b0;
-              unmark_valid_o = 1'b1;
-              unmark_epoch_o = result_epoch_i[match_way];
-            end
-          end else begin
-            // An eviction that crosses a sent RecallInvalidate keeps the L1 bit
-            // until the answer clears it. A snoop invalidation meanwhile then still
-            // marks the way, and the ReleaseAck finds it. A recall entry of another
-            // kind remembers the crossing and its answer clears the bit. A reply
-            // slot's recall of another kind drops it here, because an invalidation
-            // of its line waits in the slot.
-            tag_write_o = result_match_i != '0;
-            tag_write_l1_o = result_l1_i[match_way] && answer_hit_i && answer_sent_i &&
-                (answer_kind_i == RecallInvalidate || answer_entry_i);
-            tag_write_l1_dirty_o = 1'b0;
-            data_valid_o = release_kind_i == ReleaseWriteBack && release_dirty_i;
-            data_write_o = 1'b1;
-          end
-        end
-
-        // Fills install in a hand-over cycle, after any eviction of their way
-        OpFill: begin
-          fill_check_o = 1'b1;
-          if (!fill_clear_i || (miss_valid_i && miss_line_i == fill_i.line)) begin
-            fill_sleep_o = 1'b1;
-          end else if (no_install) begin
-            fill_mark_valid_o  = 1'b1;
-            fill_mark_answer_o = 1'b1;
-          end else if (!handover_ok || snoop_hazard || zombie_match) begin
-            fill_sleep_o = 1'b1;
-          end else if (amo_busy_i.valid && amo_busy_i.line == victim_line_o && !result_hit_i &&
-                       victim_valid && !victim_free[victim_way]) begin
-            fill_sleep_o = 1'b1;
-          end else if (result_hit_i) begin
-            c_dir_want = fill_state != hit_state_o;
-            if (!c_dir_want || dir_update_ready_i) begin
-              fill_take_o = 1'b1;
-              tag_write_o = 1'b1;
-              tag_write_state_o = fill_state;
-              tag_write_l1_dirty_o = 1'b0;
-              data_valid_o = !fill_i.grant;
-              data_write_o = 1'b1;
-              data_wsel_o = DataFill;
-              plru_touch = 1'b1;
-            end
-          end else if (!victim_valid) begin
-            fill_sleep_o = 1'b1;
-          end else if (victim_free[victim_way]) begin
-            c_dir_want = 1'b1;
-            if (dir_update_ready_i) begin
-              fill_take_o = 1'b1;
-              tag_write_o = 1'b1;
-              tag_write_way_o = victim_way;
-              tag_write_state_o = fill_state;
-              tag_write_l1_o = 1'b0;
-              tag_write_l1_dirty_o = 1'b0;
-              data_valid_o = 1'b1;
-              data_write_o = 1'b1;
-              data_way_o = victim_way;
-              data_wsel_o = DataFill;
-              plru_touch = 1'b1;
-              plru_touch_way = victim_way;
-            end
-          end else if (victim_upgrade_i) begin
-            plru_touch = 1'b1;
-            plru_touch_way = victim_way;
-            fill_sleep_o = 1'b1;
-          end else if (result_l1_i[victim_way]) begin
-            recall_valid_o = recall_room_i;
-            recall_line_o  = victim_line_o;
-            recall_way_o   = victim_way;
-            fill_sleep_o   = 1'b1;
-          end else if (!victim_hazard && (result_states_i[victim_way] != LineM || room_wb_i) &&
-                       (result_states_i[victim_way] == LineS || room_send_i)) begin
-            c_dir_want = 1'b1;
-            if (dir_update_ready_i) begin
-              tag_write_o = 1'b1;
-              tag_write_way_o = victim_way;
-              tag_write_state_o = LineI;
-              tag_write_l1_o = 1'b0;
-              tag_write_l1_dirty_o = 1'b0;
-              data_valid_o = result_states_i[victim_way] == LineM;
-              data_way_o = victim_way;
-              c_late_o.evict = result_states_i[victim_way] != LineS;
-              c_late_o.evict_line = victim_line_o;
-              c_late_o.evict_notice = result_states_i[victim_way] == LineE;
-              c_late_o.data_sel = DataArray;
-              resv_clear_o = 1'b1;
-            end
-          end else begin
-            fill_sleep_o = 1'b1;
-          end
-          if (fill_take_o) begin
-            fill_mark_valid_o = 1'b1;
-          end
-        end
-
         // Core requests: hits answer here, everything else goes back to the table
         OpCore: begin
           c_late_o.rsp.kind  = RspError;
@@ -756,58 +597,7 @@ module lnc_l2_decide #(
           end
         end
 
-        // A scan fetches one mark that found no recall entry. The set stays
-        // marked while a mark waits behind a reply or more marks remain.
-        OpScan: begin
-          scan_done_o = 1'b1;
-          for (int way = Ways - 1; way >= 0; way--) begin
-            if (zombies[way] && !busy_ways_i[way]) begin
-              found_valid_o = recall_room_i;
-              found_way_o   = l2_way_t'(way);
-              found_line_o  = {result_tags_i[way], c_set};
-              found_epoch_o = result_epoch_i[way];
-            end
-          end
-          for (int way = 0; way < Ways; way++) begin
-            if (zombies[way] && !entry_ways_i[way] && !(found_valid_o && found_way_o == l2_way_t'(way))) begin
-              scan_keep_o = 1'b1;
-            end
-          end
-        end
-
-        // Flush walk: recall, then write back, notice or drop one way
-        OpWalk: begin
-          walk_hold = 1'b1;
-          if (result_states_i[walk_way_i] == LineI) begin
-            walk_hold = zombies[walk_way_i];
-          end else if (result_l1_i[walk_way_i]) begin
-            recall_valid_o = recall_room_i && !busy_ways_i[walk_way_i];
-            recall_line_o  = {result_tags_i[walk_way_i], c_set};
-            recall_way_o   = walk_way_i;
-          end else if (handover_ok && !walk_hazard &&
-                       !(amo_busy_i.valid && amo_busy_i.line == {result_tags_i[walk_way_i], c_set}) &&
-                       (result_states_i[walk_way_i] != LineM || room_wb_i) &&
-                       (result_states_i[walk_way_i] == LineS || room_send_i)) begin
-            c_dir_want = 1'b1;
-            if (dir_update_ready_i) begin
-              walk_hold = 1'b0;
-              tag_write_o = 1'b1;
-              tag_write_way_o = walk_way_i;
-              tag_write_state_o = LineI;
-              tag_write_l1_o = 1'b0;
-              tag_write_l1_dirty_o = 1'b0;
-              data_valid_o = result_states_i[walk_way_i] == LineM;
-              data_way_o = walk_way_i;
-              c_late_o.evict = result_states_i[walk_way_i] != LineS;
-              c_late_o.evict_line = {result_tags_i[walk_way_i], c_set};
-              c_late_o.evict_notice = result_states_i[walk_way_i] == LineE;
-              c_late_o.data_sel = DataArray;
-              resv_clear_o = 1'b1;
-            end
-          end
-          walk_next_o = !walk_hold;
-        end
-
+        // The other operations are decided in lnc_l2_decide_line
         default: ;
       endcase
     end
@@ -848,39 +638,6 @@ module lnc_l2_decide #(
                    tag_write_state_o == LineI && !tag_write_l1_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c_valid_i && resv_clear_o && resv_line_o != c_line_i |-> tag_write_o);
-
-  // Snoop commands name lines the L2 holds, releases lines the L1 holds
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_i && c_op_i == OpSnoop |-> result_hit_i &&
-                   way_t'(hit_way_o) == c_snoop_i.way)
-  else
-    $error(
-        "lnc_l2_decide: snoop command for line %h that the L2 does not hold", $sampled(c_line_i)
-    );
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_i && c_op_i == OpRelease |-> $onehot(
-      result_match_i
-  ))
-  else $error("lnc_l2_decide: L1 release of line %h that the L2 does not hold", $sampled(c_line_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   c_valid_i && c_op_i == OpRelease && release_dirty_i |->
-                   result_states_i[match_way] == LineM || answer_reply_i || line_locked_i)
-  else
-    $error(
-        "lnc_l2_decide: dirty L1 data (release %0d) for line %h held %0d with L1 bit %b",
-        $sampled(
-            release_kind_i
-        ),
-        $sampled(
-            c_line_i
-        ),
-        $sampled(
-            result_states_i[match_way]
-        ),
-        $sampled(
-            result_l1_i[match_way]
-        )
-    );
 
   // Cover points
   cover_fill_exclusive_install :

@@ -327,8 +327,6 @@ Known weaknesses:
   from reading the code and was not seen in a run.
 - The per-parity notice counting in the node has no test that fails
   without it.
-- `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
-  are past the size at which a module is to be split.
 - The new stage C compares of the L2 (the park of a maintenance request
   beside another miss and the park behind an untaken fill) were
   synthesized only in the one `make synth` run on the release RTL, not
