@@ -336,8 +336,6 @@ Known weaknesses:
 - The miss order of row F16 adds 256 registers to each node's request
   table. It was synthesized only with the table as its own top, where it
   met the clock, and not in the cluster or in a layout.
-- `lnc_l2_decide.sv` (about 790 lines of logic) and `lnc_l2.sv` (about 700)
-  are past the size at which a module is to be split.
 - The new stage C compares of the L2 (the park of a maintenance request
   beside another miss and the park behind an untaken fill) were
   synthesized only in the one `make synth` run on the release RTL, not
