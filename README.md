@@ -398,8 +398,6 @@ Known weaknesses:
   earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
   two watched lines in one run), so their data property is weak there.
-- `dv/l2/tb_lnc_l2_replies.sv` repeats about 60 lines of the set-up that
-  the other directed L2 benches share in `dv/l2/tb_lnc_l2_bench.svh`.
 - The random numbers of the DMA master and the memory models still come
   from their threads' generators, so they shift when the code in those
   threads changes.
