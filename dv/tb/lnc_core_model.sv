@@ -135,12 +135,17 @@ package lnc_core_model_pkg;
     lnc_core_op op;
     line_addr_t line;
     bit presented;
+    // The L1 gave up its copy while this request was open
+    bit given_up;
+    line_data_t given_data;
+    longint released_at = -1;
   endclass
 
   class lnc_core_release;
     core_release_t release_item;
     longint ready_cycle;
     line_addr_t line;
+    bit give_up;
   endclass
 
   class lnc_core_model;
@@ -159,11 +164,18 @@ package lnc_core_model_pkg;
     lnc_backpressure rsp_ready;
     lnc_backpressure rcl_ready;
     int unsigned same_line_limit;
+    // Chance per cycle that the L1 gives up an S copy whose Upgrade is open
+    int unsigned give_up_percent;
 
     // Own generators: one for the operations a test draws for this core,
     // one for the port's ready and answer timing
     lnc_random stimulus;
     lnc_random timing;
+    // Made only once a test turns give-ups on, because every object made
+    // in the thread moves the simulator's own random sequence, which the
+    // memory and DMA models draw from
+    lnc_random give_up_draw;
+    logic [63:0] give_up_seed;
 
     // L1 contents and requests in flight
     lnc_l1_line l1[line_addr_t];
@@ -176,6 +188,9 @@ package lnc_core_model_pkg;
     lnc_core_release release_queue[$];
     lnc_core_op pending_ops[$];
     int unsigned pause_left;
+    // Data of each copy given up under an open Upgrade, kept until the
+    // reference model is told of the loss
+    line_data_t given_up[line_addr_t];
 
     // Statistics
     int unsigned ops_done;
@@ -186,6 +201,9 @@ package lnc_core_model_pkg;
     int unsigned error_responses;
     int unsigned peak_outstanding;
     longint busy_cycles_full;
+    int unsigned give_ups;
+    int unsigned crossed_grants;
+    int unsigned late_grants;
 
     function new(int node, cfg_t cfg, virtual lnc_core_if vif);
       this.node = node;
@@ -201,8 +219,11 @@ package lnc_core_model_pkg;
       rsp_ready = new(100);
       rcl_ready = new(100);
       same_line_limit = 1;
+      give_up_percent = 0;
       stimulus = new(lnc_random::derive(64'h1, node, 0));
       timing = new(lnc_random::derive(64'h1, node, 1));
+      give_up_draw = null;
+      give_up_seed = lnc_random::derive(64'h1, node, 2);
       pause_left = 0;
       for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
       ops_done = 0;
@@ -213,6 +234,9 @@ package lnc_core_model_pkg;
       error_responses = 0;
       peak_outstanding = 0;
       busy_cycles_full = 0;
+      give_ups = 0;
+      crossed_grants = 0;
+      late_grants = 0;
     endfunction
 
     function void set_backpressure(int unsigned ready_percent);
@@ -222,7 +246,8 @@ package lnc_core_model_pkg;
 
     function void seed(logic [63:0] test_seed);
       stimulus = new(lnc_random::derive(test_seed, node, 0));
-      timing   = new(lnc_random::derive(test_seed, node, 1));
+      timing = new(lnc_random::derive(test_seed, node, 1));
+      give_up_seed = lnc_random::derive(test_seed, node, 2);
     endfunction
 
     // A channel's ready of this cycle, drawn from the core's own timing
@@ -288,6 +313,7 @@ package lnc_core_model_pkg;
       busy.delete();
       releasing.delete();
       recall_taken.delete();
+      given_up.delete();
       free_ids.delete();
       for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
       pause_left = 0;
@@ -331,12 +357,107 @@ package lnc_core_model_pkg;
       if (ref_model != null) ref_model.core_lose(node, line, LineI, '0);
     endfunction
 
+    // Give-ups of a copy under an open Upgrade
+
+    function bit request_queued(line_addr_t line);
+      foreach (request_queue[i]) if (request_queue[i].line == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The Interface document forbids only a request sent while a release of
+    // its line waits, so the copy may go once every request of the line has
+    // been taken by the node
+    function bit may_give_up(line_addr_t line);
+      bit upgrade_open;
+      if (give_up_percent == 0 || !holds(line) || l1[line].state != LineS) return 1'b0;
+      if (releasing.exists(line) || request_queued(line)) return 1'b0;
+      upgrade_open = 1'b0;
+      foreach (outstanding[id]) begin
+        if (outstanding[id].line != line) continue;
+        if (outstanding[id].request.op != CoreUpgrade) return 1'b0;
+        upgrade_open = 1'b1;
+      end
+      return upgrade_open;
+    endfunction
+
+    // The loss reaches the reference model once the node has taken the
+    // release, or at the Upgrade's response if that was already offered
+    function void give_up(line_addr_t line);
+      queue_release(ReleaseEvict, line, 1'b0, '0, 1);
+      release_queue[$].give_up = 1'b1;
+      given_up[line] = l1[line].data;
+      l1.delete(line);
+      foreach (outstanding[id]) begin
+        if (outstanding[id].line == line) begin
+          outstanding[id].given_up   = 1'b1;
+          outstanding[id].given_data = given_up[line];
+        end
+      end
+      give_ups++;
+    endfunction
+
+    function void tell_given_up(line_addr_t line);
+      if (!given_up.exists(line)) return;
+      given_up.delete(line);
+      if (ref_model != null) ref_model.core_lose(node, line, LineI, '0);
+    endfunction
+
+    function void draw_give_ups();
+      line_addr_t lines[$];
+      if (give_up_draw == null) give_up_draw = new(give_up_seed);
+      foreach (outstanding[id]) begin
+        if (outstanding[id].op.accepted >= 0 && may_give_up(outstanding[id].line))
+          lines.push_back(outstanding[id].line);
+      end
+      foreach (lines[i])
+      if (may_give_up(lines[i]) && give_up_draw.chance(give_up_percent)) give_up(lines[i]);
+    endfunction
+
+    function bit response_offered(line_addr_t line);
+      return vif.rsp.rsp_valid && outstanding.exists(int'(vif.rsp.rsp.id)) &&
+          outstanding[int'(vif.rsp.rsp.id)].line == line;
+    endfunction
+
+    function void released(lnc_core_release item);
+      if (!item.give_up) return;
+      foreach (outstanding[id]) begin
+        if (outstanding[id].line == item.line && outstanding[id].given_up)
+          outstanding[id].released_at = cycle;
+      end
+      if (!response_offered(item.line)) tell_given_up(item.line);
+    endfunction
+
+    // A grant that was offered no later than the cycle the node took the
+    // give-up crossed it. One offered after that answers an Upgrade whose
+    // copy the node knew was gone, where the Interface document (Responses)
+    // asks for a fill of M. Either way the store goes out again.
+    function void grant_after_give_up(lnc_core_request record);
+      lnc_core_op op;
+      op = record.op;
+      if (record.released_at >= 0 && op.first_data > record.released_at) begin
+        $error(
+            "core%0d: %s granted without data at cycle %0d, %0d cycles after the node took the L1's give-up",
+            node, op.describe(), op.first_data, op.first_data - record.released_at);
+        late_grants++;
+      end else begin
+        crossed_grants++;
+      end
+      op.accepted   = -1;
+      op.first_data = -1;
+      pending_ops.push_front(op);
+    endfunction
+
     function void install(line_addr_t line, line_state_e state, line_data_t data);
       lnc_l1_line entry;
       if (!l1.exists(line) && l1.size() >= l1_lines) begin
         line_addr_t victims[$];
-        foreach (l1[other]) if (!busy.exists(other)) victims.push_back(other);
-        if (victims.size() > 0) evict(victims[timing.below(victims.size())]);
+        line_addr_t victim;
+        foreach (l1[other]) if (!busy.exists(other) || may_give_up(other)) victims.push_back(other);
+        if (victims.size() > 0) begin
+          victim = victims[timing.below(victims.size())];
+          if (busy.exists(victim)) give_up(victim);
+          else evict(victim);
+        end
       end
       entry = new();
       entry.state = state;
@@ -414,7 +535,18 @@ package lnc_core_model_pkg;
       record = outstanding[int'(response.id)];
       op = record.op;
       line = record.line;
-      if (ref_model != null) ref_model.core_response(node, response, copy_of(line));
+      // A grant to a copy given up is checked with the copy's data, and the
+      // copy is then gone, so that one late grant is reported only once
+      if (record.given_up && response.kind != RspGrant) tell_given_up(line);
+      if (record.given_up && response.kind == RspGrant) begin
+        given_up.delete(line);
+        if (ref_model != null) begin
+          ref_model.core_response(node, response, record.given_data);
+          ref_model.core_lose(node, line, LineI, '0);
+        end
+      end else if (ref_model != null) begin
+        ref_model.core_response(node, response, copy_of(line));
+      end
       outstanding.delete(int'(response.id));
       free_ids.push_back(int'(response.id));
       if (busy.exists(line)) begin
@@ -423,6 +555,10 @@ package lnc_core_model_pkg;
       end
       op.fill_state = response.state;
       op.answer = response.kind;
+      if (record.given_up && response.kind == RspGrant) begin
+        grant_after_give_up(record);
+        return;
+      end
 
       // The L1 cannot merge a fill into a line it has written, so a node
       // that sends one before recalling the line loses the core's stores
@@ -642,11 +778,13 @@ package lnc_core_model_pkg;
         item = release_queue.pop_front();
         releasing[item.line]--;
         if (releasing[item.line] == 0) releasing.delete(item.line);
+        released(item);
       end
       if (vif.rsp.rsp_valid && vif.req.rsp_ready) take_response(vif.rsp.rsp);
       if (vif.rsp.rcl_valid && vif.req.rcl_ready) take_recall(vif.rsp.rcl);
 
       issue();
+      if (give_up_percent > 0) draw_give_ups();
       if (outstanding.size() > peak_outstanding) peak_outstanding = outstanding.size();
       if (outstanding.size() >= max_outstanding) busy_cycles_full++;
 
@@ -691,6 +829,14 @@ package lnc_core_model_pkg;
       $display(
           "core%0d: %0d operations, %0d hits, %0d misses, %0d recalls, %0d write-backs, %0d errors, peak %0d outstanding",
           node, ops_done, hits, misses, recalls, write_backs, error_responses, peak_outstanding);
+      if (give_up_percent > 0)
+        $display(
+            "core%0d: %0d copies given up under an open Upgrade, %0d grants crossed them, %0d came later",
+            node,
+            give_ups,
+            crossed_grants,
+            late_grants
+        );
     endfunction
   endclass
 
