@@ -638,6 +638,30 @@ and the most reissues beside the bound. The tests are in
      - every store escalated. The window may not nack an escalated probe,
        so no escalated nack is needed
 
+Stress tests
+~~~~~~~~~~~~
+
+Two tests in ``dv/tb/lnc_stress_tests.sv`` load the places where a node
+may stop or lose data when several requests of one line meet. Each runs in
+the product and (``_formal``) in the proof configuration, and is checked by
+the reference model, the ring monitor's reissue bound and the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``evict_upgrade_stress``
+     - every core loads and stores the lines of two L2 sets (two more than
+       the ways in each), node 0 twice as often, and each L1 gives up S
+       copies whose ``Upgrade`` is open. A grant offered after the node took
+       the give-up fails
+   * - ``owner_reply_stress``
+     - the last node holds three lines M and keeps storing to them, while
+       the other nodes load or store one of them within 12 cycles, with
+       slow recall answers, owner write-backs and DMA reads in the round.
+       The L1 copies are checked after each round
+
 Fix removals
 ~~~~~~~~~~~~
 

@@ -21,6 +21,7 @@ lnc_system_tests.sv
 lnc_home_tests.sv
 lnc_bound_tests.sv
 lnc_victim_tests.sv
+lnc_stress_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

@@ -22,6 +22,7 @@ module tb_cluster #(
   import lnc_system_tests_pkg::*;
   import lnc_home_tests_pkg::*;
   import lnc_victim_tests_pkg::*;
+  import lnc_stress_tests_pkg::*;
 
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Homes = Cfg.num_homes;
@@ -226,7 +227,7 @@ module tb_cluster #(
   cover property (@(posedge clk) rst_n && irq);
 
   lnc_cluster_env env;
-  lnc_victim_tests workloads;
+  lnc_stress_tests workloads;
   string test;
   int unsigned size;
   longint watchdog;

@@ -22,6 +22,7 @@
 ../tb/lnc_home_tests.sv
 ../tb/lnc_bound_tests.sv
 ../tb/lnc_victim_tests.sv
+../tb/lnc_stress_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv
