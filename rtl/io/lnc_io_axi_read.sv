@@ -446,13 +446,22 @@ module lnc_io_axi_read #(
     end
   end
 
+  // The line is chosen ahead of the grant, which comes late from the write
+  // side's request, and the grant only enables the load
+  logic split_reload;
+  logic split_step;
+
+  assign split_reload = burst_valid_i && burst_i.resp == AxiRespOkay && entry_free &&
+      (!split_valid_q || split_left_q == line_count_t'(1));
+  assign split_step = split_valid_q ? alloc_grant_i : split_reload;
+
   always_ff @(posedge clk_i) begin
-    if (append) begin
-      split_line_q <= next_line(split_line_q, split_wrap_q, split_mask_q);
+    if (split_step) begin
+      split_line_q <= split_reload ? burst_i.line :
+          next_line(split_line_q, split_wrap_q, split_mask_q);
     end
     if (take_ok) begin
-      split_line_q <= burst_i.line;
-      split_id_q   <= burst_i.id;
+      split_id_q <= burst_i.id;
     end
   end
 
@@ -640,6 +649,10 @@ module lnc_io_axi_read #(
       burst_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_grant_i |-> alloc_req_o);
+
+  // The early line load matches the intake and the walk
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   split_step == (append || take_ok) && (split_step && split_reload) == take_ok);
 
   // The tail is a slot of the burst being split
   assert property (@(posedge clk_i) disable iff (!rst_ni)

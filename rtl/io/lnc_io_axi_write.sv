@@ -92,6 +92,7 @@ module lnc_io_axi_write #(
   logic cur_wrap_lines_q;
   logic [WrapLineWidth-1:0] cur_line_mask_q;
   line_count_t cur_lines_left_q;
+  logic cur_more_lines_q;
   logic cur_revisit_q;
   logic cur_first_run_q;
   logic cur_need_slot_q;
@@ -106,11 +107,13 @@ module lnc_io_axi_write #(
   slot_index_t beat_slot;
   logic [LineOffsetWidth:0] container_end;
 
-  assign needs_alloc = cur_valid_q && cur_ok_q && cur_need_slot_q && cur_lines_left_q != '0;
+  // The slot pool grants reads behind this request in the same cycle, so the
+  // count's zero test is kept in a flag of its own
+  assign needs_alloc = cur_valid_q && cur_ok_q && cur_need_slot_q && cur_more_lines_q;
   assign alloc_req_o = needs_alloc;
   assign alloc_start_o = needs_alloc && cur_revisit_q && cur_first_run_q;
   assign alloc_hold_o = cur_valid_q && cur_ok_q && cur_revisit_q && !cur_first_run_q &&
-                        cur_lines_left_q != '0;
+                        cur_more_lines_q;
   assign alloc_line_o = cur_line_q;
   assign alloc_id_o = cur_id_q;
   assign w_ready_o = cur_valid_q && (!needs_alloc || alloc_grant_i);
@@ -183,6 +186,7 @@ module lnc_io_axi_write #(
       cur_wrap_lines_q <= 1'b0;
       cur_line_mask_q <= '0;
       cur_lines_left_q <= '0;
+      cur_more_lines_q <= 1'b0;
       cur_revisit_q <= 1'b0;
       cur_first_run_q <= 1'b0;
       cur_need_slot_q <= 1'b0;
@@ -203,6 +207,7 @@ module lnc_io_axi_write #(
       end
       if (alloc_take_o) begin
         cur_lines_left_q <= cur_lines_left_q - 1'b1;
+        cur_more_lines_q <= cur_lines_left_q != line_count_t'(1);
         if (cur_first_run_q) begin
           cur_first_slot_q <= alloc_slot_i;
         end
@@ -219,6 +224,7 @@ module lnc_io_axi_write #(
         cur_wrap_lines_q <= burst_i.wrap_lines;
         cur_line_mask_q <= burst_i.line_mask;
         cur_lines_left_q <= burst_i.lines;
+        cur_more_lines_q <= burst_i.lines != '0;
         cur_revisit_q <= burst_i.revisit;
         cur_first_run_q <= 1'b1;
         cur_need_slot_q <= 1'b1;
@@ -467,6 +473,8 @@ module lnc_io_axi_write #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    w_take && cur_ok_q && cur_need_slot_q && !needs_alloc |->
                    cur_revisit_q && !cur_first_run_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cur_more_lines_q == (cur_lines_left_q != '0));
 
   // A burst that is served takes exactly its line count
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -462,9 +462,16 @@ module lnc_node #(
   end
 
   // Stop command, registered
+  // The request engine's insert and header settle late, so only the engine's
+  // header is registered, and a staged header is picked after the register.
+  // A staging register takes nothing new until the cycle after its insert,
+  // so it still holds the header and the block's data when the registered
+  // command reaches the stop.
   stop_cmd_t cmd_d;
   stop_cmd_t cmd_q;
   logic take_q;
+  logic block_sent_q;
+  logic [1:0] notice_sent_q;
 
   always_comb begin
     cmd_d = request_cmd;
@@ -474,29 +481,37 @@ module lnc_node #(
       cmd_d.resp_write = 1'b1;
       cmd_d.resp = snoop_resp;
     end
-    if (block_insert) begin
+    if (block_insert || notice_insert) begin
       cmd_d.insert = 1'b1;
-      cmd_d.insert_hdr = block_hdr_q;
-    end else if (notice_insert) begin
-      cmd_d.insert = 1'b1;
-      cmd_d.insert_hdr = notice_hdr_q[notice_parity];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q  <= StopCmdIdle;
+      cmd_q <= StopCmdIdle;
       take_q <= 1'b0;
+      block_sent_q <= 1'b0;
+      notice_sent_q <= '0;
     end else begin
-      cmd_q  <= cmd_d;
+      cmd_q <= cmd_d;
       take_q <= request_take;
+      block_sent_q <= block_insert;
+      notice_sent_q[0] <= notice_insert && !notice_parity;
+      notice_sent_q[1] <= notice_insert && notice_parity;
     end
   end
 
-  // The staging register takes no new block until the cycle after its insert,
-  // so it still holds the block's data when the registered command reaches
-  // the stop
-  assign cmd_o = cmd_q;
+  always_comb begin
+    cmd_o = cmd_q;
+    if (block_sent_q) begin
+      cmd_o.insert_hdr = block_hdr_q;
+    end else if (notice_sent_q[0]) begin
+      cmd_o.insert_hdr = notice_hdr_q[0];
+    end else if (notice_sent_q[1]) begin
+      cmd_o.insert_hdr = notice_hdr_q[1];
+    end
+  end
+
   assign insert_data_o = block_data_q;
   assign take_o = take_q;
 
@@ -575,9 +590,18 @@ module lnc_node #(
   )] : block_stage_free))
   else $error("lnc_node: send source taken into a full staging register");
 
-  // The inserted block's data stays put for the registered command
+  // The inserted block's data and header stay put for the registered command
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_insert |=> $stable(block_data_q))
   else $error("lnc_node: block data changed before the stop took it");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) block_insert |=> $stable(block_hdr_q))
+  else $error("lnc_node: block header changed before the stop took it");
+  for (genvar parity = 0; parity < 2; parity++) begin : g_notice_sent_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     notice_insert && notice_parity == 1'(parity) |=> $stable(
+        notice_hdr_q[parity]
+    ))
+    else $error("lnc_node: notice header changed before the stop took it");
+  end
 
   // The snoop unit offers no notice
   assert property (@(posedge clk_i) disable iff (!rst_ni)

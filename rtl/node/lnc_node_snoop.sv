@@ -309,7 +309,7 @@ module lnc_node_snoop #(
   // verilator lint_on UNUSEDSIGNAL
 
   // Reply buffer: an entry is reserved at the decision and pushed at the commit
-  reply_count_t reply_used_q;
+  reply_count_t reply_used;
   logic reply_free_q;
   logic reply_free_escalated_q;
   logic reply_in;
@@ -318,8 +318,6 @@ module lnc_node_snoop #(
   logic reply_out;
   reply_t reply_head;
 
-  assign reply_free = reply_free_q;
-  assign reply_free_escalated = reply_free_escalated_q;
   assign reply_in = |reply_push;
 
   lnc_fifo #(
@@ -342,32 +340,38 @@ module lnc_node_snoop #(
   assign reply_out = block_send_valid_o && block_send_ready_i;
 
   // Reservation count and its room flags for the next decision
-  // The reservation comes at the end of a decision, so the count and both
-  // flags are worked out for either outcome first, and the reservation only
-  // picks one of them.
-  reply_count_t reply_kept;
-  reply_count_t reply_reserved;
-  logic reply_reserving;
+  // A reservation is counted from the committing half's pending bit, a cycle
+  // after its decision, because the decision settles too late in its cycle
+  // to feed the count. The flags are registered for both values of that bit
+  // and picked by it, so the next decision still sees its own room.
+  reply_count_t reply_settled_q;
+  reply_count_t reply_settled;
+  logic reply_taken;
+  logic reply_free_taken_q;
+  logic reply_free_escalated_taken_q;
 
-  assign reply_kept = reply_used_q - reply_count_t'(|reply_release) - reply_count_t'(reply_out);
-  assign reply_reserved = reply_kept + 1'b1;
-  assign reply_reserving = |reply_reserve;
+  assign reply_taken = |reply_pending;
+  assign reply_used = reply_settled_q + reply_count_t'(reply_taken);
+  assign reply_settled = reply_used - reply_count_t'(|reply_release) - reply_count_t'(reply_out);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reply_used_q <= '0;
+      reply_settled_q <= '0;
       reply_free_q <= ReplyEntries != 0;
       reply_free_escalated_q <= 1'b1;
-    end else if (reply_reserving) begin
-      reply_used_q <= reply_reserved;
-      reply_free_q <= reply_reserved < reply_count_t'(ReplyEntries);
-      reply_free_escalated_q <= reply_reserved < reply_count_t'(ReplyDepth);
+      reply_free_taken_q <= ReplyEntries > 1;
+      reply_free_escalated_taken_q <= ReplyDepth > 1;
     end else begin
-      reply_used_q <= reply_kept;
-      reply_free_q <= reply_kept < reply_count_t'(ReplyEntries);
-      reply_free_escalated_q <= reply_kept < reply_count_t'(ReplyDepth);
+      reply_settled_q <= reply_settled;
+      reply_free_q <= reply_settled < reply_count_t'(ReplyEntries);
+      reply_free_escalated_q <= reply_settled < reply_count_t'(ReplyDepth);
+      reply_free_taken_q <= 32'(reply_settled) + 1 < ReplyEntries;
+      reply_free_escalated_taken_q <= 32'(reply_settled) + 1 < ReplyDepth;
     end
   end
+
+  assign reply_free = reply_taken ? reply_free_taken_q : reply_free_q;
+  assign reply_free_escalated = reply_taken ? reply_free_escalated_taken_q : reply_free_escalated_q;
 
   // Block header
   // An owner that gives a clean line up still sends a write-back rather than
@@ -475,12 +479,11 @@ module lnc_node_snoop #(
   // The reply buffer and its reservations never overflow
   assert property (@(posedge clk_i) disable iff (!rst_ni) reply_in |-> reply_in_ready)
   else $error("lnc_node_snoop: reply buffer full at a commit");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reply_used_q <= reply_count_t'(ReplyDepth))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reply_used <= reply_count_t'(ReplyDepth))
   else $error("lnc_node_snoop: reply buffer over-reserved");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   reply_free_q == (reply_used_q < reply_count_t'(ReplyEntries)) &&
-                   reply_free_escalated_q == (reply_used_q < reply_count_t'(ReplyDepth)))
+                   reply_free == (reply_used < reply_count_t'(ReplyEntries)) &&
+                   reply_free_escalated == (reply_used < reply_count_t'(ReplyDepth)))
   else $error("lnc_node_snoop: reply room flags disagree with the count");
 
   // Reply data arrives in command order
