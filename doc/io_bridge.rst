@@ -362,6 +362,10 @@ module                       contents
 ``lnc_io_axi_slots``         slot states, line-conflict dependencies, allocation, issue
 ``lnc_io_axi_read``          splitter, read entries, run scheduler, beat engine, read buffer
 ``lnc_io_axi_write``         gatherer, write entries, masks, write buffer, B queue
+``lnc_io_bridge``            ring side's operation table, probe issue and reissue, replies,
+                             nacks, completions, stop command
+``lnc_io_bridge_dma_write``  write data read, DmaWrite staging and its block-grant wait,
+                             transfer windows
 ===========================  ==============================================================
 
 Both line buffers are ``lnc_sram_1r1w`` arrays of 16 lines of 512 bits,

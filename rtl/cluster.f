@@ -48,5 +48,6 @@ io/lnc_io_axi_slots.sv
 io/lnc_io_axi_read.sv
 io/lnc_io_axi_write.sv
 io/lnc_io_axi.sv
+io/lnc_io_bridge_dma_write.sv
 io/lnc_io_bridge.sv
 top/lnc_cluster.sv

@@ -38,8 +38,6 @@ module lnc_io_bridge #(
   localparam int unsigned NumSlots = Cfg.bridge_inflight;
   localparam int unsigned IndexWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
   localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
-  localparam int unsigned WindowCycles = LoopCycles + 1;
-  localparam int unsigned WindowWidth = $clog2(WindowCycles + 1);
   localparam int unsigned TimerWidth = 16;
   localparam int unsigned LoopCountWidth = RetryCountWidth + 1;
   localparam stop_id_t StopId = stop_id_t'(IoStopId);
@@ -49,7 +47,6 @@ module lnc_io_bridge #(
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [TimerWidth-1:0] timer_t;
   typedef logic [RetryCountWidth-1:0] retry_t;
-  typedef logic [WindowWidth-1:0] window_t;
 
   typedef enum logic [3:0] {
     StIdle     = 4'd0,
@@ -111,9 +108,8 @@ module lnc_io_bridge #(
   logic       [NumSlots-1:0][NumSlots-1:0] window_wait_q;
 
   // Transfer windows, one per slot, outliving the operation that opened them
-  logic       [NumSlots-1:0]               window_valid_q;
-  line_addr_t [NumSlots-1:0]               window_line_q;
-  window_t    [NumSlots-1:0]               window_count_q;
+  logic       [NumSlots-1:0]               window_valid;
+  line_addr_t [NumSlots-1:0]               window_line;
 
   // Slot classification
   logic                                    view_probe;
@@ -289,85 +285,44 @@ module lnc_io_bridge #(
   assign block_accept = block_for_us && !block_seen_before && block_match;
   assign block_unmatched = block_for_us && !block_seen_before && !block_match && !block_early;
 
-  // Own DmaWrite coming round restarts its window
-  logic   dma_seen;
-  index_t dma_seen_index;
-
-  assign dma_seen_index = index_t'(view_i.hdr.tag);
-  assign dma_seen = view_block && view_i.hdr.valid && view_i.hdr.msg == MsgDmaWrite &&
-      view_i.hdr.source == StopId && window_valid_q[dma_seen_index] &&
-      window_line_q[dma_seen_index] == view_i.hdr.line;
-
-  // Write data staging: one DmaWrite at a time is read from the buffer
-  logic [NumSlots-1:0] owner_ok;
-  logic owner_any_q;
-  index_t owner_pick_q;
-  logic read_pending_q;
-  index_t read_index_q;
-  logic staging_valid_q;
-  index_t staging_index_q;
-  slot_hdr_t staging_hdr_q;
-  line_data_t staging_data_q;
+  // DmaWrite staging and transfer windows
+  logic [NumSlots-1:0] owner_wait;
+  logic staging_valid;
+  slot_index_t staging_slot;
+  index_t staging_index;
+  slot_hdr_t staging_hdr;
+  line_data_t staging_data;
   logic block_fire;
+  logic block_starving;
 
-  always_comb begin
-    for (int i = 0; i < NumSlots; i++) begin
-      owner_ok[i] = state_q[i] == StOwner && !window_valid_q[i];
-    end
+  for (genvar i = 0; i < NumSlots; i++) begin : g_owner_wait
+    assign owner_wait[i] = state_q[i] == StOwner;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_any_q  <= 1'b0;
-      owner_pick_q <= '0;
-    end else begin
-      owner_any_q <= |owner_ok;
-      for (int i = NumSlots - 1; i >= 0; i--) begin
-        if (owner_ok[i]) owner_pick_q <= index_t'(i);
-      end
-    end
-  end
+  lnc_io_bridge_dma_write #(
+      .Cfg         (Cfg),
+      .line_write_t(line_write_t)
+  ) u_dma_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .view_i          (view_i),
+      .block_open_i    (block_open),
+      .owner_i         (owner_wait),
+      .line_i          (line_q),
+      .buffer_read_o   (buffer_read),
+      .buffer_slot_o   (buffer_slot),
+      .buffer_i        (buffer),
+      .staging_valid_o (staging_valid),
+      .staging_slot_o  (staging_slot),
+      .staging_hdr_o   (staging_hdr),
+      .staging_data_o  (staging_data),
+      .block_fire_o    (block_fire),
+      .block_starving_o(block_starving),
+      .window_valid_o  (window_valid),
+      .window_line_o   (window_line)
+  );
 
-  assign buffer_read = owner_any_q && owner_ok[owner_pick_q] && !read_pending_q && !staging_valid_q;
-  assign buffer_slot = slot_index_t'(owner_pick_q);
-  assign block_fire = block_open && staging_valid_q;
-
-  slot_hdr_t staging_hdr_d;
-
-  always_comb begin
-    staging_hdr_d = '0;
-    staging_hdr_d.valid = 1'b1;
-    staging_hdr_d.msg = MsgDmaWrite;
-    staging_hdr_d.line = line_q[read_index_q];
-    staging_hdr_d.source = StopId;
-    staging_hdr_d.tag = tag_t'(read_index_q);
-    staging_hdr_d.dest = home_stop_id(line_home(Cfg, line_q[read_index_q]));
-    staging_hdr_d.byte_mask = buffer.mask;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_pending_q  <= 1'b0;
-      read_index_q    <= '0;
-      staging_valid_q <= 1'b0;
-      staging_index_q <= '0;
-      staging_hdr_q   <= '0;
-    end else begin
-      read_pending_q <= buffer_read;
-      if (buffer_read) read_index_q <= owner_pick_q;
-      if (read_pending_q) begin
-        staging_valid_q <= 1'b1;
-        staging_index_q <= read_index_q;
-        staging_hdr_q   <= staging_hdr_d;
-      end else if (block_fire) begin
-        staging_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_pending_q) staging_data_q <= buffer.data;
-  end
+  assign staging_index = index_t'(staging_slot);
 
   // Passing probes to a line the bridge owns or has just given up
   logic probe_seen;
@@ -389,7 +344,7 @@ module lnc_io_bridge #(
       owner_now[i] = state_q[i] inside {StOwner, StStaged};
       seen_line_hit[i] = line_q[i] == view_i.hdr.line;
       seen_owner_hit[i] = seen_line_hit[i] && owner_now[i];
-      seen_window_hit[i] = window_valid_q[i] && window_line_q[i] == view_i.hdr.line;
+      seen_window_hit[i] = window_valid[i] && window_line[i] == view_i.hdr.line;
     end
   end
 
@@ -451,7 +406,7 @@ module lnc_io_bridge #(
         done_slot_q  <= slot_index_t'(block_index);
         done_error_q <= view_i.hdr.error;
       end else if (block_fire) begin
-        done_slot_q  <= slot_index_t'(staging_index_q);
+        done_slot_q  <= staging_slot;
         done_error_q <= 1'b0;
       end else if (finish_fire) begin
         done_slot_q  <= slot_index_t'(finish_pick_q);
@@ -504,24 +459,6 @@ module lnc_io_bridge #(
     end
   end
 
-  // The staged DmaWrite asks for the block grant after one loop
-  logic [$clog2(LoopCycles)-1:0] block_wait_q;
-  logic block_starving_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      block_wait_q     <= '0;
-      block_starving_q <= 1'b0;
-    end else if (block_fire || !staging_valid_q) begin
-      block_wait_q     <= '0;
-      block_starving_q <= 1'b0;
-    end else if (block_wait_q == ($clog2(LoopCycles))'(LoopCycles - 1)) begin
-      block_starving_q <= 1'b1;
-    end else begin
-      block_wait_q <= block_wait_q + 1'b1;
-    end
-  end
-
   // Starvation request, kept up while an escalated operation is unresolved
   logic starving_q;
   logic starving_d;
@@ -542,7 +479,7 @@ module lnc_io_bridge #(
   always_comb begin
     cmd_o = StopCmdIdle;
     take_o = 1'b0;
-    cmd_o.insert_hdr = view_i.hdr.kind == SlotBlock ? staging_hdr_q : probe_hdr;
+    cmd_o.insert_hdr = view_i.hdr.kind == SlotBlock ? staging_hdr : probe_hdr;
     cmd_o.insert = probe_fire || block_fire;
     if (return_fire) cmd_o.remove = 1'b1;
     if (resp_read) begin
@@ -558,10 +495,10 @@ module lnc_io_bridge #(
       else take_o = 1'b1;
     end
     cmd_o.starving = starving_q;
-    cmd_o.block_starving = block_starving_q;
+    cmd_o.block_starving = block_starving;
   end
 
-  assign insert_data_o = staging_data_q;
+  assign insert_data_o = staging_data;
 
   // Entry state
   logic [NumSlots-1:0] probe_lost;
@@ -597,7 +534,7 @@ module lnc_io_bridge #(
     end else begin
       for (int i = 0; i < NumSlots; i++) begin
         if (timer_q[i] != '1) timer_q[i] <= timer_q[i] + 1'b1;
-        window_wait_q[i] <= window_wait_q[i] & window_valid_q;
+        window_wait_q[i] <= window_wait_q[i] & window_valid;
 
         if (accept_fire && op_index == index_t'(i)) begin
           state_q[i]     <= op_empty_write ? StFinish : StQueued;
@@ -609,7 +546,7 @@ module lnc_io_bridge #(
           error_q[i]     <= 1'b0;
           retries_q[i]   <= '0;
           for (int w = 0; w < NumSlots; w++) begin
-            window_wait_q[i][w] <= window_valid_q[w] && window_line_q[w] == op.line;
+            window_wait_q[i][w] <= window_valid[w] && window_line[w] == op.line;
           end
         end
 
@@ -654,32 +591,10 @@ module lnc_io_bridge #(
           state_q[i] <= StFinish;
         end
 
-        if (buffer_read && owner_pick_q == index_t'(i)) state_q[i] <= StStaged;
+        if (buffer_read && index_t'(buffer_slot) == index_t'(i)) state_q[i] <= StStaged;
         if (block_accept && block_index == index_t'(i)) state_q[i] <= StIdle;
-        if (block_fire && staging_index_q == index_t'(i)) state_q[i] <= StIdle;
+        if (block_fire && staging_index == index_t'(i)) state_q[i] <= StIdle;
         if (finish_fire && finish_pick_q == index_t'(i)) state_q[i] <= StIdle;
-      end
-    end
-  end
-
-  // Windows open at the DmaWrite insertion and run one loop past its last pass
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      window_valid_q <= '0;
-      window_line_q  <= '0;
-      window_count_q <= '0;
-    end else begin
-      for (int i = 0; i < NumSlots; i++) begin
-        if (block_fire && staging_index_q == index_t'(i)) begin
-          window_valid_q[i] <= 1'b1;
-          window_line_q[i]  <= staging_hdr_q.line;
-          window_count_q[i] <= window_t'(WindowCycles);
-        end else if (dma_seen && dma_seen_index == index_t'(i)) begin
-          window_count_q[i] <= window_t'(WindowCycles);
-        end else if (window_valid_q[i]) begin
-          window_count_q[i] <= window_count_q[i] - 1'b1;
-          if (window_count_q[i] == window_t'(1)) window_valid_q[i] <= 1'b0;
-        end
       end
     end
   end
@@ -783,7 +698,7 @@ module lnc_io_bridge #(
   // No completion without an ack
   bridge_done_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_accept || block_fire |-> acked_q[block_accept ? block_index : staging_index_q])
+    block_accept || block_fire |-> acked_q[block_accept ? block_index : staging_index])
   else $error("lnc_io_bridge: completion without an ack");
 
   bridge_finish_reason :
@@ -798,12 +713,7 @@ module lnc_io_bridge #(
 
   bridge_staging_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    staging_valid_q |-> state_q[staging_index_q] == StStaged)
+    staging_valid |-> state_q[staging_index] == StStaged)
   else $error("lnc_io_bridge: staged DmaWrite without an owner entry");
-
-  bridge_window_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    block_fire |-> !window_valid_q[staging_index_q])
-  else $error("lnc_io_bridge: DmaWrite while its slot's window is open");
 
 endmodule
