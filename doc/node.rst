@@ -181,9 +181,11 @@ queue (insertion of a block or a notice). Insertion follows the stop's
 rules: an empty slot of the right kind that is not reserved for another
 stop, and never a slot that the node emptied in the same pass. The node
 decides an insert on the view, so it knows at once whether the insert will
-go in, and the block staging register cannot reload until the cycle after
-its insert, so the stop reads the inserted data from that register
-without a copy.
+go in. A staging register cannot reload until the cycle after its insert,
+so the stop reads the inserted data from the block register without a
+copy. The command register holds only the request engine's insert header,
+which settles late, and a staged header is picked from its staging
+register after the command register.
 
 The send queue takes one message a cycle from the L2, the request engine
 and the snoop unit, round robin, into a free staging register: the block
