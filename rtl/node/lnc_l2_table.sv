@@ -178,8 +178,9 @@ module lnc_l2_table #(
   // passed a waiting CleanLine or FlushLine of its line would bring the line
   // back with its fill, and the maintenance request would then leave for a
   // line the node holds. Each entry keeps the set of older misses of its
-  // line, taken when the compare stage decides the miss, so the pick sees
-  // only flops.
+  // line, taken when the compare stage decides the miss. The pick reads the
+  // set as registered, so an entry waits one cycle more after the last older
+  // miss has gone, and its AND with the waiting misses stays off the pick.
   logic [Entries-1:0] miss_waiting;
   logic [Entries-1:0] query_match;
   logic [Entries-1:0][Entries-1:0] older_q;
@@ -210,7 +211,7 @@ module lnc_l2_table #(
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
     assign miss_request[entry] = miss_waiting[entry] && !(miss_valid_q && miss_select_q[entry]) &&
-        (older_q[entry] & miss_waiting) == '0;
+        older_q[entry] == '0;
   end
 
   lnc_rr_arbiter #(
