@@ -653,9 +653,17 @@ the reference model, the ring monitor's reissue bound and the watchdog.
      - stimulus
    * - ``evict_upgrade_stress``
      - every core loads and stores the lines of two L2 sets (two more than
-       the ways in each), node 0 twice as often, and each L1 gives up S
-       copies whose ``Upgrade`` is open. A grant offered after the node took
-       the give-up fails
+       the ways in each), node 0 twice as often. Each cycle every L1 gives
+       up each copy of a line it has no request of open or queued, S copies
+       with ``ReleaseEvict`` and M copies with a write-back, at a chance of
+       2 to 12% drawn for the core. Give-ups therefore land right before
+       and after the core's requests and responses of the same line and
+       beside its open requests of the same set, and the test fails unless
+       each kind was seen. The first version gave up S copies under an open
+       ``Upgrade``, which found a ``Grant`` offered after the node had taken
+       the give-up, a lost record of the L1's new M copy after a give-up and
+       a ``Fill`` of M, and a hang at the proof size. The Interface document
+       (Core port) has since forbidden that give-up
    * - ``owner_reply_stress``
      - the last node holds three lines M and keeps storing to them, while
        the other nodes load or store one of them within 12 cycles, with

@@ -139,20 +139,18 @@ package lnc_core_model_pkg;
     lnc_core_op op;
     line_addr_t line;
     bit presented;
-    // The L1 gave up its copy while this request was open
-    bit given_up;
-    line_data_t given_data;
-    longint released_at = -1;
   endclass
 
   class lnc_core_release;
     core_release_t release_item;
     longint ready_cycle;
     line_addr_t line;
-    bit give_up;
   endclass
 
   class lnc_core_model;
+    // Cycles within which a give-up counts as next to a request or response
+    localparam longint NearCycles = 4;
+
     virtual lnc_core_if vif;
     int node;
     cfg_t cfg;
@@ -168,7 +166,8 @@ package lnc_core_model_pkg;
     lnc_backpressure rsp_ready;
     lnc_backpressure rcl_ready;
     int unsigned same_line_limit;
-    // Chance per cycle that the L1 gives up an S copy whose Upgrade is open
+    // Chance per cycle that the L1 gives up a copy of a line it has no
+    // request of open
     int unsigned give_up_percent;
 
     // Own generators: one for the operations a test draws for this core,
@@ -192,9 +191,9 @@ package lnc_core_model_pkg;
     lnc_core_release release_queue[$];
     lnc_core_op pending_ops[$];
     int unsigned pause_left;
-    // Data of each copy given up under an open Upgrade, kept until the
-    // reference model is told of the loss
-    line_data_t given_up[line_addr_t];
+    // Last response and give-up of each line
+    longint answered_at[line_addr_t];
+    longint given_up_at[line_addr_t];
 
     // Statistics
     int unsigned ops_done;
@@ -206,8 +205,10 @@ package lnc_core_model_pkg;
     int unsigned peak_outstanding;
     longint busy_cycles_full;
     int unsigned give_ups;
-    int unsigned crossed_grants;
-    int unsigned late_grants;
+    int unsigned give_up_write_backs;
+    int unsigned give_ups_after_response;
+    int unsigned give_ups_beside_request;
+    int unsigned requests_after_give_up;
 
     function new(int node, cfg_t cfg, virtual lnc_core_if vif);
       this.node = node;
@@ -239,8 +240,10 @@ package lnc_core_model_pkg;
       peak_outstanding = 0;
       busy_cycles_full = 0;
       give_ups = 0;
-      crossed_grants = 0;
-      late_grants = 0;
+      give_up_write_backs = 0;
+      give_ups_after_response = 0;
+      give_ups_beside_request = 0;
+      requests_after_give_up = 0;
     endfunction
 
     function void set_backpressure(int unsigned ready_percent);
@@ -317,7 +320,8 @@ package lnc_core_model_pkg;
       busy.delete();
       releasing.delete();
       recall_taken.delete();
-      given_up.delete();
+      answered_at.delete();
+      given_up_at.delete();
       free_ids.delete();
       for (int i = 0; i < int'(CoreIds); i++) free_ids.push_back(i);
       pause_left = 0;
@@ -361,107 +365,41 @@ package lnc_core_model_pkg;
       if (ref_model != null) ref_model.core_lose(node, line, LineI, '0);
     endfunction
 
-    // Give-ups of a copy under an open Upgrade
+    // Give-ups
 
-    function bit request_queued(line_addr_t line);
-      foreach (request_queue[i]) if (request_queue[i].line == line) return 1'b1;
-      return 1'b0;
-    endfunction
-
-    // The Interface document forbids only a request sent while a release of
-    // its line waits, so the copy may go once every request of the line has
-    // been taken by the node
-    function bit may_give_up(line_addr_t line);
-      bit upgrade_open;
-      if (give_up_percent == 0 || !holds(line) || l1[line].state != LineS) return 1'b0;
-      if (releasing.exists(line) || request_queued(line)) return 1'b0;
-      upgrade_open = 1'b0;
-      foreach (outstanding[id]) begin
-        if (outstanding[id].line != line) continue;
-        if (outstanding[id].request.op != CoreUpgrade) return 1'b0;
-        upgrade_open = 1'b1;
-      end
-      return upgrade_open;
-    endfunction
-
-    // The loss reaches the reference model once the node has taken the
-    // release, or at the Upgrade's response if that was already offered
-    function void give_up(line_addr_t line);
-      queue_release(ReleaseEvict, line, 1'b0, '0, 1);
-      release_queue[$].give_up = 1'b1;
-      given_up[line] = l1[line].data;
-      l1.delete(line);
-      foreach (outstanding[id]) begin
-        if (outstanding[id].line == line) begin
-          outstanding[id].given_up   = 1'b1;
-          outstanding[id].given_data = given_up[line];
-        end
-      end
-      give_ups++;
-    endfunction
-
-    function void tell_given_up(line_addr_t line);
-      if (!given_up.exists(line)) return;
-      given_up.delete(line);
-      if (ref_model != null) ref_model.core_lose(node, line, LineI, '0);
-    endfunction
-
+    // A copy goes only while no request of the core to its line is open or
+    // queued, because a give-up taken while the node decides the response
+    // would cross it
     function void draw_give_ups();
       line_addr_t lines[$];
       if (give_up_draw == null) give_up_draw = new(give_up_seed);
+      foreach (l1[line]) if (holds(line) && !busy.exists(line)) lines.push_back(line);
+      foreach (lines[i]) begin
+        if (!give_up_draw.chance(give_up_percent)) continue;
+        if (l1[lines[i]].state == LineM) give_up_write_backs++;
+        if (answered_at.exists(lines[i]) && cycle - answered_at[lines[i]] <= NearCycles)
+          give_ups_after_response++;
+        if (same_set_open(lines[i])) give_ups_beside_request++;
+        evict(lines[i]);
+        given_up_at[lines[i]] = cycle;
+        give_ups++;
+      end
+    endfunction
+
+    function bit same_set_open(line_addr_t line);
       foreach (outstanding[id]) begin
-        if (outstanding[id].op.accepted >= 0 && may_give_up(outstanding[id].line))
-          lines.push_back(outstanding[id].line);
+        if (outstanding[id].line != line && outstanding[id].line % cfg.l2_sets == line % cfg.l2_sets)
+          return 1'b1;
       end
-      foreach (lines[i])
-      if (may_give_up(lines[i]) && give_up_draw.chance(give_up_percent)) give_up(lines[i]);
-    endfunction
-
-    function bit response_offered(line_addr_t line);
-      return vif.rsp.rsp_valid && outstanding.exists(int'(vif.rsp.rsp.id)) &&
-          outstanding[int'(vif.rsp.rsp.id)].line == line;
-    endfunction
-
-    function void released(lnc_core_release item);
-      if (!item.give_up) return;
-      foreach (outstanding[id]) begin
-        if (outstanding[id].line == item.line && outstanding[id].given_up)
-          outstanding[id].released_at = cycle;
-      end
-      if (!response_offered(item.line)) tell_given_up(item.line);
-    endfunction
-
-    // A grant that was offered no later than the cycle the node took the
-    // give-up crossed it. One offered after that answers an Upgrade whose
-    // copy the node knew was gone, where the Interface document (Responses)
-    // asks for a fill of M. Either way the store goes out again.
-    function void grant_after_give_up(lnc_core_request record);
-      lnc_core_op op;
-      op = record.op;
-      if (record.released_at >= 0 && op.first_data > record.released_at) begin
-        $error(
-            "core%0d: %s granted without data at cycle %0d, %0d cycles after the node took the L1's give-up",
-            node, op.describe(), op.first_data, op.first_data - record.released_at);
-        late_grants++;
-      end else begin
-        crossed_grants++;
-      end
-      op.accepted   = -1;
-      op.first_data = -1;
-      pending_ops.push_front(op);
+      return 1'b0;
     endfunction
 
     function void install(line_addr_t line, line_state_e state, line_data_t data);
       lnc_l1_line entry;
       if (!l1.exists(line) && l1.size() >= l1_lines) begin
         line_addr_t victims[$];
-        line_addr_t victim;
-        foreach (l1[other]) if (!busy.exists(other) || may_give_up(other)) victims.push_back(other);
-        if (victims.size() > 0) begin
-          victim = victims[timing.below(victims.size())];
-          if (busy.exists(victim)) give_up(victim);
-          else evict(victim);
-        end
+        foreach (l1[other]) if (!busy.exists(other)) victims.push_back(other);
+        if (victims.size() > 0) evict(victims[timing.below(victims.size())]);
       end
       entry = new();
       entry.state = state;
@@ -539,18 +477,8 @@ package lnc_core_model_pkg;
       record = outstanding[int'(response.id)];
       op = record.op;
       line = record.line;
-      // A grant to a copy given up is checked with the copy's data, and the
-      // copy is then gone, so that one late grant is reported only once
-      if (record.given_up && response.kind != RspGrant) tell_given_up(line);
-      if (record.given_up && response.kind == RspGrant) begin
-        given_up.delete(line);
-        if (ref_model != null) begin
-          ref_model.core_response(node, response, record.given_data);
-          ref_model.core_lose(node, line, LineI, '0);
-        end
-      end else if (ref_model != null) begin
-        ref_model.core_response(node, response, copy_of(line));
-      end
+      if (ref_model != null) ref_model.core_response(node, response, copy_of(line));
+      if (give_up_percent > 0) answered_at[line] = cycle;
       outstanding.delete(int'(response.id));
       free_ids.push_back(int'(response.id));
       if (busy.exists(line)) begin
@@ -559,10 +487,6 @@ package lnc_core_model_pkg;
       end
       op.fill_state = response.state;
       op.answer = response.kind;
-      if (record.given_up && response.kind == RspGrant) begin
-        grant_after_give_up(record);
-        return;
-      end
 
       // The L1 cannot merge a fill into a line it has written, so a node
       // that sends one before recalling the line loses the core's stores
@@ -642,6 +566,8 @@ package lnc_core_model_pkg;
       record.request.double_word = op.size == 8;
       record.request.data = op.data;
       op.sent = kind;
+      if (given_up_at.exists(record.line) && cycle - given_up_at[record.line] <= NearCycles)
+        requests_after_give_up++;
       outstanding[id] = record;
       request_queue.push_back(record);
       if (!busy.exists(record.line)) busy[record.line] = 0;
@@ -794,13 +720,14 @@ package lnc_core_model_pkg;
         item = release_queue.pop_front();
         releasing[item.line]--;
         if (releasing[item.line] == 0) releasing.delete(item.line);
-        released(item);
       end
       if (vif.rsp.rsp_valid && vif.req.rsp_ready) take_response(vif.rsp.rsp);
       if (vif.rsp.rcl_valid && vif.req.rcl_ready) take_recall(vif.rsp.rcl);
 
-      issue();
+      // Give-ups come before the issue, so that a request can follow the
+      // give-up of its line as soon as the node has taken the release
       if (give_up_percent > 0) draw_give_ups();
+      issue();
       if (outstanding.size() > peak_outstanding) peak_outstanding = outstanding.size();
       if (outstanding.size() >= max_outstanding) busy_cycles_full++;
 
@@ -847,11 +774,15 @@ package lnc_core_model_pkg;
           node, ops_done, hits, misses, recalls, write_backs, error_responses, peak_outstanding);
       if (give_up_percent > 0)
         $display(
-            "core%0d: %0d copies given up under an open Upgrade, %0d grants crossed them, %0d came later",
+            "core%0d: %0d copies given up (%0d written back, %0d within %0d cycles after a response of the line, %0d beside an open request of its set), %0d requests within %0d cycles after a give-up of their line",
             node,
             give_ups,
-            crossed_grants,
-            late_grants
+            give_up_write_backs,
+            give_ups_after_response,
+            NearCycles,
+            give_ups_beside_request,
+            requests_after_give_up,
+            NearCycles
         );
     endfunction
   endclass

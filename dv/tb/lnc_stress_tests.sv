@@ -1,4 +1,4 @@
-// Stress tests of L1 give-ups under an open Upgrade and of owner replies
+// Stress tests of L1 give-ups around a core's requests and of owner replies
 // verilator lint_off DECLFILENAME
 // One package per testbench file, holding the file's classes.
 package lnc_stress_tests_pkg;
@@ -71,14 +71,17 @@ package lnc_stress_tests_pkg;
     endfunction
 
     // Node 0 takes twice the accesses of the others into a few of its sets,
-    // and every L1 gives up S copies whose Upgrade is open
+    // and every L1 gives up copies of the lines it has no request of open,
+    // so that give-ups land next to requests of the same line and set
     task evict_upgrade_stress(int unsigned rounds);
       addr_t lines[$];
       int unsigned upgrades;
       int unsigned upgrades_with_data;
       int unsigned given_up;
-      int unsigned crossed;
-      int unsigned late;
+      int unsigned written_back;
+      int unsigned after_response;
+      int unsigned beside_request;
+      int unsigned requests_after;
       bit complete;
       set_lines(StressSets, cfg.l2_ways + ExtraWays, lines);
       env.set_core_backpressure(80);
@@ -101,18 +104,28 @@ package lnc_stress_tests_pkg;
         end
       end
       given_up = 0;
-      crossed = 0;
-      late = 0;
+      written_back = 0;
+      after_response = 0;
+      beside_request = 0;
+      requests_after = 0;
       for (int n = 0; n < int'(nodes); n++) begin
         given_up += env.cores[n].give_ups;
-        crossed += env.cores[n].crossed_grants;
-        late += env.cores[n].late_grants;
+        written_back += env.cores[n].give_up_write_backs;
+        after_response += env.cores[n].give_ups_after_response;
+        beside_request += env.cores[n].give_ups_beside_request;
+        requests_after += env.cores[n].requests_after_give_up;
       end
       $display(
-          "evict_upgrade_stress: %0d lines in %0d sets, %0d Upgrades (%0d answered with data), %0d copies given up under an open Upgrade, %0d grants crossed a give-up, %0d came after it",
-          lines.size(), StressSets, upgrades, upgrades_with_data, given_up, crossed, late);
+          "evict_upgrade_stress: %0d lines in %0d sets, %0d Upgrades (%0d answered with data), %0d copies given up with no request of the line open (%0d written back, %0d within %0d cycles after a response of the line, %0d beside an open request of the set), %0d requests within %0d cycles after a give-up of their line",
+          lines.size(), StressSets, upgrades, upgrades_with_data, given_up, written_back,
+          after_response, lnc_core_model::NearCycles, beside_request, requests_after,
+          lnc_core_model::NearCycles);
       require(upgrades != 0, "no store went out as an Upgrade");
-      require(given_up != 0, "no L1 gave up a copy under an open Upgrade");
+      require(given_up != 0, "no L1 gave up a copy");
+      require(written_back != 0, "no L1 gave up an M copy");
+      require(after_response != 0, "no give-up came right after a response of its line");
+      require(beside_request != 0, "no give-up came beside an open request of its set");
+      require(requests_after != 0, "no request came right after a give-up of its line");
       check_max_reissues("evict_upgrade_stress", int'(lnc_ring_stats::reissue_bound));
     endtask
 
