@@ -670,6 +670,17 @@ the reference model, the ring monitor's reissue bound and the watchdog.
        slow recall answers, owner write-backs and DMA reads in the round.
        The L1 copies are checked after each round
 
+``evict_upgrade_stress`` passes in the simulator with seeds 1001 to 1020
+and ``evict_upgrade_stress_formal`` with seeds 2001 to 2020, as do their
+listed seeds and the seed regressions ``evict_upgrade_stress_seed20`` and
+``evict_upgrade_stress_formal_seed4``, which now run the new stimulus.
+Each run gave up between 283 and 576 copies, and no node reissued a
+request more than 10 times (bound 125) or, at the proof size, 8 times
+(bound 82). ``owner_reply_stress_formal`` at 400 rounds passes with seeds
+3001 to 3020. ``owner_reply_stress_formal_seed48`` failed on the RTL
+before the L2 put the owner replies of one line in command order, and now
+passes.
+
 Fix removals
 ~~~~~~~~~~~~
 
