@@ -653,14 +653,33 @@ the reference model, the ring monitor's reissue bound and the watchdog.
      - stimulus
    * - ``evict_upgrade_stress``
      - every core loads and stores the lines of two L2 sets (two more than
-       the ways in each), node 0 twice as often, and each L1 gives up S
-       copies whose ``Upgrade`` is open. A grant offered after the node took
-       the give-up fails
+       the ways in each), node 0 twice as often. Each cycle every L1 gives
+       up each copy of a line it has no request of open or queued, S copies
+       with ``ReleaseEvict`` and M copies with a write-back, at a chance of
+       2 to 12% drawn for the core. Give-ups therefore land right before
+       and after the core's requests and responses of the same line and
+       beside its open requests of the same set, and the test fails unless
+       each kind was seen. The first version gave up S copies under an open
+       ``Upgrade``, which found a ``Grant`` offered after the node had taken
+       the give-up, a lost record of the L1's new M copy after a give-up and
+       a ``Fill`` of M, and a hang at the proof size. The Interface document
+       (Core port) has since forbidden that give-up
    * - ``owner_reply_stress``
      - the last node holds three lines M and keeps storing to them, while
        the other nodes load or store one of them within 12 cycles, with
        slow recall answers, owner write-backs and DMA reads in the round.
        The L1 copies are checked after each round
+
+``evict_upgrade_stress`` passes in the simulator with seeds 1001 to 1020
+and ``evict_upgrade_stress_formal`` with seeds 2001 to 2020, as do their
+listed seeds and the seed regressions ``evict_upgrade_stress_seed20`` and
+``evict_upgrade_stress_formal_seed4``, which now run the new stimulus.
+Each run gave up between 283 and 576 copies, and no node reissued a
+request more than 10 times (bound 125) or, at the proof size, 8 times
+(bound 82). ``owner_reply_stress_formal`` at 400 rounds passes with seeds
+3001 to 3020. ``owner_reply_stress_formal_seed48`` failed on the RTL
+before the L2 put the owner replies of one line in command order, and now
+passes.
 
 Fix removals
 ~~~~~~~~~~~~
