@@ -49,6 +49,11 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLD
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The home's state cache macros are placed by hand, with their pins facing
+# open rows (see home_macros.tcl)
+home_MACRO_PLACEMENT = $(PNR_HOME)/home_macros.tcl
+export MACRO_PLACEMENT_TCL = $($(UNIT)_MACRO_PLACEMENT)
+
 # Slow corner for synthesis and setup, fast corner for hold
 export CORNER           = WC
 export CORNERS          = WC BC

@@ -1,0 +1,60 @@
+# Home state cache macros in two columns of back-to-back pairs
+
+# Every signal pin of fakeregfile_128x64 is on M4 along its left edge. Each
+# pair puts one macro at R0 and its neighbour at MY, so both pin edges face
+# open rows. Packed by the macro placer, pin edges faced a 2 um channel
+# closed by another macro, and the router could not reach the pins there.
+set block [ord::get_db_block]
+set core [$block getCoreArea]
+set dbu [$block getDbUnitsPerMicron]
+set core_left [expr {double([$core xMin]) / $dbu}]
+set core_bottom [expr {double([$core yMin]) / $dbu}]
+set core_width [expr {double([$core dx]) / $dbu}]
+set core_height [expr {double([$core dy]) / $dbu}]
+
+proc macros_matching {pattern} {
+  set names {}
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {[[$inst getMaster] isBlock] && [regexp $pattern [$inst getName]]} {
+      lappend names [$inst getName]
+    }
+  }
+  return [lsort $names]
+}
+
+# Snap to the M4 pitch in y and to a pitch of both M3 and M5 in x, so that
+# the pins sit on tracks
+proc snap {value pitch} {
+  return [expr {round($value / $pitch) * $pitch}]
+}
+
+proc place_column {names center_x core_bottom core_height} {
+  set width 8.36
+  set height 33.6
+  set gap 1.44
+  set pairs [expr {([llength $names] + 1) / 2}]
+  set column_height [expr {$pairs * $height + ($pairs - 1) * $gap}]
+  set left [snap [expr {$center_x - $width}] 0.144]
+  set y [snap [expr {$core_bottom + ($core_height - $column_height) / 2}] 0.048]
+  foreach {first second} $names {
+    place_macro -macro_name $first -location [list $left $y] -orientation R0
+    if {$second ne ""} {
+      place_macro -macro_name $second -location [list [expr {$left + $width + 0.008}] $y] -orientation MY
+    }
+    set y [expr {$y + $height + $gap}]
+  }
+}
+
+set first_column [concat [macros_matching {^u_state\.g_ways\\?\[0\\?\]\.}] [macros_matching {^u_state\.u_tags\.}]]
+set second_column [macros_matching {^u_state\.g_ways\\?\[1\\?\]\.}]
+if {[llength $first_column] != 10 || [llength $second_column] != 8} {
+  error "home_macros.tcl: expected 10 and 8 state cache macros, found [llength $first_column] and [llength $second_column]"
+}
+
+place_column $first_column [expr {$core_left + $core_width / 3}] $core_bottom $core_height
+place_column $second_column [expr {$core_left + 2 * $core_width / 3}] $core_bottom $core_height
+
+# Keep them where they are when the macro placer runs
+foreach name [concat $first_column $second_column] {
+  [$block findInst $name] setPlacementStatus LOCKED
+}
