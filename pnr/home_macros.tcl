@@ -22,8 +22,6 @@ proc macros_matching {pattern} {
   return [lsort $names]
 }
 
-# Snap to the M4 pitch in y and to a pitch of both M3 and M5 in x, so that
-# the pins sit on tracks
 proc snap {value pitch} {
   return [expr {round($value / $pitch) * $pitch}]
 }
@@ -34,12 +32,19 @@ proc place_column {names center_x core_bottom core_height} {
   set gap 1.44
   set pairs [expr {([llength $names] + 1) / 2}]
   set column_height [expr {$pairs * $height + ($pairs - 1) * $gap}]
-  set left [snap [expr {$center_x - $width}] 0.144]
+
+  # Pins sit on M4 tracks and half an M5 pitch off the M5 tracks. With them
+  # right under M5 tracks, the router's first passes left many more spacing
+  # faults between the pin wires and the macro's M4 supply rails, which run
+  # 0.024 um from the pins. The backs of a pair are 0.104 um apart, more
+  # than the M1 to M3 spacing of the two macros' obstructions, which keeps
+  # the second macro's pins off the M5 tracks as well.
+  set left [expr {[snap [expr {$center_x - $width}] 0.144] + 0.024}]
   set y [snap [expr {$core_bottom + ($core_height - $column_height) / 2}] 0.048]
   foreach {first second} $names {
-    place_macro -macro_name $first -location [list $left $y] -orientation R0
+    place_macro -macro_name $first -location [list $left $y] -orientation R0 -exact
     if {$second ne ""} {
-      place_macro -macro_name $second -location [list [expr {$left + $width + 0.008}] $y] -orientation MY
+      place_macro -macro_name $second -location [list [expr {$left + $width + 0.104}] $y] -orientation MY -exact
     }
     set y [expr {$y + $height + $gap}]
   }
