@@ -2,8 +2,9 @@
 
 # Every signal pin of fakeregfile_128x64 is on M4 along its left edge. Each
 # pair puts one macro at R0 and its neighbour at MY, so both pin edges face
-# open rows. Packed by the macro placer, pin edges faced a 2 um channel
-# closed by another macro, and the router could not reach the pins there.
+# open rows. Packed by the macro placer, the home kept over a thousand
+# route faults at its macros' pin edges, most of them at macros whose pins
+# lay on M5 tracks, and one of those faced another macro 2.2 um away.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
