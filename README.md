@@ -327,19 +327,36 @@ Known weaknesses:
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
-- Taking the fix of row F8 out is no longer caught by its test, because
-  the fix of row F15 also ends the hang that the test shows. With both
-  fixes taken out of one copy, the test fails.
+- Taking the fix of row F3 or of row F8 out is no longer caught by its
+  test, because the fix of row F15 also ends the hang that each test
+  shows. With F15 taken out of the same copy, each test fails.
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
 - The miss order of row F16 adds 256 registers to each node's request
-  table. It was synthesized only with the table as its own top, where it
-  met the clock, and not in the cluster or in a layout.
-- The new stage C compares of the L2 (the park of a maintenance request
-  beside another miss and the park behind an untaken fill) were
-  synthesized only in the one `make synth` run on the release RTL, not
-  laid out.
+  table, and the node's layout predates it (see Missed targets).
+- The node's layout on `make pnr` was made from the RTL before this
+  release's hang fixes (rows F14 to F16), the L2's split and the timing
+  changes of the request engine, snoop unit and node, which were
+  synthesized by `make synth` only.
+- The core port's rule that the L1 gives up no copy of a line while a
+  request of the core to that line is open (Interface document, Core
+  port) is checked by the testbench only. A core that breaks it can be
+  given a `Grant` for a copy it no longer holds, or make the node lose its
+  record of a new M copy, as the first version of `evict_upgrade_stress`
+  showed before the rule was written.
+- A victim recall holds back every queued `Upgrade` of the node for one
+  cycle, whatever its line, which can cost an unrelated `Upgrade` a slot.
+- An owner reply that parks only behind an older reply of its line sends
+  its own recall even when the L1 no longer holds the line, which costs a
+  recall round trip.
+- The split of the L2's compare stage was proved equal to the module
+  before it with an open equivalence tool at three sizes, by a script that
+  is not kept in the repository. The split of the I/O bridge rests on its
+  tests, because the same proof gave no answer in ten minutes.
+- The top-level testbench prints `TEST PASSED` when its own checks pass,
+  even after an assertion of the design has fired. The test runner fails
+  such a run on the assertion's error line.
 - The request engine offers the L2 one fill at a time. While the L2 holds
   a fill to answer its waiting requests, the fill behind it waits, and its
   MSHR meanwhile nacks probes under rule 5. A fill that sleeps gives its
