@@ -295,6 +295,8 @@ module lnc_cluster_checks #(
   logic       [       1:0]                    atomic_open;
   logic       [       1:0]                    write_open;
   logic       [       1:0]                    released;
+  logic       [Nodes-1:0][1:0]                recall_in_write;
+  logic       [       1:0]                    released_dropped;
 
   assign aw_fire = dma_req_i.aw_valid && dma_rsp_i.aw_ready;
   assign b_fire = dma_rsp_i.b_valid && dma_req_i.b_ready;
@@ -333,13 +335,36 @@ module lnc_cluster_checks #(
     end
   end
 
+  // A node that acks a WriteFull drops its data, but its L1 may answer the
+  // recall only after the write's B. So a dirty release from an L1 whose
+  // recall was taken while a DMA write of the line was open leaves the value
+  // unknown, up to and including the recall's answer.
+  for (genvar n = 0; n < Nodes; n++) begin : g_recall_in_write
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          recall_in_write[n][b] <= 1'b0;
+        end else if (rcl_fire[n] && core_rsp_i[n].rcl.line == line_i[b] &&
+                     (dma_write_open[b] || dma_write_start[b])) begin
+          recall_in_write[n][b] <= 1'b1;
+        end else if (rel_fire[n] && core_req_i[n].rel.line == line_i[b] &&
+                     core_req_i[n].rel.kind inside {ReleaseData, ReleaseAck}) begin
+          recall_in_write[n][b] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
-    released     = '0;
-    atomic_start = '0;
-    atomic_open  = '0;
+    released         = '0;
+    released_dropped = '0;
+    atomic_start     = '0;
+    atomic_open      = '0;
     for (int unsigned n = 0; n < Nodes; n++) begin
       if (rel_fire[n] && core_req_i[n].rel.dirty) begin
         released = released | which_line(core_req_i[n].rel.line, line_i);
+        released_dropped = released_dropped |
+            (which_line(core_req_i[n].rel.line, line_i) & recall_in_write[n]);
       end
       if (req_fire[n] && is_atomic_write(core_req_i[n].req.op)) begin
         atomic_start = atomic_start |
@@ -391,8 +416,11 @@ module lnc_cluster_checks #(
       for (int unsigned b = 0; b < 2; b++) begin
         if (released[b] || dma_write_start[b] || atomic_start[b]) epoch[b] <= epoch[b] + 1'b1;
         // A release during a write is followed by the write
-        if (dma_write_start[b] || atomic_start[b] || write_open[b]) value_known[b] <= 1'b0;
-        else if (released[b] || learn[b]) value_known[b] <= 1'b1;
+        if (dma_write_start[b] || atomic_start[b] || write_open[b] || released_dropped[b]) begin
+          value_known[b] <= 1'b0;
+        end else if (released[b] || learn[b]) begin
+          value_known[b] <= 1'b1;
+        end
       end
     end
   end
