@@ -288,7 +288,11 @@ module lnc_cluster_checks #(
 
   logic                                       aw_fire;
   logic                                       b_fire;
+  logic       [       1:0]                    aw_lines;
   logic       [       1:0]                    dma_write_start;
+  logic       [DmaIds-1:0]                    dma_pop;
+  logic       [       1:0]                    dma_inherited_open;
+  logic       [       1:0]                    dma_inherited_start;
   logic       [DmaIds-1:0][DmaDepth-1:0][1:0] dma_queue;
   dma_count_t [DmaIds-1:0]                    dma_count;
   logic       [       1:0]                    atomic_start;
@@ -300,7 +304,8 @@ module lnc_cluster_checks #(
 
   assign aw_fire = dma_req_i.aw_valid && dma_rsp_i.aw_ready;
   assign b_fire = dma_rsp_i.b_valid && dma_req_i.b_ready;
-  assign dma_write_start = aw_fire ? burst_lines(dma_req_i.aw, line_i) : 2'b00;
+  assign aw_lines = aw_fire ? burst_lines(dma_req_i.aw, line_i) : 2'b00;
+  assign dma_write_start = aw_lines | dma_inherited_start;
 
   for (genvar a = 0; a < DmaIds; a++) begin : g_dma_id
     logic push;
@@ -308,6 +313,7 @@ module lnc_cluster_checks #(
 
     assign push = aw_fire && dma_req_i.aw.id == axi_id_t'(a);
     assign pop  = b_fire && dma_rsp_i.b.id == axi_id_t'(a) && dma_count[a] != '0;
+    assign dma_pop[a] = pop;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -319,15 +325,61 @@ module lnc_cluster_checks #(
           dma_queue[a][DmaDepth-1] <= '0;
         end
         if (push && dma_count[a] != dma_count_t'(DmaDepth)) begin
-          dma_queue[a][dma_count[a]-dma_count_t'(pop)] <= dma_write_start;
+          dma_queue[a][dma_count[a]-dma_count_t'(pop)] <= aw_lines;
         end
         dma_count[a] <= dma_count[a] + dma_count_t'(push) - dma_count_t'(pop);
       end
     end
   end
 
+  // The simulation twin picks a watched line at the first core request of
+  // its parity, when DMA writes to that line may already be in flight. Every
+  // DMA write in flight then counts as one to the new line until its B.
+`ifdef FORMAL
+  assign dma_inherited_open  = '0;
+  assign dma_inherited_start = '0;
+`else
+  line_addr_t [1:0]             line_last;
+  logic       [1:0]             line_moved;
+  dma_count_t [1:0][DmaIds-1:0] inherited;
+  logic                         dma_in_flight;
+
+  assign line_moved = {line_i[1] != line_last[1], line_i[0] != line_last[0]};
+
   always_comb begin
-    dma_write_open = '0;
+    dma_in_flight = 1'b0;
+    dma_inherited_open = '0;
+    for (int unsigned a = 0; a < DmaIds; a++) begin
+      if (dma_count[a] != '0) dma_in_flight = 1'b1;
+      for (int unsigned b = 0; b < 2; b++) begin
+        if (inherited[b][a] != '0) dma_inherited_open[b] = 1'b1;
+      end
+    end
+  end
+
+  assign dma_inherited_start = line_moved & {2{dma_in_flight}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_last <= '0;
+      inherited <= '0;
+    end else begin
+      line_last <= line_i;
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned a = 0; a < DmaIds; a++) begin
+          if (line_moved[b]) begin
+            inherited[b][a] <= dma_count[a] - dma_count_t'(dma_pop[a]);
+          end else if (dma_pop[a] && inherited[b][a] != '0) begin
+            inherited[b][a] <= inherited[b][a] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+`endif
+
+  always_comb begin
+    dma_write_open = dma_inherited_open;
     for (int unsigned a = 0; a < DmaIds; a++) begin
       for (int unsigned e = 0; e < DmaDepth; e++) begin
         if (dma_count_t'(e) < dma_count[a]) dma_write_open = dma_write_open | dma_queue[a][e];
