@@ -299,7 +299,7 @@ module lnc_cluster_checks #(
   logic       [       1:0]                    atomic_open;
   logic       [       1:0]                    write_open;
   logic       [       1:0]                    released;
-  logic       [Nodes-1:0][1:0]                recall_in_write;
+  logic       [ Nodes-1:0][         1:0]      recall_in_write;
   logic       [       1:0]                    released_dropped;
 
   assign aw_fire = dma_req_i.aw_valid && dma_rsp_i.aw_ready;
@@ -312,7 +312,7 @@ module lnc_cluster_checks #(
     logic pop;
 
     assign push = aw_fire && dma_req_i.aw.id == axi_id_t'(a);
-    assign pop  = b_fire && dma_rsp_i.b.id == axi_id_t'(a) && dma_count[a] != '0;
+    assign pop = b_fire && dma_rsp_i.b.id == axi_id_t'(a) && dma_count[a] != '0;
     assign dma_pop[a] = pop;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
