@@ -439,8 +439,8 @@ package lnc_workloads_pkg;
       env.read_reg(lnc_reg_map::Config, config_word);
       limit = int'(config_word[RetryCountWidth-1:0]);
       $display("tts: retry limit %0d after reset, reissue bound %0d, target 16", limit, lnc_ring_stats::reissue_bound);
-      if (limit != int'(cfg.retry_limit_reset))
-        env.fail($sformatf("tts: the retry limit resets to %0d, not %0d", limit, cfg.retry_limit_reset));
+      // Reset value of RETRY_LIMIT in the Interface document's register table
+      if (limit != 6) env.fail($sformatf("tts: the retry limit resets to %0d, not 6", limit));
 
       store(0, env.plan.lock_addr, 64'd0);
       store(0, env.plan.counter_addr, 64'd0);
