@@ -57,7 +57,7 @@ lint:
 $(LINT_TARGETS): lint/%:
 	@group=$(word 1,$(subst /, ,$*)); top=$(word 2,$(subst /, ,$*)); \
 	echo "lint $$top (Verilator)"; \
-	verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top; \
+	verilator --lint-only --quiet -Wall rtl/lint_waivers.vlt -F rtl/$$group.f --top-module $$top || exit 1; \
 	echo "lint $$top (slang)"; \
 	slang -q -Werror -F rtl/$$group.f --top $$top
 
