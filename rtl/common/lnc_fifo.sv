@@ -24,10 +24,12 @@ module lnc_fifo #(
 
   localparam logic [PointerWidth-1:0] LastIndex = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+  localparam bit PointerFull = (Depth == (1 << PointerWidth));
 
   data_t storage_q[Depth];
   logic [PointerWidth-1:0] read_pointer_q;
   logic [PointerWidth-1:0] write_pointer_q;
+  logic [PointerWidth-1:0] read_index;
   logic [CountWidth-1:0] count_q;
   logic started_q;
   logic empty;
@@ -46,8 +48,18 @@ module lnc_fifo #(
   assign pop = out_valid_o && out_ready_i && !bypass;
 
   assign out_valid_o = !empty || (FallThrough && in_valid_i && started_q);
-  assign out_data_o = (FallThrough && empty) ? in_data_i : storage_q[read_pointer_q];
+  assign out_data_o = (FallThrough && empty) ? in_data_i : storage_q[read_index];
   assign count_o = count_q;
+
+  // Read index
+  // When the depth is not a power of two, a pointer register can hold values
+  // past the last entry, though none is reachable from reset. We clamp the
+  // read so that synthesis has no out-of-range read to fill with any value.
+  if (PointerFull) begin : g_read_direct
+    assign read_index = read_pointer_q;
+  end else begin : g_read_clamped
+    assign read_index = (read_pointer_q > LastIndex) ? LastIndex : read_pointer_q;
+  end
 
   // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,10 +71,10 @@ module lnc_fifo #(
     end else begin
       started_q <= 1'b1;
       if (push) begin
-        write_pointer_q <= (write_pointer_q == LastIndex) ? '0 : write_pointer_q + 1'b1;
+        write_pointer_q <= (write_pointer_q >= LastIndex) ? '0 : write_pointer_q + 1'b1;
       end
       if (pop) begin
-        read_pointer_q <= (read_pointer_q == LastIndex) ? '0 : read_pointer_q + 1'b1;
+        read_pointer_q <= (read_pointer_q >= LastIndex) ? '0 : read_pointer_q + 1'b1;
       end
       if (push && !pop) begin
         count_q <= count_q + 1'b1;
@@ -74,8 +86,10 @@ module lnc_fifo #(
 
   // Storage
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      storage_q[write_pointer_q] <= in_data_i;
+    for (int i = 0; i < Depth; i++) begin
+      if (push && write_pointer_q == PointerWidth'(i)) begin
+        storage_q[i] <= in_data_i;
+      end
     end
   end
 
@@ -94,6 +108,12 @@ module lnc_fifo #(
                    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
       out_data_o
   ));
+
+  // Pointers stay on the entries
+  if (!PointerFull) begin : g_pointer_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     read_pointer_q <= LastIndex && write_pointer_q <= LastIndex);
+  end
 
   // Pointer distance matches the count
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -44,6 +44,8 @@ module lnc_home_records #(
   typedef logic [TimerWidth-1:0] timer_t;
   typedef logic [WindowIndexWidth-1:0] window_index_t;
 
+  localparam window_index_t LastWindow = window_index_t'(WindowEntries - 1);
+
   // Transfer windows, allocated in turn
   logic [WindowEntries-1:0] window_live;
   line_addr_t window_line_q[WindowEntries];
@@ -72,17 +74,24 @@ module lnc_home_records #(
           window_timer_q[i] <= window_timer_q[i] - 1'b1;
         end
       end
+      // The pointer wraps from any value past the last entry too, and the
+      // window write is decoded, so no register value writes past the end.
+      for (int i = 0; i < WindowEntries; i++) begin
+        if (window_open_i && window_next_q == window_index_t'(i)) begin
+          window_timer_q[i] <= timer_t'(WindowLength);
+        end
+      end
       if (window_open_i) begin
-        window_timer_q[window_next_q] <= timer_t'(WindowLength);
-        window_next_q <= (window_next_q == window_index_t'(WindowEntries - 1)) ?
-            '0 : window_next_q + 1'b1;
+        window_next_q <= (window_next_q >= LastWindow) ? '0 : window_next_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (window_open_i) begin
-      window_line_q[window_next_q] <= window_line_i;
+    for (int i = 0; i < WindowEntries; i++) begin
+      if (window_open_i && window_next_q == window_index_t'(i)) begin
+        window_line_q[i] <= window_line_i;
+      end
     end
   end
 
@@ -94,12 +103,12 @@ module lnc_home_records #(
   logic record_match;
   logic [EscalationRecords-1:0] record_refresh;
   logic record_free_found;
-  int unsigned record_free_index;
+  logic record_create;
+  logic [EscalationRecords-1:0] record_claim;
 
   always_comb begin
     record_match = 1'b0;
     record_free_found = 1'b0;
-    record_free_index = 0;
     record_count_o = '0;
     record_other_o = 1'b0;
     record_mine_o = 1'b0;
@@ -117,13 +126,14 @@ module lnc_home_records #(
         end
       end
     end
-    for (int i = EscalationRecords - 1; i >= 0; i--) begin
-      if (!record_live[i]) begin
-        record_free_found = 1'b1;
-        record_free_index = i;
-      end
+    // Lowest free record, one-hot
+    for (int i = 0; i < EscalationRecords; i++) begin
+      record_claim[i]   = !record_live[i] && !record_free_found;
+      record_free_found = record_free_found || !record_live[i];
     end
   end
+
+  assign record_create = seen_escalated_i && !record_match && record_free_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -137,17 +147,19 @@ module lnc_home_records #(
         end else if (record_live[i]) begin
           record_timer_q[i] <= record_timer_q[i] - 1'b1;
         end
-      end
-      if (seen_escalated_i && !record_match && record_free_found) begin
-        record_timer_q[record_free_index] <= timer_t'(RecordLength);
+        if (record_create && record_claim[i]) begin
+          record_timer_q[i] <= timer_t'(RecordLength);
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (seen_escalated_i && !record_match && record_free_found) begin
-      record_line_q[record_free_index]   <= seen_line_i;
-      record_source_q[record_free_index] <= seen_source_i;
+    for (int i = 0; i < EscalationRecords; i++) begin
+      if (record_create && record_claim[i]) begin
+        record_line_q[i]   <= seen_line_i;
+        record_source_q[i] <= seen_source_i;
+      end
     end
   end
 
@@ -155,6 +167,9 @@ module lnc_home_records #(
   assign record_line_o = record_line_q;
 
   // Checks
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(window_next_q) < WindowEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(record_claim));
 
   // At most two acks commit in a frame, so an entry has expired before reuse
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -74,6 +74,15 @@ module lnc_home_replies #(
   logic release_q;
   tracker_index_t release_index;
 
+  // Tracker indices
+  // With a tracker count that is not a power of two, an index register can
+  // hold values past the last tracker, though none is reachable from reset.
+  // We clamp every read index so that synthesis has no out-of-range read to
+  // fill with any value, and decode every write against the tracker numbers.
+  function automatic tracker_index_t tracker_slot(tracker_index_t index);
+    return (int'(index) >= Trackers) ? tracker_index_t'(Trackers - 1) : index;
+  endfunction
+
   // Lowest free tracker, with and without the one being allocated
   // The search runs in groups of eight in parallel, and then over the groups
   // as a binary tree, to keep the priority chain short.
@@ -135,15 +144,19 @@ module lnc_home_replies #(
       release_q       <= 1'b0;
     end else begin
       if (alloc_valid_i) begin
-        tracker_valid_q[free_index_q] <= 1'b1;
         free_index_q <= next_free_after.index;
         free_found_q <= next_free_after.found;
       end else begin
         free_index_q <= next_free.index;
         free_found_q <= next_free.found;
       end
-      if (tracker_release) begin
-        tracker_valid_q[release_index] <= 1'b0;
+      for (int i = 0; i < Trackers; i++) begin
+        if (alloc_valid_i && free_index_q == tracker_index_t'(i)) begin
+          tracker_valid_q[i] <= 1'b1;
+        end
+        if (tracker_release && release_index == tracker_index_t'(i)) begin
+          tracker_valid_q[i] <= 1'b0;
+        end
       end
       release_q    <= tracker_release;
       free_count_q <= free_count_q - CountWidth'(alloc_valid_i) + CountWidth'(release_q);
@@ -151,13 +164,15 @@ module lnc_home_replies #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
-      tracker_q[free_index_q] <= '{
-          line: alloc_line_i,
-          source: alloc_source_i,
-          tag: alloc_tag_i,
-          exclusive: alloc_exclusive_i
-      };
+    for (int i = 0; i < Trackers; i++) begin
+      if (alloc_valid_i && free_index_q == tracker_index_t'(i)) begin
+        tracker_q[i] <= '{
+            line: alloc_line_i,
+            source: alloc_source_i,
+            tag: alloc_tag_i,
+            exclusive: alloc_exclusive_i
+        };
+      end
     end
   end
 
@@ -237,7 +252,7 @@ module lnc_home_replies #(
     mem_cmd_o.write = 1'b0;
     mem_cmd_o.state_entry = 1'b0;
     mem_cmd_o.tag = tag_t'(TagBase + int'(buffer_free_index));
-    mem_cmd_o.addr = addr_t'({tracker_q[waiting_index].line, LineOffsetWidth'(0)});
+    mem_cmd_o.addr = addr_t'({tracker_q[tracker_slot(waiting_index)].line, LineOffsetWidth'(0)});
   end
 
   assign done_mine   = mem_done_valid_i && !mem_done_i.write;
@@ -281,7 +296,7 @@ module lnc_home_replies #(
       read_error_o <= done_mine && mem_done_i.error;
       if (done_mine && mem_done_i.error) begin
         read_error_addr_o <= addr_t'({
-          tracker_q[buffer_tracker_q[done_buffer]].line, LineOffsetWidth'(0)
+          tracker_q[tracker_slot(buffer_tracker_q[done_buffer])].line, LineOffsetWidth'(0)
         });
       end
     end
@@ -319,7 +334,7 @@ module lnc_home_replies #(
   assign ready_pop = ready_valid && !staged_q;
   assign buffer_release = ready_pop;
   assign release_buffer = ready_buffer;
-  assign ready_tracker = tracker_q[buffer_tracker_q[ready_buffer]];
+  assign ready_tracker = tracker_q[tracker_slot(buffer_tracker_q[ready_buffer])];
 
   always_comb begin
     ready_hdr = '0;
@@ -364,6 +379,15 @@ module lnc_home_replies #(
     else $fatal(1, "lnc_home_replies: bad buffer, tag or tracker count");
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(free_index_q) < Trackers);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   waiting_valid |-> int'(waiting_index) < Trackers);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tracker_release |-> int'(release_index) < Trackers);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_mine |-> int'(buffer_tracker_q[done_buffer]) < Trackers);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ready_valid |-> int'(buffer_tracker_q[ready_buffer]) < Trackers);
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_found_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    free_found_q |-> !tracker_valid_q[free_index_q]);
