@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Writes the eqcheck job that proves one routed unit equal to its RTL.
 
-usage: eq_job.py TOP PLATFORM_DIR > job.yaml
+usage: eq_job.py TOP PLATFORM_DIR [THREADS] > job.yaml
 
 The reference (in/ref.v and in/ref.v.boxes, from gatesyn --orfs -ref), the
 netlist (in/net.v) and the stages of its synthesis (in/st) lie one folder
@@ -18,6 +18,7 @@ from pathlib import Path
 WITHOUT_CONTROL_RULE = {"lnc_power"}
 
 top, platform = sys.argv[1], Path(sys.argv[2])
+threads = int(sys.argv[3]) if len(sys.argv) > 3 else 0
 library_dir = platform / "lib" / "NLDM"
 libraries = [
     "asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz",
@@ -50,3 +51,6 @@ if top in WITHOUT_CONTROL_RULE:
 print("report_json: report.json")
 print("log_file: eq.log")
 print("budget_wall_s: 3600")
+# The machine is shared, so the search takes the layout's core count
+if threads > 0:
+    print(f"threads: {threads}")

@@ -40,9 +40,9 @@ PNR_EXE ?= $(shell command -v laypnr)
 # Equivalence of a routed unit with its RTL. The reference is written by the
 # flow's yosys target with PNR_REF_EXE, and a second synthesis with
 # PNR_STAGES_VARS keeps its stages as hints; EQ_JOB writes the job for a
-# top, and EQ_CMD runs it in the folder above the inputs. Only exit 0 is a
-# pass.
+# top with the layout's core count as eqcheck's threads, and EQ_CMD runs it
+# in the folder above the inputs. Only exit 0 is a pass.
 PNR_REF_EXE = gatesyn --orfs -ref $(1)
 PNR_STAGES_VARS = SYNTH_GATESYN_STAGES=$(1)
-EQ_JOB = python3 $(CURDIR)/tools/eq_job.py $(1) $(SYNTH_PLATFORM)
+EQ_JOB = python3 $(CURDIR)/tools/eq_job.py $(1) $(SYNTH_PLATFORM) $(PNR_CORES)
 EQ_CMD = eqcheck --config job.yaml
