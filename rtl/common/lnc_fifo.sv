@@ -29,7 +29,6 @@ module lnc_fifo #(
   data_t storage_q[Depth];
   logic [PointerWidth-1:0] read_pointer_q;
   logic [PointerWidth-1:0] write_pointer_q;
-  logic [PointerWidth-1:0] read_index;
   logic [CountWidth-1:0] count_q;
   logic started_q;
   logic empty;
@@ -37,6 +36,15 @@ module lnc_fifo #(
   logic bypass;
   logic push;
   logic pop;
+
+  // Entry of a pointer
+  // When the depth is not a power of two, a pointer register can hold values
+  // past the last entry, though none is reachable from reset. We clamp the
+  // read inside the index itself, so that synthesis sees no read past the
+  // end that it could fill with any value.
+  function automatic logic [PointerWidth-1:0] entry_of(logic [PointerWidth-1:0] pointer);
+    return (int'(pointer) >= Depth) ? LastIndex : pointer;
+  endfunction
 
   assign empty = (count_q == '0);
   assign full = (count_q == FullCount);
@@ -48,18 +56,8 @@ module lnc_fifo #(
   assign pop = out_valid_o && out_ready_i && !bypass;
 
   assign out_valid_o = !empty || (FallThrough && in_valid_i && started_q);
-  assign out_data_o = (FallThrough && empty) ? in_data_i : storage_q[read_index];
+  assign out_data_o = (FallThrough && empty) ? in_data_i : storage_q[entry_of(read_pointer_q)];
   assign count_o = count_q;
-
-  // Read index
-  // When the depth is not a power of two, a pointer register can hold values
-  // past the last entry, though none is reachable from reset. We clamp the
-  // read so that synthesis has no out-of-range read to fill with any value.
-  if (PointerFull) begin : g_read_direct
-    assign read_index = read_pointer_q;
-  end else begin : g_read_clamped
-    assign read_index = (read_pointer_q > LastIndex) ? LastIndex : read_pointer_q;
-  end
 
   // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin
