@@ -51,6 +51,6 @@ if top in WITHOUT_CONTROL_RULE:
 print("report_json: report.json")
 print("log_file: eq.log")
 print("budget_wall_s: 3600")
-# The machine is shared, so the search takes the layout's core count
+# The search takes as many threads as the layout
 if threads > 0:
     print(f"threads: {threads}")
