@@ -192,9 +192,11 @@ stop, and never a slot that the node emptied in the same pass. The node
 decides an insert on the view, so it knows at once whether the insert will
 go in. A staging register cannot reload until the cycle after its insert,
 so the stop reads the inserted data from the block register without a
-copy. The command register holds only the request engine's insert header,
-which settles late, and a staged header is picked from its staging
-register after the command register.
+copy. The command register holds no header. The request engine's insert
+settles late, so the engine registers which MSHR went out and builds its
+header again in the next cycle from that MSHR's registers, and a staged
+header is picked from its staging register in the same way, after the
+command register.
 
 The send queue takes one message a cycle from the L2, the request engine
 and the snoop unit, round robin, into a free staging register: the block

@@ -42,6 +42,7 @@ module lnc_node_req_tb;
   stop_view_t view;
   line_data_t view_data;
   stop_cmd_t cmd;
+  slot_hdr_t insert_hdr;
   logic take;
   logic send_valid;
   logic send_ready;
@@ -78,6 +79,7 @@ module lnc_node_req_tb;
       .view_data_i       (view_data),
       .cmd_o             (cmd),
       .take_o            (take),
+      .insert_hdr_o      (insert_hdr),
       .block_send_valid_o(send_valid),
       .block_send_ready_i(send_ready),
       .block_send_o      (send),
@@ -504,6 +506,21 @@ module lnc_node_req_tb;
       if (events.fill_timeout) timeout_seen++;
       if (events.c2c_fill) c2c_seen++;
       if (events.reissue) reissue_seen++;
+    end
+  end
+
+  // The registered header repeats the checked insert header a cycle later
+  logic inserted;
+  slot_hdr_t inserted_hdr;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      inserted = 1'b0;
+    end else begin
+      if (inserted && insert_hdr != inserted_hdr)
+        fail("registered insert header differs from the inserted one");
+      inserted = cmd.insert;
+      inserted_hdr = cmd.insert_hdr;
     end
   end
 

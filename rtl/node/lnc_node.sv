@@ -117,6 +117,7 @@ module lnc_node #(
   // Request engine command
   stop_cmd_t request_cmd;
   logic request_take;
+  slot_hdr_t request_hdr;
 
   // Staged notices past their wait limit, which the reserved slots serve
   logic [1:0] notice_starving_q;
@@ -242,6 +243,7 @@ module lnc_node #(
       .view_data_i       (view_data_i),
       .cmd_o             (request_cmd),
       .take_o            (request_take),
+      .insert_hdr_o      (request_hdr),
       .block_send_valid_o(source_valid[SourceRequest]),
       .block_send_ready_i(source_ready[SourceRequest]),
       .block_send_o      (source_item[SourceRequest]),
@@ -465,10 +467,11 @@ module lnc_node #(
   end
 
   // Stop command, registered
-  // The request engine's insert and header settle late, so only the engine's
-  // header is registered, and a staged header is picked after the register.
-  // A staging register takes nothing new until the cycle after its insert,
-  // so it still holds the header and the block's data when the registered
+  // The request engine's insert settles late, so no header goes into the
+  // command register. The engine gives its own header a cycle later from its
+  // MSHR registers, and a staged header is picked after the register. A
+  // staging register takes nothing new until the cycle after its insert, so
+  // it still holds the header and the block's data when the registered
   // command reaches the stop.
   stop_cmd_t cmd_d;
   stop_cmd_t cmd_q;
@@ -478,6 +481,7 @@ module lnc_node #(
 
   always_comb begin
     cmd_d = request_cmd;
+    cmd_d.insert_hdr = '0;
     cmd_d.starving = request_cmd.starving || notice_starving_q != '0;
     cmd_d.block_starving = block_starving_q;
     if (snoop_resp_write) begin
@@ -506,6 +510,7 @@ module lnc_node #(
 
   always_comb begin
     cmd_o = cmd_q;
+    cmd_o.insert_hdr = request_hdr;
     if (block_sent_q) begin
       cmd_o.insert_hdr = block_hdr_q;
     end else if (notice_sent_q[0]) begin

@@ -55,6 +55,8 @@ module lnc_node_req #(
     input  lnc_pkg::line_data_t                  view_data_i,
     output lnc_pkg::stop_cmd_t                   cmd_o,
     output logic                                 take_o,
+    // Header of the probe inserted in the last cycle
+    output lnc_pkg::slot_hdr_t                   insert_hdr_o,
     // Fill-timeout notices to the send queue
     output logic                                 block_send_valid_o,
     input  logic                                 block_send_ready_i,
@@ -200,6 +202,35 @@ module lnc_node_req #(
     insert_hdr.escalated = use_held;
   end
 
+  // Insert header, registered
+  // The node's command register takes only the insert, and the header is
+  // built again a cycle later from the MSHR that went out. That keeps the
+  // probe pick off the select of the header's many bits. The MSHR's line,
+  // generation and message stay as they were, because an Upgrade whose
+  // message may still change is never inserted.
+  index_t insert_index_q;
+  logic   insert_escalated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_index_q     <= '0;
+      insert_escalated_q <= 1'b0;
+    end else if (insert_fire) begin
+      insert_index_q     <= insert_index;
+      insert_escalated_q <= use_held;
+    end
+  end
+
+  always_comb begin
+    insert_hdr_o = '0;
+    insert_hdr_o.valid = 1'b1;
+    insert_hdr_o.msg = msg_q[insert_index_q];
+    insert_hdr_o.line = line_q[insert_index_q];
+    insert_hdr_o.source = StopId;
+    insert_hdr_o.tag = mshr_tag(insert_index_q, generation_q[insert_index_q]);
+    insert_hdr_o.escalated = insert_escalated_q;
+  end
+
   // Own probe coming back
   logic   return_fire;
   index_t return_index;
@@ -337,40 +368,47 @@ module lnc_node_req #(
   // The L2 settles a miss's message late in the cycle that offers it, so
   // the message is registered here and written into its MSHR a cycle after
   // the allocation or merge. Meanwhile msg_now shows it, from flops only.
-  logic   taken_valid_q;
-  logic   taken_alloc_q;
-  logic   taken_converted_q;
-  index_t taken_index_q;
-  msg_e   taken_msg_q;
+  // The taken MSHR is kept as one flop per MSHR rather than an index,
+  // because msg_now feeds the probe pick and an index decode there cost
+  // the insert header its margin.
+  logic [NumMshrs-1:0] taken_alloc_q;
+  logic [NumMshrs-1:0] taken_merge_q;
+  logic                taken_converted_q;
+  msg_e                taken_msg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_valid_q     <= 1'b0;
-      taken_alloc_q     <= 1'b0;
+      taken_alloc_q     <= '0;
+      taken_merge_q     <= '0;
       taken_converted_q <= 1'b0;
-      taken_index_q     <= '0;
       taken_msg_q       <= MsgReadShared;
     end else begin
-      taken_valid_q <= alloc_fire || merge_fire;
-      taken_alloc_q <= alloc_fire;
+      for (int i = 0; i < NumMshrs; i++) begin
+        taken_alloc_q[i] <= alloc_fire && free_index == index_t'(i);
+        taken_merge_q[i] <= merge_fire && merge_index == index_t'(i);
+      end
       taken_converted_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
           probe_seen_i.line == miss_i.line;
-      taken_index_q <= alloc_fire ? free_index : merge_index;
       taken_msg_q <= miss_i.msg;
     end
   end
 
   // A merged ReadUnique turns a ReadShared that is not on the ring yet into
   // a ReadUnique
+  msg_e taken_alloc_msg;
+
+  assign taken_alloc_msg = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
+      MsgReadUnique : taken_msg_q;
+
   always_comb begin
-    msg_now = msg_q;
-    if (taken_valid_q && taken_alloc_q) begin
-      msg_now[taken_index_q] = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
-          MsgReadUnique : taken_msg_q;
-    end else if (taken_valid_q && taken_msg_q == MsgReadUnique &&
-                 msg_q[taken_index_q] == MsgReadShared &&
-                 state_q[taken_index_q] inside {StQueued, StHeld}) begin
-      msg_now[taken_index_q] = MsgReadUnique;
+    for (int i = 0; i < NumMshrs; i++) begin
+      msg_now[i] = msg_q[i];
+      if (taken_alloc_q[i]) begin
+        msg_now[i] = taken_alloc_msg;
+      end else if (taken_merge_q[i] && taken_msg_q == MsgReadUnique && msg_q[i] == MsgReadShared &&
+                   state_q[i] inside {StQueued, StHeld}) begin
+        msg_now[i] = MsgReadUnique;
+      end
     end
   end
 
@@ -707,6 +745,13 @@ module lnc_node_req #(
   mshr_block_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
   else $error("lnc_node_req: reply taken without an ack");
+
+  // The registered header is the one the pick chose
+  mshr_insert_hdr_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_fire |=> insert_hdr_o == $past(
+      insert_hdr
+  ))
+  else $error("lnc_node_req: registered insert header differs from the picked one");
 
   // MSHR count within bounds
   mshr_count_bound :
