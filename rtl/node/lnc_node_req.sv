@@ -139,6 +139,7 @@ module lnc_node_req #(
   logic [NumMshrs-1:0] recalled_match_q;
   logic insert_fire;
   index_t insert_index;
+  logic [NumMshrs-1:0] insert_select;
   logic use_held;
   logic starving_q;
 
@@ -186,6 +187,7 @@ module lnc_node_req #(
       .notice_starving_i (notice_starving_i),
       .insert_fire_o     (insert_fire),
       .insert_index_o    (insert_index),
+      .insert_select_o   (insert_select),
       .insert_escalated_o(use_held),
       .starving_o        (starving_q)
   );
@@ -544,7 +546,7 @@ module lnc_node_req #(
           retries_q[i]    <= '0;
         end
 
-        if (insert_fire && insert_index == index_t'(i)) begin
+        if (insert_fire && insert_select[i]) begin
           state_q[i]  <= StInFlight;
           timer_q[i]  <= '0;
           stale_q[i]  <= 1'b0;
@@ -648,7 +650,7 @@ module lnc_node_req #(
     events_d = '0;
     events_d.nack_received = (resp_read && !resp_ack) || |probe_lost;
     events_d.bad_response = (resp_read && resp_bad) || |probe_lost;
-    events_d.reissue = insert_fire && issued_q[insert_index];
+    events_d.reissue = insert_fire && (issued_q & insert_select) != '0;
     events_d.done = done_fire;
     events_d.done_reissues = done_fire ? retries_q[fill_done_i.mshr] : '0;
     events_d.c2c_fill = block_accept && view_i.hdr.source < stop_id_t'(HomeStopBase);

@@ -29,6 +29,7 @@ module lnc_node_req_issue #(
     input  logic                [           1:0] notice_starving_i,
     output logic                                 insert_fire_o,
     output logic                [IndexWidth-1:0] insert_index_o,
+    output logic                [  NumMshrs-1:0] insert_select_o,
     output logic                                 insert_escalated_o,
     output logic                                 starving_o
 );
@@ -77,6 +78,41 @@ module lnc_node_req_issue #(
     end
   end
 
+  // The same picks one-hot, which drive the MSHR updates without decoding
+  // an index that also selects the header
+  function automatic logic [NumMshrs-1:0] rotate_select(logic [NumMshrs-1:0] candidates,
+                                                        index_t pointer);
+    logic [NumMshrs-1:0] upper;
+    logic [NumMshrs-1:0] select;
+    logic found;
+    for (int i = 0; i < NumMshrs; i++) begin
+      upper[i] = candidates[i] && index_t'(i) >= pointer;
+    end
+    select = '0;
+    found  = 1'b0;
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (upper[i] && !found) begin
+        select[i] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (candidates[i] && !found) begin
+        select[i] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    return select;
+  endfunction
+
+  logic [1:0][NumMshrs-1:0] normal_select;
+  logic [1:0][NumMshrs-1:0] held_select;
+
+  for (genvar p = 0; p < 2; p++) begin : g_select
+    assign normal_select[p] = rotate_select(normal_ok[p], normal_pointer_q[p]);
+    assign held_select[p]   = rotate_select(held_ok[p], held_pointer_q[p]);
+  end
+
   // Escalation of each parity, one request at a time
   // The first held request sent in a reserved slot keeps that parity's
   // reserved slot until it is acked, even while its own window holds it
@@ -108,6 +144,8 @@ module lnc_node_req_issue #(
   assign insert_escalated_o = use_held;
   assign insert_index_o = !use_held ? normal_index[view_parity] :
       locked ? escalation_index_q[view_parity] : held_index[view_parity];
+  assign insert_select_o = !use_held ? normal_select[view_parity] :
+      locked ? NumMshrs'(1) << escalation_index_q[view_parity] : held_select[view_parity];
 
   // A request that was just inserted goes behind every other of its parity
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,6 +243,12 @@ module lnc_node_req_issue #(
       insert_index_o == escalation_index_q[p])
     else $error("lnc_node_req_issue: reserved slot taken from the escalated request");
   end
+
+  // The one-hot pick names the same MSHR as the index
+  issue_select_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire_o |-> insert_select_o == NumMshrs'(1) << insert_index_o)
+  else $error("lnc_node_req_issue: one-hot pick differs from the index");
 
   // A new escalation waits for a steady starvation request
   issue_steady_escalation :
