@@ -440,6 +440,12 @@ the one whose line matched. That one turns into a ``ReadUnique`` at the
 end of the second cycle. An unrelated ``Upgrade`` loses at most one slot
 this way.
 
+The L2 turns an offered ``Upgrade`` whose copy is lost into a
+``ReadUnique`` late in the cycle. The request engine allocates an MSHR
+without reading the miss's message, because that turn never makes or
+unmakes a ``CleanLine`` or ``FlushLine``, so the late message reaches
+only the ready signal and the registers of the taken miss.
+
 An ``Upgrade`` that is already in an MSHR does keep its way, and that
 way can still become the only victim a fill may take. The core may give
 its copy back with a clean eviction while its ``Upgrade`` is out, which

@@ -330,13 +330,15 @@ module lnc_node_req #(
   end
 
   // Miss acceptance and merging
+  // The L2 may turn an offered Upgrade into a ReadUnique late in the cycle.
+  // Neither is a CleanLine or FlushLine, so the allocation never reads the
+  // message, and the merge reads it only at the last gate.
   logic [NumMshrs-1:0] line_live;
   logic [NumMshrs-1:0] mergeable;
+  logic [NumMshrs-1:0] free_select;
   logic any_live;
   logic any_mergeable;
   logic any_free;
-  index_t free_index;
-  index_t merge_index;
   logic miss_maintenance;
   logic alloc_fire;
   logic merge_fire;
@@ -345,25 +347,19 @@ module lnc_node_req #(
 
   always_comb begin
     any_free = 1'b0;
-    free_index = '0;
-    merge_index = '0;
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
+    for (int i = 0; i < NumMshrs; i++) begin
       line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
-      mergeable[i] = line_live[i] && !miss_maintenance &&
-          !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
+      mergeable[i] = line_live[i] && !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
           !(state_q[i] inside {StNotice, StFilling});
-      if (state_q[i] == StIdle) begin
-        any_free   = 1'b1;
-        free_index = index_t'(i);
-      end
-      if (mergeable[i]) merge_index = index_t'(i);
+      free_select[i] = state_q[i] == StIdle && !any_free;
+      if (state_q[i] == StIdle) any_free = 1'b1;
     end
     any_live = |line_live;
-    any_mergeable = |mergeable;
+    any_mergeable = |mergeable && !miss_maintenance;
   end
 
   assign miss_ready_o = ready_i && (any_live ? any_mergeable : any_free);
-  assign alloc_fire   = miss_valid_i && miss_ready_o && !any_live;
+  assign alloc_fire   = miss_valid_i && ready_i && any_free && !any_live;
   assign merge_fire   = miss_valid_i && miss_ready_o && any_live;
 
   // Message of the miss taken in the last cycle
@@ -386,8 +382,8 @@ module lnc_node_req #(
       taken_msg_q       <= MsgReadShared;
     end else begin
       for (int i = 0; i < NumMshrs; i++) begin
-        taken_alloc_q[i] <= alloc_fire && free_index == index_t'(i);
-        taken_merge_q[i] <= merge_fire && merge_index == index_t'(i);
+        taken_alloc_q[i] <= alloc_fire && free_select[i];
+        taken_merge_q[i] <= merge_fire && mergeable[i];
       end
       taken_converted_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
           probe_seen_i.line == miss_i.line;
@@ -532,27 +528,6 @@ module lnc_node_req #(
           msg_q[i] <= MsgReadUnique;
         end
 
-        if (alloc_fire && free_index == index_t'(i)) begin
-          state_q[i]      <= StQueued;
-          line_q[i]       <= miss_i.line;
-          generation_q[i] <= !generation_q[i];
-          exclusive_q[i]  <= 1'b0;
-          escalated_q[i]  <= 1'b0;
-          stale_q[i]      <= 1'b0;
-          acked_q[i]      <= 1'b0;
-          error_q[i]      <= 1'b0;
-          issued_q[i]     <= 1'b0;
-          has_data_q[i]   <= 1'b0;
-          retries_q[i]    <= '0;
-        end
-
-        if (insert_fire && insert_select[i]) begin
-          state_q[i]  <= StInFlight;
-          timer_q[i]  <= '0;
-          stale_q[i]  <= 1'b0;
-          issued_q[i] <= 1'b1;
-        end
-
         if (return_fire && return_index == index_t'(i)) begin
           state_q[i] <= StResponse;
         end
@@ -608,6 +583,31 @@ module lnc_node_req #(
 
         if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
           state_q[i] <= StIdle;
+        end
+
+        // Allocation and insertion come last, on top of the other updates,
+        // because their selects settle late. No other update of the registers
+        // they write applies to an idle, queued or held MSHR, so the order
+        // changes nothing.
+        if (alloc_fire && free_select[i]) begin
+          state_q[i]      <= StQueued;
+          line_q[i]       <= miss_i.line;
+          generation_q[i] <= !generation_q[i];
+          exclusive_q[i]  <= 1'b0;
+          escalated_q[i]  <= 1'b0;
+          stale_q[i]      <= 1'b0;
+          acked_q[i]      <= 1'b0;
+          error_q[i]      <= 1'b0;
+          issued_q[i]     <= 1'b0;
+          has_data_q[i]   <= 1'b0;
+          retries_q[i]    <= '0;
+        end
+
+        if (insert_fire && insert_select[i]) begin
+          state_q[i]  <= StInFlight;
+          timer_q[i]  <= '0;
+          stale_q[i]  <= 1'b0;
+          issued_q[i] <= 1'b1;
         end
       end
     end
