@@ -577,18 +577,15 @@ module lnc_node_req #(
           state_q[i] <= StReady;
         end
 
-        if (fill_fire && fill_index == index_t'(i)) begin
-          state_q[i] <= StFilling;
-        end
-
         if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
           state_q[i] <= StIdle;
         end
 
-        // Allocation and insertion come last, on top of the other updates,
-        // because their selects settle late. No other update of the registers
-        // they write applies to an idle, queued or held MSHR, so the order
-        // changes nothing.
+        // Allocation, insertion and the fill handshake come last, on top of
+        // the other updates, because their selects settle late and the L2's
+        // fill ready latest of all. They write an idle, a queued or held and
+        // a ready MSHR, in which no other update of the same registers
+        // applies, so the order changes nothing.
         if (alloc_fire && free_select[i]) begin
           state_q[i]      <= StQueued;
           line_q[i]       <= miss_i.line;
@@ -608,6 +605,10 @@ module lnc_node_req #(
           timer_q[i]  <= '0;
           stale_q[i]  <= 1'b0;
           issued_q[i] <= 1'b1;
+        end
+
+        if (fill_fire && fill_index == index_t'(i)) begin
+          state_q[i] <= StFilling;
         end
       end
     end
