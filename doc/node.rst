@@ -192,9 +192,11 @@ stop, and never a slot that the node emptied in the same pass. The node
 decides an insert on the view, so it knows at once whether the insert will
 go in. A staging register cannot reload until the cycle after its insert,
 so the stop reads the inserted data from the block register without a
-copy. The command register holds only the request engine's insert header,
-which settles late, and a staged header is picked from its staging
-register after the command register.
+copy. The command register holds no header. The request engine's insert
+settles late, so the engine registers which MSHR went out and builds its
+header again in the next cycle from that MSHR's registers, and a staged
+header is picked from its staging register in the same way, after the
+command register.
 
 The send queue takes one message a cycle from the L2, the request engine
 and the snoop unit, round robin, into a free staging register: the block
@@ -437,6 +439,12 @@ back every queued ``Upgrade``, whatever its line, and in the next cycle
 the one whose line matched. That one turns into a ``ReadUnique`` at the
 end of the second cycle. An unrelated ``Upgrade`` loses at most one slot
 this way.
+
+The L2 turns an offered ``Upgrade`` whose copy is lost into a
+``ReadUnique`` late in the cycle. The request engine allocates an MSHR
+without reading the miss's message, because that turn never makes or
+unmakes a ``CleanLine`` or ``FlushLine``, so the late message reaches
+only the ready signal and the registers of the taken miss.
 
 An ``Upgrade`` that is already in an MSHR does keep its way, and that
 way can still become the only victim a fill may take. The core may give

@@ -55,6 +55,8 @@ module lnc_node_req #(
     input  lnc_pkg::line_data_t                  view_data_i,
     output lnc_pkg::stop_cmd_t                   cmd_o,
     output logic                                 take_o,
+    // Header of the probe inserted in the last cycle
+    output lnc_pkg::slot_hdr_t                   insert_hdr_o,
     // Fill-timeout notices to the send queue
     output logic                                 block_send_valid_o,
     input  logic                                 block_send_ready_i,
@@ -137,6 +139,7 @@ module lnc_node_req #(
   logic [NumMshrs-1:0] recalled_match_q;
   logic insert_fire;
   index_t insert_index;
+  logic [NumMshrs-1:0] insert_select;
   logic use_held;
   logic starving_q;
 
@@ -184,6 +187,7 @@ module lnc_node_req #(
       .notice_starving_i (notice_starving_i),
       .insert_fire_o     (insert_fire),
       .insert_index_o    (insert_index),
+      .insert_select_o   (insert_select),
       .insert_escalated_o(use_held),
       .starving_o        (starving_q)
   );
@@ -198,6 +202,35 @@ module lnc_node_req #(
     insert_hdr.source = StopId;
     insert_hdr.tag = mshr_tag(insert_index, generation_q[insert_index]);
     insert_hdr.escalated = use_held;
+  end
+
+  // Insert header, registered
+  // The node's command register takes only the insert, and the header is
+  // built again a cycle later from the MSHR that went out. That keeps the
+  // probe pick off the select of the header's many bits. The MSHR's line,
+  // generation and message stay as they were, because an Upgrade whose
+  // message may still change is never inserted.
+  index_t insert_index_q;
+  logic   insert_escalated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_index_q     <= '0;
+      insert_escalated_q <= 1'b0;
+    end else if (insert_fire) begin
+      insert_index_q     <= insert_index;
+      insert_escalated_q <= use_held;
+    end
+  end
+
+  always_comb begin
+    insert_hdr_o = '0;
+    insert_hdr_o.valid = 1'b1;
+    insert_hdr_o.msg = msg_q[insert_index_q];
+    insert_hdr_o.line = line_q[insert_index_q];
+    insert_hdr_o.source = StopId;
+    insert_hdr_o.tag = mshr_tag(insert_index_q, generation_q[insert_index_q]);
+    insert_hdr_o.escalated = insert_escalated_q;
   end
 
   // Own probe coming back
@@ -297,13 +330,15 @@ module lnc_node_req #(
   end
 
   // Miss acceptance and merging
+  // The L2 may turn an offered Upgrade into a ReadUnique late in the cycle.
+  // Neither is a CleanLine or FlushLine, so the allocation never reads the
+  // message, and the merge reads it only at the last gate.
   logic [NumMshrs-1:0] line_live;
   logic [NumMshrs-1:0] mergeable;
+  logic [NumMshrs-1:0] free_select;
   logic any_live;
   logic any_mergeable;
   logic any_free;
-  index_t free_index;
-  index_t merge_index;
   logic miss_maintenance;
   logic alloc_fire;
   logic merge_fire;
@@ -312,65 +347,66 @@ module lnc_node_req #(
 
   always_comb begin
     any_free = 1'b0;
-    free_index = '0;
-    merge_index = '0;
-    for (int i = NumMshrs - 1; i >= 0; i--) begin
+    for (int i = 0; i < NumMshrs; i++) begin
       line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
-      mergeable[i] = line_live[i] && !miss_maintenance &&
-          !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
+      mergeable[i] = line_live[i] && !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
           !(state_q[i] inside {StNotice, StFilling});
-      if (state_q[i] == StIdle) begin
-        any_free   = 1'b1;
-        free_index = index_t'(i);
-      end
-      if (mergeable[i]) merge_index = index_t'(i);
+      free_select[i] = state_q[i] == StIdle && !any_free;
+      if (state_q[i] == StIdle) any_free = 1'b1;
     end
     any_live = |line_live;
-    any_mergeable = |mergeable;
+    any_mergeable = |mergeable && !miss_maintenance;
   end
 
   assign miss_ready_o = ready_i && (any_live ? any_mergeable : any_free);
-  assign alloc_fire   = miss_valid_i && miss_ready_o && !any_live;
+  assign alloc_fire   = miss_valid_i && ready_i && any_free && !any_live;
   assign merge_fire   = miss_valid_i && miss_ready_o && any_live;
 
   // Message of the miss taken in the last cycle
   // The L2 settles a miss's message late in the cycle that offers it, so
   // the message is registered here and written into its MSHR a cycle after
   // the allocation or merge. Meanwhile msg_now shows it, from flops only.
-  logic   taken_valid_q;
-  logic   taken_alloc_q;
-  logic   taken_converted_q;
-  index_t taken_index_q;
-  msg_e   taken_msg_q;
+  // The taken MSHR is kept as one flop per MSHR rather than an index,
+  // because msg_now feeds the probe pick and an index decode there cost
+  // the insert header its margin.
+  logic [NumMshrs-1:0] taken_alloc_q;
+  logic [NumMshrs-1:0] taken_merge_q;
+  logic                taken_converted_q;
+  msg_e                taken_msg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      taken_valid_q     <= 1'b0;
-      taken_alloc_q     <= 1'b0;
+      taken_alloc_q     <= '0;
+      taken_merge_q     <= '0;
       taken_converted_q <= 1'b0;
-      taken_index_q     <= '0;
       taken_msg_q       <= MsgReadShared;
     end else begin
-      taken_valid_q <= alloc_fire || merge_fire;
-      taken_alloc_q <= alloc_fire;
+      for (int i = 0; i < NumMshrs; i++) begin
+        taken_alloc_q[i] <= alloc_fire && free_select[i];
+        taken_merge_q[i] <= merge_fire && mergeable[i];
+      end
       taken_converted_q <= probe_seen_valid_i && !probe_seen_i.nacked &&
           probe_seen_i.line == miss_i.line;
-      taken_index_q <= alloc_fire ? free_index : merge_index;
       taken_msg_q <= miss_i.msg;
     end
   end
 
   // A merged ReadUnique turns a ReadShared that is not on the ring yet into
   // a ReadUnique
+  msg_e taken_alloc_msg;
+
+  assign taken_alloc_msg = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
+      MsgReadUnique : taken_msg_q;
+
   always_comb begin
-    msg_now = msg_q;
-    if (taken_valid_q && taken_alloc_q) begin
-      msg_now[taken_index_q] = (taken_msg_q == MsgUpgrade && taken_converted_q) ?
-          MsgReadUnique : taken_msg_q;
-    end else if (taken_valid_q && taken_msg_q == MsgReadUnique &&
-                 msg_q[taken_index_q] == MsgReadShared &&
-                 state_q[taken_index_q] inside {StQueued, StHeld}) begin
-      msg_now[taken_index_q] = MsgReadUnique;
+    for (int i = 0; i < NumMshrs; i++) begin
+      msg_now[i] = msg_q[i];
+      if (taken_alloc_q[i]) begin
+        msg_now[i] = taken_alloc_msg;
+      end else if (taken_merge_q[i] && taken_msg_q == MsgReadUnique && msg_q[i] == MsgReadShared &&
+                   state_q[i] inside {StQueued, StHeld}) begin
+        msg_now[i] = MsgReadUnique;
+      end
     end
   end
 
@@ -492,27 +528,6 @@ module lnc_node_req #(
           msg_q[i] <= MsgReadUnique;
         end
 
-        if (alloc_fire && free_index == index_t'(i)) begin
-          state_q[i]      <= StQueued;
-          line_q[i]       <= miss_i.line;
-          generation_q[i] <= !generation_q[i];
-          exclusive_q[i]  <= 1'b0;
-          escalated_q[i]  <= 1'b0;
-          stale_q[i]      <= 1'b0;
-          acked_q[i]      <= 1'b0;
-          error_q[i]      <= 1'b0;
-          issued_q[i]     <= 1'b0;
-          has_data_q[i]   <= 1'b0;
-          retries_q[i]    <= '0;
-        end
-
-        if (insert_fire && insert_index == index_t'(i)) begin
-          state_q[i]  <= StInFlight;
-          timer_q[i]  <= '0;
-          stale_q[i]  <= 1'b0;
-          issued_q[i] <= 1'b1;
-        end
-
         if (return_fire && return_index == index_t'(i)) begin
           state_q[i] <= StResponse;
         end
@@ -562,12 +577,38 @@ module lnc_node_req #(
           state_q[i] <= StReady;
         end
 
-        if (fill_fire && fill_index == index_t'(i)) begin
-          state_q[i] <= StFilling;
-        end
-
         if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
           state_q[i] <= StIdle;
+        end
+
+        // Allocation, insertion and the fill handshake come last, on top of
+        // the other updates, because their selects settle late and the L2's
+        // fill ready latest of all. They write an idle, a queued or held and
+        // a ready MSHR, in which no other update of the same registers
+        // applies, so the order changes nothing.
+        if (alloc_fire && free_select[i]) begin
+          state_q[i]      <= StQueued;
+          line_q[i]       <= miss_i.line;
+          generation_q[i] <= !generation_q[i];
+          exclusive_q[i]  <= 1'b0;
+          escalated_q[i]  <= 1'b0;
+          stale_q[i]      <= 1'b0;
+          acked_q[i]      <= 1'b0;
+          error_q[i]      <= 1'b0;
+          issued_q[i]     <= 1'b0;
+          has_data_q[i]   <= 1'b0;
+          retries_q[i]    <= '0;
+        end
+
+        if (insert_fire && insert_select[i]) begin
+          state_q[i]  <= StInFlight;
+          timer_q[i]  <= '0;
+          stale_q[i]  <= 1'b0;
+          issued_q[i] <= 1'b1;
+        end
+
+        if (fill_fire && fill_index == index_t'(i)) begin
+          state_q[i] <= StFilling;
         end
       end
     end
@@ -610,7 +651,7 @@ module lnc_node_req #(
     events_d = '0;
     events_d.nack_received = (resp_read && !resp_ack) || |probe_lost;
     events_d.bad_response = (resp_read && resp_bad) || |probe_lost;
-    events_d.reissue = insert_fire && issued_q[insert_index];
+    events_d.reissue = insert_fire && (issued_q & insert_select) != '0;
     events_d.done = done_fire;
     events_d.done_reissues = done_fire ? retries_q[fill_done_i.mshr] : '0;
     events_d.c2c_fill = block_accept && view_i.hdr.source < stop_id_t'(HomeStopBase);
@@ -707,6 +748,13 @@ module lnc_node_req #(
   mshr_block_acked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) block_accept |-> acked_q[block_index])
   else $error("lnc_node_req: reply taken without an ack");
+
+  // The registered header is the one the pick chose
+  mshr_insert_hdr_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) insert_fire |=> insert_hdr_o == $past(
+      insert_hdr
+  ))
+  else $error("lnc_node_req: registered insert header differs from the picked one");
 
   // MSHR count within bounds
   mshr_count_bound :
