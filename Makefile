@@ -148,13 +148,11 @@ model:
 # CI runs the ring proofs that fit its budget, two tasks at a time
 formal:
 	mkdir -p $(BUILD)/formal
-	cd dv/formal/ring && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ring ring.sby prove refuse cover
+	cd dv/formal/ring && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ring ring.sby prove refuse cover block_bound block_reach
 
-# The block grant bound and the cluster proofs take far longer than CI's
-# budget; two tasks run at a time
+# The cluster proofs take far longer than CI's budget; two tasks run at a time
 formal-full: formal
 	status=0; \
-	(cd dv/formal/ring && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ring ring.sby block_bound block_reach) || status=1; \
 	(cd dv/formal/cluster && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/cluster cluster.sby) || status=1; \
 	(cd dv/formal/cluster && python3 reach_points.py $(abspath $(BUILD))/formal/cluster_reach) || status=1; \
 	exit $$status

@@ -2,6 +2,10 @@
 module lnc_ring_formal #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::FormalCfg
 ) (
+`ifdef BLOCK_BOUND
+    // A block arrives at a stop's agent
+    input logic                [        lnc_pkg::num_stops(Cfg)-1:0] block_arrive_i,
+`endif
     input logic                                                      clk_i,
     input logic                                                      rst_ni,
     input lnc_pkg::stop_cmd_t  [        lnc_pkg::num_stops(Cfg)-1:0] cmd_i,
@@ -11,11 +15,6 @@ module lnc_ring_formal #(
     // Picks the insert that the message scoreboard follows
     input logic                                                      watch_i,
     input logic                [$clog2(lnc_pkg::num_stops(Cfg))-1:0] watch_stop_i
-`ifdef BLOCK_BOUND
-    ,
-    // A block arrives at a stop's agent
-    input logic                [        lnc_pkg::num_stops(Cfg)-1:0] block_arrive_i
-`endif
 );
 
   import lnc_pkg::*;
@@ -87,13 +86,13 @@ module lnc_ring_formal #(
   // Fields that belong to the slot rather than to its message
   function automatic slot_hdr_t stamps_of(slot_hdr_t hdr);
     slot_hdr_t stamps;
-    stamps              = '0;
-    stamps.kind         = hdr.kind;
-    stamps.frame        = hdr.frame;
-    stamps.ring_ready   = hdr.ring_ready;
-    stamps.reserved     = hdr.reserved;
-    stamps.reserved_for = hdr.reserved_for;
-    stamps.starving     = hdr.starving;
+    stamps                = '0;
+    stamps.kind           = hdr.kind;
+    stamps.frame          = hdr.frame;
+    stamps.ring_ready     = hdr.ring_ready;
+    stamps.reserved       = hdr.reserved;
+    stamps.reserved_for   = hdr.reserved_for;
+    stamps.starving       = hdr.starving;
     stamps.block_starving = hdr.block_starving;
     return stamps;
   endfunction
@@ -340,8 +339,9 @@ module lnc_ring_formal #(
   // A block slot that enters holding a block of the holder is not reserved
   logic block_used;
 
-  assign block_used = master_checking && master_in.hdr.valid && hdr_parity_ok(master_in.hdr) &&
-      master_in.hdr.source == block_holder;
+  assign block_used = master_checking && master_in.hdr.valid && hdr_parity_ok(
+      master_in.hdr
+  ) && master_in.hdr.source == block_holder;
   assign block_candidates = ((block_seen & block_priority) != '0) ?
       (block_seen & block_priority) : block_seen;
 
@@ -511,13 +511,15 @@ module lnc_ring_formal #(
 
 `ifdef BLOCK_BOUND
   // Block grant bound. Every agent keeps its side of the bound in the Ring
-  // document: it asks once its block has waited a loop and never without a
-  // block, puts the block into the first block slot it may use, and removes
-  // every block sent to it. No stop is bypassed, and the data is left out.
+  // document: it asks once its block has waited a loop, keeps asking until
+  // the block is inserted and never asks without a block, sends the block as
+  // its own into the first block slot it may use, and removes every block
+  // sent to it. No stop is bypassed, and the data is left out.
   localparam int unsigned BlockBound = (6 + 5 * (Stops - 1)) * Loop;
   localparam int unsigned AgeWidth = $clog2(BlockBound + 2);
 
   logic [Stops-1:0]               block_waiting;
+  logic [Stops-1:0]               block_asked;
   logic [Stops-1:0][AgeWidth-1:0] block_age;
   logic [Stops-1:0]               block_usable;
   logic [Stops-1:0]               block_insert;
@@ -534,13 +536,16 @@ module lnc_ring_formal #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       block_waiting <= '0;
+      block_asked   <= '0;
       block_age     <= '0;
     end else begin
       for (int unsigned p = 0; p < Stops; p++) begin
         if (block_insert[p]) begin
           block_waiting[p] <= 1'b0;
+          block_asked[p]   <= 1'b0;
           block_age[p]     <= '0;
         end else if (block_waiting[p]) begin
+          if (cmd_i[p].block_starving) block_asked[p] <= 1'b1;
           if (block_age[p] != '1) block_age[p] <= block_age[p] + 1'b1;
         end else if (block_arrive_i[p]) begin
           block_waiting[p] <= 1'b1;
@@ -558,12 +563,14 @@ module lnc_ring_formal #(
     bound_ask :
     assume property (@(posedge clk_i) !rst_ni ||
                      (cmd_i[p].block_starving ? block_waiting[p] :
-                        !(block_waiting[p] && block_age[p] >= AgeWidth'(Loop))));
+                        !(block_waiting[p] &&
+                          (block_asked[p] || block_age[p] >= AgeWidth'(Loop)))));
 
     bound_insert_own :
     assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
                      !is_block_msg(cmd_i[p].insert_hdr.msg) ||
-                     (block_waiting[p] && StopsPresent[cmd_i[p].insert_hdr.dest]));
+                     (block_waiting[p] && cmd_i[p].insert_hdr.source == Id &&
+                      StopsPresent[cmd_i[p].insert_hdr.dest]));
 
     bound_insert_first :
     assume property (@(posedge clk_i) !rst_ni || !block_waiting[p] || !block_usable[p] ||
@@ -581,10 +588,284 @@ module lnc_ring_formal #(
 
   // The block_reach task expects this to fail. A waiting block of the last
   // stop that goes into a block slot reserved for that stop has been through
-  // the grant, so the contract leaves the bound something to check.
+  // the grant, so the contract leaves the bound something to check. The
+  // simulation counts such inserts itself.
+`ifdef FORMAL
   block_granted_reach :
   assert property (@(posedge clk_i) !rst_ni ||
                    !(block_insert[Stops-1] && view[Stops-1].hdr.reserved));
+`endif
+
+  // Helper state of the bound proof. The tenure counts the cycles since the
+  // block grant last changed. Each stop counts the cycles since its last rest
+  // began, and keeps a release clock that a new rest does not restart while
+  // the stop holds the grant without a block that asked from before the grant
+  // began, because the first rest of such a holding passes the grant on.
+  localparam int unsigned ClockWidth = 6;
+  localparam int unsigned ClockLimit = (1 << ClockWidth) - 1;
+  localparam int unsigned TenureMax = 50;
+  localparam int unsigned OthersMax = Stops - 1;
+  localparam int unsigned AskedAge = (Loop > RestCycles - 1) ? Loop : RestCycles - 1;
+  localparam int unsigned BlockFrameSlot = 2;
+
+  typedef logic [ClockWidth-1:0] clock_t;
+
+  clock_t               tenure;
+  clock_t [Stops-1:0]   since_rest;
+  clock_t [Stops-1:0]   release_clock;
+  logic   [Stops-1:0]   holding;
+  logic   [Stops-1:0]   served_phase;
+  logic   [Stops-1:0]   asked_phase;
+  logic                 grant_change;
+  logic   [Stops-1:0]   becomes_holder;
+  int unsigned          window_fill;
+  position_t            slot_stage;
+  slot_hdr_t            slot_hdr;
+  slot_hdr_t [Loop-1:0] ring;
+
+  // Headers in ring order with the master's first stage
+  assign ring[0] = u_master.hdr_q[0];
+  for (genvar j = 1; j < Loop; j++) begin : g_ring
+    assign ring[j] = stage[j];
+  end
+
+  function automatic int unsigned position_of(stop_id_t id);
+    position_of = Stops;
+    for (int unsigned p = 0; p < Stops; p++) begin
+      if (stop_at_position(Cfg, p) == id) position_of = p;
+    end
+  endfunction
+
+  // Stages from a to b along the ring, a whole loop when they are equal
+  function automatic int unsigned ahead(int unsigned from, int unsigned to);
+    return (to > from) ? to - from : to + Loop - from;
+  endfunction
+
+  // Stops that the arbiter would pick before stop id
+  function automatic int unsigned ranked_before(stop_mask_t priority_mask, stop_id_t id);
+    ranked_before = 0;
+    for (int unsigned q = 0; q < Stops; q++) begin
+      stop_id_t other;
+      other = stop_at_position(Cfg, q);
+      if (other != id && ((priority_mask[other] && !priority_mask[id]) ||
+                          (priority_mask[other] == priority_mask[id] && other < id)))
+        ranked_before++;
+    end
+  endfunction
+
+  assign grant_change = master_decide && !block_keep;
+  assign window_fill = int'((head == position_t'(Loop - 1)) ? '0 : head + 1'b1) + 1;
+  assign slot_stage = (head >= position_t'(BlockFrameSlot)) ? head - position_t'(BlockFrameSlot) :
+      head + position_t'(Loop - BlockFrameSlot);
+  assign slot_hdr = ring[slot_stage];
+
+  for (genvar p = 0; p < Stops; p++) begin : g_holding
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+    localparam int unsigned View = Padding + 2 * p;
+
+    assign holding[p] = block_valid && block_holder == Id;
+    assign becomes_holder[p] = grant_change && block_seen != '0 && block_pick == Id;
+    // The block waited from before the frame-0 block slot was last stamped.
+    // A block of the holder that reaches the master in that slot left the
+    // holder at most 11 - View cycles before, and the waiting block came
+    // after it, so a longer wait rules it out and the slot is reserved.
+    assign served_phase[p] = holding[p] && block_waiting[p] &&
+        int'(block_age[p]) + View > int'(tenure) + 7;
+    assign asked_phase[p] = served_phase[p] && block_asked[p];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tenure        <= '0;
+      since_rest    <= '1;
+      release_clock <= '1;
+    end else begin
+      if (grant_change) tenure <= '0;
+      else if (tenure != '1) tenure <= tenure + 1'b1;
+      for (int unsigned p = 0; p < Stops; p++) begin
+        if (resting_start[p]) since_rest[p] <= '0;
+        else if (since_rest[p] != '1) since_rest[p] <= since_rest[p] + 1'b1;
+        if (resting_start[p] && !(holding[p] && !asked_phase[p] && !becomes_holder[p]))
+          release_clock[p] <= '0;
+        else if (becomes_holder[p] && !holding[p])
+          release_clock[p] <= (since_rest[p] != '1) ? since_rest[p] + 1'b1 : since_rest[p];
+        else if (release_clock[p] != '1) release_clock[p] <= release_clock[p] + 1'b1;
+      end
+    end
+  end
+
+  // Grant state
+  bound_tenure_phase :
+  assert property (@(posedge clk_i) !rst_ni || tenure == clock_t'(ClockLimit) ||
+                   int'(head) == (Loop - 1 + int'(tenure)) % Loop);
+
+  bound_tenure_start :
+  assert property (@(posedge clk_i) !rst_ni || edges >= edge_count_t'(2 * Loop) ||
+                   (int'(tenure) == int'(edges) && !block_valid));
+
+  bound_priority_shape :
+  assert property (@(posedge clk_i) !rst_ni || !block_valid ||
+                   block_priority == ~((stop_mask_t'(1) << block_holder << 1) - 1'b1));
+
+  bound_seen_present :
+  assert property (@(posedge clk_i) !rst_ni || (block_seen & ~StopsPresent) == '0);
+
+  bound_holder_present :
+  assert property (@(posedge clk_i) !rst_ni || !block_valid || StopsPresent[block_holder]);
+
+  // Blocks in flight lie between their sender and their destination
+  for (genvar j = 1; j < Loop; j++) begin : g_block_path
+    bound_block_path :
+    assert property (@(posedge clk_i) !rst_ni || !(ring[j].valid && ring[j].kind == SlotBlock) ||
+                     (position_of(ring[j].source) < Stops && position_of(ring[j].dest) < Stops &&
+                      ahead(first_stage(position_of(ring[j].source)), j) <=
+                      ahead(first_stage(position_of(ring[j].source)),
+                            first_stage(position_of(ring[j].dest)))));
+  end
+
+  for (genvar p = 0; p < Stops; p++) begin : g_bound_helpers
+    localparam stop_id_t Id = stop_at_position(Cfg, p);
+    localparam int unsigned View = Padding + 2 * p;
+    localparam int unsigned SeenAge = AskedAge + Loop - View;
+    localparam int unsigned BaseAge = SeenAge + Loop + (TenureMax + 1) * (OthersMax - 1);
+
+    // Waiting, asking and resting
+    bound_idle :
+    assert property (@(posedge clk_i) !rst_ni || block_waiting[p] ||
+                     (block_age[p] == '0 && !block_asked[p]));
+
+    bound_asked :
+    assert property (@(posedge clk_i) !rst_ni || !block_asked[p] ||
+                     (block_waiting[p] && block_age[p] != '0));
+
+    bound_age_after_reset :
+    assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] ||
+                     edges == edge_count_t'(EdgeLimit) || int'(block_age[p]) < int'(edges));
+
+    bound_rest_start :
+    assert property (@(posedge clk_i) !rst_ni || edges == edge_count_t'(EdgeLimit) ||
+                     (since_rest[p] == '1 || int'(since_rest[p]) < int'(edges)) &&
+                     (release_clock[p] == '1 || int'(release_clock[p]) < int'(edges)));
+
+    bound_rest_clock :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     int'(rest_count[p]) == ((since_rest[p] < clock_t'(RestCycles)) ?
+                                             RestCycles - int'(since_rest[p]) : 0));
+
+    bound_rest_release :
+    assert property (@(posedge clk_i) !rst_ni || release_clock[p] >= clock_t'(RestCycles) ||
+                     int'(rest_count[p]) >= RestCycles - int'(release_clock[p]));
+
+    bound_rest_age :
+    assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] || rest_count[p] == '0 ||
+                     int'(block_age[p]) + int'(rest_count[p]) < RestCycles);
+
+    // A sender's waiting block arrived after each of its blocks in flight
+    for (genvar j = 1; j < Loop; j++) begin : g_sent
+      bound_sent_before :
+      assert property (@(posedge clk_i) !rst_ni ||
+                       !(ring[j].valid && ring[j].kind == SlotBlock && ring[j].source == Id) ||
+                       !block_waiting[p] || int'(block_age[p]) + 2 <= int'(ahead(View, j)));
+    end
+
+    // Its bit on the way to the master: absent ahead of the stop, set once it
+    // asks, and silent through a rest
+    for (genvar j = 1; j <= View; j++) begin : g_bits_ahead
+      bound_bits_ahead :
+      assert property (@(posedge clk_i) !rst_ni || !stage[j].block_starving[Id]);
+    end
+
+    for (genvar d = 1; d < Loop - View; d++) begin : g_bits
+      bound_bits_set :
+      assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] ||
+                       int'(block_age[p]) < AskedAge + d || stage[View+d].block_starving[Id]);
+
+      bound_bits_origin :
+      assert property (@(posedge clk_i) !rst_ni || !stage[View+d].block_starving[Id] ||
+                       (block_waiting[p] && block_asked[p] && int'(block_age[p]) >= d) ||
+                       int'(since_rest[p]) <= d - 1);
+
+      bound_bits_rest :
+      assert property (@(posedge clk_i) !rst_ni || int'(since_rest[p]) < d ||
+                       int'(since_rest[p]) > d + RestCycles - 1 ||
+                       !stage[View+d].block_starving[Id]);
+
+      bound_bits_release :
+      assert property (@(posedge clk_i) !rst_ni || int'(release_clock[p]) < d ||
+                       int'(release_clock[p]) > d + RestCycles - 1 ||
+                       !stage[View+d].block_starving[Id]);
+    end
+
+    // Its bit in the window
+    bound_seen_set :
+    assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] ||
+                     int'(block_age[p]) < SeenAge || block_seen[Id]);
+
+    bound_seen_origin :
+    assert property (@(posedge clk_i) !rst_ni || !block_seen[Id] ||
+                     (block_waiting[p] && block_asked[p] && int'(block_age[p]) >= Loop - View) ||
+                     int'(since_rest[p]) <= Loop - 2 - View + window_fill);
+
+    bound_seen_rest :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     int'(since_rest[p]) < window_fill + Loop - 1 - View ||
+                     int'(since_rest[p]) > RestCycles + Loop - 1 - View || !block_seen[Id]);
+
+    bound_seen_release :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     int'(release_clock[p]) < window_fill + Loop - 1 - View ||
+                     int'(release_clock[p]) > RestCycles + Loop - 1 - View || !block_seen[Id]);
+
+    // The holder's frame-0 block slot: reserved for it, emptied in the first
+    // pass and empty in the second until it reaches the holder
+    bound_slot_reserved :
+    assert property (@(posedge clk_i) !rst_ni || !served_phase[p] || tenure < clock_t'(4) ||
+                     slot_stage == '0 ||
+                     (slot_hdr.reserved && slot_hdr.reserved_for == Id));
+
+    bound_slot_first_pass :
+    assert property (@(posedge clk_i) !rst_ni || !served_phase[p] || tenure < clock_t'(4) ||
+                     tenure > clock_t'(Loop + 2) || !slot_hdr.valid ||
+                     int'(first_stage(position_of(slot_hdr.source))) >= int'(slot_stage));
+
+    bound_slot_second_pass :
+    assert property (@(posedge clk_i) !rst_ni || !served_phase[p] ||
+                     tenure < clock_t'(Loop + 4) || tenure > clock_t'(Loop + 3 + View) ||
+                     !slot_hdr.valid);
+
+    bound_served :
+    assert property (@(posedge clk_i) !rst_ni || !served_phase[p] ||
+                     int'(tenure) <= View + Loop + 3);
+
+    // A holder without such a block passes the grant on after a rest
+    bound_release :
+    assert property (@(posedge clk_i) !rst_ni || !holding[p] || asked_phase[p] ||
+                     int'(release_clock[p]) < RestCycles - 1 - View + window_fill);
+
+    bound_release_tenure :
+    assert property (@(posedge clk_i) !rst_ni || !holding[p] || asked_phase[p] ||
+                     int'(tenure) <= int'(release_clock[p]) + View + Loop + 4);
+
+    bound_tenure :
+    assert property (@(posedge clk_i) !rst_ni || !holding[p] || tenure <= clock_t'(TenureMax));
+
+    // The waiting stop's turn comes round
+    bound_grant_lives :
+    assert property (@(posedge clk_i) !rst_ni || !block_waiting[p] ||
+                     int'(block_age[p]) < SeenAge + window_fill || block_valid);
+
+    bound_turn :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     !(block_waiting[p] && int'(block_age[p]) >= SeenAge && block_valid &&
+                       !holding[p]) ||
+                     int'(block_age[p]) + (TenureMax + 1) * int'(ranked_before(block_priority, Id))
+                     <= BaseAge + int'(tenure));
+
+    bound_own_turn :
+    assert property (@(posedge clk_i) !rst_ni ||
+                     !(holding[p] && block_waiting[p] && block_age[p] > AgeWidth'(tenure)) ||
+                     int'(block_age[p]) <= BaseAge + TenureMax + 1 + int'(tenure));
+  end
 `endif
 
   // Stamps: every position holds the slot the master stamped for it

@@ -319,3 +319,12 @@
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    edges >= edge_count_t'(2 * Loop) |-> ring_ready);
 
+
+`ifdef BLOCK_BOUND
+  // Block grant bound: a block that starts to wait goes out within the bound
+  for (genvar p = 0; p < Stops; p++) begin : g_bound_sequences
+    sequence_block_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     $rose(block_waiting[p]) |-> ##[0:BlockBound] block_insert[p]);
+  end
+`endif
