@@ -326,6 +326,14 @@ bit in every window and hold the grant for ever. Two loops of silence
 always contain one whole window, so the master passes the grant on at the
 decision after it.
 
+The bound below holds only for agents that keep asking. A stop must ask
+from the loop after its block started to wait until the block is inserted,
+must never ask without a block waiting, and must put its own stop id in the
+``source`` field of every block it inserts. The nodes, the homes and the
+I/O bridge do all three. A stop that stopped asking early could insert
+without resting and keep the grant, and a block that named another stop as
+its source would look to the master like the holder's own block.
+
 A waiting block therefore leaves within a bound that follows from the ring
 alone. With ``L = 3F`` cycles per loop and ``R`` other stops that may ask:
 
