@@ -772,13 +772,17 @@ package lnc_directed_pkg;
     // to 3 write fresh lines of the first entry. With a retry limit of 2 most
     // reads get in on their second try, and a request that escalates is
     // nacked on every pass once its entry is evicted between two passes,
-    // unless the record's pin keeps the entry.
+    // unless the record's pin keeps the entry. With a retry limit of 1
+    // nearly every read escalates, so a reading node always has a held
+    // request, and the writes wait for the probe grant. A stop starts at
+    // most one escalation of each parity in its turn of the grant, and a
+    // reading node has at most two turns while a round of writes is open
+    // (the one under way and one before the writers'), so it may start at
+    // most four escalations in that time.
+    localparam int unsigned D5TurnEscalations = 4;
     localparam int unsigned D5Rounds = 16;
     localparam int unsigned D5ThrashLines = 96;
     localparam int unsigned D5RetryLimit = 2;
-    // More thrash than this (four nodes with eight reads each, or a retry
-    // limit of 1) kept escalated requests waiting past the wait bound with
-    // the pin in place as well
     localparam int unsigned D5ThrashNodes = 2;
     localparam int unsigned D5ThrashOpen = 2;
 
@@ -787,13 +791,15 @@ package lnc_directed_pkg;
       return base + addr_t'((index / 2) * 4 + index % 2) * LineBytes;
     endfunction
 
-    task dir_d5_escalated_probe_state_cache();
+    task dir_d5_escalated_probe_state_cache(int unsigned retry_limit = D5RetryLimit);
       addr_t hot;
       longint escalated;
       logic [31:0] state_nacks;
       logic [31:0] state_misses;
       lnc_core_op thrash[$];
       int unsigned open_before[MaxNodes];
+      longint most_started[MaxNodes];
+      longint longest_round;
       hot = env.plan.dma_base;
       if (line_home(
               cfg, line_of(hot)
@@ -807,7 +813,7 @@ package lnc_directed_pkg;
         open_before[n] = env.cores[n].max_outstanding;
         env.cores[n].max_outstanding = D5ThrashOpen;
       end
-      env.set_retry_limit(D5RetryLimit);
+      env.set_retry_limit(retry_limit);
       env.clear_counters();
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -827,14 +833,28 @@ package lnc_directed_pkg;
       end
       env.cycles(100);
 
+      // Escalations that the readers start while a round of writes is open
+      foreach (most_started[n]) most_started[n] = 0;
+      longest_round = 0;
       for (int round = 0; round < int'(D5Rounds); round++) begin
         lnc_core_op writes[$];
+        longint started[MaxNodes];
+        longint round_start;
+        round_start = lnc_ring_stats::now;
+        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
+        started[n] = lnc_ring_stats::escalations_started[n];
         for (int n = 0; n < 4; n++) begin
           writes.push_back(make_op(
                            OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
           env.cores[n].push(writes[n]);
         end
         wait_all(writes);
+        if (lnc_ring_stats::now - round_start > longest_round)
+          longest_round = lnc_ring_stats::now - round_start;
+        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+          started[n] = lnc_ring_stats::escalations_started[n] - started[n];
+          if (started[n] > most_started[n]) most_started[n] = started[n];
+        end
       end
       wait_all(thrash);
       lnc_ring_stats::measuring = 1'b0;
@@ -854,6 +874,18 @@ package lnc_directed_pkg;
             lnc_ring_stats::escalated[n],
             lnc_ring_stats::most_reissues[n]
         );
+      $display("dir_d5: longest round of writes %0d cycles", longest_round);
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+        $display("dir_d5: node %0d started at most %0d escalations during one round of writes", n,
+                 most_started[n]);
+        if (most_started[n] > D5TurnEscalations)
+          env.fail($sformatf(
+                   "dir_d5: node %0d started %0d escalations while a round of writes waited, more than %0d turns of the grant allow",
+                   n,
+                   most_started[n],
+                   D5TurnEscalations
+                   ));
+      end
       require(escalated != 0, "no request was escalated");
       require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
       for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
@@ -1668,6 +1700,7 @@ package lnc_directed_pkg;
         "dir_d3_recall_before_fill": dir_d3_recall_before_fill();
         "dir_d4_block_slot_starvation": dir_d4_block_slot_starvation();
         "dir_d5_escalated_probe_state_cache": dir_d5_escalated_probe_state_cache();
+        "dir_d5_escalated_probe_state_cache_limit1": dir_d5_escalated_probe_state_cache(1);
         "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
         "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
         "model_request_inside_own_window": model_request_inside_own_window();

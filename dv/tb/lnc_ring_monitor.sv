@@ -46,6 +46,7 @@ package lnc_ring_monitor_pkg;
     static longint reissues[NumStopIds];
     static longint notices[NumStopIds];
     static longint escalated[NumStopIds];
+    static longint escalations_started[NumStopIds];
     static longint acks[NumStopIds];
     static longint nacks[NumStopIds];
     static longint bad_responses[NumStopIds];
@@ -198,6 +199,7 @@ package lnc_ring_monitor_pkg;
         reissues[s] = 0;
         notices[s] = 0;
         escalated[s] = 0;
+        escalations_started[s] = 0;
         acks[s] = 0;
         nacks[s] = 0;
         bad_responses[s] = 0;
@@ -588,6 +590,7 @@ package lnc_ring_monitor_pkg;
             run_escalated_edge[stop][leaving.tag] = -1;
           end
           if (leaving.escalated) begin
+            if (measuring && run_escalated_edge[stop][leaving.tag] < 0) escalations_started[stop]++;
             if (measuring && run_escalated_edge[stop][leaving.tag] >= 0 &&
                 edges[stop] - run_escalated_edge[stop][leaving.tag] > most_escalated_gap) begin
               most_escalated_gap = edges[stop] - run_escalated_edge[stop][leaving.tag];

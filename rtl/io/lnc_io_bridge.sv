@@ -181,12 +181,14 @@ module lnc_io_bridge #(
   logic   [1:0] escalation_keep;
   index_t [1:0] held_index;
   logic   [1:0] held_ready;
+  logic         turn_over_q;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       escalation_keep[p] = escalation_valid_q[p];
       held_index[p] = escalation_keep[p] ? escalation_index_q[p] : held_pick_q[p];
-      held_ready[p] = (escalation_keep[p] || held_any_q[p]) && held_ok[p][held_index[p]];
+      held_ready[p] = (escalation_keep[p] || (held_any_q[p] && !turn_over_q)) &&
+          held_ok[p][held_index[p]];
     end
   end
 
@@ -259,6 +261,38 @@ module lnc_io_bridge #(
           escalation_valid_q[p] <= 1'b0;
         end
       end
+    end
+  end
+
+  // One turn of the grant
+  // With operations arriving all the time the bridge would keep its bit up
+  // and hold the grant for ever. Once an escalated operation has been acked
+  // we start no new escalation, and when the other parity's has been acked
+  // too we drop the request for two loops, which always contain a whole
+  // window of the master.
+  localparam int unsigned RestCycles = 2 * LoopCycles;
+  localparam int unsigned RestWidth = $clog2(RestCycles + 1);
+
+  logic escalation_acked;
+  logic [RestWidth-1:0] rest_count_q;
+  logic resting;
+
+  assign escalation_acked = resp_read && resp_ack && (
+      (escalation_valid_q[0] && resp_index == escalation_index_q[0]) ||
+      (escalation_valid_q[1] && resp_index == escalation_index_q[1]));
+  assign resting = rest_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_over_q  <= 1'b0;
+      rest_count_q <= '0;
+    end else if (resting) begin
+      rest_count_q <= rest_count_q - 1'b1;
+      if (rest_count_q == RestWidth'(1)) turn_over_q <= 1'b0;
+    end else if (turn_over_q && escalation_valid_q == '0) begin
+      rest_count_q <= RestWidth'(RestCycles);
+    end else if (escalation_acked) begin
+      turn_over_q <= 1'b1;
     end
   end
 
@@ -472,7 +506,7 @@ module lnc_io_bridge #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) starving_q <= 1'b0;
-    else starving_q <= starving_d;
+    else starving_q <= starving_d && !resting;
   end
 
   // Stop command

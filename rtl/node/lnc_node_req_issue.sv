@@ -86,6 +86,7 @@ module lnc_node_req_issue #(
   index_t [1:0] escalation_index_q;
   logic [1:0] escalation_locked;
   logic starving_steady;
+  logic turn_over_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_escalation_locked
     assign escalation_locked[p] = escalation_valid_q[p] && escalation_live_i[escalation_index_q[p]];
@@ -101,7 +102,7 @@ module lnc_node_req_issue #(
 
   assign locked = escalation_locked[view_parity];
   assign use_held = slot_mine && (locked ? held_ok[view_parity][escalation_index_q[view_parity]] :
-      held_any[view_parity] && !notice_starving_i[view_parity] && starving_steady);
+      held_any[view_parity] && !notice_starving_i[view_parity] && starving_steady && !turn_over_q);
   assign use_normal = normal_any[view_parity] &&
       (!slot_mine || (!locked && !notice_starving_i[view_parity]));
   assign insert_fire_o = slot_open && (use_held || use_normal);
@@ -160,12 +161,44 @@ module lnc_node_req_issue #(
     end
   end
 
+  // One turn of the grant
+  // A node whose held requests keep coming would keep its bit up and hold
+  // the grant for ever. Once an escalation has been acked we start no new
+  // one, and when the last open one has ended we drop the request for two
+  // loops, which always contain a whole window of the master.
+  localparam int unsigned RestCycles = 2 * LoopCycles;
+  localparam int unsigned RestWidth = $clog2(RestCycles + 1);
+
+  logic [1:0] escalation_ended;
+  logic [RestWidth-1:0] rest_count_q;
+  logic resting;
+
+  for (genvar p = 0; p < 2; p++) begin : g_escalation_ended
+    assign escalation_ended[p] = escalation_valid_q[p] && !escalation_locked[p];
+  end
+
+  assign resting = rest_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_over_q  <= 1'b0;
+      rest_count_q <= '0;
+    end else if (resting) begin
+      rest_count_q <= rest_count_q - 1'b1;
+      if (rest_count_q == RestWidth'(1)) turn_over_q <= 1'b0;
+    end else if (turn_over_q && escalation_locked == '0) begin
+      rest_count_q <= RestWidth'(RestCycles);
+    end else if (escalation_ended != '0) begin
+      turn_over_q <= 1'b1;
+    end
+  end
+
   // Starvation request, kept up while an escalated request is unresolved
   logic starving_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) starving_q <= 1'b0;
-    else starving_q <= wait_starving_q || escalation_live_i != '0;
+    else starving_q <= (wait_starving_q || escalation_live_i != '0) && !resting;
   end
 
   assign starving_o = starving_q;
@@ -205,6 +238,16 @@ module lnc_node_req_issue #(
       insert_index_o == escalation_index_q[p])
     else $error("lnc_node_req_issue: reserved slot taken from the escalated request");
   end
+
+  // A turn of the grant ends with a rest, and no new escalation starts in it
+  issue_turn_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_fire_o && use_held && !locked |-> !turn_over_q)
+  else $error("lnc_node_req_issue: new escalation after one was acked in this turn");
+
+  issue_rest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resting |=> !starving_q)
+  else $error("lnc_node_req_issue: starvation request during the rest");
 
   // A new escalation waits for a steady starvation request
   issue_steady_escalation :
