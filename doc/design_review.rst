@@ -9,8 +9,8 @@ the review of the plan, D from a second review, M from the protocol model,
 A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
-changes, F from requests that the random top-level tests saw reissued
-past the bound or left waiting, and B from the review of the reissue
+changes, F from requests that the top-level tests saw reissued past the
+bound or left waiting, and B from the review of the reissue
 bound, same-core requests to one line and the throughput figure.
 
 .. list-table::
@@ -454,8 +454,9 @@ bound, same-core requests to one line and the throughput figure.
      - medium
      - A node starts a new escalation only after its starvation bit has
        been up for eight cycles.
-     - ``node_req/escalation_steady``,
-       ``dir_f1_escalation_in_busy_ring_formal``
+     - ``node_req/escalation_steady`` (since row F17 the ending grant is
+       one that a starving notice asked for, because a node rests after a
+       turn of escalations), ``dir_f1_escalation_in_busy_ring_formal``
    * - F5
      - A node's own misses took every free probe slot of a parity, reserved
        ones included, so a notice could wait without bound and an owner's
@@ -590,6 +591,24 @@ bound, same-core requests to one line and the throughput figure.
      - ``l2/l2_same_line_pairs`` (its F11 and F16 sequences, with a check
        that a ``CleanLine`` or ``FlushLine`` leaves only for a line the
        node does not hold), ``dir_f16_read_behind_maintenance``
+   * - F17
+     - A stop kept its ``starving`` bit up while any of its escalated
+       requests was open, and the master keeps the grant with a stop whose
+       bit is in every window. With a retry limit of 1, nodes 4 and 5 read
+       lines of three entries of one state-cache set of home 0 and had a
+       held request at every moment, so node 4 kept the probe grant for
+       about 23,000 cycles and node 5 after it. The writes of nodes 0 to 3,
+       held since their first nack, waited 54,357 cycles, and with an
+       endless stream they would never have been served.
+     - high
+     - A grant serves its stop for one turn. Once one of its escalations
+       has been acked the stop starts no new one, and when the last open
+       one has ended it drops its bit for two loops, which contain a whole
+       window of the master. The node and the bridge both follow the rule.
+       Only the node's half is covered by a test that fails without it.
+     - ``dir_d5_escalated_probe_state_cache_limit1`` (at most four
+       escalations of a reading node while a round of writes waits),
+       ``dir_d5_escalated_probe_state_cache``
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -282,9 +282,13 @@ first, and from then on that operation keeps every reserved slot of its
 parity until it is acked, however often it is nacked. Other held operations
 of that parity wait behind it, even those with a lower slot number. Without
 that rule a lower slot held later took the reserved slot and restarted the
-wait of the one already escalated, which could then starve. A staged
-``DmaWrite`` that has waited one loop for a block slot asks for the block
-grant, as the Ring document describes.
+wait of the one already escalated, which could then starve. Once an
+escalated operation has been acked the bridge starts no new escalation in
+that turn of the grant, and once no escalation of either parity is open
+it rests for two loops without asking, so that a steady stream of DMA
+operations cannot keep the grant (Ring protocol, section Escalation). A staged ``DmaWrite`` that
+has waited one loop for a block slot asks for the block grant, as the Ring
+document describes.
 
 The bridge keeps no escalation records of its own. It never acks another
 stop's probe, because as an owner it nacks every probe to the line until its

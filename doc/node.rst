@@ -25,7 +25,8 @@ the LR reservation.
 
 The request engine keeps its probe issue in a module of its own,
 ``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
-the escalation of each parity and the starvation request. The fill offer
+the escalation of each parity, the end of a turn of the grant and the
+starvation request. The fill offer
 to the L2 is in ``lnc_node_req_fill``, and the choice of the fill-timeout
 notice to send next in ``lnc_node_req_notice``.
 

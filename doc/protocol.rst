@@ -558,6 +558,19 @@ and the escalated request was nacked again for that transfer. The first
 case showed in ``random_mixed_formal`` with other seeds and the second in
 ``dir_f1_escalation_in_busy_ring_formal``.
 
+A grant serves its stop for one turn. Once one of the stop's escalated
+requests has been acked, the stop starts no new escalation, and when its
+other open escalation has ended too, it drops its ``starving`` bit for two
+loops. Two loops always contain a whole window of the master, so the grant
+passes to the next stop that asks, or ends, and the stop asks again
+afterwards like any other. A turn therefore escalates at most one request
+of each parity. Without it a stop kept its bit up while any of its
+escalated requests was open, and a stop whose new requests kept being held
+kept the grant for as long as they came. With a retry limit of 1 and two
+nodes reading lines of one state-cache set of home 0, node 4 held the grant
+for about 23,000 cycles and node 5 after it, and the writes of nodes 0 to 3
+waited 54,357 cycles for it (``dir_d5_escalated_probe_state_cache_limit1``).
+
 An LR reservation window never nacks an escalated probe (see `LR, SC and
 AMOs`_).
 

@@ -291,6 +291,13 @@ A grant ends at most three loops after its stop stops asking: up to one loop
 for its last marked slot to reach the master, the rest of that window, and
 one whole window without its bit.
 
+A stop lets its bit fall for two loops at the end of each turn of the grant,
+once the escalations it started in the turn have been acked (Ring protocol,
+section Escalation). The master keeps no count of its own, so this rest is
+what hands the grant on when a stop always has another held request. A stop
+that asks then gets the grant again after at most one turn of every other
+stop that asks.
+
 Block grant
 ~~~~~~~~~~~
 

@@ -275,32 +275,36 @@ with ``P = 3F`` cycles per loop, ``E`` escalated nacks of the formula, ``M``
 MSHRs per node, ``B`` bridge operations in flight and ``R`` stops that
 can request the grant (the nodes and the bridge):
 
-=====================================================  ==============================  =======  =========
-part                                                   cycles                          product  FormalCfg
-=====================================================  ==============================  =======  =========
-``L + 1`` flights before the request starves, each     ``(L + 1)((L + 2)P + 3)``       1,365    153
+=====================================================  ===============================  =======  =========
+part                                                   cycles                           product  FormalCfg
+=====================================================  ===============================  =======  =========
+``L + 1`` flights before the request starves, each     ``(L + 1)((L + 2)P + 3)``        1,365    153
 waiting at most ``L + 1`` loops for a free probe slot
 (past ``L`` loops it asks for the grant instead) and
 flying one loop and a frame
-the starving bit reaches the master and its window     ``2P``                          48       24
+the starving bit reaches the master and its window     ``2P``                           48       24
 ends
-every requesting stop, this one included, holds the    ``((NM + B)2(E + 1) + 3R)P``    380,808  13,392
-grant for each of its held requests' ``E + 1`` sends,
-two loops apart, plus the three loops a grant takes
-to end
-the acked fill, after which the request ends in an     ``FILL_TIMEOUT``                4,096    512
+a turn of the grant for each held request of this      ``max(M, B) R (2(E + 1) + 3)P``  694,656  13,536
+stop, with a turn of every other requesting stop
+between two of them. A turn escalates one request of
+each parity, each sent ``E + 1`` times two loops
+apart, and takes three loops to end
+the acked fill, after which the request ends in an     ``FILL_TIMEOUT``                 4,096    512
 error
-memory latency, recall answers and the models'         1,000                           1,000    1,000
+memory latency, recall answers and the models'         1,000                            1,000    1,000
 response backpressure
-total                                                                                  387,317  15,081
-=====================================================  ==============================  =======  =========
+total                                                                                   701,165  15,225
+=====================================================  ===============================  =======  =========
 
 The figures take ``E`` as 98 for the product with the core and memory
 models at their defaults and 68 at ``FormalCfg`` with the timing of
 ``random_mixed``, and the environment computes the bound again whenever
-the models' limits change. The bound is loose because it takes every other
-stop's every request as escalated at once, so it catches a request that
-is never served, not a slow one.
+the models' limits change. The bound is loose because it takes every turn
+of the grant as long as ``E`` allows, so it catches a request that is never
+served, not a slow one. A stop that kept the grant for a long stream of
+held requests stays under it for as long as the stream is shorter, so the
+D5 tests check the turns themselves (see `Directed tests of the design
+review`_).
 
 
 The recall bound (``+recall_grace``, 2,000 cycles) exists because the
@@ -481,9 +485,18 @@ before nodes 0 to 3.
        node 0's lines
      - ``NODE_C2C_FILLS`` of node 4 nonzero; no fill timeout
    * - ``dir_d5_escalated_probe_state_cache``
-     - retry limit 1, four nodes write one line while four others read
-       lines 4 MiB apart, which fall in one state-cache set
-     - an escalated probe was sent; reissue bound
+     - retry limit 2; nodes 4 and 5 read 384 home-0 lines of the three
+       entries that share a state-cache set with the written lines, each
+       line once per node, two reads open per node; nodes 0 to 3 write 64
+       fresh lines of the fourth entry of the set, four at a time
+     - an escalated probe was sent; home 0 nacked probes for state-cache
+       misses (``HOME_NACKS_STATE_MISS``); neither reading node starts more
+       than four escalations while a round of writes is open; reissue bound
+   * - ``dir_d5_escalated_probe_state_cache_limit1``
+     - as ``dir_d5_escalated_probe_state_cache`` with a retry limit of 1,
+       so that nearly every read escalates and the writes wait for the
+       probe grant
+     - as ``dir_d5_escalated_probe_state_cache``
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read
@@ -783,11 +796,11 @@ protocol model cover them.
    * - D5
      - ``dir_d5_escalated_probe_state_cache``
      - escalation records pin no state-cache entry
-     - does not fail since the fix of row F1: 122 escalated probes, and no
-       request reissued more than twice, so no escalation outlived the
-       state-cache entry. Before that fix a ``ReadUnique`` of core 0 was
-       still open after 27,062 cycles, past the reference model's wait
-       bound. Not reworked
+     - does not fail. The test was reworked so that the set keeps missing
+       for its whole run, and on the copy a read was then reissued 19 times
+       against a bound of 12. Since the bound became the formula it is 99
+       for this test, and the copy reissues a read of node 5 at most 7
+       times
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
@@ -868,6 +881,11 @@ protocol model cover them.
      - an ``Upgrade`` waiting for an MSHR keeps its copy from a fill
      - fails, core 0's misses and ``Upgrade`` requests are still open after
        2,409 cycles, past the reference model's wait bound
+   * - F17
+     - ``dir_d5_escalated_probe_state_cache_limit1``
+     - a node never ends its turn of the probe grant
+     - fails, node 4 starts 383 escalations while the first round of writes
+       waits, against the four that two turns allow
 
 Every row but A2 and A6 has its change. Other parts of the L2 now give
 the protection of A2 (see below), and the A6 fix changed the throughput
@@ -1331,3 +1349,25 @@ test ``l2/l2_two_replies_on_one_recall_entry`` builds the case directly. It
 parks an owner fetch and an owner give-up of one line on the recall entry
 of a ``FlushLine``, and without the fix the assertion fails in both
 simulators.
+
+Two runs made while ``dir_d5_escalated_probe_state_cache`` was reworked
+kept requests open past the wait bound of that time on the design, with
+the state cache's pins in place. In both, nodes 0 to 3 wrote fresh lines
+of one home-0 state-cache entry with a retry limit of 1 while other nodes
+read lines of the three other entries of its set. With nodes 4 to 7
+keeping eight reads open each, eight of node 7's reads and the four writes
+were still open after 27,062 cycles. With nodes 4 and 5 keeping two reads
+open each, the four writes were. We repeated the second run on the RTL of
+that time with prints at home 0 and the master. Each write was nacked once
+for a state-cache miss, was then held, and was never sent again, because
+it never got the probe grant. With a retry limit of 1 nearly every read
+escalates, so node 4 always had a held read, kept its ``starving`` bit up
+and kept the grant from cycle 4,703 to 27,863, and node 5 kept it after
+that. The state cache was not at fault, and the wait was the design's
+(review row F17). On this release's RTL before the fix the same stimulus
+passed, because the wait bound had since become looser than the stream:
+the first round of writes waited 54,357 cycles. The first run was not
+traced again. ``dir_d5_escalated_probe_state_cache_limit1`` now runs the
+second stimulus and checks the turns of the grant directly.
+After the fix a round of writes waits at most 737 cycles in either D5
+test, and a reading node starts at most two escalations while it waits.

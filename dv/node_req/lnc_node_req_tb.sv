@@ -1380,17 +1380,21 @@ module lnc_node_req_tb;
     wait_idle(60000);
   endtask
 
-  // A request held just after an escalation ends meets reserved slots of a
-  // grant that is ending, and waits for a steady starvation request
+  // A request held just after the node stops asking meets reserved slots of
+  // a grant that is ending, and waits for a steady starvation request. The
+  // grant is asked for by a starving notice, because a node rests after a
+  // turn of escalations and would not ask in that time anyway.
   task automatic test_escalation_steady();
     rt_cfg.retry_limit = 1;
     for (int round = 0; round < Stages; round++) begin
-      line_addr_t a = line_of(400 + round, 0, round % 2);
       line_addr_t b = line_of(440 + round, 1, round % 2);
-      set_world(a, 0, 0, 2);
       set_world(b, 0, 0, 1);
-      queue_miss(MsgReadUnique, a);
-      while (!(requests.exists(a) && requests[a].acked)) @(posedge clk);
+      @(negedge clk);
+      notice_starving[0] = 1'b1;
+      while (!grant_on) @(posedge clk);
+      repeat (Stages) @(posedge clk);
+      @(negedge clk);
+      notice_starving[0] = 1'b0;
       repeat (round) @(posedge clk);
       queue_miss(MsgReadShared, b);
       wait_idle();

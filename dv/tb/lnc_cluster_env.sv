@@ -288,6 +288,7 @@ package lnc_cluster_env_pkg;
       longint requesters;
       longint before_grant;
       longint grant_queue;
+      longint turns;
       loop = 3 * cfg.num_frames;
       escalated = escalated_nacks(
           cfg.num_nodes,
@@ -314,10 +315,13 @@ package lnc_cluster_env_pkg;
       );
       if (escalated >= Unlimited) return Unlimited;
       requesters = cfg.num_nodes + (cfg.io_present ? 1 : 0);
+      // A turn of the grant escalates one request of each parity, so a
+      // request waits for at most one turn of its stop per held request of
+      // that stop, with a turn of every other stop between two of them
+      turns = (cfg.io_present && cfg.bridge_inflight > cfg.num_mshrs) ?
+          cfg.bridge_inflight : cfg.num_mshrs;
       before_grant = (limit + 1) * ((limit + 2) * loop + 3);
-      grant_queue = ((longint'(cfg.num_nodes) * cfg.num_mshrs +
-                      (cfg.io_present ? cfg.bridge_inflight : 0)) * 2 * (escalated + 1) +
-                     3 * requesters) * loop;
+      grant_queue = turns * requesters * (2 * (escalated + 1) + 3) * loop;
       return before_grant + 2 * loop + grant_queue + fill_timeout + 1000;
     endfunction
 

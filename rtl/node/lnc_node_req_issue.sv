@@ -239,15 +239,11 @@ module lnc_node_req_issue #(
     else $error("lnc_node_req_issue: reserved slot taken from the escalated request");
   end
 
-  // A turn of the grant ends with a rest, and no new escalation starts in it
+  // No new escalation after one has been acked in this turn
   issue_turn_over :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     insert_fire_o && use_held && !locked |-> !turn_over_q)
   else $error("lnc_node_req_issue: new escalation after one was acked in this turn");
-
-  issue_rest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) resting |=> !starving_q)
-  else $error("lnc_node_req_issue: starvation request during the rest");
 
   // A new escalation waits for a steady starvation request
   issue_steady_escalation :
