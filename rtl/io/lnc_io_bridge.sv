@@ -267,9 +267,8 @@ module lnc_io_bridge #(
   // One turn of the grant
   // With operations arriving all the time the bridge would keep its bit up
   // and hold the grant for ever. Once an escalated operation has been acked
-  // we start no new escalation, and when the other parity's has been acked
-  // too we drop the request for two loops, which always contain a whole
-  // window of the master.
+  // we start no new escalation, and when none is open we drop the request
+  // for two loops, which always contain a whole window of the master.
   localparam int unsigned RestCycles = 2 * LoopCycles;
   localparam int unsigned RestWidth = $clog2(RestCycles + 1);
 
@@ -694,6 +693,12 @@ module lnc_io_bridge #(
           probe_index == escalation_index_q[p])
     else $error("lnc_io_bridge: reserved slot of parity %0d given to another operation", p);
   end
+
+  // No new escalation after one has been acked in this turn
+  bridge_turn_over :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    probe_fire && use_held && !escalation_valid_q[view_parity] |-> !turn_over_q)
+  else $error("lnc_io_bridge: new escalation after one was acked in this turn");
 
   // A held operation that is not being sent keeps its reissue count
   for (genvar i = 0; i < NumSlots; i++) begin : g_held_checks
