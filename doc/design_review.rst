@@ -605,10 +605,10 @@ bound, same-core requests to one line and the throughput figure.
        has been acked the stop starts no new one, and when the last open
        one has ended it drops its bit for two loops, which contain a whole
        window of the master. The node and the bridge both follow the rule.
-       Only the node's half is covered by a test that fails without it.
      - ``dir_d5_escalated_probe_state_cache_limit1`` (at most four
        escalations of a reading node while a round of writes waits),
-       ``dir_d5_escalated_probe_state_cache``
+       ``dir_d5_escalated_probe_state_cache``,
+       ``dir_d5_escalated_probe_state_cache_dma`` (the bridge reads too)
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

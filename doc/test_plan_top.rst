@@ -497,6 +497,11 @@ before nodes 0 to 3.
        so that nearly every read escalates and the writes wait for the
        probe grant
      - as ``dir_d5_escalated_probe_state_cache``
+   * - ``dir_d5_escalated_probe_state_cache_dma``
+     - as ``dir_d5_escalated_probe_state_cache_limit1``, and the bridge
+       reads 384 lines of the same three entries, with all 16 AXI IDs
+     - as ``dir_d5_escalated_probe_state_cache``, for the bridge as well;
+       the bridge escalated a read
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read
@@ -886,6 +891,11 @@ protocol model cover them.
      - a node never ends its turn of the probe grant
      - fails, node 4 starts 383 escalations while the first round of writes
        waits, against the four that two turns allow
+   * - F17
+     - ``dir_d5_escalated_probe_state_cache_dma``
+     - the bridge never ends its turn of the probe grant (row ``F17b``)
+     - fails, the bridge starts 199 escalations while a round of writes
+       waits
 
 Every row but A2 and A6 has its change. Other parts of the L2 now give
 the protection of A2 (see below), and the A6 fix changed the throughput
@@ -1369,5 +1379,5 @@ passed, because the wait bound had since become looser than the stream:
 the first round of writes waited 54,357 cycles. The first run was not
 traced again. ``dir_d5_escalated_probe_state_cache_limit1`` now runs the
 second stimulus and checks the turns of the grant directly.
-After the fix a round of writes waits at most 737 cycles in either D5
-test, and a reading node starts at most two escalations while it waits.
+After the fix a round of writes waits at most 830 cycles in the three D5
+tests, and a reading stop starts at most two escalations while it waits.

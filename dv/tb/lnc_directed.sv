@@ -791,14 +791,17 @@ package lnc_directed_pkg;
       return base + addr_t'((index / 2) * 4 + index % 2) * LineBytes;
     endfunction
 
-    task dir_d5_escalated_probe_state_cache(int unsigned retry_limit = D5RetryLimit);
+    task dir_d5_escalated_probe_state_cache(int unsigned retry_limit = D5RetryLimit,
+                                            bit dma_reader = 1'b0);
       addr_t hot;
       longint escalated;
       logic [31:0] state_nacks;
       logic [31:0] state_misses;
       lnc_core_op thrash[$];
+      lnc_axi_txn dma_reads[$];
+      stop_id_t readers[$];
       int unsigned open_before[MaxNodes];
-      longint most_started[MaxNodes];
+      longint most_started[NumStopIds];
       longint longest_round;
       hot = env.plan.dma_base;
       if (line_home(
@@ -831,6 +834,21 @@ package lnc_directed_pkg;
           end
         end
       end
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) readers.push_back(stop_id_t'(n));
+
+      // The bridge reads the same lines, with every AXI ID in use
+      if (dma_reader) begin
+        for (int unsigned i = 0; i < 4 * D5ThrashLines; i++) begin
+          lnc_axi_txn txn;
+          addr_t addr;
+          addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000, (i / 3 + 64) % 128);
+          txn  = env.dma.make(1'b0, axi_id_t'(i), addr, 1, 5, AxiBurstIncr);
+          env.dma.expect_bridge(txn);
+          env.dma.submit(txn);
+          dma_reads.push_back(txn);
+        end
+        readers.push_back(stop_id_t'(IoStopId));
+      end
       env.cycles(100);
 
       // Escalations that the readers start while a round of writes is open
@@ -838,11 +856,10 @@ package lnc_directed_pkg;
       longest_round = 0;
       for (int round = 0; round < int'(D5Rounds); round++) begin
         lnc_core_op writes[$];
-        longint started[MaxNodes];
+        longint started[NumStopIds];
         longint round_start;
         round_start = lnc_ring_stats::now;
-        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
-        started[n] = lnc_ring_stats::escalations_started[n];
+        foreach (readers[r]) started[readers[r]] = lnc_ring_stats::escalations_started[readers[r]];
         for (int n = 0; n < 4; n++) begin
           writes.push_back(make_op(
                            OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
@@ -851,12 +868,15 @@ package lnc_directed_pkg;
         wait_all(writes);
         if (lnc_ring_stats::now - round_start > longest_round)
           longest_round = lnc_ring_stats::now - round_start;
-        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
-          started[n] = lnc_ring_stats::escalations_started[n] - started[n];
-          if (started[n] > most_started[n]) most_started[n] = started[n];
+        foreach (readers[r]) begin
+          stop_id_t s;
+          s = readers[r];
+          started[s] = lnc_ring_stats::escalations_started[s] - started[s];
+          if (started[s] > most_started[s]) most_started[s] = started[s];
         end
       end
       wait_all(thrash);
+      foreach (dma_reads[i]) env.dma.wait_done(dma_reads[i]);
       lnc_ring_stats::measuring = 1'b0;
       env.freeze_counters();
       env.read_reg('h218, state_nacks);
@@ -875,17 +895,21 @@ package lnc_directed_pkg;
             lnc_ring_stats::most_reissues[n]
         );
       $display("dir_d5: longest round of writes %0d cycles", longest_round);
-      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
-        $display("dir_d5: node %0d started at most %0d escalations during one round of writes", n,
-                 most_started[n]);
-        if (most_started[n] > D5TurnEscalations)
+      foreach (readers[r]) begin
+        stop_id_t s;
+        s = readers[r];
+        $display("dir_d5: stop %0d started at most %0d escalations during one round of writes", s,
+                 most_started[s]);
+        if (most_started[s] > D5TurnEscalations)
           env.fail($sformatf(
-                   "dir_d5: node %0d started %0d escalations while a round of writes waited, more than %0d turns of the grant allow",
-                   n,
-                   most_started[n],
+                   "dir_d5: stop %0d started %0d escalations while a round of writes waited, more than %0d turns of the grant allow",
+                   s,
+                   most_started[s],
                    D5TurnEscalations
                    ));
       end
+      if (dma_reader)
+        require(lnc_ring_stats::escalated[IoStopId] != 0, "the bridge escalated no read");
       require(escalated != 0, "no request was escalated");
       require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
       for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
@@ -1701,6 +1725,7 @@ package lnc_directed_pkg;
         "dir_d4_block_slot_starvation": dir_d4_block_slot_starvation();
         "dir_d5_escalated_probe_state_cache": dir_d5_escalated_probe_state_cache();
         "dir_d5_escalated_probe_state_cache_limit1": dir_d5_escalated_probe_state_cache(1);
+        "dir_d5_escalated_probe_state_cache_dma": dir_d5_escalated_probe_state_cache(1, 1'b1);
         "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
         "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
         "model_request_inside_own_window": model_request_inside_own_window();
