@@ -286,9 +286,9 @@ wait of the one already escalated, which could then starve. Once an
 escalated operation has been acked the bridge starts no new escalation in
 that turn of the grant, and once no escalation of either parity is open
 it rests for two loops without asking, so that a steady stream of DMA
-operations cannot keep the grant (Ring protocol, section Escalation). A staged ``DmaWrite`` that
-has waited one loop for a block slot asks for the block grant, as the Ring
-document describes.
+operations cannot keep the grant (Ring protocol, section Escalation). A
+staged ``DmaWrite`` that has waited one loop for a block slot asks for the
+block grant, as the Ring document describes.
 
 The bridge keeps no escalation records of its own. It never acks another
 stop's probe, because as an owner it nacks every probe to the line until its

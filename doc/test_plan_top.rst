@@ -499,7 +499,8 @@ before nodes 0 to 3.
      - as ``dir_d5_escalated_probe_state_cache``
    * - ``dir_d5_escalated_probe_state_cache_dma``
      - as ``dir_d5_escalated_probe_state_cache_limit1``, and the bridge
-       reads 384 lines of the same three entries, with all 16 AXI IDs
+       makes 384 reads of lines of the same three entries, over all 16 AXI
+       IDs
      - as ``dir_d5_escalated_probe_state_cache``, for the bridge as well;
        the bridge escalated a read
    * - ``dir_d6_home_nacks_only_by_rule``
