@@ -772,13 +772,17 @@ package lnc_directed_pkg;
     // to 3 write fresh lines of the first entry. With a retry limit of 2 most
     // reads get in on their second try, and a request that escalates is
     // nacked on every pass once its entry is evicted between two passes,
-    // unless the record's pin keeps the entry.
+    // unless the record's pin keeps the entry. With a retry limit of 1
+    // nearly every read escalates, so a reading node always has a held
+    // request, and the writes wait for the probe grant. A stop starts at
+    // most one escalation of each parity in its turn of the grant, and a
+    // reading node has at most two turns while a round of writes is open
+    // (the one under way and one before the writers'), so it may start at
+    // most four escalations in that time.
+    localparam int unsigned D5TurnEscalations = 4;
     localparam int unsigned D5Rounds = 16;
     localparam int unsigned D5ThrashLines = 96;
     localparam int unsigned D5RetryLimit = 2;
-    // More thrash than this (four nodes with eight reads each, or a retry
-    // limit of 1) kept escalated requests waiting past the wait bound with
-    // the pin in place as well
     localparam int unsigned D5ThrashNodes = 2;
     localparam int unsigned D5ThrashOpen = 2;
 
@@ -787,13 +791,18 @@ package lnc_directed_pkg;
       return base + addr_t'((index / 2) * 4 + index % 2) * LineBytes;
     endfunction
 
-    task dir_d5_escalated_probe_state_cache();
+    task dir_d5_escalated_probe_state_cache(int unsigned retry_limit = D5RetryLimit,
+                                            bit dma_reader = 1'b0);
       addr_t hot;
       longint escalated;
       logic [31:0] state_nacks;
       logic [31:0] state_misses;
       lnc_core_op thrash[$];
+      lnc_axi_txn dma_reads[$];
+      stop_id_t readers[$];
       int unsigned open_before[MaxNodes];
+      longint most_started[NumStopIds];
+      longint longest_round;
       hot = env.plan.dma_base;
       if (line_home(
               cfg, line_of(hot)
@@ -807,7 +816,7 @@ package lnc_directed_pkg;
         open_before[n] = env.cores[n].max_outstanding;
         env.cores[n].max_outstanding = D5ThrashOpen;
       end
-      env.set_retry_limit(D5RetryLimit);
+      env.set_retry_limit(retry_limit);
       env.clear_counters();
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -825,18 +834,49 @@ package lnc_directed_pkg;
           end
         end
       end
+      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) readers.push_back(stop_id_t'(n));
+
+      // The bridge reads the same lines, with every AXI ID in use
+      if (dma_reader) begin
+        for (int unsigned i = 0; i < 4 * D5ThrashLines; i++) begin
+          lnc_axi_txn txn;
+          addr_t addr;
+          addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000, (i / 3 + 64) % 128);
+          txn  = env.dma.make(1'b0, axi_id_t'(i), addr, 1, 5, AxiBurstIncr);
+          env.dma.expect_bridge(txn);
+          env.dma.submit(txn);
+          dma_reads.push_back(txn);
+        end
+        readers.push_back(stop_id_t'(IoStopId));
+      end
       env.cycles(100);
 
+      // Escalations that the readers start while a round of writes is open
+      foreach (most_started[n]) most_started[n] = 0;
+      longest_round = 0;
       for (int round = 0; round < int'(D5Rounds); round++) begin
         lnc_core_op writes[$];
+        longint started[NumStopIds];
+        longint round_start;
+        round_start = lnc_ring_stats::now;
+        foreach (readers[r]) started[readers[r]] = lnc_ring_stats::escalations_started[readers[r]];
         for (int n = 0; n < 4; n++) begin
           writes.push_back(make_op(
                            OpStore, home0_line(hot, 1 + round * 4 + n), 8, {32'(round), 32'(n)}));
           env.cores[n].push(writes[n]);
         end
         wait_all(writes);
+        if (lnc_ring_stats::now - round_start > longest_round)
+          longest_round = lnc_ring_stats::now - round_start;
+        foreach (readers[r]) begin
+          stop_id_t s;
+          s = readers[r];
+          started[s] = lnc_ring_stats::escalations_started[s] - started[s];
+          if (started[s] > most_started[s]) most_started[s] = started[s];
+        end
       end
       wait_all(thrash);
+      foreach (dma_reads[i]) env.dma.wait_done(dma_reads[i]);
       lnc_ring_stats::measuring = 1'b0;
       env.freeze_counters();
       env.read_reg('h218, state_nacks);
@@ -854,6 +894,22 @@ package lnc_directed_pkg;
             lnc_ring_stats::escalated[n],
             lnc_ring_stats::most_reissues[n]
         );
+      $display("dir_d5: longest round of writes %0d cycles", longest_round);
+      foreach (readers[r]) begin
+        stop_id_t s;
+        s = readers[r];
+        $display("dir_d5: stop %0d started at most %0d escalations during one round of writes", s,
+                 most_started[s]);
+        if (most_started[s] > D5TurnEscalations)
+          env.fail($sformatf(
+                   "dir_d5: stop %0d started %0d escalations while a round of writes waited, more than %0d turns of the grant allow",
+                   s,
+                   most_started[s],
+                   D5TurnEscalations
+                   ));
+      end
+      if (dma_reader)
+        require(lnc_ring_stats::escalated[IoStopId] != 0, "the bridge escalated no read");
       require(escalated != 0, "no request was escalated");
       require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
       for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
@@ -1668,6 +1724,8 @@ package lnc_directed_pkg;
         "dir_d3_recall_before_fill": dir_d3_recall_before_fill();
         "dir_d4_block_slot_starvation": dir_d4_block_slot_starvation();
         "dir_d5_escalated_probe_state_cache": dir_d5_escalated_probe_state_cache();
+        "dir_d5_escalated_probe_state_cache_limit1": dir_d5_escalated_probe_state_cache(1);
+        "dir_d5_escalated_probe_state_cache_dma": dir_d5_escalated_probe_state_cache(1, 1'b1);
         "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
         "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
         "model_request_inside_own_window": model_request_inside_own_window();
