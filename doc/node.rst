@@ -256,6 +256,15 @@ way), and stage B encodes the way it read before the write arrives. The
 write can then only add its own way to the hit or take away the way that
 was read.
 
+Stage C's own compares are also made a cycle early. In stage B the line
+that enters stage C next is compared with the lines and sets of the recall
+entries, the owner-reply slots and the request table's entries, and the
+results are registered, so stage C reads one flag per entry. An entry or
+slot written in that same cycle is compared by the line it takes. A
+release's kind and dirty bit travel with it in the stage registers from
+admission, because the core port holds them until stage C takes the
+release, so no path runs from the core port into the decision.
+
 ``lnc_l2`` itself holds stages A to C and the fill hand-shake, and the
 work is split into these modules:
 

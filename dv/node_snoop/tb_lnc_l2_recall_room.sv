@@ -68,6 +68,7 @@ module tb_lnc_l2_recall_room;
       .busy_ways_o       (busy_ways),
       .entry_ways_o      (entry_ways),
       .query_line_i      ('1),
+      .next_line_i       ('1),
       .line_locked_o     (line_locked),
       .answer_hit_o      (answer_hit),
       .answer_sent_o     (answer_sent),

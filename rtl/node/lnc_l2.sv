@@ -150,6 +150,10 @@ module lnc_l2 #(
   snoop_cmd_t b_snoop_q;
   snoop_cmd_t c_snoop_q;
   // verilator lint_on UNUSEDSIGNAL
+  release_kind_e b_release_kind_q;
+  release_kind_e c_release_kind_q;
+  logic b_release_dirty_q;
+  logic c_release_dirty_q;
 
   // Handover one frame later is the one three cycles ago
   logic [1:0] handover_last_q;
@@ -230,6 +234,7 @@ module lnc_l2 #(
       .victim_line_i     (victim_line),
       .victim_upgrade_o  (victim_upgrade),
       .query_line_i      (c_line_q),
+      .next_line_i       (b_line_q),
       .line_waiting_o    (line_waiting),
       .miss_valid_o      (miss_valid_o),
       .miss_ready_i      (miss_ready_i),
@@ -301,6 +306,7 @@ module lnc_l2 #(
       .busy_ways_o(busy_ways),
       .entry_ways_o(entry_ways),
       .query_line_i(c_line_q),
+      .next_line_i(b_line_q),
       .line_locked_o(line_locked),
       .answer_hit_o(answer_hit),
       .answer_sent_o(answer_sent),
@@ -505,6 +511,11 @@ module lnc_l2 #(
     c_answer_q <= b_answer_q;
     c_lost_q <= b_lost_q || (probe_seen_valid_i && probe_seen_i.line == b_line_q);
     c_snoop_q <= b_snoop_q;
+    // The release rides along, so that the decision reads no port
+    b_release_kind_q <= core_rel.kind;
+    c_release_kind_q <= b_release_kind_q;
+    b_release_dirty_q <= core_rel.dirty;
+    c_release_dirty_q <= b_release_dirty_q;
   end
 
 
@@ -609,8 +620,8 @@ module lnc_l2 #(
       .miss_line_i         (miss_o.line),
       .fill_i              (fill_i),
       .mshr_stale_i        (mshr_stale_i),
-      .release_kind_i      (core_rel.kind),
-      .release_dirty_i     (core_rel.dirty),
+      .release_kind_i      (c_release_kind_q),
+      .release_dirty_i     (c_release_dirty_q),
       .dir_update_ready_i  (dir_update_ready_i),
       .amo_busy_i          (amo_busy),
       .amo_calc_valid_i    (amo_calc_valid),
@@ -737,7 +748,7 @@ module lnc_l2 #(
   assign lost_valid[1] = send_lost;
   assign lost_line[1] = core_rsp_o.rcl.line;
   assign lost_valid[2] = c_valid_q && c_op_q == OpRelease &&
-      core_rel.kind inside {ReleaseEvict, ReleaseWriteBack};
+      c_release_kind_q inside {ReleaseEvict, ReleaseWriteBack};
   assign lost_line[2] = c_line_q;
 
   // A victim's recall reaches the core some cycles after its decision, and
@@ -811,6 +822,13 @@ module lnc_l2 #(
 
   // The compare stage always has its tags
   assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q |-> result_valid);
+
+  // A release is held on the port from its admission until the compare stage
+  // takes it, so the kind and dirty bit carried along the pipeline are the port's
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c_valid_q && c_op_q == OpRelease |-> core_req_i.rel_valid &&
+                   core_rel.kind == c_release_kind_q && core_rel.dirty == c_release_dirty_q)
+  else $error("lnc_l2: release changed on the port before it was taken");
 
   // A fill in the pipeline is still offered
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -32,6 +32,7 @@ module lnc_l2_atomics #(
     // Result write through the data port
     output logic                                        write_want_o,
     output logic                                        write_go_o,
+    output logic                                        write_window_o,
     output lnc_pkg::line_addr_t                         write_line_o,
     output logic                       [L2WayWidth-1:0] write_way_o,
     output lnc_pkg::line_data_t                         write_data_o,
@@ -138,6 +139,11 @@ module lnc_l2_atomics #(
   assign amo_result_write = amo_result_valid_q && amo_rsp.write;
   assign write_want_o = amo_result_write || amo_pending_q;
   assign write_go_o = write_want_o && !data_valid_i;
+
+  // From the result on, the admission hold leaves only snoop reads in the
+  // compare stage, so the data port's write data may be chosen by these
+  // flops rather than by the compare stage's late data access
+  assign write_window_o = amo_result_valid_q || amo_pending_q;
   assign write_line_o = amo_result_write ? amo_result_q.line : amo_pending_line_q;
   assign write_way_o = amo_result_write ? amo_result_q.way : amo_pending_way_q;
   assign write_data_o = amo_result_write ? amo_rsp.data : amo_line_data_q;

@@ -144,14 +144,18 @@ module lnc_l2_data #(
   end
 
   always_ff @(posedge clk_i) begin
+    // The line register loads in every cycle, because only a write that
+    // fires in the same cycle reads it and a late fire would enable every bit
     if (rmw_write_fire) begin
       access_core_row_q <= row_of(rmw_set_q, rmw_way_q);
       access_core_bank_q <= rmw_bank;
       access_wdata_q <= rmw_line_q;
-    end else if (core_fire) begin
+    end else begin
+      access_wdata_q <= core_wdata_i;
+    end
+    if (!rmw_write_fire && core_fire) begin
       access_core_row_q <= row_of(core_set_i, core_way_i);
       access_core_bank_q <= core_bank;
-      access_wdata_q <= core_wdata_i;
       access_word_index_q <= core_word_index_i;
       access_word_data_q <= core_word_data_i;
       access_byte_enable_q <= core_byte_enable_i;

@@ -276,6 +276,7 @@ module lnc_l2_decide_line #(
           release_take_o = 1'b1;
           tag_write_way_o = match_way;
           data_way_o = match_way;
+          mark_way_o = match_way;
           tag_write_state_o = result_states_i[match_way];
           tag_write_l1_o = result_l1_i[match_way];
           tag_write_l1_dirty_o = result_l1_dirty_i[match_way];
@@ -325,7 +326,6 @@ module lnc_l2_decide_line #(
                 mark_valid_o = tag_write_l1_o;
                 mark_own_epoch_o = 1'b1;
                 mark_epoch_o = answer_epoch_i;
-                mark_way_o = match_way;
                 resv_clear_o = 1'b1;
               end
               if (release_dirty_i) begin
@@ -371,7 +371,16 @@ module lnc_l2_decide_line #(
 
         // Fills install in a hand-over cycle, after any eviction of their way
         OpFill: begin
+          // The lines and ways follow from the tag result alone, ahead of
+          // the decision, because the tag write and the recall entries take
+          // them in this cycle
           fill_check_o = 1'b1;
+          tag_write_way_o = result_hit_i ? hit_way_o : victim_way_i;
+          data_way_o = tag_write_way_o;
+          data_wsel_o = DataFill;
+          plru_touch_way_o = tag_write_way_o;
+          recall_line_o = victim_line_i;
+          recall_way_o = victim_way_i;
           if (!fill_clear_i || (miss_valid_i && miss_line_i == fill_i.line)) begin
             fill_sleep_o = 1'b1;
           end else if (no_install) begin
@@ -391,7 +400,6 @@ module lnc_l2_decide_line #(
               tag_write_l1_dirty_o = 1'b0;
               data_valid_o = !fill_i.grant;
               data_write_o = 1'b1;
-              data_wsel_o = DataFill;
               plru_touch_o = 1'b1;
             end
           end else if (!victim_valid_i) begin
@@ -401,37 +409,28 @@ module lnc_l2_decide_line #(
             if (dir_update_ready_i) begin
               fill_take_o = 1'b1;
               tag_write_o = 1'b1;
-              tag_write_way_o = victim_way_i;
               tag_write_state_o = fill_state_i;
               tag_write_l1_o = 1'b0;
               tag_write_l1_dirty_o = 1'b0;
               data_valid_o = 1'b1;
               data_write_o = 1'b1;
-              data_way_o = victim_way_i;
-              data_wsel_o = DataFill;
               plru_touch_o = 1'b1;
-              plru_touch_way_o = victim_way_i;
             end
           end else if (victim_upgrade_i) begin
             plru_touch_o = 1'b1;
-            plru_touch_way_o = victim_way_i;
             fill_sleep_o = 1'b1;
           end else if (result_l1_i[victim_way_i]) begin
             recall_valid_o = recall_room_i;
-            recall_line_o  = victim_line_i;
-            recall_way_o   = victim_way_i;
             fill_sleep_o   = 1'b1;
           end else if (!victim_hazard_i && (result_states_i[victim_way_i] != LineM || room_wb_i) &&
                        (result_states_i[victim_way_i] == LineS || room_send_i)) begin
             dir_want_o = 1'b1;
             if (dir_update_ready_i) begin
               tag_write_o = 1'b1;
-              tag_write_way_o = victim_way_i;
               tag_write_state_o = LineI;
               tag_write_l1_o = 1'b0;
               tag_write_l1_dirty_o = 1'b0;
               data_valid_o = result_states_i[victim_way_i] == LineM;
-              data_way_o = victim_way_i;
               c_late_o.evict = result_states_i[victim_way_i] != LineS;
               c_late_o.evict_line = victim_line_i;
               c_late_o.evict_notice = result_states_i[victim_way_i] == LineE;
@@ -468,12 +467,14 @@ module lnc_l2_decide_line #(
         // Flush walk: recall, then write back, notice or drop one way
         OpWalk: begin
           walk_hold = 1'b1;
+          tag_write_way_o = walk_way_i;
+          data_way_o = walk_way_i;
+          recall_line_o = {result_tags_i[walk_way_i], c_set};
+          recall_way_o = walk_way_i;
           if (result_states_i[walk_way_i] == LineI) begin
             walk_hold = zombies_i[walk_way_i];
           end else if (result_l1_i[walk_way_i]) begin
             recall_valid_o = recall_room_i && !busy_ways_i[walk_way_i];
-            recall_line_o  = {result_tags_i[walk_way_i], c_set};
-            recall_way_o   = walk_way_i;
           end else if (handover_ok_i && !walk_hazard_i &&
                        !(amo_busy_i.valid && amo_busy_i.line == {result_tags_i[walk_way_i], c_set}) &&
                        (result_states_i[walk_way_i] != LineM || room_wb_i) &&
@@ -482,12 +483,10 @@ module lnc_l2_decide_line #(
             if (dir_update_ready_i) begin
               walk_hold = 1'b0;
               tag_write_o = 1'b1;
-              tag_write_way_o = walk_way_i;
               tag_write_state_o = LineI;
               tag_write_l1_o = 1'b0;
               tag_write_l1_dirty_o = 1'b0;
               data_valid_o = result_states_i[walk_way_i] == LineM;
-              data_way_o = walk_way_i;
               c_late_o.evict = result_states_i[walk_way_i] != LineS;
               c_late_o.evict_line = {result_tags_i[walk_way_i], c_set};
               c_late_o.evict_notice = result_states_i[walk_way_i] == LineE;

@@ -101,6 +101,7 @@ module lnc_l2_late #(
   logic amo_result_valid;
   logic amo_write_want;
   logic amo_write_go;
+  logic amo_write_window;
   line_addr_t amo_write_line;
   l2_way_t amo_write_way;
   line_data_t amo_write_data;
@@ -135,7 +136,7 @@ module lnc_l2_late #(
   assign array_write = data_valid_i ? data_write_i : 1'b1;
   assign array_set = data_valid_i ? c_line_i[SetWidth-1:0] : amo_write_line[SetWidth-1:0];
   assign array_way = data_valid_i ? data_way_i : amo_write_way;
-  assign data_wdata = !data_valid_i ? amo_write_data :
+  assign data_wdata = amo_write_window ? amo_write_data :
       (data_wsel_i == DataFill) ? fill_data_i : release_data_i;
 
   // The snoop port and word writes are not used by the pipeline
@@ -234,6 +235,7 @@ module lnc_l2_late #(
       .rt_cfg_i          (rt_cfg_i),
       .write_want_o      (amo_write_want),
       .write_go_o        (amo_write_go),
+      .write_window_o    (amo_write_window),
       .write_line_o      (amo_write_line),
       .write_way_o       (amo_write_way),
       .write_data_o      (amo_write_data),
@@ -363,6 +365,12 @@ module lnc_l2_late #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    d_claim_q == {d_amo, d_resp} && r_claim_q == {r_amo, r_resp})
   else $error("lnc_l2_late: response claims differ from the stages");
+
+  // Write data chosen by the atomics' window goes to the right writer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   data_valid_i && data_write_i |-> !amo_write_window)
+  else $error("lnc_l2_late: compare-stage data write inside an atomic result's window");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) amo_write_go |-> amo_write_window);
 
   // The data array never refuses
   assert property (@(posedge clk_i) disable iff (!rst_ni) array_valid |-> data_ready)

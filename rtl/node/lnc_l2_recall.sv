@@ -23,11 +23,12 @@ module lnc_l2_recall #(
     // verilator lint_off SYNCASYNCNET
     input  logic                                       rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // Queries of the pipeline's compare stage
+    // Queries of the pipeline's compare stage, and the line entering it
     input  logic                      [  SetWidth-1:0] query_set_i,
     output logic                      [      Ways-1:0] busy_ways_o,
     output logic                      [      Ways-1:0] entry_ways_o,
     input  lnc_pkg::line_addr_t                        query_line_i,
+    input  lnc_pkg::line_addr_t                        next_line_i,
     output logic                                       line_locked_o,
     output logic                                       answer_hit_o,
     output logic                                       answer_sent_o,
@@ -171,10 +172,19 @@ module lnc_l2_recall #(
   assign room_o = free_any;
 
   // Compare-stage queries
+  // The lines and sets of the entries and slots are compared a cycle ahead
+  // with the line that enters the compare stage, because the compare stage
+  // decides on them late. An entry or slot written in that cycle is compared
+  // by the line it takes.
+  logic [RecallEntries-1:0] entry_line_match_q;
+  logic [RecallEntries-1:0] entry_set_match_q;
+  logic [ ReplyEntries-1:0] slot_line_match_q;
+  logic [ ReplyEntries-1:0] slot_set_match_q;
+
   always_comb begin
     entry_ways_o = '0;
     for (int entry = 0; entry < RecallEntries; entry++) begin
-      if (valid_q[entry] && line_q[entry][SetWidth-1:0] == query_set_i) begin
+      if (valid_q[entry] && entry_set_match_q[entry]) begin
         entry_ways_o[way_q[entry]] = 1'b1;
       end
     end
@@ -184,17 +194,16 @@ module lnc_l2_recall #(
     busy_ways_o   = '0;
     line_locked_o = 1'b0;
     for (int entry = 0; entry < RecallEntries; entry++) begin
-      if (valid_q[entry] && line_q[entry][SetWidth-1:0] == query_set_i) begin
+      if (valid_q[entry] && entry_set_match_q[entry]) begin
         busy_ways_o[way_q[entry]] = 1'b1;
       end
-      if (valid_q[entry] && line_q[entry] == query_line_i) line_locked_o = 1'b1;
+      if (valid_q[entry] && entry_line_match_q[entry]) line_locked_o = 1'b1;
     end
     for (int slot = 0; slot < ReplyEntries; slot++) begin
-      if (slot_valid_q[slot] && slot_park_q[slot] &&
-          slot_line_q[slot][SetWidth-1:0] == query_set_i) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_set_match_q[slot]) begin
         busy_ways_o[slot_way_q[slot]] = 1'b1;
       end
-      if (slot_valid_q[slot] && slot_park_q[slot] && slot_line_q[slot] == query_line_i) begin
+      if (slot_valid_q[slot] && slot_park_q[slot] && slot_line_match_q[slot]) begin
         line_locked_o = 1'b1;
       end
     end
@@ -213,15 +222,14 @@ module lnc_l2_recall #(
   logic [ ReplyEntries-1:0] unsent_slot;
 
   for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_answer_entry
-    assign answer_entry[entry] = valid_q[entry] && line_q[entry] == query_line_i;
+    assign answer_entry[entry] = valid_q[entry] && entry_line_match_q[entry];
     assign unsent_entry[entry] = answer_entry[entry] && !sent_q[entry];
     assign answer_sent_entry[entry] = cancel_i ? unsent_entry[entry] :
         answer_entry[entry] && sent_q[entry];
   end
 
   for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_answer_slot
-    assign line_slot[slot] = slot_valid_q[slot] && slot_park_q[slot] &&
-        slot_line_q[slot] == query_line_i;
+    assign line_slot[slot] = slot_valid_q[slot] && slot_park_q[slot] && slot_line_match_q[slot];
     assign unsent_slot[slot] = line_slot[slot] &&
         (slot_piggy_q[slot] ? unsent_entry != '0 : !slot_sent_q[slot]);
     assign answer_candidate[slot] = cancel_i ? unsent_slot[slot] : line_slot[slot] &&
@@ -458,6 +466,10 @@ module lnc_l2_recall #(
   assign rcl_o = rcl_q;
 
   // Entries
+  logic entry_alloc;
+
+  assign entry_alloc = free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q   <= '0;
@@ -483,7 +495,7 @@ module lnc_l2_recall #(
           end
         end
       end
-      if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
+      if (entry_alloc) begin
         valid_q[free_index] <= 1'b1;
         sent_q[free_index] <= 1'b0;
         crossed_q[free_index] <= 1'b0;
@@ -499,7 +511,7 @@ module lnc_l2_recall #(
         if (adoptable[entry] && !sent_q[entry]) kind_q[entry] <= RecallInvalidate;
       end
     end
-    if (free_any && ((mark_valid_i && !line_has_entry) || recall_valid_i || found_valid_i)) begin
+    if (entry_alloc) begin
       if (recall_valid_i) begin
         line_q[free_index] <= recall_line_i;
         way_q[free_index]  <= recall_way_i;
@@ -512,6 +524,55 @@ module lnc_l2_recall #(
         line_q[free_index] <= mark_line_i;
         way_q[free_index]  <= mark_way_i;
         kind_q[free_index] <= RecallInvalidate;
+      end
+    end
+  end
+
+  // Matches for the next compare stage. Each source of a new entry's line is
+  // compared on its own, so the late choice of the source only picks a bit.
+  set_t next_set;
+  logic alloc_line_match;
+  logic alloc_set_match;
+
+  assign next_set = next_line_i[SetWidth-1:0];
+
+  always_comb begin
+    if (recall_valid_i) begin
+      alloc_line_match = recall_line_i == next_line_i;
+      alloc_set_match  = recall_line_i[SetWidth-1:0] == next_set;
+    end else if (found_valid_i) begin
+      alloc_line_match = found_line_i == next_line_i;
+      alloc_set_match  = found_line_i[SetWidth-1:0] == next_set;
+    end else begin
+      alloc_line_match = mark_line_i == next_line_i;
+      alloc_set_match  = mark_line_i[SetWidth-1:0] == next_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_line_match_q <= '0;
+      entry_set_match_q  <= '0;
+      slot_line_match_q  <= '0;
+      slot_set_match_q   <= '0;
+    end else begin
+      for (int entry = 0; entry < RecallEntries; entry++) begin
+        if (entry_alloc && free_index == entry_index_t'(entry)) begin
+          entry_line_match_q[entry] <= alloc_line_match;
+          entry_set_match_q[entry]  <= alloc_set_match;
+        end else begin
+          entry_line_match_q[entry] <= line_q[entry] == next_line_i;
+          entry_set_match_q[entry]  <= line_q[entry][SetWidth-1:0] == next_set;
+        end
+      end
+      for (int slot = 0; slot < ReplyEntries; slot++) begin
+        if (reply_alloc_i && slot_tail_q == slot_t'(slot)) begin
+          slot_line_match_q[slot] <= reply_line_i == next_line_i;
+          slot_set_match_q[slot]  <= reply_line_i[SetWidth-1:0] == next_set;
+        end else begin
+          slot_line_match_q[slot] <= slot_line_q[slot] == next_line_i;
+          slot_set_match_q[slot]  <= slot_line_q[slot][SetWidth-1:0] == next_set;
+        end
       end
     end
   end
@@ -661,6 +722,21 @@ module lnc_l2_recall #(
     else $fatal(1, "lnc_l2_recall: recall entries must be a power of two, at least two");
     assert (ReplyEntries > ReservedEntries && (1 << SlotWidth) >= ReplyEntries)
     else $fatal(1, "lnc_l2_recall: reply entries must leave a normal place beside the reserved");
+  end
+
+  // The early matches stand for the compares of the compare stage
+  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_entry_match_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[entry] |-> entry_line_match_q[entry] == (line_q[entry] == query_line_i) &&
+                     entry_set_match_q[entry] == (line_q[entry][SetWidth-1:0] == query_set_i))
+    else $error("lnc_l2_recall: early match of entry %0d differs from its compare", entry);
+  end
+
+  for (genvar slot = 0; slot < ReplyEntries; slot++) begin : g_slot_match_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     slot_valid_q[slot] |-> slot_line_match_q[slot] == (slot_line_q[slot] == query_line_i) &&
+                     slot_set_match_q[slot] == (slot_line_q[slot][SetWidth-1:0] == query_set_i))
+    else $error("lnc_l2_recall: early match of reply slot %0d differs from its compare", slot);
   end
 
   // Handshakes held until taken

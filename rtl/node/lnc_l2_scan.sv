@@ -35,6 +35,8 @@ module lnc_l2_scan #(
   typedef logic [SetWidth-1:0] set_t;
 
   logic [Sets-1:0] owe_q;
+  logic owe_valid_q;
+  set_t owe_new_set_q;
   logic scan_busy_q;
   logic scan_settle_q;
   logic owe_any_q;
@@ -77,20 +79,27 @@ module lnc_l2_scan #(
 
   assign scan_valid_o = owe_any_q && room_i && !scan_busy_q && !scan_settle_q;
   assign scan_set_o = owe_set_q;
-  assign owed_o = owe_q != '0;
+  assign owed_o = owe_q != '0 || owe_valid_q;
 
   // Owing sets
+  // A new owing set is registered before it reaches the bits, because the
+  // mark is decided late in the compare stage and every bit would wait for
+  // it. A scan that clears the set meanwhile only costs one more scan.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owe_q <= '0;
+      owe_valid_q <= 1'b0;
+      owe_new_set_q <= '0;
       scan_busy_q <= 1'b0;
     end else begin
+      owe_valid_q   <= owe_valid_i;
+      owe_new_set_q <= owe_set_i;
       if (scan_take_i) scan_busy_q <= 1'b1;
       if (done_valid_i) begin
         scan_busy_q <= 1'b0;
         owe_q[done_set_i] <= keep_i;
       end
-      if (owe_valid_i) owe_q[owe_set_i] <= 1'b1;
+      if (owe_valid_q) owe_q[owe_new_set_q] <= 1'b1;
     end
   end
 

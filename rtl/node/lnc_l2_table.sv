@@ -57,8 +57,10 @@ module lnc_l2_table #(
     // A victim whose line an Upgrade still needs
     input  lnc_pkg::line_addr_t                     victim_line_i,
     output logic                                    victim_upgrade_o,
-    // A miss of the compare stage's line is on its way or waits for its fill
+    // A miss of the compare stage's line is on its way or waits for its fill,
+    // and the line entering that stage
     input  lnc_pkg::line_addr_t                     query_line_i,
+    input  lnc_pkg::line_addr_t                     next_line_i,
     output logic                                    line_waiting_o,
     // Misses to the request engine
     output logic                                    miss_valid_o,
@@ -94,6 +96,30 @@ module lnc_l2_table #(
     assign line[entry] = req_q[entry].addr[AddrWidth-1:LineOffsetWidth];
   end
 
+  // Both picks use a rotating priority. The lowest request at or above the
+  // priority position and the lowest of all are found side by side, each bit
+  // from one flat test of the requests below it, and the first wins when
+  // there is one. This keeps the picks off an adder chain. Priority then
+  // moves past the granted entry.
+  typedef logic [Entries-1:0] entry_vector_t;
+
+  function automatic entry_vector_t passed_by(entry_vector_t request);
+    entry_vector_t passed;
+    for (int entry = 0; entry < Entries; entry++) begin
+      passed[entry] = (request & ((entry_vector_t'(1) << entry) - entry_vector_t'(1))) != '0;
+    end
+    return passed;
+  endfunction
+
+  function automatic core_id_t encode(entry_vector_t grant);
+    core_id_t index;
+    index = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (grant[entry]) index = index | core_id_t'(entry);
+    end
+    return index;
+  endfunction
+
   // Miss issue register, with a one-hot copy of the id for the next pick
   logic miss_valid_q;
   core_id_t miss_id_q;
@@ -122,9 +148,16 @@ module lnc_l2_table #(
     end
   end
 
-  // Pick by rotating priority
-  logic [Entries-1:0] pick_request;
-  logic [Entries-1:0] pick_grant;
+  // Pick into the pipeline
+  entry_vector_t pick_request;
+  entry_vector_t pick_priority_q;
+  entry_vector_t pick_upper;
+  entry_vector_t pick_upper_passed;
+  entry_vector_t pick_lower_passed;
+  entry_vector_t pick_upper_grant;
+  entry_vector_t pick_lower_grant;
+  entry_vector_t pick_grant;
+  logic pick_upper_any;
   logic pick_any;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_pick
@@ -136,17 +169,23 @@ module lnc_l2_table #(
     )]);
   end
 
-  lnc_rr_arbiter #(
-      .NumRequesters(Entries)
-  ) u_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (pick_request),
-      .grant_o      (pick_grant),
-      .grant_index_o(pick_id_o),
-      .valid_o      (pick_any),
-      .ready_i      (pick_take_i)
-  );
+  assign pick_upper = pick_request & pick_priority_q;
+  assign pick_upper_passed = passed_by(pick_upper);
+  assign pick_lower_passed = passed_by(pick_request);
+  assign pick_upper_any = pick_upper != '0;
+  assign pick_any = pick_request != '0;
+  assign pick_upper_grant = pick_upper & ~pick_upper_passed;
+  assign pick_lower_grant = pick_request & ~pick_lower_passed;
+  assign pick_grant = pick_upper_any ? pick_upper_grant : pick_lower_grant;
+  assign pick_id_o = pick_upper_any ? encode(pick_upper_grant) : encode(pick_lower_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_priority_q <= '1;
+    end else if (pick_take_i) begin
+      pick_priority_q <= pick_upper_any ? pick_upper_passed : pick_lower_passed;
+    end
+  end
 
   // The picked request goes straight to the tag lookup, so it is selected
   // by the one-hot grant rather than by the encoded index
@@ -174,6 +213,28 @@ module lnc_l2_table #(
     assign mark_match[entry] = line[entry] == fill_mark_line_i;
   end
 
+  // Entries of the compare stage's line, compared a cycle ahead with the line
+  // entering that stage because the stage decides on them late. An entry
+  // accepted in that cycle is compared by its new line.
+  logic [Entries-1:0] query_match_q;
+  line_addr_t accept_line;
+
+  assign accept_line = accept_req_i.addr[AddrWidth-1:LineOffsetWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_match_q <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (accept_fire && accept_req_i.id == core_id_t'(entry)) begin
+          query_match_q[entry] <= accept_line == next_line_i;
+        end else begin
+          query_match_q[entry] <= line[entry] == next_line_i;
+        end
+      end
+    end
+  end
+
   // Misses of one line are offered in the order they missed. A read that
   // passed a waiting CleanLine or FlushLine of its line would bring the line
   // back with its fill, and the maintenance request would then leave for a
@@ -182,12 +243,10 @@ module lnc_l2_table #(
   // set as registered, so an entry waits one cycle more after the last older
   // miss has gone, and its AND with the waiting misses stays off the pick.
   logic [Entries-1:0] miss_waiting;
-  logic [Entries-1:0] query_match;
   logic [Entries-1:0][Entries-1:0] older_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_older
     assign miss_waiting[entry] = valid_q[entry] && phase_q[entry] == PhaseNeedMiss;
-    assign query_match[entry]  = line[entry] == query_line_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,33 +257,51 @@ module lnc_l2_table #(
         older_q[entry] <= older_q[entry] & miss_waiting;
       end
       if (outcome_valid_i && outcome_i == OutcomeMiss) begin
-        older_q[outcome_id_i] <= miss_waiting & query_match;
+        older_q[outcome_id_i] <= miss_waiting & query_match_q;
       end
     end
   end
 
-  // Miss choice by rotating priority
-  logic [Entries-1:0] miss_request;
-  logic [Entries-1:0] miss_grant;
+  // Miss choice
+  entry_vector_t miss_request;
+  entry_vector_t miss_priority_q;
+  entry_vector_t miss_upper;
+  entry_vector_t miss_upper_passed;
+  entry_vector_t miss_lower_passed;
+  entry_vector_t miss_upper_grant;
+  entry_vector_t miss_lower_grant;
+  entry_vector_t miss_grant;
   core_id_t miss_next_id;
+  logic miss_upper_any;
   logic miss_any;
+  logic miss_open;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_miss
     assign miss_request[entry] = miss_waiting[entry] && !(miss_valid_q && miss_select_q[entry]) &&
         older_q[entry] == '0;
   end
 
-  lnc_rr_arbiter #(
-      .NumRequesters(Entries)
-  ) u_miss_pick (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (miss_request),
-      .grant_o      (miss_grant),
-      .grant_index_o(miss_next_id),
-      .valid_o      (miss_any),
-      .ready_i      (!miss_valid_q || miss_fire)
-  );
+  assign miss_upper = miss_request & miss_priority_q;
+  assign miss_upper_passed = passed_by(miss_upper);
+  assign miss_lower_passed = passed_by(miss_request);
+  assign miss_upper_any = miss_upper != '0;
+  assign miss_any = miss_request != '0;
+  assign miss_upper_grant = miss_upper & ~miss_upper_passed;
+  assign miss_lower_grant = miss_request & ~miss_lower_passed;
+  assign miss_grant = miss_upper_any ? miss_upper_grant : miss_lower_grant;
+  assign miss_next_id = miss_upper_any ? encode(miss_upper_grant) : encode(miss_lower_grant);
+
+  // Priority moves past the granted entry whenever the issue register takes
+  // a pick, also one that the fill checks below drop
+  assign miss_open = !miss_valid_q || miss_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_priority_q <= '1;
+    end else if (miss_open && miss_any) begin
+      miss_priority_q <= miss_upper_any ? miss_upper_passed : miss_lower_passed;
+    end
+  end
 
   // A fill mark in this cycle sends unoffered misses of its line back to a
   // lookup. No miss of a line whose fill is still answering is offered, or
@@ -232,7 +309,7 @@ module lnc_l2_table #(
   // turn again. Both checks act on the pick, so that the fill's line stays
   // off the arbiter.
   logic miss_load;
-  assign miss_load = (!miss_valid_q || miss_fire) && miss_any &&
+  assign miss_load = miss_open && miss_any &&
       !(fill_mark_valid_i && (miss_grant & mark_match) != '0) &&
       !(hold_valid_i && (miss_grant & hold_match) != '0);
 
@@ -257,7 +334,7 @@ module lnc_l2_table #(
       miss_valid_q <= 1'b0;
       miss_id_q <= '0;
       miss_select_q <= '0;
-    end else if (!miss_valid_q || miss_fire) begin
+    end else if (miss_open) begin
       miss_valid_q <= miss_load;
       miss_id_q <= miss_next_id;
       miss_select_q <= miss_grant;
@@ -267,7 +344,7 @@ module lnc_l2_table #(
   // Loaded whether or not a miss is taken in, so the late fill mark stays
   // off the register's enable
   always_ff @(posedge clk_i) begin
-    if (!miss_valid_q || miss_fire) miss_req_q <= miss_next_req;
+    if (miss_open) miss_req_q <= miss_next_req;
   end
 
   assign miss_valid_o = miss_valid_q;
@@ -331,7 +408,7 @@ module lnc_l2_table #(
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_mark
     assign mark_hit[entry] = fill_mark_valid_i && valid_q[entry] && mark_match[entry] &&
-        (phase_q[entry] == PhaseWaitFill || (miss_fire && miss_id_q == core_id_t'(entry)));
+        (phase_q[entry] == PhaseWaitFill || (miss_fire && miss_select_q[entry]));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -347,12 +424,12 @@ module lnc_l2_table #(
 
         if (wake_i && phase_q[entry] == PhaseParked) phase_q[entry] <= PhaseReady;
 
-        if (miss_fire && miss_id_q == core_id_t'(entry)) phase_q[entry] <= PhaseWaitFill;
+        if (miss_fire && miss_select_q[entry]) phase_q[entry] <= PhaseWaitFill;
 
         // Misses not yet offered look again once their line is filled
         if (fill_mark_valid_i && !fill_mark_answer_i && valid_q[entry] &&
             phase_q[entry] == PhaseNeedMiss && mark_match[entry] &&
-            !(miss_valid_q && miss_id_q == core_id_t'(entry))) begin
+            !(miss_valid_q && miss_select_q[entry])) begin
           phase_q[entry] <= PhaseReady;
         end
 
@@ -362,9 +439,9 @@ module lnc_l2_table #(
           bound_q[entry] <= 1'b1;
           bound_mshr_q[entry] <= fill_mark_mshr_i;
         end
-      end
 
-      if (pick_take_i) phase_q[pick_id_o] <= PhaseBusy;
+        if (pick_take_i && pick_grant[entry]) phase_q[entry] <= PhaseBusy;
+      end
 
       if (outcome_valid_i) begin
         if (outcome_i != OutcomePark) answer_q[outcome_id_i] <= 1'b0;
@@ -445,7 +522,7 @@ module lnc_l2_table #(
     line_waiting_o = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
       if (valid_q[entry] && phase_q[entry] inside {PhaseNeedMiss, PhaseWaitFill} &&
-          query_match[entry]) begin
+          query_match_q[entry]) begin
         line_waiting_o = 1'b1;
       end
     end
@@ -490,6 +567,62 @@ module lnc_l2_table #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !maintenance_passed)
   else
     $error("lnc_l2_table: a miss of its line went out ahead of a waiting CleanLine or FlushLine");
+
+  // One-hot grants exactly when an entry requests, and a waiting request
+  // passed over by fewer picks than there are entries
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      pick_grant
+  ) && (pick_grant != '0) == pick_any && (pick_grant & ~pick_request) == '0 &&
+      (!pick_any || pick_grant == Entries'(1) << pick_id_o))
+  else $error("lnc_l2_table: pick grant %b for requests %b", pick_grant, pick_request);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      miss_grant
+  ) && (miss_grant != '0) == miss_any && (miss_grant & ~miss_request) == '0 &&
+      (!miss_any || miss_grant == Entries'(1) << miss_next_id))
+  else $error("lnc_l2_table: miss grant %b for requests %b", miss_grant, miss_request);
+
+  int unsigned pick_passed_q[Entries];
+  int unsigned miss_passed_q[Entries];
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_fairness
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pick_passed_q[entry] <= 0;
+      end else if (!pick_request[entry] || (pick_take_i && pick_grant[entry])) begin
+        pick_passed_q[entry] <= 0;
+      end else if (pick_take_i) begin
+        pick_passed_q[entry] <= pick_passed_q[entry] + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pick_passed_q[entry] < Entries)
+    else
+      $error(
+          "lnc_l2_table: entry %0d passed over %0d times by the pick", entry, pick_passed_q[entry]
+      );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        miss_passed_q[entry] <= 0;
+      end else if (!miss_request[entry] || (miss_open && miss_grant[entry])) begin
+        miss_passed_q[entry] <= 0;
+      end else if (miss_open && miss_any) begin
+        miss_passed_q[entry] <= miss_passed_q[entry] + 1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) miss_passed_q[entry] < Entries)
+    else
+      $error("lnc_l2_table: miss of entry %0d passed over %0d times", entry, miss_passed_q[entry]);
+  end
+
+  // The early line matches stand for the compares of the compare stage
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_query_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     valid_q[entry] |-> query_match_q[entry] == (line[entry] == query_line_i))
+    else $error("lnc_l2_table: early line match of entry %0d differs from its compare", entry);
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) pick_take_i |-> pick_valid_o)
   else $error("lnc_l2_table: pick without a ready entry");
