@@ -478,10 +478,14 @@ four recall entries (``lnc_l2_recall``). When no entry is free, only the
 mark in the tags and one bit per set remain, and a scan pass later reads
 the set and moves the mark into an entry. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
-recall channel may stay shut for any length of time. The scan's set is
-picked from the per-set bits a cycle ahead and registered, and no scan is
-offered in the cycle after one finishes, because the pick may still name
-the set it just cleared.
+recall channel may stay shut for any length of time. A new mark's set bit
+is set a cycle after stage C, from a register, because the mark is decided
+late and would otherwise hold up every set bit. The scan's set is picked
+from the per-set bits a cycle ahead and registered, and no scan is offered
+in the cycle after one finishes, because the pick may still name the set
+it just cleared. A scan that clears a set while its new bit still waits in
+the register leaves the bit set, which costs one more scan of that set and
+nothing else.
 
 An owner reply that needs the L1's data takes one of four reply slots in
 command order and waits there for the answer. Four is the snoop unit's
