@@ -171,7 +171,11 @@ victims at its compare stage. Each set has a tree of ``ways - 1`` bits in
 flops (1,792 bits at full size). Node 1 is the root and node *n* has
 children *2n* (lower half of its ways) and *2n+1* (upper half). A set bit
 means the victim lies in the upper half. A touch walks from the root to
-the touched way and points every node on the way away from it.
+the touched way and points every node on the way away from it. A touch
+is decided late in the compare stage, so the touched tree is registered
+and written into its set a cycle later, and until then every read of that
+set takes the registered tree. A victim chosen in the next cycle therefore
+already sees the touch.
 
 The victim is chosen in this order:
 

@@ -38,6 +38,24 @@ module lnc_l2_plru #(
 
   tree_t tree_q[Sets];
 
+  // Trees written in the last cycle. The touches come late in the compare
+  // stage, so they are registered whole and reach the array a cycle later,
+  // and every read takes them from these registers until then.
+  logic early_pending_q;
+  logic late_pending_q;
+  logic [SetWidth-1:0] early_pending_set_q;
+  logic [SetWidth-1:0] late_pending_set_q;
+  tree_t early_pending_tree_q;
+  tree_t late_pending_tree_q;
+
+  function automatic tree_t tree_of(logic [SetWidth-1:0] set);
+    tree_t tree;
+    tree = tree_q[set];
+    if (early_pending_q && early_pending_set_q == set) tree = early_pending_tree_q;
+    if (late_pending_q && late_pending_set_q == set) tree = late_pending_tree_q;
+    return tree;
+  endfunction
+
   function automatic tree_t touch(tree_t tree, logic [WayWidth-1:0] way);
     tree_t result;
     int unsigned node;
@@ -60,7 +78,9 @@ module lnc_l2_plru #(
   logic [WayWidth-1:0] tree_way;
   logic [WayWidth-1:0] free_way;
 
-  assign victim_tree = tree_q[victim_set_i];
+  // In processes, so that simulation also follows the registers that
+  // tree_of() reads
+  always_comb victim_tree = tree_of(victim_set_i);
   assign eligible = ~victim_exclude_i;
   assign free_eligible = victim_free_i & eligible;
 
@@ -107,9 +127,28 @@ module lnc_l2_plru #(
   tree_t late_base;
   tree_t late_tree;
 
-  assign early_tree = touch(tree_q[early_set_i], early_way_i);
-  assign late_base = (early_touch_i && early_set_i == late_set_i) ? early_tree : tree_q[late_set_i];
-  assign late_tree = touch(late_base, late_way_i);
+  always_comb begin
+    early_tree = touch(tree_of(early_set_i), early_way_i);
+    late_base  = (early_touch_i && early_set_i == late_set_i) ? early_tree : tree_of(late_set_i);
+    late_tree  = touch(late_base, late_way_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_pending_q <= 1'b0;
+      late_pending_q  <= 1'b0;
+    end else begin
+      early_pending_q <= early_touch_i && !clear_i;
+      late_pending_q  <= late_touch_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    early_pending_set_q  <= early_set_i;
+    late_pending_set_q   <= late_set_i;
+    early_pending_tree_q <= early_tree;
+    late_pending_tree_q  <= late_tree;
+  end
 
   // The late touch lands last, so it wins when both name one set
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,11 +157,11 @@ module lnc_l2_plru #(
     end else if (clear_i) begin
       tree_q <= '{default: '0};
     end else begin
-      if (early_touch_i) begin
-        tree_q[early_set_i] <= early_tree;
+      if (early_pending_q) begin
+        tree_q[early_pending_set_q] <= early_pending_tree_q;
       end
-      if (late_touch_i) begin
-        tree_q[late_set_i] <= late_tree;
+      if (late_pending_q) begin
+        tree_q[late_pending_set_q] <= late_pending_tree_q;
       end
     end
   end
