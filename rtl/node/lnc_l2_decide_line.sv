@@ -151,12 +151,29 @@ module lnc_l2_decide_line #(
 
   assign zombie_match = (result_match_i & zombies_i) != '0;
 
+  // A release matches exactly one way, so its way and that way's fields are
+  // taken by the one-hot match rather than through an encoded index
+  logic [1:0] match_state_bits;
+  line_state_e match_state;
+  logic match_l1;
+  logic match_l1_dirty;
+  logic match_epoch;
+
   always_comb begin
     match_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (result_match_i[way]) match_way = l2_way_t'(way);
+    match_state_bits = '0;
+    for (int way = 0; way < Ways; way++) begin
+      if (result_match_i[way]) begin
+        match_way = match_way | l2_way_t'(way);
+        match_state_bits = match_state_bits | result_states_i[way];
+      end
     end
+    match_state = line_state_e'(match_state_bits);
   end
+
+  assign match_l1 = (result_match_i & result_l1_i) != '0;
+  assign match_l1_dirty = (result_match_i & result_l1_dirty_i) != '0;
+  assign match_epoch = (result_match_i & result_epoch_i) != '0;
 
   // A CleanLine's or FlushLine's grant comes with state I and installs
   // nothing, even where a later miss has brought the line back
@@ -277,18 +294,18 @@ module lnc_l2_decide_line #(
           tag_write_way_o = match_way;
           data_way_o = match_way;
           mark_way_o = match_way;
-          tag_write_state_o = result_states_i[match_way];
-          tag_write_l1_o = result_l1_i[match_way];
-          tag_write_l1_dirty_o = result_l1_dirty_i[match_way];
-          tag_write_epoch_o = result_epoch_i[match_way];
+          tag_write_state_o = match_state;
+          tag_write_l1_o = match_l1;
+          tag_write_l1_dirty_o = match_l1_dirty;
+          tag_write_epoch_o = match_epoch;
           if (release_kind_i inside {ReleaseAck, ReleaseData} ||
-              (cancel_hit_i && !(result_states_i[match_way] == LineI && result_l1_i[match_way]))) begin
+              (cancel_hit_i && !(match_state == LineI && match_l1))) begin
             // A recall answer, or an L1 eviction that makes a recall not yet
             // sent unnecessary, settles the recall and any reply waiting on it
             answer_valid_o = 1'b1;
             recall_cancel_o = !(release_kind_i inside {ReleaseAck, ReleaseData});
             tag_write_o = result_match_i != '0;
-            if (release_dirty_i && result_states_i[match_way] != LineI) begin
+            if (release_dirty_i && match_state != LineI) begin
               tag_write_state_o = LineM;
             end
             unique case (answer_kind_i)
@@ -308,9 +325,8 @@ module lnc_l2_decide_line #(
               // sharer invalidation that came in meanwhile keeps the line invalid.
               c_late_o.reply = 1'b1;
               c_late_o.reply_slot = answer_slot_i;
-              c_late_o.reply_dirty = answer_dirty_i || result_states_i[match_way] == LineM ||
-                  release_dirty_i;
-              if (answer_action_i == RecallShare && result_states_i[match_way] != LineI) begin
+              c_late_o.reply_dirty = answer_dirty_i || match_state == LineM || release_dirty_i;
+              if (answer_action_i == RecallShare && match_state != LineI) begin
                 tag_write_state_o = LineS;
               end
               if (answer_action_i == RecallInvalidate) begin
@@ -341,7 +357,7 @@ module lnc_l2_decide_line #(
               data_valid_o = 1'b1;
               data_write_o = 1'b1;
             end
-          end else if (result_states_i[match_way] == LineI && result_l1_i[match_way]) begin
+          end else if (match_state == LineI && match_l1) begin
             // An L1 eviction crossing the recall of an invalidated copy. Its
             // data still goes to the array, where an owner reply that waits
             // for a recall of the line will read it.
@@ -351,7 +367,7 @@ module lnc_l2_decide_line #(
               tag_write_o = 1'b1;
               tag_write_l1_o = 1'b0;
               unmark_valid_o = 1'b1;
-              unmark_epoch_o = result_epoch_i[match_way];
+              unmark_epoch_o = match_epoch;
             end
           end else begin
             // An eviction that crosses a sent RecallInvalidate keeps the L1 bit
@@ -361,7 +377,7 @@ module lnc_l2_decide_line #(
             // slot's recall of another kind drops it here, because an invalidation
             // of its line waits in the slot.
             tag_write_o = result_match_i != '0;
-            tag_write_l1_o = result_l1_i[match_way] && answer_hit_i && answer_sent_i &&
+            tag_write_l1_o = match_l1 && answer_hit_i && answer_sent_i &&
                 (answer_kind_i == RecallInvalidate || answer_entry_i);
             tag_write_l1_dirty_o = 1'b0;
             data_valid_o = release_kind_i == ReleaseWriteBack && release_dirty_i;
