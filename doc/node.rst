@@ -259,26 +259,18 @@ way), and stage B encodes the way it read before the write arrives. The
 write can then only add its own way to the hit or take away the way that
 was read.
 
+Stage C's own compares are also made a cycle early. In stage B the line
+that enters stage C next is compared with the lines and sets of the recall
+entries, the owner-reply slots and the request table's entries, and the
+results are registered, so stage C reads one flag per entry. An entry or
+slot written in that same cycle is compared by the line it takes. A
+release's kind and dirty bit travel with it in the stage registers from
+admission, because the core port holds them until stage C takes the
+release, so no path runs from the core port into the decision.
+
 ``lnc_l2`` itself holds stages A to C and the fill hand-shake, and the
 work is split into these modules:
 
-module                contents
-====================  ================================================================
-``lnc_l2_admit``      source arbitration of stage A and the flush walk's position
-``lnc_l2_tags``       tag RAMs with the write overlay of stage B
-``lnc_l2_decide``     stage C: tag write, data access, outcome, recall and reply work
-``lnc_l2_victim``     stage C's victim choice and pseudo-LRU, snoop hazards and the
-                      directory update payload
-``lnc_l2_late``       stages D and R, with the data array, the response queue
-                      (``lnc_l2_respond``), the atomics path (``lnc_l2_atomics``)
-                      and the eviction path (``lnc_l2_evict``)
-``lnc_l2_table``      request table of the core requests
-``lnc_l2_recall``     recall entries and owner-reply slots
-``lnc_l2_scan``       the sets that owe a recall and the scan's pick, inside
-                      ``lnc_l2_recall``
-``lnc_l2_barrier``    the fill barrier's epoch counts, inside ``lnc_l2_recall``
-====================  ================================================================
-=======
 ======================  ==================================================================
 module                  contents
 ======================  ==================================================================
@@ -478,10 +470,14 @@ four recall entries (``lnc_l2_recall``). When no entry is free, only the
 mark in the tags and one bit per set remain, and a scan pass later reads
 the set and moves the mark into an entry. The backlog of recalls is
 therefore bounded by the lines of the L1 and never by a queue, and the
-recall channel may stay shut for any length of time. The scan's set is
-picked from the per-set bits a cycle ahead and registered, and no scan is
-offered in the cycle after one finishes, because the pick may still name
-the set it just cleared.
+recall channel may stay shut for any length of time. A new mark's set bit
+is set a cycle after stage C, from a register, because the mark is decided
+late and would otherwise hold up every set bit. The scan's set is picked
+from the per-set bits a cycle ahead and registered, and no scan is offered
+in the cycle after one finishes, because the pick may still name the set
+it just cleared. A scan that clears a set while its new bit still waits in
+the register leaves the bit set, which costs one more scan of that set and
+nothing else.
 
 An owner reply that needs the L1's data takes one of four reply slots in
 command order and waits there for the answer. Four is the snoop unit's
