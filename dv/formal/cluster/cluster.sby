@@ -7,13 +7,12 @@ owner core_harness
 data core_harness
 progress core_harness
 cover core_harness
-reach
-combined core_harness
+reach reach_harness
+combined combined_harness
 induction core_harness
 
 [options]
 slots: mode prove
-slots: depth 16
 slots: timeout 7200
 slots_bmc: mode bmc
 slots_bmc: depth 40
@@ -46,7 +45,7 @@ induction: mode prove
 induction: timeout 14400
 
 [engines]
-slots: smtbmc bitwuzla
+slots: abc pdr
 slots_bmc: smtbmc bitwuzla
 probes: abc bmc3
 blocks: abc bmc3
@@ -64,7 +63,8 @@ delete =lnc_clock_gate =lnc_sram_1p_array =lnc_sram_1r1w_array
 read_slang -D FORMAL --top lnc_clock_gate lnc_cluster_formal_clock_gate.sv
 read_verilog -sv lnc_cluster_formal_sram_1p.sv lnc_cluster_formal_sram_1r1w.sv
 blocks: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_DMA_WRITES --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
-reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+reach: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_NO_DMA -D LNC_FORMAL_REACH --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
+combined: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY -D LNC_FORMAL_NO_DMA --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 core_harness: read_slang -D FORMAL -D LNC_FORMAL_SMALL_MEMORY --top lnc_cluster_formal rtl/pkg/lnc_pkg.sv lnc_reissue_bound_pkg.sv lnc_cluster_formal_pkg.sv lnc_cluster_formal_dut_stub.sv lnc_cluster_checks.sv lnc_cluster_formal_core.sv lnc_cluster_formal_memory.sv lnc_cluster_formal_dma.sv lnc_cluster_formal.sv
 hierarchy -top lnc_cluster_formal
 delete lnc_cluster_formal_dut/t:*lnc_regs_counters
@@ -75,7 +75,7 @@ blocks: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/
 owner: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.owner_* %d
 data: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.data_* %d
 progress: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.progress_* %d
-reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* %u %d
+reach: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.reach_* lnc_cluster_formal/reach_* lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.block_* lnc_cluster_formal/*.owner_* lnc_cluster_formal/*.data_* %u %u %u %u %u %d
 combined: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.block_* lnc_cluster_formal/*.owner_* lnc_cluster_formal/*.data_* %u %u %u %d
 induction: chformal -assert -remove lnc_cluster_formal/t:$check lnc_cluster_formal/*.slot_* lnc_cluster_formal/*.probe_* lnc_cluster_formal/*.data_* %u %u %d
 prep -top lnc_cluster_formal
@@ -84,15 +84,14 @@ setundef -zero -init lnc_cluster_formal_dut
 flatten
 opt -full
 techmap
-opt -fast
+opt_clean
 setundef -zero
-opt -fast
 tee -o model_before.stat stat
 async2sync
 dffunmap
 abc -dff -script +strash;&get,-n;&scorr,-k,-v;&put
 techmap
-opt -fast
+opt_clean
 tee -o model_after.stat stat
 
 [files]

@@ -892,11 +892,15 @@ module lnc_cluster_checks #(
     end
   end
 
-  // Traffic reached by the proofs: a probe answered, and one nacked
+  // Traffic reached by the proofs: a probe answered, one nacked, and a node's
+  // own request probe home with an ack
   logic [Stops-1:0] nacked;
+  logic [Stops-1:0] acked;
 
   for (genvar p = 0; p < Stops; p++) begin : g_nacked
     assign nacked[p] = answer[p] && cmd_i[p].resp.nack;
+    assign acked[p] = stop_at_position(Cfg, p) < stop_id_t'(Nodes) && own_history[p][2] &&
+        view_hdr_i[p].resp.ack;
   end
 
   cover_answer :
@@ -904,6 +908,9 @@ module lnc_cluster_checks #(
 
   cover_conflict :
   cover property (@(posedge clk_i) rst_ni && nacked != '0);
+
+  cover_ack :
+  cover property (@(posedge clk_i) rst_ni && acked != '0);
 
   cover_escalated_done :
   cover property (@(posedge clk_i) rst_ni && escalated_done != '0);
@@ -914,6 +921,9 @@ module lnc_cluster_checks #(
 
   reach_conflict :
   assert property (@(posedge clk_i) !(rst_ni && nacked != '0));
+
+  reach_ack :
+  assert property (@(posedge clk_i) !(rst_ni && acked != '0));
 
   reach_escalated_done :
   assert property (@(posedge clk_i) !(rst_ni && escalated_done != '0));

@@ -43,6 +43,14 @@ module lnc_cluster_formal #(
   localparam bit DmaWrites = 1'b0;
 `endif
 
+  // The core tasks can leave the I/O bridge idle, so that its state drops
+  // out as constant; its stop still passes every slot
+`ifdef LNC_FORMAL_NO_DMA
+  localparam bit DmaReads = 1'b0;
+`else
+  localparam bit DmaReads = 1'b1;
+`endif
+
   // Limits of the models in cycles, for the reissue bound. The cores take a
   // response within Stall cycles and a recall within Stall, and their answer
   // waits one more cycle. A read burst is three handshakes and a write burst
@@ -158,6 +166,7 @@ module lnc_cluster_formal #(
 
   lnc_cluster_formal_dma #(
       .DataBits(DataBits),
+      .Reads   (DmaReads),
       .Writes  (DmaWrites),
       .Stall   (Stall)
   ) u_dma (

@@ -2,6 +2,7 @@
 // one of each in flight, any byte strobes
 module lnc_cluster_formal_dma #(
     parameter int unsigned DataBits = 2,
+    parameter bit Reads = 1'b1,
     parameter bit Writes = 1'b1,
     parameter int unsigned Stall = 4
 ) (
@@ -79,7 +80,7 @@ module lnc_cluster_formal_dma #(
       wait_q <= ((rsp_i.r_valid || rsp_i.b_valid) && !ready) ? wait_q + 1'b1 : '0;
 
       // Reads
-      if (!reading_q && read_i) begin
+      if (Reads && !reading_q && read_i) begin
         reading_q  <= 1'b1;
         ar_valid_q <= 1'b1;
         ar_q       <= line_burst(line_i[line_choice_i], axi_id_t'(0));

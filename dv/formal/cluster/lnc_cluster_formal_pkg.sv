@@ -11,6 +11,7 @@ package lnc_cluster_formal_pkg;
   function automatic lnc_pkg::cfg_t proof_cfg();
     proof_cfg = lnc_pkg::FormalCfg;
     proof_cfg.wb_entries = 1;
+    proof_cfg.filter_counters = 8;
     proof_cfg.home_trackers = 2;
     proof_cfg.mem_outstanding = 2;
     proof_cfg.reply_entries = 1;
