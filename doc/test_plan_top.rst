@@ -1329,10 +1329,12 @@ escalation record. The tests of ``dv/outside_ci.list`` were not run again.
 two a node stops answering its core on one line and nacks every probe to
 it, so the escalated requester of the line passes the bound. They are
 kept as ``random_mixed_formal_seed103`` and ``random_mixed_formal_seed110``
-and listed in ``dv/known_failures.list`` with their cases. With the
-memory model of the previous release, which answers at other times and
-does not keep a latency limit, neither seed hangs, and they reissue a
-request at most 8 and 9 times against the old bound of 7.
+and were listed in ``dv/known_failures.list`` with their cases until the
+victim recall fix of review row F8 ended that hang. Both pass now and are
+no longer listed. With the memory model of the previous release, which
+answers at other times and does not keep a latency limit, neither seed
+hangs, and they reissue a request at most 8 and 9 times against the old
+bound of 7.
 
 In Verilator from random register state CI runs the cluster harness list.
 ``dir_r11_block_slots_from_home0`` passes there with its listed seed, now
