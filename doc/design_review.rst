@@ -609,6 +609,21 @@ bound, same-core requests to one line and the throughput figure.
        escalations of a reading node while a round of writes waits),
        ``dir_d5_escalated_probe_state_cache``,
        ``dir_d5_escalated_probe_state_cache_dma`` (the bridge reads too)
+   * - F18
+     - The I/O bridge escalated the lowest-numbered held operation of a
+       parity first. A turn of the grant escalates at most one operation of
+       each parity, so under a steady DMA stream an operation held in a
+       high slot waited for as long as lower slots kept becoming held, and
+       its wait had no bound. This was found by reasoning, and a copy of the
+       bridge with that order then failed the tests named here.
+     - medium
+     - The held operations of a parity are escalated in turn, starting
+       above the slot escalated last. Each other slot of the parity is then
+       escalated at most once while an operation waits, so it waits for at
+       most 15 escalations of its parity.
+     - ``io_bridge/escalation_rotation``, ``io_bridge/escalation_order``
+       (both fail when another slot of the parity is escalated twice while
+       an operation is held)
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -277,18 +277,29 @@ The bridge asks for the probe grant when an operation has been nacked the
 retry limit times (``CONFIG.RETRY_LIMIT``), or has waited more than that
 many loops for a probe slot. Such an operation is held, and its reissue
 count stays frozen while it waits. In a reserved probe slot the bridge sends
-one held operation of the slot's parity escalated, the lowest slot number
-first, and from then on that operation keeps every reserved slot of its
-parity until it is acked, however often it is nacked. Other held operations
-of that parity wait behind it, even those with a lower slot number. Without
-that rule a lower slot held later took the reserved slot and restarted the
-wait of the one already escalated, which could then starve. Once an
-escalated operation has been acked the bridge starts no new escalation in
-that turn of the grant, and once no escalation of either parity is open
-it rests for two loops without asking, so that a steady stream of DMA
-operations cannot keep the grant (Ring protocol, section Escalation). A
-staged ``DmaWrite`` that has waited one loop for a block slot asks for the
-block grant, as the Ring document describes.
+one held operation of the slot's parity escalated, and from then on that
+operation keeps every reserved slot of its parity until it is acked, however
+often it is nacked. Other held operations of that parity wait behind it,
+even those with a lower slot number. Without that rule a lower slot held
+later took the reserved slot and restarted the wait of the one already
+escalated, which could then starve. Once an escalated operation has been
+acked the bridge starts no new escalation in that turn of the grant, and
+once no escalation of either parity is open it rests for two loops without
+asking, so that a steady stream of DMA operations cannot keep the grant
+(Ring protocol, section Escalation). A staged ``DmaWrite`` that has waited
+one loop for a block slot asks for the block grant, as the Ring document
+describes.
+
+The held operations of a parity are escalated in turn. The next one is the
+first held slot above the slot escalated last in that parity, wrapping round
+to slot 0. While an operation is held, every other slot of its parity is
+therefore escalated at most once ahead of it, so it waits for at most
+``Cfg.bridge_inflight`` - 1 escalations of its parity (15 with 16 slots),
+each in a turn of the grant of its own. We first sent the lowest held slot,
+and under a steady DMA stream a high slot then waited for as long as lower
+slots kept becoming held. The pick is made a cycle ahead, like the other
+probe picks, and starts from the escalated slot that the bridge keeps
+anyway, so the insert path is unchanged.
 
 The bridge keeps no escalation records of its own. It never acks another
 stop's probe, because as an owner it nacks every probe to the line until its
@@ -323,28 +334,31 @@ the bytes of writes without a B response and of the ``DmaWrite`` and
 reset and give back to memory the lines they own and the write-backs still
 in their queues.
 
-=====================  ==============================================================
-test                   what it covers
-=====================  ==============================================================
-``read_clean``         reads of home-owned lines
-``read_modified``      reads of lines owned by nodes
-``write_full``         full-line writes, 40% of lines node-owned
-``write_partial``      partial writes, node owners that write back first
-``nack_reissue``       30% nacks from homes and nodes
-``escalation``         75% nacks and a retry limit of 2, escalated probes
-``escalation_order``   as ``escalation``, with 60% of escalated probes nacked as
-                       well, so that lower slots are held while a higher one is
-                       escalated
-``transient_owner``    eight hot lines, node reads racing writes, homes leaving
-                       ``DmaWrite`` on the ring, owner and window nacks
-``per_id_order``       two IDs on twelve lines, same-ID write order
-``read_error``         poisoned lines, ``error`` in the reply
-``unmatched_block``    stray replies addressed to the bridge
-``reset_mid_burst``    three resets under traffic
-``mixed``              every kind of traffic and fault at once
-``small_table``        four slots, node reads and owners
-``small_reset``        four slots, two resets
-=====================  ==============================================================
+=======================  ==============================================================
+test                     what it covers
+=======================  ==============================================================
+``read_clean``           reads of home-owned lines
+``read_modified``        reads of lines owned by nodes
+``write_full``           full-line writes, 40% of lines node-owned
+``write_partial``        partial writes, node owners that write back first
+``nack_reissue``         30% nacks from homes and nodes
+``escalation``           75% nacks and a retry limit of 2, escalated probes
+``escalation_order``     as ``escalation``, with 60% of escalated probes nacked as
+                         well, so that lower slots are held while a higher one is
+                         escalated
+``escalation_rotation``  every probe nacked until it is escalated, half of the
+                         escalated ones too, and a retry limit of 1, so that every
+                         operation is held and waits for its turn
+``transient_owner``      eight hot lines, node reads racing writes, homes leaving
+                         ``DmaWrite`` on the ring, owner and window nacks
+``per_id_order``         two IDs on twelve lines, same-ID write order
+``read_error``           poisoned lines, ``error`` in the reply
+``unmatched_block``      stray replies addressed to the bridge
+``reset_mid_burst``      three resets under traffic
+``mixed``                every kind of traffic and fault at once
+``small_table``          four slots, node reads and owners
+``small_reset``          four slots, two resets
+=======================  ==============================================================
 
 The testbench follows the bridge's escalated probes of each parity from
 the first escalated pass to the ack, and fails if a reserved slot of that
@@ -353,7 +367,14 @@ also requires passes in which a lower slot of the same parity was held,
 which is the order that starved before. A copy of the bridge that always
 sends its lowest held slot failed that check.
 
-All fifteen tests pass in the simulator and in the Verilator build.
+The testbench also counts the nacks of each operation, so it knows which
+operations are held, and fails if another slot of the same parity starts a
+second escalation while one of them waits. An escalated probe of an
+operation that has not reached the retry limit is an error as well. A copy
+of the bridge that sent the lowest held slot first failed
+``escalation_rotation`` and ``escalation_order`` on this check.
+
+All sixteen tests pass in the simulator and in the Verilator build.
 
 Structure and timing
 --------------------

@@ -143,6 +143,7 @@ module tb_lnc_io_bridge #(
   int unsigned escalated_nack = 0;
   bit expect_escalation = 0;
   bit expect_held_order = 0;
+  bit expect_held_wait = 0;
   bit expect_window_nack = 0;
   bit expect_owner_nack = 0;
   longint unsigned watchdog = 400000;
@@ -539,10 +540,32 @@ module tb_lnc_io_bridge #(
   bit              escalation_returned    [2];
   longint unsigned escalation_return_cycle[2];
 
+  // Held operations by tag, from the answers that the bridge reads. An
+  // operation is held once its nacks reach the retry limit, and waits until
+  // its first escalated pass. Held slots take turns, so while one waits no
+  // other slot of its parity may start a second escalation.
+  int unsigned     tag_nacks              [Inflight];
+  bit              tag_parity             [Inflight];
+  bit              tag_escalated          [Inflight];
+  bit              tag_waiting            [Inflight];
+  bit              tag_ahead              [Inflight][Inflight];
+  int unsigned     tag_ahead_count        [Inflight];
+  bit              tag_returned           [Inflight];
+  longint unsigned tag_return_cycle       [Inflight];
+  int              held_waits = 0;
+  int              held_passed = 0;
+  int unsigned     held_most_ahead = 0;
+
   function automatic void bridge_reset();
     foreach (escalation_live[p]) begin
       escalation_live[p] = 0;
       escalation_returned[p] = 0;
+    end
+    for (int t = 0; t < Inflight; t++) begin
+      tag_nacks[t] = 0;
+      tag_escalated[t] = 0;
+      tag_waiting[t] = 0;
+      tag_returned[t] = 0;
     end
     foreach (bridge_seen[i]) bridge_seen[i] = '{valid: 0, line: 0, must: 0, may: 0};
     bridge_msg.delete();
@@ -562,9 +585,53 @@ module tb_lnc_io_bridge #(
       automatic bit window_open;
       automatic bit owner;
 
+      // Answers to the bridge's probes, read three cycles after the return
+      for (int t = 0; t < Inflight; t++) begin
+        if (tag_returned[t] && cycle == tag_return_cycle[t] + 3) begin
+          tag_returned[t] = 0;
+          if (v.hdr.resp.ack && !v.hdr.resp.nack) begin
+            tag_nacks[t] = 0;
+            tag_escalated[t] = 0;
+          end else begin
+            tag_nacks[t]++;
+            if (!tag_escalated[t] && !tag_waiting[t] && tag_nacks[t] >= retry_limit) begin
+              tag_waiting[t] = 1;
+              tag_ahead_count[t] = 0;
+              for (int o = 0; o < Inflight; o++) tag_ahead[t][o] = 0;
+              held_waits++;
+            end
+          end
+        end
+      end
+
       // Ownership and windows from the bridge's own messages
       if (c.insert && v.valid && !v.hdr.valid && is_probe_kind(v.hdr.kind)) begin
+        automatic int tag = int'(c.insert_hdr.tag);
         bridge_probes++;
+        tag_parity[tag] = c.insert_hdr.line[0];
+        if (c.insert_hdr.escalated && !tag_escalated[tag] && !tag_waiting[tag]) begin
+          $display("ERROR: escalated probe of slot %0d, which has not reached the retry limit", tag);
+          errors++;
+        end
+        if (c.insert_hdr.escalated && !tag_escalated[tag]) begin
+          for (int t = 0; t < Inflight; t++) begin
+            if (t != tag && tag_waiting[t] && tag_parity[t] == tag_parity[tag]) begin
+              if (tag_ahead[t][tag]) begin
+                $display("ERROR: slot %0d escalated twice while held slot %0d of its parity waited",
+                         tag, t);
+                errors++;
+              end
+              tag_ahead[t][tag] = 1;
+              tag_ahead_count[t]++;
+            end
+          end
+          if (tag_waiting[tag]) begin
+            if (tag_ahead_count[tag] > 0) held_passed++;
+            if (tag_ahead_count[tag] > held_most_ahead) held_most_ahead = tag_ahead_count[tag];
+          end
+          tag_escalated[tag] = 1;
+          tag_waiting[tag] = 0;
+        end
         if (c.insert_hdr.escalated) begin
           automatic int parity = int'(c.insert_hdr.line[0]);
           bridge_escalated++;
@@ -593,6 +660,8 @@ module tb_lnc_io_bridge #(
               v.hdr.kind
           ) && v.hdr.source == IoId && c.remove) begin
         bridge_returned[v.hdr.line] = cycle;
+        tag_returned[int'(v.hdr.tag)] = 1;
+        tag_return_cycle[int'(v.hdr.tag)] = cycle;
         if (v.hdr.escalated && escalation_live[int'(v.hdr.line[0])] &&
             escalation_tag[int'(v.hdr.line[0])] == v.hdr.tag) begin
           escalation_returned[int'(v.hdr.line[0])] = 1;
@@ -992,6 +1061,7 @@ module tb_lnc_io_bridge #(
     void'($value$plusargs("ready_percent=%d", ready_percent));
     expect_escalation  = $test$plusargs("expect_escalation");
     expect_held_order  = $test$plusargs("expect_held_order");
+    expect_held_wait   = $test$plusargs("expect_held_wait");
     expect_window_nack = $test$plusargs("expect_window_nack");
     expect_owner_nack  = $test$plusargs("expect_owner_nack");
 
@@ -1006,6 +1076,7 @@ module tb_lnc_io_bridge #(
     end
     for (int r = 0; r < resets; r++) reset_at.push_back((r + 1) * bursts / (resets + 1));
     world_init();
+    bridge_reset();
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1082,6 +1153,10 @@ module tb_lnc_io_bridge #(
       $display("ERROR: no escalated pass with a lower slot of its parity held");
       errors++;
     end
+    if (expect_held_wait && held_passed == 0) begin
+      $display("ERROR: no held operation waited behind another escalation");
+      errors++;
+    end
     if (expect_window_nack && window_nacks == 0) begin
       $display("ERROR: no nack from the bridge's transfer window");
       errors++;
@@ -1098,6 +1173,8 @@ module tb_lnc_io_bridge #(
              issued, read_beats, bridge_probes, bridge_escalated, node_probes);
     $display("escalated passes repeated %0d, with a lower slot of the parity held %0d",
              escalated_resent, held_below);
+    $display("held operations %0d, passed by another escalation %0d, most escalations ahead %0d",
+             held_waits, held_passed, held_most_ahead);
     $display("nacks: node probes %0d, bridge owner %0d, bridge window %0d, partial owner %0d",
              node_nacked, owner_nacks, window_nacks, partial_owner_nacks);
     $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d", dma_left, strays_sent,

@@ -145,6 +145,7 @@ module lnc_io_bridge #(
   logic [1:0] held_any_q;
   index_t [1:0] normal_pick_q;
   index_t [1:0] held_pick_q;
+  index_t [1:0] escalation_index_q;
 
   always_comb begin
     for (int i = 0; i < NumSlots; i++) begin
@@ -169,6 +170,12 @@ module lnc_io_bridge #(
           if (normal_ok[p][i]) normal_pick_q[p] <= index_t'(i);
           if (held_ok[p][i]) held_pick_q[p] <= index_t'(i);
         end
+        // Held slots take turns, starting above the last slot escalated in
+        // the parity and wrapping to the lowest. Lowest first let a stream of
+        // lower slots that kept becoming held starve a higher one.
+        for (int i = NumSlots - 1; i >= 0; i--) begin
+          if (held_ok[p][i] && index_t'(i) > escalation_index_q[p]) held_pick_q[p] <= index_t'(i);
+        end
       end
     end
   end
@@ -177,7 +184,6 @@ module lnc_io_bridge #(
   // reserved slot of its parity until it is acked, so a lower slot held later
   // cannot take the slot from it and restart its wait.
   logic   [1:0] escalation_valid_q;
-  index_t [1:0] escalation_index_q;
   logic   [1:0] escalation_keep;
   index_t [1:0] held_index;
   logic   [1:0] held_ready;
