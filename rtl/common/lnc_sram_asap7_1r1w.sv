@@ -88,13 +88,21 @@ module lnc_sram_asap7_1r1w #(
   end
 
   // Read row select
+  // The row register has no reset, so it can power up past the last row
+  // when the row count is not a power of two (a single row included). We
+  // clamp the index, which leaves synthesis no read past the end that it
+  // could fill with any value.
+  function automatic logic [RowWidth-1:0] row_of(logic [RowWidth-1:0] row);
+    return (int'(row) >= Rows) ? RowWidth'(Rows - 1) : row;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (read_i) begin
       read_row_q <= read_row;
     end
   end
 
-  assign padded_rdata = row_rdata[read_row_q];
+  assign padded_rdata = row_rdata[row_of(read_row_q)];
   assign read_data_o  = padded_rdata[Width-1:0];
 
 endmodule
