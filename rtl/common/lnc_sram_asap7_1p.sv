@@ -85,13 +85,20 @@ module lnc_sram_asap7_1p #(
   end
 
   // Read row select
+  // The row register has no reset, so it can power up past the last row
+  // when the row count is not a power of two (a single row included). We
+  // clamp the index, as the two-port wrapper does.
+  function automatic logic [RowWidth-1:0] row_of(logic [RowWidth-1:0] index);
+    return (int'(index) >= Rows) ? RowWidth'(Rows - 1) : index;
+  endfunction
+
   always_ff @(posedge clk_i) begin
     if (req_i && !write_i) begin
       read_row_q <= row;
     end
   end
 
-  assign padded_rdata = row_rdata[read_row_q];
+  assign padded_rdata = row_rdata[row_of(read_row_q)];
   assign rdata_o = padded_rdata[Width-1:0];
 
 endmodule
