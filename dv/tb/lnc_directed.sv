@@ -779,12 +779,21 @@ package lnc_directed_pkg;
     // reading node has at most two turns while a round of writes is open
     // (the one under way and one before the writers'), so it may start at
     // most four escalations in that time.
+    //
+    // In the slow-fill form only the pin keeps an escalated write from being
+    // nacked pass after pass. With 40-cycle memory a state-cache fill
+    // outlasts the two loops between escalated passes, and nodes 4 to 7,
+    // each with eight reads open and a retry limit of 12 so that few of
+    // their reads are held, keep missing the other entries. Without the pin
+    // the written entry is evicted again before the write's next pass.
     localparam int unsigned D5TurnEscalations = 4;
     localparam int unsigned D5Rounds = 16;
     localparam int unsigned D5ThrashLines = 96;
     localparam int unsigned D5RetryLimit = 2;
     localparam int unsigned D5ThrashNodes = 2;
     localparam int unsigned D5ThrashOpen = 2;
+    localparam int unsigned D5SlowRetryLimit = 12;
+    localparam int unsigned D5SlowMemory = 40;
 
     function addr_t home0_line(addr_t base, int unsigned index);
       // Lines alternate between the homes in pairs
@@ -792,7 +801,10 @@ package lnc_directed_pkg;
     endfunction
 
     task dir_d5_escalated_probe_state_cache(int unsigned retry_limit = D5RetryLimit,
-                                            bit dma_reader = 1'b0);
+                                            bit dma_reader = 1'b0,
+                                            int unsigned memory_latency = 0,
+                                            int unsigned thrash_nodes = D5ThrashNodes,
+                                            int unsigned thrash_open = D5ThrashOpen);
       addr_t hot;
       longint escalated;
       logic [31:0] state_nacks;
@@ -812,11 +824,12 @@ package lnc_directed_pkg;
               cfg, hot + 40'hc0_0000
           ))
         env.fail("dir_d5: the lines picked are not plain home-0 memory");
-      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+      for (int n = 4; n < 4 + int'(thrash_nodes); n++) begin
         open_before[n] = env.cores[n].max_outstanding;
-        env.cores[n].max_outstanding = D5ThrashOpen;
+        env.cores[n].max_outstanding = thrash_open;
       end
       env.set_retry_limit(retry_limit);
+      if (memory_latency != 0) env.set_memory(memory_latency, 0, 100);
       env.clear_counters();
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -824,7 +837,7 @@ package lnc_directed_pkg;
       // Every thrash line is read by each thrash node in turn, so each read
       // is a probe that the home must look up
       for (int pass = 0; pass < 4; pass++) begin
-        for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) begin
+        for (int n = 4; n < 4 + int'(thrash_nodes); n++) begin
           for (int unsigned i = 0; i < D5ThrashLines; i++) begin
             addr_t addr;
             addr = home0_line(hot + addr_t'(1 + i % 3) * 40'h40_0000,
@@ -834,7 +847,7 @@ package lnc_directed_pkg;
           end
         end
       end
-      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++) readers.push_back(stop_id_t'(n));
+      for (int n = 4; n < 4 + int'(thrash_nodes); n++) readers.push_back(stop_id_t'(n));
 
       // The bridge reads the same lines, with every AXI ID in use
       if (dma_reader) begin
@@ -889,10 +902,11 @@ package lnc_directed_pkg;
           state_misses, state_nacks);
       for (int n = 0; n < int'(nodes); n++)
         $display(
-            "dir_d5: node %0d sent %0d escalated probes, most reissues %0d",
+            "dir_d5: node %0d sent %0d escalated probes, most reissues %0d, most nacks of escalated sends %0d",
             n,
             lnc_ring_stats::escalated[n],
-            lnc_ring_stats::most_reissues[n]
+            lnc_ring_stats::most_reissues[n],
+            lnc_ring_stats::most_escalated_nacks[n]
         );
       $display("dir_d5: longest round of writes %0d cycles", longest_round);
       foreach (readers[r]) begin
@@ -912,8 +926,9 @@ package lnc_directed_pkg;
         require(lnc_ring_stats::escalated[IoStopId] != 0, "the bridge escalated no read");
       require(escalated != 0, "no request was escalated");
       require(state_nacks != 0, "home 0 nacked no probe for a state-cache miss");
-      for (int n = 4; n < 4 + int'(D5ThrashNodes); n++)
+      for (int n = 4; n < 4 + int'(thrash_nodes); n++)
         env.cores[n].max_outstanding = open_before[n];
+      if (memory_latency != 0) env.set_memory(20, 0, 100);
       env.set_retry_limit(cfg.retry_limit_reset);
     endtask
 
@@ -1649,8 +1664,12 @@ package lnc_directed_pkg;
     endtask
 
     // F3: a fill whose set holds only lines with Upgrades that wait for an
-    // MSHR, while every MSHR is taken by the fill and misses behind it
-    task dir_f3_fill_against_waiting_upgrades();
+    // MSHR, while every MSHR is taken by the fill and misses behind it. With
+    // fills_in_set the misses behind it fall into the same set, so every
+    // MSHR's fill needs a victim there. No other fill is then ready to take
+    // the place of a sleeping one, and only the recall of a victim whose
+    // Upgrade waits can free an MSHR.
+    task dir_f3_fill_against_waiting_upgrades(bit fills_in_set = 1'b0);
       int unsigned ways;
       int unsigned mshrs;
       int unsigned upgrades;
@@ -1671,6 +1690,10 @@ package lnc_directed_pkg;
         incoming = same_set(base, ways);
         while (other.size() < mshrs - 1) begin
           addr_t candidate;
+          if (fills_in_set) begin
+            other.push_back(same_set(base, ways + 1 + other.size()));
+            continue;
+          end
           candidate = fresh(trial % int'(cfg.num_homes), other.size() % 2);
           if ((line_of(candidate) % cfg.l2_sets) != (line_of(base) % cfg.l2_sets))
             other.push_back(candidate);
@@ -1726,6 +1749,10 @@ package lnc_directed_pkg;
         "dir_d5_escalated_probe_state_cache": dir_d5_escalated_probe_state_cache();
         "dir_d5_escalated_probe_state_cache_limit1": dir_d5_escalated_probe_state_cache(1);
         "dir_d5_escalated_probe_state_cache_dma": dir_d5_escalated_probe_state_cache(1, 1'b1);
+        "dir_d5_escalated_probe_state_cache_slow_fill":
+        dir_d5_escalated_probe_state_cache(D5SlowRetryLimit, 1'b0, D5SlowMemory, 4, 8);
+        "dir_d5_escalated_probe_state_cache_slow_fill_limit20":
+        dir_d5_escalated_probe_state_cache(20, 1'b0, D5SlowMemory, 4, 8);
         "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
         "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
         "model_request_inside_own_window": model_request_inside_own_window();
@@ -1738,6 +1765,7 @@ package lnc_directed_pkg;
         "dir_a5_owner_reply_behind_home_stream": dir_a5_owner_reply_behind_home_stream();
         "dir_f1_escalation_in_busy_ring": dir_f1_escalation_in_busy_ring();
         "dir_f3_fill_against_waiting_upgrades": dir_f3_fill_against_waiting_upgrades();
+        "dir_f3_fills_in_one_set": dir_f3_fill_against_waiting_upgrades(1'b1);
         default: super.run_named(name, size, found);
       endcase
     endtask

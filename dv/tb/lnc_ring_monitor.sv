@@ -129,6 +129,10 @@ package lnc_ring_monitor_pkg;
     static longint watch_ack_cycle[$];
     static stop_id_t watch_ack_stop[$];
     static stop_id_t watch_ack_source[$];
+    // Probes inserted for that line: the cycle, the source and the message
+    static longint watch_insert_cycle[$];
+    static stop_id_t watch_insert_stop[$];
+    static msg_e watch_insert_msg[$];
 
     // Free block slots on the link leaving each stop: the longest stretch
     // without an empty block slot that any stop may fill, while measuring
@@ -598,6 +602,11 @@ package lnc_ring_monitor_pkg;
             end
             run_escalated_edge[stop][leaving.tag] = edges[stop];
           end
+          if (watching && leaving.line == watch_line) begin
+            watch_insert_cycle.push_back(cycle);
+            watch_insert_stop.push_back(stop);
+            watch_insert_msg.push_back(leaving.msg);
+          end
           run_line[stop][leaving.tag] = leaving.line;
           run_msg[stop][leaving.tag] = leaving.msg;
           sent_live[stop][leaving.tag] = 1'b1;
@@ -709,6 +718,9 @@ package lnc_ring_monitor_pkg;
       watch_ack_cycle.delete();
       watch_ack_stop.delete();
       watch_ack_source.delete();
+      watch_insert_cycle.delete();
+      watch_insert_stop.delete();
+      watch_insert_msg.delete();
     endfunction
 
     // A probe of the stop to the line is on the ring

@@ -6,6 +6,7 @@ package lnc_victim_tests_pkg;
   import lnc_tb_pkg::*;
   import lnc_core_model_pkg::*;
   import lnc_cluster_env_pkg::*;
+  import lnc_ring_monitor_pkg::*;
   import lnc_bound_tests_pkg::*;
 
   class lnc_victim_tests extends lnc_bound_tests;
@@ -22,8 +23,10 @@ package lnc_victim_tests_pkg;
     task dir_upgrade_meets_victim_recall();
       int unsigned upgrades;
       int unsigned with_data;
+      int unsigned upgrades_sent;
       upgrades  = 0;
       with_data = 0;
+      upgrades_sent = 0;
       for (int gap = 0; gap < 24; gap++) begin
         addr_t base;
         addr_t shared[2];
@@ -32,6 +35,9 @@ package lnc_victim_tests_pkg;
         lnc_core_op ops[$];
         logic [63:0] value;
         bit set_clash;
+        longint pushed;
+        bit recalled;
+        msg_e last_msg;
         base = fresh(0, gap % 2);
         shared[0] = same_set(base, 0);
         shared[1] = same_set(base, 1);
@@ -59,17 +65,39 @@ package lnc_victim_tests_pkg;
         ops.push_back(make_op(OpLoad, incoming));
         env.cores[0].push(ops[1]);
         env.cycles(8);
+        lnc_ring_stats::watch(line_of(shared[0]));
+        pushed = env.cores[0].cycle;
         ops.push_back(make_op(OpStore, shared[0], 8, value));
         env.cores[0].push(ops[2]);
         wait_all(ops);
         env.set_memory(20, 0, 100);
+        // Nobody else touches the line during the trial, so a
+        // RecallInvalidate of it can only come from the incoming fill's
+        // victim choice. A victim recall decided while the Upgrade waits for
+        // an MSHR turns it into a ReadUnique, and an Upgrade in an MSHR
+        // keeps its way from the fill. If the store's last probe was an
+        // Upgrade, the L1's copy must therefore never have been recalled.
+        recalled = env.cores[0].invalidated_at.exists(line_of(shared[0])) &&
+            env.cores[0].invalidated_at[line_of(shared[0])] > pushed;
+        last_msg = MsgReadShared;
+        foreach (lnc_ring_stats::watch_insert_cycle[i])
+          if (lnc_ring_stats::watch_insert_stop[i] == 0) last_msg = lnc_ring_stats::watch_insert_msg[i];
+        if (last_msg == MsgUpgrade) upgrades_sent++;
+        if (last_msg == MsgUpgrade && recalled)
+          env.fail($sformatf(
+                   "dir_upgrade_meets_victim_recall: gap %0d, core 0's store to 0x%010h left node 0 as an Upgrade although the core took a RecallInvalidate of the line meanwhile (answered with %s)",
+                   gap,
+                   shared[0],
+                   ops[2].answer.name()
+                   ));
         if (ops[2].sent == CoreUpgrade) upgrades++;
         if (ops[2].sent == CoreUpgrade && ops[2].answer == RspFill) with_data++;
         expect_value(1, shared[0], value, "dir_upgrade_meets_victim_recall");
       end
-      $display("dir_upgrade_meets_victim_recall: %0d Upgrades, %0d answered with data", upgrades,
-               with_data);
+      $display("dir_upgrade_meets_victim_recall: %0d Upgrades, %0d answered with data, %0d left the node as Upgrade",
+               upgrades, with_data, upgrades_sent);
       require(with_data != 0, "no Upgrade lost its copy to the victim recall");
+      require(upgrades_sent != 0, "no store left the node as an Upgrade");
     endtask
 
     // F16: core 0's CleanLine or FlushLine of X misses while the L2's miss
