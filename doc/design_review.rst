@@ -155,7 +155,9 @@ bound, same-core requests to one line and the throughput figure.
      - high
      - While a record lives, the home holds a tracker for the escalated
        requester and pins the line's state-cache entry.
-     - ``dir_d5_escalated_probe_state_cache``, make model
+     - ``dir_d5_escalated_probe_state_cache_slow_fill`` (the one that
+       fails without the pin), ``dir_d5_escalated_probe_state_cache``,
+       make model
    * - D6
      - Homes that nack for full trackers, and that cannot reuse the block
        slot they have just emptied, miss the nack and utilization targets.
@@ -445,7 +447,9 @@ bound, same-core requests to one line and the throughput figure.
      - Only an ``Upgrade`` on the ring keeps its copy from a fill. The
        recall of a victim whose ``Upgrade`` still waits for an MSHR marks it
        lost, and it leaves as a ``ReadUnique``.
-     - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - ``dir_f3_fills_in_one_set_formal``, in which every MSHR's fill
+       needs a victim in the set, ``dir_f3_fill_against_waiting_upgrades_formal``
+       (passes without the fix since row F15)
    * - F4
      - With a lock on the reserved slot, a request's first escalated pass
        could ride a reserved slot of a grant that was just ending, and its
@@ -494,8 +498,9 @@ bound, same-core requests to one line and the throughput figure.
      - The L2 passes each victim recall decision of a fill, registered, to
        its request table and the request engine, which turn a waiting
        ``Upgrade`` of that line into a ``ReadUnique`` before insertion.
-     - ``dir_upgrade_meets_victim_recall_formal``,
-       ``random_mixed_formal_seed103``, ``random_mixed_formal_seed110``
+     - ``dir_upgrade_meets_victim_recall_formal`` (a store that leaves
+       as an ``Upgrade`` keeps its L1 copy), ``random_mixed_formal_seed103``,
+       ``random_mixed_formal_seed110``
    * - F9
      - A core request to a line that the L1 may hold modified waited for an
        L1 write-back that the core had no reason to send. A ``ReadShared``

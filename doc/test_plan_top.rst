@@ -503,6 +503,20 @@ before nodes 0 to 3.
        IDs
      - as ``dir_d5_escalated_probe_state_cache``, for the bridge as well;
        the bridge escalated a read
+   * - ``dir_d5_escalated_probe_state_cache_slow_fill``
+     - as ``dir_d5_escalated_probe_state_cache`` with a retry limit of 12,
+       40-cycle memory and nodes 4 to 7 reading, eight reads open each. A
+       state-cache fill then outlasts the two loops between escalated
+       passes, and the reads keep missing the set's other entries without
+       being held, so only the pin keeps the written entry until an
+       escalated write's next pass
+     - as ``dir_d5_escalated_probe_state_cache`` (a known failure in
+       Verilator, see `Status`_)
+   * - ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``
+     - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
+       limit of 20
+     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout (a known
+       failure, see `Status`_)
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read
@@ -605,6 +619,21 @@ before nodes 0 to 3.
        and eight MSHRs need more requests than a core may have open
      - every request completes within the wait bound; node 1 reads node
        0's stores; a store was sent as an ``Upgrade``
+   * - ``dir_f3_fills_in_one_set_formal``
+     - as ``dir_f3_fill_against_waiting_upgrades_formal``, but the second
+       MSHR's miss falls into the same set, so both fills need a victim
+       there and neither can stand in for the other while it sleeps
+     - as ``dir_f3_fill_against_waiting_upgrades_formal``
+   * - ``dir_upgrade_meets_victim_recall_formal``
+     - node 0 holds both lines of one L2 set Read-Only in its L1, with
+       120-cycle memory it misses on a line of another set, then 0 to 23
+       cycles later on a third line of the set, and 8 cycles after that
+       stores to the first line, which waits for an MSHR
+     - node 1 reads node 0's store; an ``Upgrade`` was answered with data;
+       a store whose last probe on the ring (ring monitor) was an
+       ``Upgrade`` saw no ``RecallInvalidate`` of its line at the core port
+       meanwhile, because the victim recall of a waiting ``Upgrade`` turns
+       it into a ``ReadUnique`` and an ``Upgrade`` in an MSHR keeps its way
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
@@ -800,13 +829,16 @@ protocol model cover them.
      - the block grant reserves no block slot
      - fails only by the master's assertion ``mst_reserve_block``
    * - D5
-     - ``dir_d5_escalated_probe_state_cache``
+     - ``dir_d5_escalated_probe_state_cache_slow_fill``
      - escalation records pin no state-cache entry
-     - does not fail. The test was reworked so that the set keeps missing
-       for its whole run, and on the copy a read was then reissued 19 times
-       against a bound of 12. Since the bound became the formula it is 99
-       for this test, and the copy reissues a read of node 5 at most 7
-       times
+     - fails, an escalated write of node 2 is nacked 115 times against a
+       bound of 114. Seeds 1 and 2 fail the same way, and with seed 3 the
+       copy passes (at most 63 reissues against 114), so the kill depends
+       on the seed.
+       ``dir_d5_escalated_probe_state_cache`` passes on the copy (at most 7
+       reissues of a read against 99), we think because with a retry
+       limit of 2 the reads are soon held for the grant and the set stops
+       missing
    * - D6
      - ``dir_d6_home_nacks_only_by_rule``
      - ``DefaultCfg`` has 16 home trackers instead of 80
@@ -883,10 +915,24 @@ protocol model cover them.
      - fails, an escalated request of node 2 waits 48 cycles (four loops)
        between two sends
    * - F3
-     - ``dir_f3_fill_against_waiting_upgrades_formal``
+     - ``dir_f3_fills_in_one_set_formal``
      - an ``Upgrade`` waiting for an MSHR keeps its copy from a fill
-     - fails, core 0's misses and ``Upgrade`` requests are still open after
-       2,409 cycles, past the reference model's wait bound
+     - fails, core 0's two misses and two ``Upgrade`` requests stay open,
+       and the cluster harness's progress assertion fires for each of them
+       about 6,300 cycles after they were accepted. Run to its end, each is
+       reported past the reference model's wait bound (16,185 cycles).
+       ``dir_f3_fill_against_waiting_upgrades_formal`` passes on the copy
+       since row F15, whose fill swap offers the other set's fill in the
+       sleeping fill's place and so frees an MSHR for an ``Upgrade``
+   * - F8
+     - ``dir_upgrade_meets_victim_recall_formal``
+     - the L2 never passes a fill's victim recall decision to the request
+       table and the request engine
+     - fails, with a gap of 10 cycles core 0's store leaves node 0 as an
+       ``Upgrade``, core 0 takes a ``RecallInvalidate`` of the line 34
+       cycles later, and the store is answered with a ``Fill``. The data
+       checks pass on the copy, because row F15's fill swap lets the
+       grant past the sleeping fill and the L2 answers from its own copy
    * - F17
      - ``dir_d5_escalated_probe_state_cache_limit1``
      - a node never ends its turn of the probe grant
@@ -1382,5 +1428,41 @@ passed, because the wait bound had since become looser than the stream:
 the first round of writes waited 54,357 cycles. The first run was not
 traced again. ``dir_d5_escalated_probe_state_cache_limit1`` now runs the
 second stimulus and checks the turns of the grant directly.
-After the fix a round of writes waits at most 830 cycles in the three D5
-tests, and a reading stop starts at most two escalations while it waits.
+After the fix a round of writes waits at most 830 cycles in the first
+three D5 tests, and a reading stop starts at most two escalations while it
+waits.
+
+``dir_d5_escalated_probe_state_cache_slow_fill`` was added because none of
+the other D5 tests failed with the pin taken out. On the design with seed
+60 its longest round of writes took 2,634 cycles, node 4 started four
+escalations in one round, which is the most the turn check allows, and a
+request was reissued at most 26 times against a bound of 114. In
+Verilator from random register state with seed 60 it fails on the design:
+the fill of core 6's ``ReadShared`` of line 0xa03240 did not arrive
+within the fill timeout, and the read ended in ``Error`` at cycle 19,518
+with the interrupt raised. It is therefore listed in
+``dv/known_failures.list`` for Verilator only. The same stimulus with a
+retry limit of 20 fails in the simulator too, and we keep it as
+``dir_d5_escalated_probe_state_cache_slow_fill_limit20`` in
+``dv/known_failures.list``. Node 7, the E owner of line 0x603240, acked
+node 6's ``ReadShared`` of it at cycle 14,991 of the ring monitor, the
+fill did not reach node 6 within the fill timeout, and core 6's read ended
+in ``Error`` with the interrupt raised. That timeout (4,096 cycles) lies
+above every wait that the Protocol document allows a reply. The case was
+not traced. Runs of the same stimulus with 50-cycle memory failed the same
+way, with 4 reads ended by the fill timeout at a retry limit of 20 and 14
+at 31. At 31 two reads of node 5 were also nacked 144 times against a
+bound of 143, and requests of nodes 2 to 7 were still open 815,000 cycles
+later, when we stopped the run. With a retry limit of 31 and the
+memory at its default, the turn check failed instead, a reading node
+starting five escalations while a round of writes waited, which may be the
+check's own reasoning rather than the design, because with so high a
+limit the writes do not all wait for the grant from the start of a round.
+
+In these runs the writes of nodes 0 to 3, to lines that no other agent
+uses, were nacked on up to 14 escalated passes on the design, with the pin
+in place. The Protocol document's reissue bound gives a state-cache miss
+one refill (2 passes here), and the Home state cache document lists misses
+that start no fill (both ways pinned or reserved, no free fill slot),
+which the term leaves out. We did not trace which cause the home met. No
+request came near the bound as a whole.

@@ -60,8 +60,11 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. Every test that CI runs passes in the simulator and in
-Verilator. `tb/throughput` measures a target that the design misses, so
-it is listed under Known issues with the other open points.
+Verilator. `tb/throughput` measures a target that the design misses, and
+`tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` in the
+simulator and `tb/dir_d5_escalated_probe_state_cache_slow_fill` in
+Verilator end in a fill timeout on the design, so they are listed under
+Known issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -74,7 +77,7 @@ it is listed under Known issues with the other open points.
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
-| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` |
+| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput`, `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` and, in Verilator, `tb/dir_d5_escalated_probe_state_cache_slow_fill` |
 
 ## Measured results
 
@@ -221,6 +224,16 @@ arising, and that row is now of kind `none` too. Row F16's copy fails
 `l2/l2_same_line_pairs` in the simulator, and `dir_f16_read_behind_maintenance`
 on that copy ends in the watchdog, after a request of its line was nacked
 past the reissue bound.
+Rows D5, F3 and F8 survived on this release, F3 and F8 because the
+fill swap of row F15 also ends the hang that their tests showed. Each now
+has a test that fails on its copy and passes on the design:
+`dir_d5_escalated_probe_state_cache_slow_fill` keeps a state-cache set
+missing between the passes of an escalated write,
+`dir_f3_fills_in_one_set_formal` puts both MSHRs' fills into the set of
+the waiting `Upgrade` requests, and `dir_upgrade_meets_victim_recall_formal`
+now checks that a store that leaves as an `Upgrade` keeps its L1 copy. The
+D5 copy fails with the listed seed, but not with every seed (see Known
+issues).
 The older rows were last run whole on the previous release, where 29 of
 30 rows with a change failed their test. Rows A2, A6, B1, B2 and F11 have
 no change to run, each with its reason in the table.
@@ -272,6 +285,8 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
+| `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` | at a retry limit of 20, an owner's reply to a read does not arrive within the fill timeout, and the read ends in `Error` with the interrupt raised; not traced |
+| `tb/dir_d5_escalated_probe_state_cache_slow_fill`, in Verilator only | the same fill timeout at a retry limit of 12, from random register state; the test passes in the simulator, where CI runs it |
 
 Missed targets:
 
@@ -327,9 +342,25 @@ Known weaknesses:
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
-- Taking the fix of row F3 or of row F8 out is no longer caught by its
-  test, because the fix of row F15 also ends the hang that each test
-  shows. With F15 taken out of the same copy, each test fails.
+- Taking the pin of row D5 out of a copy fails
+  `dir_d5_escalated_probe_state_cache_slow_fill` with its listed seed 60
+  (and with seeds 1 and 2), an escalated write nacked 115 times against a
+  bound of 114. With seed 3 the copy passes, at most 63 reissues
+  against 114. An escalated write's run of nacks ends at random on the
+  copy, we think once enough of the reads that keep the set missing are
+  held for the grant, which was not traced. The other D5 tests pass on
+  the copy.
+- On the design, escalated writes to lines that no other agent uses were
+  nacked on up to 14 escalated passes in the slow-fill D5 test, with the
+  state-cache pin in place, where the reissue bound's state-cache term
+  allows 2. The bound as a whole held. The cause was not traced
+  (Top-level test plan, section Status).
+- In `dir_d5_escalated_probe_state_cache_slow_fill` on the design a
+  reading node started four escalations during one round of writes, the
+  most that the test's turn check allows, and with a retry limit of 31 the
+  check failed with five. The check's two-turn argument assumes that every
+  write waits for the grant from the start of its round, which a high
+  retry limit does not give.
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
