@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""First depth of each reach point, from the model of a finished reach task."""
+"""First depth of each reach point of a task's model, and a bounded search of its other assertions."""
 
 import argparse
 import json
@@ -21,7 +21,7 @@ def run_bmc(abc, aig, zeroed, start, depth, timeout, log_path):
     # before the frame where the last one was found, so the search goes on
     # from that frame.
     zero = "".join(f"zeropo -N {index}; " for index in sorted(zeroed))
-    script = f"read_aiger {aig}; fold; strash; {zero}bmc3 -S {start} -F {depth} -v"
+    script = f"read_aiger {aig}; strash; {zero}bmc3 -S {start} -F {depth} -v"
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
@@ -47,14 +47,116 @@ def run_bmc(abc, aig, zeroed, start, depth, timeout, log_path):
     return status, elapsed, last_frame, found, finished
 
 
+def tie_initial_values(aig, ywa, out):
+    # The harness registers without reset or initial value get free start
+    # values from sby, one input each that only frame 0 reads. Tying those
+    # inputs to zero starts them at zero, as the cluster's own registers are.
+    tied = {entry["input"] for entry in ywa["inits"]}
+    data = aig.read_bytes()
+    position = data.index(b"\n")
+    header = data[:position].decode().split()
+    counts = [int(field) for field in header[1:]] + [0] * 8
+    inputs, latches, outputs, ands = counts[1], counts[2], counts[3], counts[4]
+    lines = data[position + 1:].split(b"\n")
+    sections = latches + outputs + sum(counts[5:9])
+    body, rest = lines[:sections], b"\n".join(lines[sections:])
+
+    def constant(literal):
+        variable = literal >> 1
+        if 1 <= variable <= inputs and variable - 1 in tied:
+            return literal & 1
+        return literal
+
+    fixed = []
+    for text in body:
+        fields = text.split()
+        fields[0] = str(constant(int(fields[0]))).encode()
+        fixed.append(b" ".join(fields))
+
+    position = 0
+
+    def number():
+        nonlocal position
+        value = 0
+        shift = 0
+        while True:
+            byte = rest[position]
+            position += 1
+            value |= (byte & 0x7F) << shift
+            if not byte & 0x80:
+                return value
+            shift += 7
+
+    def encode(value):
+        encoded = bytearray()
+        while value & ~0x7F:
+            encoded.append((value & 0x7F) | 0x80)
+            value >>= 7
+        encoded.append(value)
+        return encoded
+
+    gates = bytearray()
+    left = 2 * (inputs + latches + 1)
+    for _ in range(ands):
+        right0 = left - number()
+        right1 = right0 - number()
+        right0, right1 = sorted((constant(right0), constant(right1)), reverse=True)
+        gates += encode(left - right0) + encode(right0 - right1)
+        left += 2
+    out.write_bytes(data[:position_header(data)] + b"\n".join(fixed) + b"\n" + bytes(gates) +
+                    rest[position:])
+
+
+def position_header(data):
+    return data.index(b"\n") + 1
+
+
+def reduce_model(abc, task_dir, log_path):
+    # ABC's constant correspondence on the folded AIG drops the data-path
+    # flops that hold zero from the reset state on. model_trace.py checks the
+    # result against the simulator.
+    model = task_dir / "model"
+    ywa = json.loads((model / "design_aiger.ywa").read_text())
+    tied = model / "design_tied.aig"
+    reduced = model / "design_reduced.aig"
+    tie_initial_values(model / "design_aiger.aig", ywa, tied)
+    script = f"read_aiger {tied}; fold; strash; &get -n; &scorr -k; &put; print_stats; write_aiger {reduced}"
+    with open(log_path, "w") as log:
+        status = subprocess.run([abc, "-c", script], stdout=log, stderr=subprocess.STDOUT,
+                                check=False).returncode
+    if status != 0 or not reduced.is_file():
+        return None
+    return reduced
+
+
+def task_depth(config):
+    # sby leaves the task's own options in the copy of the file it ran
+    if not config.is_file():
+        return None
+    for line in config.read_text().splitlines():
+        match = re.match(r"^depth\s+(\d+)\s*$", line.strip())
+        if match:
+            return int(match.group(1))
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("task_dir", type=Path, help="folder of the reach task that sby made")
-    parser.add_argument("--depth", type=int, default=170, help="frames per run")
+    parser.add_argument("--depth", type=int, help="frames per run (default: the task's depth)")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per run")
     parser.add_argument("--loop", type=int, default=12, help="cycles in one ring loop")
     parser.add_argument("--abc", default="yosys-abc")
+    parser.add_argument("--trace", type=Path,
+                        help="output of lnc_cluster_trace_tb; the task's AIG and the reduced one "
+                             "must reach its points in the same frames before any search")
     args = parser.parse_args()
+
+    if args.depth is None:
+        args.depth = task_depth(args.task_dir / "config.sby")
+        if args.depth is None:
+            print(f"no depth in {args.task_dir / 'config.sby'}", file=sys.stderr)
+            return 2
 
     model = args.task_dir / "model"
     aig = model / "design_aiger.aig"
@@ -64,6 +166,19 @@ def main():
         return 2
     names = [".".join(part.strip("\\") for part in path)
              for path in json.loads(ywa.read_text())["asserts"]]
+    reduced = reduce_model(args.abc, args.task_dir, args.task_dir / "reach_reduce.log")
+    if reduced is None:
+        print(f"the model reduction failed ({args.task_dir / 'reach_reduce.log'})", file=sys.stderr)
+        return 2
+    aig = reduced
+    if args.trace is not None:
+        for model_aig in (model / "design_aiger.aig", reduced):
+            check = subprocess.run([sys.executable, str(Path(__file__).with_name("model_trace.py")),
+                                    str(args.task_dir), str(args.trace), "--aig", str(model_aig)],
+                                   check=False)
+            if check.returncode != 0:
+                print(f"{model_aig} departs from the simulator's read", file=sys.stderr)
+                return 2
     reach = {index for index, name in enumerate(names) if name.split(".")[-1].startswith("reach_")}
 
     zeroed = set()
@@ -96,7 +211,8 @@ def main():
         if finished and status == 0:
             print(f"no further point reached in {args.depth} frames, run {run} took {minutes:.0f} min")
             searched = args.depth - 1
-            outcome = 0 if results else 1
+            # A model without reach points passes on a finished search alone
+            outcome = 0 if results or not reach else 1
         else:
             print(f"run {run} stopped ({status}) after frame {last_frame} and {minutes:.0f} min")
             searched = last_frame
