@@ -151,15 +151,17 @@ formal:
 	cd dv/formal/ring && sby -f -j 2 --prefix $(abspath $(BUILD))/formal/ring ring.sby prove refuse cover block_bound block_reach
 
 # The cluster tasks whose bounded runs finished, at the depths in cluster.sby,
-# one at a time. The reach model is compared with the RTL on one read before
-# its search. Yosys needs a deep stack for these models.
-CLUSTER_TASKS ?= reach
+# one at a time. Each model is compared with the RTL on one read before its
+# search. Yosys needs a deep stack for these models.
+CLUSTER_TASKS ?= reach full
 formal-full: formal
 	status=0; ulimit -s 1048576; \
 	(cd dv/formal/cluster && sby -f --prefix $(abspath $(BUILD))/formal/cluster cluster.sby $(CLUSTER_TASKS)) || status=1; \
 	$(SIM_RUN) -F dv/formal/cluster/trace.f --top lnc_cluster_trace_tb --seed 1 > $(BUILD)/formal/cluster_trace.log 2>&1 || status=1; \
-	(cd dv/formal/cluster && python3 reach_points.py --trace $(abspath $(BUILD))/formal/cluster_trace.log \
-	  $(abspath $(BUILD))/formal/cluster_reach) || status=1; \
+	for task in $(CLUSTER_TASKS); do \
+	  (cd dv/formal/cluster && python3 reach_points.py --trace $(abspath $(BUILD))/formal/cluster_trace.log \
+	    $(abspath $(BUILD))/formal/cluster_$$task) || status=1; \
+	done; \
 	exit $$status
 
 mutants:

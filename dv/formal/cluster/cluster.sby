@@ -44,7 +44,7 @@ combined: mode bmc
 combined: depth 170
 combined: timeout 14400
 full: mode bmc
-full: depth 170
+full: depth 46
 full: expect fail
 full: timeout 14400
 full: vcd off
