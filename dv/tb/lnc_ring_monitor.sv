@@ -65,6 +65,36 @@ package lnc_ring_monitor_pkg;
     static int unsigned most_escalated_nacks[NumStopIds];
     static longint requests_done[NumStopIds];
 
+    // Requests that wait: from their first nack, or from the first send of
+    // a request that was held before it went out, to the ack. A limit of
+    // zero leaves a stop unchecked.
+    static longint nacked_since[NumStopIds][Tags];
+    static bit nacked_late[NumStopIds][Tags];
+    static longint nacked_limit[NumStopIds];
+    static longint longest_nacked[NumStopIds];
+    static longint nacked_served[NumStopIds];
+
+    // Escalations that a stop started, of the parity of one of its waiting
+    // requests, while that request waited for its own
+    static int unsigned passed_over[NumStopIds][Tags];
+    static int unsigned passed_over_limit[NumStopIds];
+    static int unsigned most_passed_over[NumStopIds];
+
+    // Notices that a stop sent in a probe slot reserved for it
+    static longint reserved_notices[NumStopIds];
+
+    // The rest at the end of a turn (Ring document, Probe grant): once the
+    // last open escalation of a stop has been acked, the stop sets no
+    // starvation bit for two loops. RestMargin cycles at each end of the
+    // rest cover the stop's pipeline, so only the middle is checked.
+    localparam int unsigned RestMargin = 8;
+    static bit rest_check;
+    static int unsigned open_escalations[NumStopIds];
+    static longint rest_from[NumStopIds];
+    static longint rests[NumStopIds];
+    static longint rest_breaks[NumStopIds];
+    static bit rest_broken[NumStopIds];
+
     // Cycles between two escalated sends of one request, counted at its stop
     static longint edges[NumStopIds];
     static longint run_escalated_edge[NumStopIds][Tags];
@@ -218,6 +248,12 @@ package lnc_ring_monitor_pkg;
         last_free_block[s] = now;
         longest_full_run[s] = 0;
         longest_reply_wait[s] = 0;
+        longest_nacked[s] = 0;
+        nacked_served[s] = 0;
+        most_passed_over[s] = 0;
+        reserved_notices[s] = 0;
+        rests[s] = 0;
+        rest_breaks[s] = 0;
       end
       most_reissues_total = 0;
       most_escalated_gap = 0;
@@ -232,7 +268,12 @@ package lnc_ring_monitor_pkg;
         run_over[stop][t] = 1'b0;
         run_nacks[stop][t] = 0;
         run_escalated_nacks[stop][t] = 0;
+        nacked_since[stop][t] = -1;
+        nacked_late[stop][t] = 1'b0;
+        passed_over[stop][t] = 0;
       end
+      open_escalations[stop] = 0;
+      rest_from[stop] = -1000000;
       for (int i = 0; i < 3; i++) return_valid[stop][i] = 1'b0;
       for (int t = 0; t < int'(Tags); t++) sent_live[stop][t] = 1'b0;
       history_count[stop] = 0;
@@ -257,6 +298,14 @@ package lnc_ring_monitor_pkg;
     static function void finish_run(stop_id_t stop, tag_t tag);
       int unsigned count;
       count = run_nacks[stop][tag];
+      if (run_escalated_edge[stop][tag] >= 0 && open_escalations[stop] != 0) begin
+        open_escalations[stop]--;
+        if (open_escalations[stop] == 0) begin
+          rest_from[stop]   = now;
+          rest_broken[stop] = 1'b0;
+          if (measuring) rests[stop]++;
+        end
+      end
       if (run_escalated_nacks[stop][tag] > most_escalated_nacks[stop])
         most_escalated_nacks[stop] = run_escalated_nacks[stop][tag];
       run_open[stop][tag] = 1'b0;
@@ -266,6 +315,17 @@ package lnc_ring_monitor_pkg;
       if (count > most_reissues[stop]) most_reissues[stop] = count;
       if (count > most_reissues_total) most_reissues_total = count;
       if (measuring) requests_done[stop]++;
+      if (nacked_since[stop][tag] >= 0) begin
+        if (measuring) begin
+          nacked_served[stop]++;
+          if (now - nacked_since[stop][tag] > longest_nacked[stop])
+            longest_nacked[stop] = now - nacked_since[stop][tag];
+        end
+        check_nacked(stop, tag);
+        nacked_since[stop][tag] = -1;
+        nacked_late[stop][tag]  = 1'b0;
+        passed_over[stop][tag]  = 0;
+      end
       if (run_bound[stop][tag] >= lnc_reissue_bound_pkg::Unlimited) begin
         unbounded_runs++;
       end else begin
@@ -282,6 +342,49 @@ package lnc_ring_monitor_pkg;
                     run_bound[stop][tag]
                     ));
         end
+      end
+    endfunction
+
+    // A waiting request still open, or acked, past its stop's limit
+    static function void check_nacked(stop_id_t stop, tag_t tag);
+      if (nacked_limit[stop] == 0 || nacked_late[stop][tag] || now - nacked_since[stop][tag] <= nacked_limit[stop])
+        return;
+      nacked_late[stop][tag] = 1'b1;
+      violation($sformatf(
+                "ring monitor: stop %0d tag %0d line 0x%010h has waited %0d cycles since its first nack, over the limit of %0d",
+                stop,
+                tag,
+                {
+                  run_line[stop][tag], 6'h0
+                },
+                now - nacked_since[stop][tag],
+                nacked_limit[stop]
+                ));
+    endfunction
+
+    // A stop starts an escalation: every other waiting request of that
+    // parity that has not been escalated yet has been passed over once more
+    static function void note_escalation_start(stop_id_t stop, tag_t tag, line_addr_t line);
+      if (nacked_since[stop][tag] < 0) nacked_since[stop][tag] = now;
+      if (measuring && passed_over[stop][tag] > most_passed_over[stop])
+        most_passed_over[stop] = passed_over[stop][tag];
+      for (int t = 0; t < int'(Tags); t++) begin
+        if (t == int'(tag) || !run_open[stop][t] || nacked_since[stop][t] < 0 ||
+            run_escalated_edge[stop][t] >= 0 || run_line[stop][t][0] != line[0])
+          continue;
+        passed_over[stop][t]++;
+        if (passed_over_limit[stop] != 0 && passed_over[stop][t] == passed_over_limit[stop] + 1)
+          violation($sformatf(
+                    "ring monitor: stop %0d started %0d escalations of parity %0d while its tag %0d (line 0x%010h) waited, over the limit of %0d",
+                    stop,
+                    passed_over[stop][t],
+                    line[0],
+                    t,
+                    {
+                      run_line[stop][t], 6'h0
+                    },
+                    passed_over_limit[stop]
+                    ));
       end
     endfunction
 
@@ -494,8 +597,10 @@ package lnc_ring_monitor_pkg;
       end
       for (int s = 0; s < NumStopIds; s++) begin
         if (!sampled[s]) continue;
-        for (int t = 0; t < int'(Tags); t++)
-        if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
+        for (int t = 0; t < int'(Tags); t++) begin
+          if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
+          if (run_open[s][t] && nacked_since[s][t] >= 0) check_nacked(stop_id_t'(s), tag_t'(t));
+        end
         sampled[s] = 1'b0;
       end
       samples = 0;
@@ -519,6 +624,7 @@ package lnc_ring_monitor_pkg;
           end
           run_nacks[stop][tag]++;
           if (return_escalated[stop][2]) run_escalated_nacks[stop][tag]++;
+          if (nacked_since[stop][tag] < 0) nacked_since[stop][tag] = cycle;
           // A request is over its bound as soon as its nacks are, even if
           // it never completes
           if (!run_over[stop][tag] && run_bound[stop][tag] < lnc_reissue_bound_pkg::Unlimited &&
@@ -553,6 +659,8 @@ package lnc_ring_monitor_pkg;
       if (!bypass && leaving.valid && is_probe_kind(leaving.kind) && leaving.source == stop) begin
         if (leaving.msg == MsgEvictNotice) begin
           if (measuring) notices[stop]++;
+          if (measuring && leaving.reserved && leaving.reserved_for == stop)
+            reserved_notices[stop]++;
         end else begin
           if (measuring && leaving.escalated) escalated[stop]++;
           if (run_open[stop][leaving.tag]) begin
@@ -588,9 +696,28 @@ package lnc_ring_monitor_pkg;
             run_over[stop][leaving.tag] = 1'b0;
             run_bound[stop][leaving.tag] = reissue_bound;
             run_escalated_edge[stop][leaving.tag] = -1;
+            nacked_since[stop][leaving.tag] = -1;
+            nacked_late[stop][leaving.tag] = 1'b0;
+            passed_over[stop][leaving.tag] = 0;
           end
           if (leaving.escalated) begin
-            if (measuring && run_escalated_edge[stop][leaving.tag] < 0) escalations_started[stop]++;
+            if (run_escalated_edge[stop][leaving.tag] < 0) begin
+              if (measuring) escalations_started[stop]++;
+              open_escalations[stop]++;
+              // The stop decided this send before it read the ack that
+              // began the rest, so the turn goes on until this one ends
+              if (now - rest_from[stop] < RestMargin) begin
+                rest_from[stop] = -1000000;
+                if (measuring) rests[stop]--;
+              end else if (rest_check && now - rest_from[stop] <= longint'(2 * loop_length)) begin
+                violation($sformatf(
+                          "ring monitor: stop %0d started an escalation %0d cycles after its last escalation of a turn was acked",
+                          stop,
+                          now - rest_from[stop]
+                          ));
+              end
+              note_escalation_start(stop, leaving.tag, leaving.line);
+            end
             if (measuring && run_escalated_edge[stop][leaving.tag] >= 0 &&
                 edges[stop] - run_escalated_edge[stop][leaving.tag] > most_escalated_gap) begin
               most_escalated_gap = edges[stop] - run_escalated_edge[stop][leaving.tag];
@@ -651,6 +778,19 @@ package lnc_ring_monitor_pkg;
         if (cycle - last_free_block[stop] > longest_full_run[stop])
           longest_full_run[stop] = cycle - last_free_block[stop];
         last_free_block[stop] = cycle;
+      end
+
+      if (!bypass && leaving.ring_ready && leaving.starving[stop] && cycle - rest_from[stop] >= RestMargin &&
+          cycle - rest_from[stop] <= longint'(2 * loop_length - RestMargin)) begin
+        if (measuring) rest_breaks[stop]++;
+        if (rest_check && !rest_broken[stop]) begin
+          rest_broken[stop] = 1'b1;
+          violation($sformatf(
+                    "ring monitor: stop %0d asked for the probe grant %0d cycles after its last escalation of a turn was acked, inside its rest of two loops",
+                    stop,
+                    cycle - rest_from[stop]
+                    ));
+        end
       end
 
       if (!measuring || !leaving.ring_ready) return;
