@@ -657,6 +657,168 @@ and the most reissues beside the bound. The tests are in
      - every store escalated. The window may not nack an escalated probe,
        so no escalated nack is needed
 
+Tests of the probe grant's turns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The probe grant is shared by every starving requester, and a turn ends
+only through the holder's rest (Ring document, Probe grant). Two tests in
+``dv/tb/lnc_progress_tests.sv`` load the two requesters that the turn rule
+does not spell out: a node whose notices starve, and the I/O bridge with
+many held operations. A watcher bound to the ring master's ports sees the
+grant (``grant_valid_o``, ``grant_stop_o``) and the starvation bits of the
+link into the master, which carry every stop's request of the loop that
+the slot has just made. The ring monitor adds each stop's escalations, its
+nacked requests and the starvation bit on the link leaving it. The
+reference model checks the data and the reissue bound stays in force.
+
+The limits come from the turn rules and from ``E``, the escalated nacks of
+the reissue bound (Ring protocol, section Reissue bound), which the
+environment evaluates with its models' limits. ``P`` is a loop, ``L`` the
+retry limit, ``A`` the stops that may ask (the eight nodes and the bridge),
+``h`` the requests that the stop may hold (its core's requests in flight, or
+the bridge's 16 slots) and ``B`` the bridge's slots:
+
+=====================  ===========================================  =========================
+limit                  value                                        product, ``L`` = 1 (2)
+=====================  ===========================================  =========================
+one turn ``T``         ``(2E + 8) P``                               4,752 (4,800) cycles
+holder, once another   at most ``T`` more                           4,752 (4,800) cycles
+stop asks
+a stop's wait for the  ``2P + (A - 1) T``                           38,064 (38,448) cycles
+grant
+rest after a turn      no starvation bit from 8 to ``2P - 8``       8 to 40 cycles
+                       cycles after the last escalation of the
+                       turn is acked
+nacked request         ``L((L + 2)P + 3) + 2P + hAT`` from the      42,891 (43,446) cycles
+                       first nack to the ack                        for ``h`` = 1
+escalations of one     ``B - 1 + floor(L((L + 2)P + 3) / 3P) + 1``  17
+parity that the
+bridge starts while
+one of its nacked
+operations waits
+request or DMA         ``(L + 1)((L + 2)P + 3) + 2P + hAT`` plus    689,582 cycles for the
+operation              ``FILL_TIMEOUT`` and 1,000 cycles, from      bridge
+                       handshake to response
+=====================  ===========================================  =========================
+
+A turn starts when the master grants the stop. The reserved slot reaches
+it within two loops, and a starving notice of a parity may go out ahead of
+that parity's escalation, for which we allow one loop. The escalation is
+sent ``E + 1`` times, two loops apart, its last answer is read within two
+loops, and the grant ends at most three loops after the stop stops asking.
+A stop that asks is granted after at most one turn of every other stop that
+asks, and a stop with ``h`` held requests escalates one of each parity a
+turn, so a held request waits for at most ``h`` rounds of ``A`` turns. The
+rest is checked in ``progress_notice_rest`` and ``progress_dma_held``, and
+in its middle only, because the node's and the bridge's bits were seen to
+drop within 6 cycles of the ack in these tests. An escalation that a stop
+sends within those 8 cycles was decided before it read the ack, so the
+turn goes on until that one ends.
+
+The bridge limit assumes a fair choice among held operations, which is
+the change under way in the bridge. An operation waits behind at most the
+other ``B - 1`` slots, one escalation of its parity a turn. It may be
+reissued for up to ``L((L + 2)P + 3)`` cycles after its first nack before it
+is held, and the bridge's escalations of one parity start at least three
+loops apart (a turn holds the grant for a loop and the bridge then rests for
+two), which adds the last two terms. The I/O bridge document now picks the
+lowest slot number first and gives no such bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - test
+     - stimulus
+     - reached when
+   * - ``progress_notice_stream``
+     - retry limit from ``+retry_limit``; node 3 fills four L2 sets with E
+       lines and then loads lines of those sets in turn, twice as many as
+       the ways, so that every load evicts an E line and stages a notice. Each such load is followed by a load of
+       a line that nodes 0, 1, 2 and 4 share, which keeps node 3's request
+       engine on the free slots, and the loads are spaced 6 to 24 cycles
+       apart. Nodes 0, 1, 2 and 4 keep reading those shared lines, which
+       fill four L2 sets of their own, so that every read misses. Nodes 5
+       to 7 store to one of four lines in rounds, one store each at a time.
+       ``+one_parity`` puts every line but the stored ones on the even
+       parity
+     - a notice of node 3 that had waited past the retry limit went out in
+       its reserved slot, node 3 held the grant while another stop asked,
+       a store of nodes 5 to 7 escalated, and with ``+notice_turns`` node 3
+       had a turn with notices in its reserved slots and no escalation
+   * - ``progress_dma_held``
+     - retry limit 1; every core keeps two stores open to six lines, and
+       the bridge keeps 14 operations in flight on free AXI IDs: 64-byte
+       reads of four of the lines and 8-byte writes of the other two, one
+       write a line at a time, 200 operations in all
+     - the bridge started at least 32 escalations, and a nacked operation
+       waited behind another escalation of its parity
+
+Each test fails when a limit of the table is broken, and the checks run
+while the test measures, so that a request that is never served fails as
+soon as its limit has passed and the watchdog of 400,000 cycles ends the
+run. The contending stores of ``progress_notice_stream`` and the stores
+and DMA operations of ``progress_dma_held`` are also held to the
+request limit with their own ``h``.
+
+``progress_notice_rest`` runs the stimulus of ``progress_notice_stream``
+and also checks the rest of every stop. The retry limits are 2 and 0
+because at 1 node 3's own misses escalate so soon that its notices hardly
+ever starve (at most 5 of about 800 in our runs). Whether a notice has
+starved is read from the notice watcher that ``dir_b3_notice_starved``
+binds into each node.
+
+=================================  ====  =====  ==========================================
+test                               seed  limit  result on the RTL of this tree
+=================================  ====  =====  ==========================================
+``progress_notice_stream``         121   2      passes
+``progress_notice_stream_limit0``  125   0      passes
+``progress_notice_rest``           132   2      fails (known issue)
+``progress_notice_rest_limit0``    129   0      fails (known issue)
+``progress_dma_held``              131   1      fails (known issue)
+=================================  ====  =====  ==========================================
+
+Each result is the same in the simulator (``make test-sim`` for the two
+that pass, ``make test-known`` for the rest) and in Verilator, where the
+five were run alone with the runner's Verilator backend and the build of
+``make test-verilator-top``. In
+``progress_notice_stream`` in the simulator node 3 sent 799 notices, 44 of
+them after they had starved and 12 of those in its reserved slots, and had
+9 turns with notices alone, none longer than 96 cycles. No stop kept the
+grant more than 168 cycles after another stop asked, none waited more than
+497 cycles for it, and the contending stores took at most 596 cycles. At a
+retry limit of 0 the figures are 216, 642 and 674 cycles.
+
+Node 3 breaks its rest in both ``progress_notice_rest`` runs. When one of
+its notices has starved as its last escalation of a turn is acked, or
+starves during the two loops that follow, its starvation bit stays up or
+comes back (first 17 cycles after the ack in the simulator and 35 in
+Verilator at a retry limit of 2, 20 and 8 at 0). The Ring document's rule
+that a stop lets its bit fall for two loops at the end of each turn
+therefore does not hold for starving notices, and the master can keep the
+grant with that node for another turn. The specification does not say
+whether a notice may ask during the rest. No other stop was left waiting
+beyond the limits in these runs. Node 3's bit also came up inside a rest in
+``progress_notice_stream`` (78 cycles in all), where the rest is not checked.
+
+``progress_dma_held`` fails on the bridge's lowest-slot-first choice. In
+the simulator a read waited while the bridge started 34 escalations of its
+parity, against the limit of 17, and took 35,390 cycles of the test's
+36,864. The bridge itself rested after every turn. The test should pass
+once the bridge chooses fairly among its held operations.
+
+Each test was shown to fail on a copy of the tree with a planted fault, by
+hand and not by a make target. With the node's starvation bit kept up for
+good once a notice of the node has starved, ``progress_notice_stream``
+fails at both retry limits. Node 3 kept the grant longer than a turn
+(4,800 and 4,752 cycles) after another stop asked, the other stops then
+waited past their limit for the grant and their held requests past theirs,
+and the watchdog ended the run. With the bridge's rest taken out,
+``progress_dma_held`` fails on the rest check (23 times) besides the slot
+choice. Its stream ended within one turn, so the turn limit was not
+reached. Each of the five runs takes 12 to 15 CPU seconds in the
+simulator and 6 to 20 in Verilator.
+
 Stress tests
 ~~~~~~~~~~~~
 

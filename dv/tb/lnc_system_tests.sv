@@ -13,6 +13,7 @@ package lnc_system_tests_pkg;
   import lnc_workloads_pkg::*;
   import lnc_directed_pkg::*;
   import lnc_notice_tests_pkg::*;
+  import lnc_progress_tests_pkg::*;
   import lnc_same_line_tests_pkg::*;
 
   class lnc_system_tests extends lnc_same_line_tests;
@@ -571,6 +572,9 @@ package lnc_system_tests_pkg;
         "power_down_grant_holder": power_down_grant_holder();
         "model_drain_with_circulating_writeback": model_drain_with_circulating_writeback();
         "dir_b3_notice_starved": lnc_notice_tests::dir_b3_notice_starved(this);
+        "progress_notice_stream": lnc_progress_tests::progress_notice_stream(this, 1'b0);
+        "progress_notice_rest": lnc_progress_tests::progress_notice_stream(this, 1'b1);
+        "progress_dma_held": lnc_progress_tests::progress_dma_held(this);
         default: super.run_named(name, size, found);
       endcase
     endtask

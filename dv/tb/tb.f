@@ -16,6 +16,7 @@ lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
 lnc_notice_tests.sv
+lnc_progress_tests.sv
 lnc_same_line_tests.sv
 lnc_system_tests.sv
 lnc_home_tests.sv

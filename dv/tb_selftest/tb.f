@@ -17,6 +17,7 @@
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
 ../tb/lnc_notice_tests.sv
+../tb/lnc_progress_tests.sv
 ../tb/lnc_same_line_tests.sv
 ../tb/lnc_system_tests.sv
 ../tb/lnc_home_tests.sv

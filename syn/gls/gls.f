@@ -18,6 +18,7 @@
 ../../dv/tb/lnc_workloads.sv
 ../../dv/tb/lnc_directed.sv
 ../../dv/tb/lnc_notice_tests.sv
+../../dv/tb/lnc_progress_tests.sv
 ../../dv/tb/lnc_same_line_tests.sv
 ../../dv/tb/lnc_system_tests.sv
 ../../dv/tb/lnc_home_tests.sv
