@@ -804,13 +804,13 @@ test                               seed  limit  result on the RTL of this tree
 ``progress_notice_stream_limit0``  125   0      passes
 ``progress_notice_rest``           132   2      fails (known issue)
 ``progress_notice_rest_limit0``    129   0      fails (known issue)
-``progress_dma_held``              131   1      fails (known issue)
+``progress_dma_held``              131   1      passes
 =================================  ====  =====  ==========================================
 
-Each result is the same in the simulator (``make test-sim`` for the two
-that pass, ``make test-known`` for the rest) and in Verilator, where the
-five were run alone with the runner's Verilator backend and the build of
-``make test-verilator-top``. In
+The results of the first four tests are the same in the simulator
+(``make test-sim`` for the two that pass, ``make test-known`` for the
+rest) and in Verilator, where they were run alone with the runner's
+Verilator backend and the build of ``make test-verilator-top``. In
 ``progress_notice_stream`` in the simulator node 3 sent 799 notices, 44 of
 them after they had starved and 12 of those in its reserved slots, and had
 9 turns with notices alone, none longer than 96 cycles. No stop kept the
@@ -830,11 +830,12 @@ whether a notice may ask during the rest. No other stop was left waiting
 beyond the limits in these runs. Node 3's bit also came up inside a rest in
 ``progress_notice_stream`` (78 cycles in all), where the rest is not checked.
 
-``progress_dma_held`` fails on the bridge's lowest-slot-first choice. In
-the simulator a read waited while the bridge started 34 escalations of its
-parity, against the limit of 17, and took 35,390 cycles of the test's
-36,864. The bridge itself rested after every turn. The test should pass
-once the bridge chooses fairly among its held operations.
+``progress_dma_held`` failed on the bridge's earlier lowest-slot-first
+choice. In the simulator a read waited while the bridge started 34
+escalations of its parity, against the limit of 17, and took 35,390 cycles
+of the test's 36,864, in the simulator and in Verilator alike. With the
+bridge's held operations escalated in turn (design review row F18) it
+passes in the simulator.
 
 Each test was shown to fail on a copy of the tree with a planted fault, by
 hand and not by a make target. With the node's starvation bit kept up for
