@@ -629,6 +629,22 @@ bound, same-core requests to one line and the throughput figure.
      - ``io_bridge/escalation_rotation``, ``io_bridge/escalation_order``
        (both fail when another slot of the parity is escalated twice while
        an operation is held)
+   * - F19
+     - A home whose block buffers were full left a dirty reply for it on the
+       ring, and the reply came round in the block grant's reserved slot for
+       60 loops. The holder, node 7, could not use the slot and kept the
+       grant for 1,488 cycles without inserting, so its staged reply and the
+       owner reply queued behind it waited too. Node 6's fill arrived 4,438
+       cycles after node 7's ack, past the fill timeout, and core 6's read
+       ended in ``Error``. The block grant's bound leaves such blocks out.
+     - high
+     - A block slot that comes back to the master still reserved for the
+       holder and holding another stop's block keeps its reservation, and
+       the master reserves the next block slot for the holder as well. An
+       assertion in the master checks that the reservation is passed on.
+     - ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``,
+       ``ring/ring_random_*`` (the reference model follows the rule, and the
+       ring bench's homes leave blocks), ring proofs (``make formal``)
    * - E12
      - A ``CleanLine``'s ``RecallShare`` was crossed by an L1 write-back and
        then by a snoop invalidation without data. The way lost its L1 bit,

@@ -594,7 +594,11 @@ grant. A waiting block therefore leaves within ``(6 + 5R)`` loops, where
 ``R`` is the number of other stops that may ask: 56 loops (1,344 cycles) on
 the product ring, whatever the escalation grant is doing. The ring
 description gives the arithmetic. The reset value of ``FILL_TIMEOUT``
-(4,096 cycles) is well above that.
+(4,096 cycles) is well above that. A block that a home with full buffers
+leaves on the ring can sit in the reserved slot for many loops. The master
+then reserves the block slot behind it as well, so each such block adds
+about one loop to the wait rather than holding the grant's holder for as
+long as it circulates.
 
 The escalation grant reserves only the two probe slots of its frame and
 the block-slot grant only the block slot, so the two never compete for a

@@ -324,6 +324,26 @@ holders are mostly nodes 0 and 4, which sit right behind the homes and find
 few empty block slots, and those passes cost each home about one block slot
 in sixty.
 
+A home whose block buffers are all full leaves a block for it on the ring,
+and the block comes round every loop until a buffer frees, which under a
+stream of state-cache misses can take many loops. When such a block sits
+in the reserved slot, the holder cannot use its reservation, and it keeps
+the grant meanwhile because its own block still waits, so every other
+stop that asks waits as well. The master therefore passes the reservation
+on. A block slot that comes back to it still reserved for the holder and
+holding a block of another stop has been once round without being taken,
+because nobody else could fill it after the stamp. The master keeps that
+slot's reservation, so that it reaches the holder empty once the home has
+taken the block, and also reserves the next block slot for the holder,
+three cycles later in the same loop. Each slot that comes back in that
+state passes a reservation on in the same way. In
+``dir_d5_escalated_probe_state_cache_slow_fill_limit20`` with seed 60,
+before this rule, home 0's buffers were full in 95% of the cycles, a dirty
+reply that node 6 had sent for home 0 sat in node 7's reserved slot for 60
+loops, node 7 held the grant for 1,488 cycles without inserting, and an
+owner reply queued behind its waiting block reached its requester after the
+fill timeout.
+
 A stop that inserts a block into a block slot reserved for it, or inserts a
 block while it is asking, rests for two loops (``2 x 3F`` cycles): during
 that time the stop sets no ``block_starving`` bit, whatever its agent asks.
@@ -367,7 +387,13 @@ The bound is ``(6 + 5R) x L`` cycles. For the product (eleven stops,
 (``R = 4``, ``L = 12``) it is 312 cycles. The reserved slot can reach its
 stop occupied only by a block that was inserted before the stamp, which
 has left by the second loop, or by a block that a home leaves on the ring
-because its buffers are full. The bound does not count the second kind. The
+because its buffers are full. The bound does not count the second kind.
+Each such block delays the holder by the loop in which it first comes
+back, because the master then reserves the slot behind it as well, so the
+wait grows by one loop for every block that a full home leaves in the
+slots the reservation meets. The block-bound proof keeps to agents that
+remove every block on its first pass, and proves that no reservation is
+passed on there. The
 fill timeout (``FILL_TIMEOUT``, reset value ``Cfg.fill_timeout_reset``, 4,096
 cycles in the product and 512 in ``FormalCfg``) is set well above the bound.
 

@@ -146,6 +146,7 @@ module lnc_ring_bench #(
   int           loop_block_reserved;
   int           loop_block_skipped;
   int           block_skipped_loops;
+  int           block_passed_slots;
   bit           loop_grant_valid;
   int           loop_grant_stop;
   bit           loop_block_grant_valid;
@@ -347,13 +348,16 @@ module lnc_ring_bench #(
       loop_block_skipped++;
       block_skipped_loops++;
     end
+    // A block slot of another frame is reserved only behind one that came
+    // back holding a block nobody took, and the reference model checks which
     if (dut_hdr[0].reserved && dut_hdr[0].kind == SlotBlock) begin
-      if (dut_hdr[0].frame != 0 || int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
+      if (int'(dut_hdr[0].reserved_for) != loop_block_grant_stop) begin
         fail($sformatf(
              "block slot of frame %0d reserved for %0d", dut_hdr[0].frame, dut_hdr[0].reserved_for
              ));
       end
-      loop_block_reserved++;
+      if (dut_hdr[0].frame == 0) loop_block_reserved++;
+      else block_passed_slots++;
     end else if (dut_hdr[0].reserved) begin
       if (loop_reserved == 0) loop_reserved_frame = dut_hdr[0].frame;
       if (dut_hdr[0].frame != frame_t'(loop_reserved_frame) ||
@@ -1372,6 +1376,8 @@ module lnc_ring_bench #(
              board.refills, board.takes);
     $display("random: %0d reserved inserts, %0d lost, %0d parity errors, %0d grant changes",
              board.reserved_inserts, board.lost_count, count_parity, count_grant_change);
+    $display("random: %0d block slots reserved after one that came back untaken",
+             block_passed_slots);
     if (board.probes_done < cycles / 20 || board.blocks_done < cycles / 40 ||
         board.responses == 0 || board.refills == 0 || board.takes == 0) begin
       fail("random traffic too thin");

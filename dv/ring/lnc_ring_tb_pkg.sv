@@ -550,6 +550,7 @@ package lnc_ring_tb_pkg;
     bit           block_grant_valid;
     int           block_grant_stop;
     int           block_rr_next;
+    bit           block_owed;
     int           rest              [];
     stop_events_t stop_events       [];
     stop_events_t stop_events_d     [];
@@ -604,6 +605,7 @@ package lnc_ring_tb_pkg;
       block_grant_valid = 0;
       block_grant_stop = 0;
       block_rr_next = 0;
+      block_owed = 0;
       steps = 0;
       trail_due.delete();
       events = '0;
@@ -738,11 +740,18 @@ package lnc_ring_tb_pkg;
       checking = phase != 0;
       fail = checking && !hdr_parity_ok(link);
       // Both grants reserve frame 0. A block slot coming back with a block
-      // of the block grant's holder stays unreserved on that pass.
+      // of the block grant's holder stays unreserved on that pass. One that
+      // comes back still reserved for the holder with another stop's block
+      // keeps its reservation and passes one on to the next block slot.
       if (kind == SlotBlock) begin
-        reserve = block_grant_valid && frame == 0 &&
-            !(checking && !fail && link.valid && int'(link.source) == block_grant_stop);
+        bit used;
+        bit round;
+        used = checking && !fail && link.valid && int'(link.source) == block_grant_stop;
+        round = checking && !fail && link.valid && link.reserved &&
+            int'(link.reserved_for) == block_grant_stop && !used;
+        reserve = block_grant_valid && (frame == 0 || block_owed) && !used;
         reserve_for = block_grant_stop;
+        block_owed = reserve && round;
       end else begin
         reserve = grant_valid && frame == 0;
         reserve_for = grant_stop;

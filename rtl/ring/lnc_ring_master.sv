@@ -5,7 +5,8 @@
 // clears both starvation masks, and runs two round-robin grants. The probe
 // grant reserves the two probe slots of frame 0 in every loop, and the block
 // grant its block slot, except when that slot comes back with a block the
-// holder sent.
+// holder sent. A reserved block slot that comes back with a block nobody
+// took passes its reservation on to the next block slot.
 module lnc_ring_master #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg
 ) (
@@ -128,11 +129,23 @@ module lnc_ring_master #(
 
   assign block_used = !restamp && hdr_in.valid && hdr_in.source == block_grant_stop_q;
 
+  // A block of another stop that comes back still reserved for the holder
+  // went all the way round untaken, because a home whose buffers are full
+  // leaves a block on the ring. It can circulate for many loops, and the
+  // reservation on its slot serves nobody meanwhile, so we also reserve the
+  // next block slot. The slot keeps its own reservation too, and reaches the
+  // holder empty once the home has taken the block.
+  logic block_round;
+  logic block_owed_q;
+
+  assign block_round = !restamp && hdr_in.valid && hdr_in.reserved &&
+      hdr_in.reserved_for == block_grant_stop_q && !block_used;
+
   always_comb begin
     reserve_here = 1'b0;
     reserve_for  = '0;
     if (kind_q == SlotBlock) begin
-      reserve_here = block_grant_valid_q && (frame_q == BlockFrame) && !block_used;
+      reserve_here = block_grant_valid_q && (frame_q == BlockFrame || block_owed_q) && !block_used;
       reserve_for  = reserve_here ? block_grant_stop_q : '0;
     end else begin
       reserve_here = grant_valid_q && (frame_q == ProbeFrame);
@@ -174,6 +187,14 @@ module lnc_ring_master #(
   end
 
   assign hdr_d = restamp ? fresh : kept;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_owed_q <= 1'b0;
+    end else if (kind_q == SlotBlock) begin
+      block_owed_q <= reserve_here && block_round;
+    end
+  end
 
   // Padding stages
   slot_hdr_t  hdr_q [Stages];
@@ -414,7 +435,14 @@ module lnc_ring_master #(
 
   mst_reserve_block :
   assert property (kind_q == SlotBlock |->
-                   reserve_here == (block_grant_valid_q && frame_q == BlockFrame && !block_used));
+                   reserve_here == (block_grant_valid_q && (frame_q == BlockFrame || block_owed_q) &&
+                                    !block_used));
+
+  // A reservation on a block that went round untaken is passed on, so the
+  // holder of a lasting grant has a slot it can use in every loop
+  mst_block_round_passed :
+  assert property (kind_q == SlotBlock && reserve_here && block_round && !decide |->
+                   ##3 (reserve_here || block_used));
 
   mst_block_grant_present :
   assert property (block_grant_valid_q |-> StopsPresent[block_grant_stop_q]);
@@ -473,7 +501,8 @@ module lnc_ring_master #(
 
   mst_known :
   assert property (!$isunknown(
-      {hdr_q[0], events_o, grant_valid_q, grant_stop_q, block_grant_valid_q, block_grant_stop_q}
+      {hdr_q[0], events_o, grant_valid_q, grant_stop_q, block_grant_valid_q, block_grant_stop_q,
+       block_owed_q}
   ));
 `endif
 

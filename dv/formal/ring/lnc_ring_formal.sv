@@ -342,6 +342,18 @@ module lnc_ring_formal #(
   assign block_used = master_checking && master_in.hdr.valid && hdr_parity_ok(
       master_in.hdr
   ) && master_in.hdr.source == block_holder;
+
+  // A block slot that enters still reserved for the holder with another
+  // stop's block came round untaken, and the next block slot is reserved too
+  logic block_round;
+  logic block_reserve;
+  logic block_owed;
+
+  assign block_round = master_checking && master_in.hdr.valid && hdr_parity_ok(
+      master_in.hdr
+  ) && master_in.hdr.reserved && master_in.hdr.reserved_for == block_holder && !block_used;
+  assign block_reserve = block_valid && entering % 3 == 2 &&
+      (entering == position_t'(2) || block_owed) && !block_used;
   assign block_candidates = ((block_seen & block_priority) != '0) ?
       (block_seen & block_priority) : block_seen;
 
@@ -358,7 +370,9 @@ module lnc_ring_formal #(
       block_valid    <= 1'b0;
       block_holder   <= '0;
       block_priority <= '1;
+      block_owed     <= 1'b0;
     end else begin
+      if (entering % 3 == 2) block_owed <= block_reserve && block_round;
       block_seen <= (entering == position_t'(Loop - 1)) ? block_collected :
           (block_seen | block_collected);
       if (master_decide && !block_keep) begin
@@ -385,7 +399,7 @@ module lnc_ring_formal #(
       expect_probe_grant    <= '0;
       expect_probe_holder   <= '0;
     end else begin
-      expect_block_reserved[0] <= block_valid && entering == position_t'(2) && !block_used;
+      expect_block_reserved[0] <= block_reserve;
       expect_block_holder[0]   <= block_holder;
       expect_probe_grant[0]    <= grant_valid;
       expect_probe_holder[0]   <= grant_stop;
@@ -866,6 +880,23 @@ module lnc_ring_formal #(
                      !(holding[p] && block_waiting[p] && block_age[p] > AgeWidth'(tenure)) ||
                      int'(block_age[p]) <= BaseAge + TenureMax + 1 + int'(tenure));
   end
+
+  // Every block here is removed on its first pass of its destination, so a
+  // block that the master stamped for another stop never comes round to it
+  // again, and no reservation is passed on
+  for (genvar j = 0; j < Loop; j++) begin : g_block_round
+    bound_block_dest :
+    assert property (@(posedge clk_i) !rst_ni || !ring[j].valid || ring[j].kind != SlotBlock ||
+                     StopsPresent[ring[j].dest]);
+
+    bound_block_stamped_ahead :
+    assert property (@(posedge clk_i) !rst_ni || !ring[j].valid || ring[j].kind != SlotBlock ||
+                     !ring[j].reserved || ring[j].source == ring[j].reserved_for ||
+                     j <= int'(first_stage(position_of(ring[j].dest))));
+  end
+
+  bound_no_round :
+  assert property (@(posedge clk_i) !rst_ni || !block_owed);
 `endif
 
   // Stamps: every position holds the slot the master stamped for it
@@ -895,8 +926,9 @@ module lnc_ring_formal #(
   assert property (@(posedge clk_i) !rst_ni ||
                    (master_out.hdr.starving == '0 && master_out.hdr.block_starving == '0));
 
-  // Reservations: the block grant takes the block slot of frame 0, the probe
-  // grant only probe slots
+  // Reservations: the block grant takes the block slot of frame 0 and any
+  // block slot behind one that came round untaken, the probe grant only
+  // probe slots
   reserve_block_slot :
   assert property (@(posedge clk_i) !rst_ni || master_out.hdr.kind != SlotBlock ||
                    (master_out.hdr.reserved == expect_block_reserved[Padding-1] &&

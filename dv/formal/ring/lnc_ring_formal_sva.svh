@@ -24,8 +24,9 @@
   // Reservations, stamped as the slot entered the master
   sequence_reserve_block_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   master_out.hdr.kind == SlotBlock && master_out.hdr.frame != '0 |->
-                   !master_out.hdr.reserved);
+                   edges >= edge_count_t'(Padding) && master_out.hdr.kind == SlotBlock &&
+                   master_out.hdr.frame != '0 |->
+                   master_out.hdr.reserved == $past(block_reserve, Padding));
 
   sequence_reserve_block_holder :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
