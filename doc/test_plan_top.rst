@@ -491,7 +491,8 @@ before nodes 0 to 3.
        fresh lines of the fourth entry of the set, four at a time
      - an escalated probe was sent; home 0 nacked probes for state-cache
        misses (``HOME_NACKS_STATE_MISS``); neither reading node starts more
-       than four escalations while a round of writes is open; reissue bound
+       than four escalations while one writer asks for the probe grant;
+       reissue bound
    * - ``dir_d5_escalated_probe_state_cache_limit1``
      - as ``dir_d5_escalated_probe_state_cache`` with a retry limit of 1,
        so that nearly every read escalates and the writes wait for the
@@ -515,8 +516,7 @@ before nodes 0 to 3.
    * - ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``
      - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
        limit of 20
-     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout (a known
-       failure, see `Status`_)
+     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read
@@ -936,13 +936,19 @@ protocol model cover them.
    * - F17
      - ``dir_d5_escalated_probe_state_cache_limit1``
      - a node never ends its turn of the probe grant
-     - fails, node 4 starts 383 escalations while the first round of writes
-       waits, against the four that two turns allow
+     - fails, node 4 starts 382 escalations while node 0 asks for the
+       grant, against the four that two turns allow
    * - F17
      - ``dir_d5_escalated_probe_state_cache_dma``
      - the bridge never ends its turn of the probe grant (row ``F17b``)
-     - fails, the bridge starts 199 escalations while a round of writes
-       waits
+     - fails, the bridge starts 187 escalations while node 0 asks for the
+       grant
+   * - F19
+     - ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``
+     - the master never passes a reservation on to the next block slot
+     - fails, the master's assertion that a reservation on a block that
+       came round untaken is passed on fires after 42 seconds of the run,
+       before any read has timed out
 
 Every row but A2 and A6 has its change. Other parts of the L2 now give
 the protection of A2 (see below), and the A6 fix changed the throughput
@@ -1442,22 +1448,50 @@ the fill of core 6's ``ReadShared`` of line 0xa03240 did not arrive
 within the fill timeout, and the read ended in ``Error`` at cycle 19,518
 with the interrupt raised. It is therefore listed in
 ``dv/known_failures.list`` for Verilator only. The same stimulus with a
-retry limit of 20 fails in the simulator too, and we keep it as
-``dir_d5_escalated_probe_state_cache_slow_fill_limit20`` in
-``dv/known_failures.list``. Node 7, the E owner of line 0x603240, acked
-node 6's ``ReadShared`` of it at cycle 14,991 of the ring monitor, the
-fill did not reach node 6 within the fill timeout, and core 6's read ended
-in ``Error`` with the interrupt raised. That timeout (4,096 cycles) lies
-above every wait that the Protocol document allows a reply. The case was
-not traced. Runs of the same stimulus with 50-cycle memory failed the same
-way, with 4 reads ended by the fill timeout at a retry limit of 20 and 14
-at 31. At 31 two reads of node 5 were also nacked 144 times against a
-bound of 143, and requests of nodes 2 to 7 were still open 815,000 cycles
-later, when we stopped the run. With a retry limit of 31 and the
-memory at its default, the turn check failed instead, a reading node
-starting five escalations while a round of writes waited, which may be the
-check's own reasoning rather than the design, because with so high a
-limit the writes do not all wait for the grant from the start of a round.
+retry limit of 20 failed in the simulator too, and we kept it as
+``dir_d5_escalated_probe_state_cache_slow_fill_limit20``. Node 7, the E
+owner of line 0x603240, acked node 6's ``ReadShared`` of it at cycle 14,991
+of the ring monitor, and core 6's read ended in ``Error`` at cycle 19,110
+with the interrupt raised. We traced it with prints bound into the nodes,
+the stops, the homes and the master. Node 7 queued the reply behind two
+others, and it reached the head of the reply buffer at cycle 16,647 and
+the staging register at 17,438, because node 7's staged block ahead of it
+waited 1,559 cycles for a slot. For 1,488 of those cycles node 7 held the
+block grant, and its reserved slot came round every loop holding a dirty
+reply from node 6 to node 5 for home 0, which node 5 had taken and which
+home 0 left on the ring because its block buffers were full (in 95% of the
+cycles from 12,000 to 19,500). Node 7 inserted the reply to node 6 at
+cycle 19,429, 4,438 cycles after its ack and after node 6's MSHR had timed
+out, so the reply matched nothing and was counted as unmatched. Nothing
+was dropped or misrouted. Review row F19 has the fix, and the test passes
+with it.
+
+After the fix the turn check failed on the same seed: node 5 started five
+escalations during one round of writes. Three came in turns before any
+writer asked for the grant, because at a retry limit of 20 a write is
+reissued for about 700 cycles first, and two while the writers asked. The
+check's two-turn argument holds only while a writer asks, so it now counts
+the escalations that each reader starts within one asking period of each
+writer, from the writer's starving bit as the ring monitor sees it. The
+old per-round count is still printed. Runs of the stimulus with 50-cycle
+memory had failed before the fix, with 4 reads ended by the fill timeout
+at a retry limit of 20 and 14 at 31, and at 31 with requests of nodes 2 to
+7 still open 815,000 cycles later. With the fix both pass (seed 60, from
+a copy of the test with the limit and latency as plusargs, which is not
+kept). A retry limit of 31 with 40-cycle memory still fails, with and
+without the fix, and it looks like a deadlock at home 0. With the fix,
+from cycle 27,000 on all four of home 0's block buffers held written lines
+whose bits they could not update, because each state-cache lookup of a
+buffer missed. Home 0 held two live escalation records (lines 0x380dc and
+0x180dd) whose pins, as far as we can tell, held both ways of that set, so
+the buffers' entries could not be filled. Home 0 had no room in any cycle,
+every block slot that passed it was occupied, node 7 held the block grant
+with every reserved slot taken by blocks for home 0, and 16 reads of nodes
+4 to 7 ended by the fill timeout from cycle 28,238. The escalated requests
+behind the two records could not be answered while no block slot came
+free, so their records, and the pins, were renewed. We did not confirm
+which ways the pins held or follow the two escalated requests (see the
+README's Known issues).
 
 In these runs the writes of nodes 0 to 3, to lines that no other agent
 uses, were nacked on up to 14 escalated passes on the design, with the pin

@@ -776,9 +776,12 @@ package lnc_directed_pkg;
     // nearly every read escalates, so a reading node always has a held
     // request, and the writes wait for the probe grant. A stop starts at
     // most one escalation of each parity in its turn of the grant, and a
-    // reading node has at most two turns while a round of writes is open
-    // (the one under way and one before the writers'), so it may start at
-    // most four escalations in that time.
+    // reading node has at most two turns while a writer asks for the grant
+    // (the one under way and one before the writer's), so it may start at
+    // most four escalations in that time. We count from the writer's own
+    // starving bit rather than from the start of the round, because at a
+    // higher retry limit a write is reissued for several hundred cycles
+    // before it asks, and the readers' turns in that time are not owed to it.
     //
     // In the slow-fill form only the pin keeps an escalated write from being
     // nacked pass after pass. With 40-cycle memory a state-cache fill
@@ -911,14 +914,26 @@ package lnc_directed_pkg;
       $display("dir_d5: longest round of writes %0d cycles", longest_round);
       foreach (readers[r]) begin
         stop_id_t s;
+        longint worst;
+        int unsigned writer;
         s = readers[r];
-        $display("dir_d5: stop %0d started at most %0d escalations during one round of writes", s,
-                 most_started[s]);
-        if (most_started[s] > D5TurnEscalations)
+        worst = 0;
+        writer = 0;
+        for (int w = 0; w < 4; w++) begin
+          if (lnc_ring_stats::most_started_while_asked[w][s] > worst) begin
+            worst = lnc_ring_stats::most_started_while_asked[w][s];
+            writer = w;
+          end
+        end
+        $display(
+            "dir_d5: stop %0d started at most %0d escalations during one round of writes, %0d while one writer asked for the grant",
+            s, most_started[s], worst);
+        if (worst > D5TurnEscalations)
           env.fail($sformatf(
-                   "dir_d5: stop %0d started %0d escalations while a round of writes waited, more than %0d turns of the grant allow",
+                   "dir_d5: stop %0d started %0d escalations while node %0d asked for the grant, more than %0d turns of the grant allow",
                    s,
-                   most_started[s],
+                   worst,
+                   writer,
                    D5TurnEscalations
                    ));
       end

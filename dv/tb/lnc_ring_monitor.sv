@@ -47,6 +47,11 @@ package lnc_ring_monitor_pkg;
     static longint notices[NumStopIds];
     static longint escalated[NumStopIds];
     static longint escalations_started[NumStopIds];
+    // For each stop that asks for the probe grant, the most escalations that
+    // every other stop started within one of its asking periods
+    static bit asking[NumStopIds];
+    static longint asked_from[NumStopIds][NumStopIds];
+    static longint most_started_while_asked[NumStopIds][NumStopIds];
     static longint acks[NumStopIds];
     static longint nacks[NumStopIds];
     static longint bad_responses[NumStopIds];
@@ -204,6 +209,10 @@ package lnc_ring_monitor_pkg;
         notices[s] = 0;
         escalated[s] = 0;
         escalations_started[s] = 0;
+        for (int t = 0; t < NumStopIds; t++) begin
+          asked_from[s][t] = 0;
+          most_started_while_asked[s][t] = 0;
+        end
         acks[s] = 0;
         nacks[s] = 0;
         bad_responses[s] = 0;
@@ -250,6 +259,7 @@ package lnc_ring_monitor_pkg;
         end
       end
       for (int t = 0; t < int'(Tags); t++) run_escalated_edge[stop][t] = -1;
+      asking[stop] = 1'b0;
     endfunction
 
     static function void violation(string text);
@@ -497,12 +507,31 @@ package lnc_ring_monitor_pkg;
                          sample_cycle);
       end
       for (int s = 0; s < NumStopIds; s++) begin
+        if (!sampled[s] || sample_reset[s]) continue;
+        observe_asking(stop_id_t'(s), sample_out[s].starving[s] && !sample_bypass[s]);
+      end
+      for (int s = 0; s < NumStopIds; s++) begin
         if (!sampled[s]) continue;
         for (int t = 0; t < int'(Tags); t++)
         if (run_open[s][t] && reissue_bound > run_bound[s][t]) run_bound[s][t] = reissue_bound;
         sampled[s] = 1'b0;
       end
       samples = 0;
+    endfunction
+
+    // A stop asks for the probe grant while it sets its own starving bit in
+    // the slots it sends on
+    static function void observe_asking(stop_id_t stop, bit now_asking);
+      if (now_asking && !asking[stop]) begin
+        for (int t = 0; t < NumStopIds; t++) asked_from[stop][t] = escalations_started[t];
+      end
+      if (now_asking) begin
+        for (int t = 0; t < NumStopIds; t++) begin
+          if (escalations_started[t] - asked_from[stop][t] > most_started_while_asked[stop][t])
+            most_started_while_asked[stop][t] = escalations_started[t] - asked_from[stop][t];
+        end
+      end
+      asking[stop] = now_asking;
     endfunction
 
     // Answers to the stop's own probes and the probes it inserted

@@ -61,10 +61,9 @@ probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. Every test that CI runs passes in the simulator and in
 Verilator. `tb/throughput` measures a target that the design misses, and
-`tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` in the
-simulator and `tb/dir_d5_escalated_probe_state_cache_slow_fill` in
-Verilator end in a fill timeout on the design, so they are listed under
-Known issues with the other open points.
+`tb/dir_d5_escalated_probe_state_cache_slow_fill` ended in a fill timeout
+in Verilator before review row F19's fix and has not been run there since,
+so they are listed under Known issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -77,7 +76,7 @@ Known issues with the other open points.
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
-| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput`, `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` and, in Verilator, `tb/dir_d5_escalated_probe_state_cache_slow_fill` |
+| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` and, in Verilator, `tb/dir_d5_escalated_probe_state_cache_slow_fill` (not rerun since row F19) |
 
 ## Measured results
 
@@ -285,8 +284,7 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20` | at a retry limit of 20, an owner's reply to a read does not arrive within the fill timeout, and the read ends in `Error` with the interrupt raised; not traced |
-| `tb/dir_d5_escalated_probe_state_cache_slow_fill`, in Verilator only | the same fill timeout at a retry limit of 12, from random register state; the test passes in the simulator, where CI runs it |
+| `tb/dir_d5_escalated_probe_state_cache_slow_fill`, in Verilator only | a fill timeout at a retry limit of 12, from random register state, seen before review row F19's fix and not rerun in Verilator since; the test passes in the simulator, where CI runs it |
 
 Missed targets:
 
@@ -355,12 +353,30 @@ Known weaknesses:
   state-cache pin in place, where the reissue bound's state-cache term
   allows 2. The bound as a whole held. The cause was not traced
   (Top-level test plan, section Status).
-- In `dir_d5_escalated_probe_state_cache_slow_fill` on the design a
-  reading node started four escalations during one round of writes, the
-  most that the test's turn check allows, and with a retry limit of 31 the
-  check failed with five. The check's two-turn argument assumes that every
-  write waits for the grant from the start of its round, which a high
-  retry limit does not give.
+- The D5 tests' turn check used to count a reader's escalations over a
+  whole round of writes, and its two-turn argument holds only while a
+  write asks for the grant. At a retry limit of 20 a write is reissued for
+  about 700 cycles before it asks, and after row F19's fix node 5 started
+  five escalations in one round, three of them in turns before any writer
+  asked. The check now counts from each writer's own starving bit, and
+  prints the old count beside it. The per-round count is no longer
+  checked.
+- With a retry limit of 31 and 40-cycle memory the slow-fill D5 stimulus
+  (seed 60, from a copy of the test with the limit and latency as
+  plusargs) ends in fill timeouts with and without row F19's fix, and
+  appears to deadlock home 0. All four of its block buffers waited for
+  state-cache hits that never came, while two escalation records held
+  their pins, the whole ring's block slots carried blocks for home 0, and
+  the escalated requests behind the pins could not be answered. A block
+  buffer needs its entry in the state cache to drain, so the Home document's
+  claim that every taken block drains does not hold when pins fill the set.
+  No test in the suite runs this case (Top-level test plan, section
+  Status).
+- A block that a home with full buffers leaves on the ring still delays the
+  block grant's holder by about one loop per such block in its
+  reservation's way (Ring document, Block grant). The bound of 1,344 cycles
+  does not count these loops, and no test measures how many a holder can
+  meet.
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
