@@ -91,7 +91,7 @@ flow and the runs.
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
 | bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.6% of the probes passing each node: met |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 70.8% utilization (62.1% probes alone) and 3.0% nacks: utilization missed, nacks met |
+| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7 | `make synth` | 5 of 13 units miss, worst netlist slack −142 ps in the request engine, layout estimate −120 ps: missed (see Known issues) |
 | 450 MHz after layout at WC and BC, every net routed, no DRC violation | `make pnr` | 6 of 7 units met at both corners with every net routed and no DRC violation; the home left 2,066 DRC violations beside its RAM macros: missed (see Known issues) |
@@ -288,7 +288,7 @@ test-known` and stays out of CI.
 
 Missed targets:
 
-- Probe-slot utilization is 70.8% against 80% (`tb/throughput`).
+- Probe-slot utilization is 71.3% against 80% (`tb/throughput`).
   The block slots leaving both homes are about 91% occupied and bind
   first, as the architecture's budget of 74 to 75% predicts. Of the block
   slots that leave a home empty while it owes a reply, most were reserved
