@@ -511,8 +511,7 @@ before nodes 0 to 3.
        passes, and the reads keep missing the set's other entries without
        being held, so only the pin keeps the written entry until an
        escalated write's next pass
-     - as ``dir_d5_escalated_probe_state_cache`` (a known failure in
-       Verilator, see `Status`_)
+     - as ``dir_d5_escalated_probe_state_cache``
    * - ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``
      - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
        limit of 20
@@ -1443,11 +1442,12 @@ the other D5 tests failed with the pin taken out. On the design with seed
 60 its longest round of writes took 2,634 cycles, node 4 started four
 escalations in one round, which is the most the turn check allows, and a
 request was reissued at most 26 times against a bound of 114. In
-Verilator from random register state with seed 60 it fails on the design:
-the fill of core 6's ``ReadShared`` of line 0xa03240 did not arrive
-within the fill timeout, and the read ended in ``Error`` at cycle 19,518
-with the interrupt raised. It is therefore listed in
-``dv/known_failures.list`` for Verilator only. The same stimulus with a
+Verilator from random register state with seed 60 it failed on the design
+before row F19's fix: the fill of core 6's ``ReadShared`` of line 0xa03240
+did not arrive within the fill timeout, and the read ended in ``Error`` at
+cycle 19,518 with the interrupt raised. It was therefore listed in
+``dv/known_failures.list`` for Verilator only, and with the fix it passes
+there, as does the limit-20 form below. The same stimulus with a
 retry limit of 20 failed in the simulator too, and we kept it as
 ``dir_d5_escalated_probe_state_cache_slow_fill_limit20``. Node 7, the E
 owner of line 0x603240, acked node 6's ``ReadShared`` of it at cycle 14,991

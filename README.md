@@ -60,10 +60,8 @@ Every unit is built and runs at the top level: the ring master with its
 probe and block-slot grants, eight nodes with the pipelined L2 controller
 and the atomics unit, two homes, the I/O bridge, the power manager and the
 register block. Every test that CI runs passes in the simulator and in
-Verilator. `tb/throughput` measures a target that the design misses, and
-`tb/dir_d5_escalated_probe_state_cache_slow_fill` ended in a fill timeout
-in Verilator before review row F19's fix and has not been run there since,
-so they are listed under Known issues with the other open points.
+Verilator. `tb/throughput` measures a target that the design misses, so
+it is listed under Known issues with the other open points.
 
 | unit | module | state |
 |---|---|---|
@@ -76,7 +74,7 @@ so they are listed under Known issues with the other open points.
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
-| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` and, in Verilator, `tb/dir_d5_escalated_probe_state_cache_slow_fill` (not rerun since row F19) |
+| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` |
 
 ## Measured results
 
@@ -284,7 +282,6 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/dir_d5_escalated_probe_state_cache_slow_fill`, in Verilator only | a fill timeout at a retry limit of 12, from random register state, seen before review row F19's fix and not rerun in Verilator since; the test passes in the simulator, where CI runs it |
 
 Missed targets:
 
