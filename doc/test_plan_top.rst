@@ -1466,3 +1466,24 @@ one refill (2 passes here), and the Home state cache document lists misses
 that start no fill (both ways pinned or reserved, no free fill slot),
 which the term leaves out. We did not trace which cause the home met. No
 request came near the bound as a whole.
+
+The cluster harness's core model once sent a request of a line while its
+own ``ReleaseEvict`` of that line still waited on the release channel, and
+could start an eviction and a request of one line at the same edge.
+``formal/cluster/random_dma`` with seed 5012 met both: node 2 sent a
+``ReadUnique`` of line 0 that the node took before the eviction, and the
+L2's assertion on dirty L1 data fired, followed by ``data_fill_latest``,
+the symptom that the Interface document (Core port) gives for a core that
+breaks its rules. The model now holds every request until each release of
+its line has been taken, including a recall answer queued at the same
+edge, and starts no eviction of a line whose request is open or starting.
+The harness checks both rules at every core port on the watched lines
+(``port_request_after_release`` and ``port_no_give_up_while_open``), so
+they also check the top-level bench's core model in the ``_formal`` tests.
+A request is checked in the first cycle it is offered, because a request
+that is already offered when a recall of its line arrives cannot be
+withdrawn, and a recall that the core has taken but not yet answered
+counts as a waiting release. With the old core model the checks fail at
+cycle 775 of that run. The seed is kept as
+``formal/cluster/random_dma_seed5012``. The proof tasks that keep one group
+of assertions leave the new checks out.

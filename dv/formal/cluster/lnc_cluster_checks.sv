@@ -707,6 +707,74 @@ module lnc_cluster_checks #(
     end
   end
 
+  // Core port rules of the Interface document on the watched lines. A
+  // request is checked in the first cycle it is offered, because one that is
+  // already offered when a recall of its line arrives cannot be withdrawn.
+  // Recall answers the core still owes count as waiting releases, so a
+  // request is not offered between a recall and its answer.
+  localparam int unsigned OwedWidth = 3;
+
+  typedef logic [OwedWidth-1:0] owed_t;
+
+  logic  [Nodes-1:0]      request_held;
+  owed_t [Nodes-1:0][1:0] recall_owed;
+  logic  [Nodes-1:0][1:0] request_line;
+  logic  [Nodes-1:0][1:0] release_line;
+  logic  [Nodes-1:0]      give_up;
+  logic  [Nodes-1:0][1:0] request_early;
+  logic  [Nodes-1:0][1:0] give_up_crossed;
+
+  for (genvar n = 0; n < Nodes; n++) begin : g_port_rules
+    assign request_line[n] = core_req_i[n].req_valid ?
+        which_line(line_addr_t'(core_req_i[n].req.addr >> LineOffsetWidth), line_i) : 2'b00;
+    assign release_line[n] = core_req_i[n].rel_valid ? which_line(core_req_i[n].rel.line, line_i) : 2'b00;
+    assign give_up[n] = rel_fire[n] && core_req_i[n].rel.kind inside {ReleaseEvict, ReleaseWriteBack};
+
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      logic recall_taken;
+      logic recall_answered;
+
+      assign recall_taken = rcl_fire[n] && core_rsp_i[n].rcl.line == line_i[b];
+      assign recall_answered = rel_fire[n] && release_line[n][b] &&
+          core_req_i[n].rel.kind inside {ReleaseAck, ReleaseData};
+      assign request_early[n][b] = request_line[n][b] && !request_held[n] &&
+          (release_line[n][b] || recall_owed[n][b] != '0);
+      assign give_up_crossed[n][b] = give_up[n] && release_line[n][b] &&
+          (line_open[n][b] || request_line[n][b]);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          recall_owed[n][b] <= '0;
+        end else if (recall_taken && !recall_answered) begin
+          recall_owed[n][b] <= recall_owed[n][b] + 1'b1;
+        end else if (recall_answered && !recall_taken && recall_owed[n][b] != '0) begin
+          recall_owed[n][b] <= recall_owed[n][b] - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) request_held[n] <= 1'b0;
+      else request_held[n] <= core_req_i[n].req_valid && !core_rsp_i[n].req_ready;
+    end
+  end
+
+  // verilog_format: off
+  // Both forms in one: the proofs take a clocked assertion of one expression
+  for (genvar n = 0; n < Nodes; n++) begin : g_port
+    for (genvar b = 0; b < 2; b++) begin : g_line
+      port_request_after_release :
+      assert property (@(posedge clk_i) !rst_ni || !request_early[n][b]);
+
+      port_no_give_up_while_open :
+      assert property (@(posedge clk_i) !rst_ni || !give_up_crossed[n][b]);
+
+      port_recall_owed_fits :
+      assert property (@(posedge clk_i) !rst_ni || recall_owed[n][b] != '1);
+    end
+  end
+  // verilog_format: on
+
   // Ownership-carrying message followed around the ring
   logic [Stops-1:0] insert_ok;
   logic [Stops-1:0] take_ok;

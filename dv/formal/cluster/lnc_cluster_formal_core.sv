@@ -65,33 +65,45 @@ module lnc_cluster_formal_core #(
     req_o.rcl_ready = rcl_ready;
   end
 
-  // Requests the core model would send: loads miss from I, stores from I or
-  // S, maintenance once the L1 has given the line back
-  logic issue_ok;
-
-  always_comb begin
-    case (issue_op_i)
-      CoreReadShared: issue_ok = l1_q[issue_line_i] == LineI;
-      CoreReadUnique: issue_ok = l1_q[issue_line_i] != LineM;
-      CoreUpgrade:    issue_ok = l1_q[issue_line_i] == LineS;
-      CoreCleanLine, CoreFlushLine: begin
-        issue_ok = l1_q[issue_line_i] == LineI &&
-            !(rel_count_q != '0 && rel_q[0].line == line_i[issue_line_i]) &&
-            !(rel_count_q == 2'd2 && rel_q[1].line == line_i[issue_line_i]);
-      end
-      default:        issue_ok = 1'b0;
-    endcase
-    issue_ok = issue_ok && issue_i && !busy_q[issue_line_i];
-  end
-
-  logic evict_ok;
   logic answer_line;
   logic reply_line;
 
-  assign evict_ok = evict_i && !rel_valid_q && !rcl_fire && l1_q[evict_line_i] != LineI &&
-      !busy_q[evict_line_i];
   assign answer_line = rsp_i.rcl.line == line_i[1];
   assign reply_line = rsp_i.rsp.id[0];
+
+  // Requests the core model would send: loads miss from I, stores from I or
+  // S, maintenance once the L1 has given the line back
+  logic issue_ok;
+  logic issue_now;
+  logic releasing;
+
+  // A request waits until every release of its line has been taken,
+  // including a recall answer that is queued at this edge. The node does
+  // not order the two channels, so a release taken after the request would
+  // undo what the request's response installs.
+  assign releasing =
+      (rel_count_q != '0 && !rel_fire && rel_q[0].line == line_i[issue_line_i]) ||
+      (rel_count_q == 2'd2 && rel_q[1].line == line_i[issue_line_i]) ||
+      (rcl_fire && answer_line == issue_line_i);
+
+  always_comb begin
+    case (issue_op_i)
+      CoreReadShared:               issue_ok = l1_q[issue_line_i] == LineI;
+      CoreReadUnique:               issue_ok = l1_q[issue_line_i] != LineM;
+      CoreUpgrade:                  issue_ok = l1_q[issue_line_i] == LineS;
+      CoreCleanLine, CoreFlushLine: issue_ok = l1_q[issue_line_i] == LineI;
+      default:                      issue_ok = 1'b0;
+    endcase
+    issue_ok = issue_ok && issue_i && !busy_q[issue_line_i] && !releasing;
+  end
+
+  assign issue_now = !req_valid_q && issue_ok;
+
+  // No eviction of a line whose request is open or starts at this edge
+  logic evict_ok;
+
+  assign evict_ok = evict_i && !rel_valid_q && !rcl_fire && l1_q[evict_line_i] != LineI &&
+      !busy_q[evict_line_i] && !(issue_now && issue_line_i == evict_line_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +123,7 @@ module lnc_cluster_formal_core #(
 
       // Request channel; the id is the line
       if (req_fire) req_valid_q <= 1'b0;
-      if (!req_valid_q && issue_ok) begin
+      if (issue_now) begin
         req_valid_q          <= 1'b1;
         req_q                <= '0;
         req_q.op             <= issue_op_i;
