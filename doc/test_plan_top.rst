@@ -385,6 +385,19 @@ interface specification gives the field as bits 4:0 but no rule for a
 count that does not fit, so the test takes saturation at 31 as the rule:
 a count of 31 or more must read 31, never a wrapped value.
 
+``tts_lock``, ``dir_r7_starving_stops_hold`` and ``evict_upgrade_stress``
+read or freeze the node counters only once every core has taken the
+responses of all its requests and has nothing left to send.
+``NODE_MAX_REISSUES`` takes a request's count when the request completes,
+and a read includes the events up to the cycle before its setup cycle, but
+the Interface document does not say how long after the core takes a
+response the node counts that completion. In Verilator,
+``evict_upgrade_stress_seed5007`` reads 6 in node 0's register where the
+ring monitor counted 8 nacks, in a read set up in the second cycle after
+core 0 took its last response, and a read set up one cycle later returns
+8. It is listed in ``dv/known_failures.list`` for Verilator until the
+document gives that time.
+
 The L2 set of a line is taken as the low bits of its line address, so the
 set-pressure variants of the two eviction corner tests load 9 lines at a
 stride of ``l2_sets`` lines. If the L2 indexes its sets another way, those

@@ -192,8 +192,9 @@ package lnc_core_model_pkg;
     lnc_core_release release_queue[$];
     lnc_core_op pending_ops[$];
     int unsigned pause_left;
-    // Last response and give-up of each line
+    // Last response and give-up of each line, and the last response of all
     longint answered_at[line_addr_t];
+    longint last_response;
     longint given_up_at[line_addr_t];
 
     // Statistics
@@ -217,6 +218,7 @@ package lnc_core_model_pkg;
       this.vif = vif;
       ref_model = null;
       cycle = 0;
+      last_response = 0;
       l1_lines = 64;
       max_outstanding = 8;
       lookahead = 8;
@@ -482,6 +484,7 @@ package lnc_core_model_pkg;
       line = record.line;
       if (ref_model != null) ref_model.core_response(node, response, copy_of(line));
       if (give_up_percent > 0) answered_at[line] = cycle;
+      last_response = cycle;
       outstanding.delete(int'(response.id));
       free_ids.push_back(int'(response.id));
       if (busy.exists(line)) begin

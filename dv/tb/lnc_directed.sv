@@ -457,6 +457,7 @@ package lnc_directed_pkg;
       addr = fresh(1, 0);
       contend(addr, 24, nodes, 1'b0);
       lnc_ring_stats::measuring = 1'b0;
+      wait_requests_counted("dir_r7");
       env.freeze_counters();
       escalated = escalated_total();
       $display("dir_r7: %0d escalated probes", escalated);

@@ -400,6 +400,21 @@ package lnc_workloads_pkg;
       end
     endtask
 
+    // NODE_MAX_REISSUES takes a request's count when the request completes
+    // (Interface document, Counters), so the node counters are read or
+    // frozen only once every core has taken the responses of all its
+    // requests and has nothing left to send. A read then includes the events
+    // up to the cycle before its setup cycle (Events), which the bus
+    // driver's first edge leaves. The document gives no time from a
+    // response to the count of its completion.
+    task wait_requests_counted(string test);
+      env.wait_quiet(test, int'(env.ref_model.request_timeout));
+      for (int n = 0; n < int'(nodes); n++) begin
+        $display("%s: node %0d took its last response %0d cycles before the node counters are used", test,
+                 n, env.cores[n].cycle - env.cores[n].last_response);
+      end
+    endtask
+
     // NODE_MAX_REISSUES is compared whole with the bound, and with the
     // largest count seen on the ring, because a five-bit field that wrapped
     // would read small
@@ -407,6 +422,7 @@ package lnc_workloads_pkg;
       logic [31:0] most[MaxNodes];
       int unsigned field_max;
       field_max = (1 << RetryCountWidth) - 1;
+      wait_requests_counted(test);
       read_node_counters(lnc_reg_map::NodeMaxReissues, most);
       for (int n = 0; n < int'(nodes); n++) begin
         longint seen;
@@ -459,6 +475,7 @@ package lnc_workloads_pkg;
           wait fork;
         end
       join
+      wait_requests_counted("tts");
       env.freeze_counters();
       load(0, env.plan.counter_addr, op);
       if (op.result != 64'(acquisitions)) begin
