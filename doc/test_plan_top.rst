@@ -385,6 +385,19 @@ interface specification gives the field as bits 4:0 but no rule for a
 count that does not fit, so the test takes saturation at 31 as the rule:
 a count of 31 or more must read 31, never a wrapped value.
 
+``tts_lock``, ``dir_r7_starving_stops_hold`` and ``evict_upgrade_stress``
+read or freeze the node counters only once every core has taken the
+responses of all its requests and has nothing left to send.
+``NODE_MAX_REISSUES`` takes a request's count when the request completes,
+and a read includes the events up to the cycle before its setup cycle, but
+the Interface document does not say how long after the core takes a
+response the node counts that completion. In Verilator,
+``evict_upgrade_stress_seed5007`` reads 6 in node 0's register where the
+ring monitor counted 8 nacks, in a read set up in the second cycle after
+core 0 took its last response, and a read set up one cycle later returns
+8. It is listed in ``dv/known_failures.list`` for Verilator until the
+document gives that time.
+
 The L2 set of a line is taken as the low bits of its line address, so the
 set-pressure variants of the two eviction corner tests load 9 lines at a
 stride of ``l2_sets`` lines. If the L2 indexes its sets another way, those
@@ -1663,3 +1676,24 @@ one refill (2 passes here), and the Home state cache document lists misses
 that start no fill (both ways pinned or reserved, no free fill slot),
 which the term leaves out. We did not trace which cause the home met. No
 request came near the bound as a whole.
+
+The cluster harness's core model once sent a request of a line while its
+own ``ReleaseEvict`` of that line still waited on the release channel, and
+could start an eviction and a request of one line at the same edge.
+``formal/cluster/random_dma`` with seed 5012 met both: node 2 sent a
+``ReadUnique`` of line 0 that the node took before the eviction, and the
+L2's assertion on dirty L1 data fired, followed by ``data_fill_latest``,
+the symptom that the Interface document (Core port) gives for a core that
+breaks its rules. The model now holds every request until each release of
+its line has been taken, including a recall answer queued at the same
+edge, and starts no eviction of a line whose request is open or starting.
+The harness checks both rules at every core port on the watched lines
+(``port_request_after_release`` and ``port_no_give_up_while_open``), so
+they also check the top-level bench's core model in the ``_formal`` tests.
+A request is checked in the first cycle it is offered, because a request
+that is already offered when a recall of its line arrives cannot be
+withdrawn, and a recall that the core has taken but not yet answered
+counts as a waiting release. With the old core model the checks fail at
+cycle 775 of that run. The seed is kept as
+``formal/cluster/random_dma_seed5012``. The proof tasks that keep one group
+of assertions leave the new checks out.
