@@ -529,6 +529,12 @@ before nodes 0 to 3.
      - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
        limit of 20
      - as ``dir_d5_escalated_probe_state_cache``; no fill timeout
+   * - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``
+     - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
+       limit of 31
+     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout. Listed
+       as a known failure: home 0 appears to deadlock when two escalation
+       records pin the set
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read

@@ -1769,6 +1769,8 @@ package lnc_directed_pkg;
         dir_d5_escalated_probe_state_cache(D5SlowRetryLimit, 1'b0, D5SlowMemory, 4, 8);
         "dir_d5_escalated_probe_state_cache_slow_fill_limit20":
         dir_d5_escalated_probe_state_cache(20, 1'b0, D5SlowMemory, 4, 8);
+        "dir_d5_escalated_probe_state_cache_slow_fill_limit31":
+        dir_d5_escalated_probe_state_cache(31, 1'b0, D5SlowMemory, 4, 8);
         "dir_d6_home_nacks_only_by_rule": dir_d6_home_nacks_only_by_rule();
         "model_notice_returns_at_window_end": model_notice_returns_at_window_end();
         "model_request_inside_own_window": model_request_inside_own_window();
