@@ -56,43 +56,53 @@ starvation escalation, DMA coherence and node power-down.
 
 ## Status
 
-Every unit is built and runs at the top level: the ring master with its
-probe and block-slot grants, eight nodes with the pipelined L2 controller
-and the atomics unit, two homes, the I/O bridge, the power manager and the
-register block. Every test that CI runs passes in the simulator and in
-Verilator. `tb/throughput` measures a target that the design misses, so
-it is listed under Known issues with the other open points.
+This tree is the candidate for release 1.0, and its figures were
+measured on commit @@COMMIT@@ unless a figure names another commit. It
+is not release 1.0, because one hang is known: at a retry limit of 31
+with slow memory, home 0 appears to deadlock when escalation records pin
+a whole state-cache set (Known issues, Known hang). Every unit is built
+and runs at the top level: the ring master with its probe and block-slot
+grants, eight nodes with the pipelined L2 controller and the atomics unit,
+two homes, the I/O bridge, the power manager and the register block.
+Every test that CI runs passes in the simulator and in Verilator. The
+tests listed under Known issues fail and stay out of CI: `tb/throughput`
+measures a target that the design misses, and the others show the hang
+above, a node's starving notices asking for the probe grant during its
+rest, and a counter read in Verilator that the documents leave unsettled.
+No data corruption is known.
 
 | unit | module | state |
 |---|---|---|
 | shared definitions | `lnc_pkg`, `lnc_node_pkg` | in use by every unit |
 | wrappers | `lnc_sram_1p`, `lnc_sram_1r1w`, `lnc_clock_gate`, `lnc_reset_sync`, `lnc_sync`, `lnc_fifo`, `lnc_rr_arbiter` | unit tests pass |
-| ring | `lnc_ring_stop`, `lnc_ring_master` | unit tests pass at both sizes; ring proofs pass |
+| ring | `lnc_ring_stop`, `lnc_ring_master` | unit tests pass at both sizes; ring invariants and the block grant's bound proved |
 | node | `lnc_node`, `lnc_l2` (pipeline, waiting table, recall and eviction paths), `lnc_node_req`, `lnc_node_snoop` and the L2 storage units | unit and node tests pass |
 | atomics | `lnc_node_amo` | unit tests pass; AMO, LR and SC pass at the top level |
 | home | `lnc_home`, `lnc_home_state`, `lnc_mem_port` | unit tests pass |
 | I/O bridge | `lnc_io_bridge`, `lnc_io_axi` | unit tests pass |
 | power manager | `lnc_power` | unit tests pass; power-down and wake pass at the top level |
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
-| top | `lnc_cluster` | builds in every tool; every top-level test passes but `tb/throughput` |
+| top | `lnc_cluster` | builds in every tool; every top-level test passes but those listed under Known issues |
 
 ## Measured results
 
 The first four figures come from the top-level tests named, run in the
 simulator on the RTL of this release. `tb/throughput` is a listed known
 failure, so CI leaves it to `make test-known`, and its figures come from a
-run of that test to its end. The synthesis figure comes from `make synth`
-and the layout figure from `make pnr`, and `syn/README.rst` describes the
-flow and the runs.
+run of that test to its end. `syn/README.rst` describes the synthesis and
+layout flows, says which commit each unit was laid out from, and gives
+every unit's figures. The layouts are of single units, with the L2
+reduced to 16 KiB, as the requirements allow past 40,000 cells.
 
-| target (requirements) | test | result |
+| target (requirements) | make target, test | result |
 |---|---|---|
-| cache-to-cache latency at most 64 cycles, every node pair | `tb/c2c_latency` | 52 to 63 cycles over every node pair, with and without the owner's L1 holding the line: met |
-| bank reads at most 30% of probes, 90% private streams | `tb/snoop_filter` | 6.0% to 19.6% of the probes passing each node: met |
-| probe-slot utilization at least 80%, nacks at most 10% | `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
-| at most 16 reissues under Test&Test&Set | `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7 | `make synth` | 5 of 13 units miss, worst netlist slack −142 ps in the request engine, layout estimate −120 ps: missed (see Known issues) |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation | `make pnr` | 6 of 7 units met at both corners with every net routed and no DRC violation; the home left 2,066 DRC violations beside its RAM macros: missed (see Known issues) |
+| cache-to-cache latency at most 64 cycles, every node pair | `make test-sim`, `tb/c2c_latency` | 52 to 63 cycles over all 112 ordered node pairs, with and without the owner's L1 holding the line: met |
+| bank reads at most 30% of probes, 90% private streams | `make test-sim`, `tb/snoop_filter` | 6.1% to 19.6% of the probes passing each node: met |
+| probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.2% utilization (62.4% probes alone) and 3.2% nacks: utilization missed, nacks met |
+| at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
+| 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +49.4 ps in the request engine, total negative slack 0 (commit `86a944c`, same RTL): met in the netlist; synthesis' layout estimate is 19.4 ps short on the L2's tag compare |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | all seven units routed with no DRC violation, every net routed, setup slack at least +71.8 ps at WC and hold slack at least +13.1 ps at BC, each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
+| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -115,7 +125,7 @@ failure make prints its own error line after it, on standard error.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build of `rtl/lint.list` |
 | `make elab` | synthesis reads each build and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make formal` | the ring invariants, proved in SymbiYosys |
+| `make formal` | the ring invariants and the block grant's bound, proved in SymbiYosys |
 | `make test-sim` | every test list in the simulator |
 | `make test-verilator` | the unit lists in Verilator from random register state, C++ at `-O0` |
 | `make test-verilator-top` | the product-size top-level list and the cluster harness list in Verilator from random register state, C++ at `-O1` |
@@ -153,14 +163,14 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 10 minutes as `bash .ci/run` on a clean clone of this
-release with an empty home folder, on the 8-core machine while one other
-simulation ran beside it. In that run 324 simulator tests, 186 Verilator
-unit tests and 63 top-level and cluster harness tests in Verilator passed,
-27 mutants were killed and three waived or proved equivalent, the ring
-invariants were proved, coverage came to 98.8% of lines and 97.4% of
-branches with all 31 cover points hit, and CI ended with `579 passed, 0
-failed`. No run on a 2-core machine was measured.
+`make ci` took @@CIMIN@@ minutes (@@CISEC@@ s) as `bash .ci/run` on a clean clone of
+commit `@@CICOMMIT@@` with an empty home folder, on an 8-core machine while
+@@CILOAD@@. In that run @@CISIM@@ simulator tests, @@CIVLT@@ Verilator unit tests
+and @@CITOP@@ top-level and cluster harness tests in Verilator passed, 28
+mutants were killed and three waived or proved equivalent, the ring proofs
+passed (the longest task, `prove`, took @@CIPROVE@@ minutes), coverage came to
+@@CILINES@@ of lines and @@CIBRANCHES@@ of branches with all 31 cover points hit,
+and CI ended with `@@CITOTAL@@`.
 
 ## Documents
 
@@ -204,40 +214,30 @@ same-line tests send every ordered pair of the eight request kinds from one
 core to one line, 0 to 8 cycles apart, alone, with another node's write in
 flight, and with the first fill held behind an older recall. The directed
 tests named in `doc/design_review.rst` drive each case of the design
-review and the protocol model to its collision.
+review and the protocol model to its collision. The D5 tests run a retry
+limit of 1 with nodes and the bridge reading lines of one state-cache set,
+and check that a round of waiting writes is served after at most one turn
+of each reading stop's escalations.
 
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
-The rows added in this release were run during its integration, and each
-copy failed its test except those of rows B1, F11 and F13. Row F13's copy
-now fails `l2/l2_two_replies_on_one_recall_entry`, in the simulator and in
-Verilator. Taking out the park of row B1 changes nothing the core sees, so
-that row is of kind `none`. Row F14 came later and was run on its own,
-and its copy fails its test.
-Row F11's copy failed the F11 sequence of
-`l2/l2_same_line_pairs` until the fix of row F16 kept that order from
-arising, and that row is now of kind `none` too. Row F16's copy fails
-`l2/l2_same_line_pairs` in the simulator, and `dir_f16_read_behind_maintenance`
-on that copy ends in the watchdog, after a request of its line was nacked
-past the reissue bound.
-Rows D5, F3 and F8 survived on this release, F3 and F8 because the
-fill swap of row F15 also ends the hang that their tests showed. Each now
-has a test that fails on its copy and passes on the design:
-`dir_d5_escalated_probe_state_cache_slow_fill` keeps a state-cache set
-missing between the passes of an escalated write,
-`dir_f3_fills_in_one_set_formal` puts both MSHRs' fills into the set of
-the waiting `Upgrade` requests, and `dir_upgrade_meets_victim_recall_formal`
+On the RTL of this tree `make fix-removals` took @@FIXMIN@@ minutes with
+three jobs, and @@FIXKILL@@. Rows D5, F3 and F8 had survived earlier in this
+release, F3 and F8 because the fill swap of row F15 also ends the hang that
+their tests showed, and each now has a test that fails on its copy and
+passes on the design: `dir_d5_escalated_probe_state_cache_slow_fill` keeps
+a state-cache set missing between the passes of an escalated write,
+`dir_f3_fills_in_one_set_formal` puts both MSHRs' fills into the set of the
+waiting `Upgrade` requests, and `dir_upgrade_meets_victim_recall_formal`
 now checks that a store that leaves as an `Upgrade` keeps its L1 copy. The
 D5 copy fails with the listed seed, but not with every seed (see Known
-issues).
-The older rows were last run whole on the previous release, where 29 of
-30 rows with a change failed their test. Rows A2, A6, B1, B2 and F11 have
-no change to run, each with its reason in the table.
+issues). Row F16's copy fails `l2/l2_same_line_pairs` in the simulator, and
+`dir_f16_read_behind_maintenance` on that copy ends in the watchdog.
+Rows A2, A6, B1, B2 and F11 have no change to run, each with its reason
+in the table.
 
-CI measures coverage on its own Verilator runs. On this release they
-covered 98.8% of the RTL's lines and 97.4% of its branches, against the
-requirements' 90%, and hit all 31 cover points that the simulations build.
+CI measures coverage on its own Verilator runs. @@COVERAGE@@
 `doc/test_plan_top.rst` (Coverage) says what is left out and why.
 
 The mutant table `dv/mutants/mutants.tsv` holds 31 rows across the units.
@@ -255,19 +255,26 @@ registered hand-over. To stay under five minutes, `make model` runs two of
 the ring model's seven scenarios and one of the pipeline model's two
 counter cases; the others were run by hand on an earlier release and
 passed. What each model leaves out is written in `doc/protocol.rst` and
-`doc/snoop_pipeline.rst`. The models were not extended for the changes of
-this release.
+`doc/snoop_pipeline.rst`.
 
-The ring's invariants, the block-starvation mask and the block reservation
-included, are proved in SymbiYosys on the proof size by `make formal`, in
-CI, unbounded by k-induction at depth 16. The six protocol invariants of the
-requirements are written for the three-node cluster in
-`dv/formal/cluster/`, each also as concurrent SVA bound into the
-formal-configuration cluster bench, where it runs in every simulation of
-that bench. Property 6 uses the reissue formula. None of the cluster
-proofs has finished, and the block grant's bound on the ring was left
-undecided after 35 minutes (`make formal-full`, outside CI). `dv/formal/cluster/README.rst`
-lists the runs, the proof configuration and what each run reached.
+`make formal`, in CI, proves the ring's invariants, the block-starvation
+mask and the block reservation included, in SymbiYosys on the proof size,
+unbounded by k-induction at depth 16. It also proves the block grant's
+bound, that a staged block waits at most the Ring document's (6 + 5R) x L
+cycles for a block slot (312 at the proof size), unbounded by k-induction at depth 4 under the agent
+rules that the Ring document states, and a 45-step cover shows the grant
+still reachable under those rules. `dv/formal/ring/README.rst` gives the
+tasks, their helper invariants and times. The six protocol invariants of the requirements are written for the
+three-node cluster in `dv/formal/cluster/`, each also as concurrent SVA
+bound into the formal-configuration cluster bench, where it runs in every
+simulation of that bench. `make formal-full` (outside CI) checks them by
+bounded model checking on a proof build whose passes are exact rewrites,
+after checking that the model and the simulator reach the same points on
+one read. No assertion fails in the first 57 cycles (4.9 loops) with the
+DMA port idle, nor in the first 44 cycles (3.5 loops) with DMA reads and
+writes. Neither depth reaches a fill, and the other tasks were not run on
+this build (see Known issues). `dv/formal/cluster/README.rst` lists the
+runs, the proof configuration and what each run reached.
 
 Synthesis (`make synth`), the unit layouts (`make pnr`), the equivalence
 of each routed unit with its RTL (`make pnr-eq-<unit>`) and the netlist
@@ -282,51 +289,62 @@ test-known` and stays out of CI.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
+| `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
+| `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31` | at a retry limit of 31 with 40-cycle memory, home 0 appears to deadlock and reads end in fill timeouts (below) |
+| `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
+
+Known hang:
+
+- With a retry limit of 31 and 40-cycle memory, the slow-fill D5 stimulus
+  (`tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31`, seed 60)
+  ends in fill timeouts and appears to deadlock home 0. All four of its
+  block buffers waited for state-cache hits that never came, while two
+  escalation records held their pins in the set, every block slot on the
+  ring carried a block for home 0, and the escalated requests behind the
+  pins could not be answered. A block buffer needs its line's entry in the
+  state cache to drain, so the Home document's claim that every taken
+  block drains does not hold when pins fill a set. Not fixed. Because of
+  it this tree is not release 1.0 (see Status).
 
 Missed targets:
 
-- Probe-slot utilization is 71.3% against 80% (`tb/throughput`).
-  The block slots leaving both homes are about 91% occupied and bind
-  first, as the architecture's budget of 74 to 75% predicts. Of the block
-  slots that leave a home empty while it owes a reply, most were reserved
-  for the block grant's holder. The master now leaves the reserved slot
-  free on the pass after the holder has used it (review row B6), which
-  took utilization from 70.1% to about 70.9%. Of the rest, about 60% are
-  slots reserved for a holder that has not used them yet, and about 40%
-  find no reply staged, because the home's eight reply buffers wait about
-  30 cycles from ack to staged reply.
-- 450 MHz: `make synth` on the merged RTL of this release finds 5 of 13
-  units short of the clock, the request engine by 142 ps (the L2's victim
-  recall line through the MSHR line compares into the issue pick), the L2
-  by 73 ps (stage C's decision) and three units by under 10 ps, within the
-  spread between runs. The layout estimate misses by 120 ps. Two rounds of
-  fixes this release took the ring stop and the L2's tag compare off the
-  failing list, and the victim recall added the request engine's path.
-  `syn/README.rst` gives each path.
-- Layout: `make pnr` places single units, not the cluster, whose 1.4
-  million cells are far past what the flow handles whole. Six of seven
-  units route with no DRC violation and positive setup and hold slack at
-  WC and BC. The home's detailed route leaves 2,066 DRC violations on M4
-  beside its state cache macros in both runs tried, so it has no routed
-  netlist and no sign-off timing. The node's layout (16 KiB L2) was made
-  from the RTL before the L2's same-line changes and the reservation clear
-  change, and hold repair adds about 168,000 buffers to it, because 60 ps
-  of hold uncertainty after the clock tree exceeds many short paths. The
-  netlist simulation (`make gls`) runs `tb/smoke` at the reduced proof
-  configuration only.
+- Probe-slot utilization is 71.2% against 80% (`make test-known`,
+  `tb/throughput`). The block slots leaving both homes are about 91%
+  occupied and bind first, as the architecture's budget of 74 to 75%
+  predicts. Of the block slots that leave a home empty while it owes a
+  reply, about 64% are reserved for the block grant's holder (mostly
+  nodes 0 and 4, right behind the homes) and about 36% find no reply
+  staged, because the home's eight reply buffers wait about 30 cycles from
+  ack to staged reply. Leaving the reserved slot free on the pass after
+  the holder has used it (review row B6) took utilization from 70.1% to
+  about 70.9%. No further change was tried for this release.
 
 Not built or not run:
 
-- None of the cluster proofs has finished (`make formal-full`). The proof
-  configuration (`ProofCfg`) did not shrink the model, which keeps about
-  21,300 latches after constant removal. The deepest bounded run found no
-  failure in 64 cycles (5.3 loops). Of the four corner cases of the
-  requirements only the Exclusive eviction notice crossing a probe was
-  reached (frame 65). No fill and no escalated request's completion was
-  reached, k-induction of properties 1, 2 and 5 stopped undecided at frame
-  26, and property 6 was not run.
-- The block grant's bound on the ring is not proved. The ring testbench
-  measures it, and the proof stopped undecided.
+- The cluster proofs are bounded and shallow. On the sound proof build,
+  `make formal-full` (outside CI) finds no failing assertion in frames 0
+  to 58 of the `reach` task (57 design cycles, 4.9 loops, DMA idle) and in
+  frames 0 to 45 of the `full` task (44 cycles, 3.5 loops, DMA reads and
+  writes). The core ports open at cycle 27, and neither search reached a
+  fill, an escalated request's completion or any of the four corner cases
+  of the requirements. The tasks `slots`, `probes`, `blocks`, `owner`,
+  `data`, `combined`, `cover` and `induction` were not run on the sound
+  build, and property 6 (progress) is unproved. Earlier cluster results
+  were withdrawn, because they were made on a model that read the
+  register settings as zero.
+- The two rumur models (`make model`) were not extended for this
+  release's changes, among them the probe grant's turn of review row F17.
+- Beyond CI's fixed seeds, 678 runs of new seeds (5000 upward) of the 11
+  random top-level tests and the cluster harness's random tests, 202 in the
+  simulator and 476 in Verilator, were made on commit `ef766df`, whose RTL
+  differs from the release only in the bridge's held-operation order and
+  the RAM wrappers' row clamp. 676 passed. The two failures were faults of
+  the testbench, both fixed since. The cluster harness's core model sent a request for a
+  line while its own eviction of the line waited, against the Interface
+  document's Core port rules, and `evict_upgrade_stress` read a node
+  counter too soon after its last response (listed above). Both seeds are
+  now in the test lists. The tests whose operations are fixed and only
+  their timing follows the seed were not soaked.
 
 Known weaknesses:
 
@@ -350,39 +368,51 @@ Known weaknesses:
   state-cache pin in place, where the reissue bound's state-cache term
   allows 2. The bound as a whole held. The cause was not traced
   (Top-level test plan, section Status).
-- The D5 tests' turn check used to count a reader's escalations over a
-  whole round of writes, and its two-turn argument holds only while a
-  write asks for the grant. At a retry limit of 20 a write is reissued for
-  about 700 cycles before it asks, and after row F19's fix node 5 started
-  five escalations in one round, three of them in turns before any writer
-  asked. The check now counts from each writer's own starving bit, and
-  prints the old count beside it. The per-round count is no longer
-  checked.
-- With a retry limit of 31 and 40-cycle memory the slow-fill D5 stimulus
-  (seed 60, from a copy of the test with the limit and latency as
-  plusargs) ends in fill timeouts with and without row F19's fix, and
-  appears to deadlock home 0. All four of its block buffers waited for
-  state-cache hits that never came, while two escalation records held
-  their pins, the whole ring's block slots carried blocks for home 0, and
-  the escalated requests behind the pins could not be answered. A block
-  buffer needs its entry in the state cache to drain, so the Home document's
-  claim that every taken block drains does not hold when pins fill the set.
-  No test in the suite runs this case (Top-level test plan, section
-  Status).
-- A block that a home with full buffers leaves on the ring still delays the
-  block grant's holder by about one loop per such block in its
-  reservation's way (Ring document, Block grant). The bound of 1,344 cycles
-  does not count these loops, and no test measures how many a holder can
-  meet.
+- In `dir_d5_escalated_probe_state_cache_slow_fill` on the design a
+  reading node started four escalations during one round of writes, the
+  most that the test's turn check allows, and with a retry limit of 31 the
+  check failed with five. The check's two-turn argument assumes that every
+  write waits for the grant from the start of its round, which a high
+  retry limit does not give.
 - Since row F16, the grant of state I that row F11 keeps from installing
   no longer finds its line back in any test, so row F11's fix is no longer
   covered and its fix-removal row is of kind `none`.
-- The miss order of row F16 adds 256 registers to each node's request
-  table, and the node's layout predates it (see Missed targets).
-- The node's layout on `make pnr` was made from the RTL before this
-  release's hang fixes (rows F14 to F16), the L2's split and the timing
-  changes of the request engine, snoop unit and node, which were
-  synthesized by `make synth` only.
+- A node asks for the probe grant during the two-loop rest that ends its
+  turn when one of its notices has starved, because the notices' requests
+  join the node's starvation bit after the request engine's rest
+  (`tb/progress_notice_rest`, `tb/progress_notice_rest_limit0`, listed
+  above). The master can then keep the grant with that node for another
+  turn. No other stop waited past its limit in these runs, and the longest
+  turn with notices alone lasted 96 cycles, but no test shows that a
+  denser stream of starving notices cannot hold the grant longer. The
+  specification does not say whether a notice may ask during the rest.
+- The forward-progress tests' limits are loose (4,800 cycles a turn
+  against at most 216 seen), so they catch a stuck grant rather than a
+  slow one. Their rest check allows a stop 8 cycles to drop its bit, a
+  figure taken from the design because the documents give none.
+- Since the bridge escalates its held operations in turn, a held
+  operation waits for at most 15 escalations of its parity, each taking a
+  turn of the grant. That bound is argued from the turn rule, and
+  `io_bridge/escalation_rotation` checks only the order.
+- A block that a home with full buffers leaves on the ring still delays
+  the block grant's holder by about one loop for each such block in its
+  reservation's way (Ring document, Block grant, row F19). The bound of
+  1,344 cycles does not count these loops, and no test measures how many
+  a holder can meet. A holder's own block that circulates in its reserved
+  slot still loses it that reservation under the rule of row B6, found by
+  reasoning only.
+- The D5 tests' turn check counts a reader's escalations from each
+  writer's own starving bit, because at a high retry limit a write is
+  reissued for hundreds of cycles before it asks. The count over a whole
+  round of writes is printed, not checked.
+- The cluster harness's port checks watch the two watched lines only and
+  see the release at the head of the channel, so a give-up queued behind
+  another release inside a core shows only when it is offered. The
+  top-level bench's core interface checks give-ups on every line.
+- `tb/tts_lock` and `dir_r7` read `NODE_MAX_REISSUES` once every core is
+  idle, which is still exposed to the counters' undocumented latency
+  (listed above for `evict_upgrade_stress_seed5007`). They passed with
+  their listed seeds, and `snoop_filter` was not checked for the same.
 - The core port's rule that the L1 gives up no copy of a line while a
   request of the core to that line is open (Interface document, Core
   port) is checked by the testbench only. A core that breaks it can be
@@ -405,8 +435,9 @@ Known weaknesses:
   a fill to answer its waiting requests, the fill behind it waits, and its
   MSHR meanwhile nacks probes under rule 5. A fill that sleeps gives its
   place to the next ready one.
-- The miss-ready path still runs from the L2's miss registers through the
-  request engine's line compare back into the L2 in one cycle.
+- The miss-ready path runs from the L2's miss registers through the
+  request engine's line compare back into the L2 in one cycle. It meets
+  the clock in `make synth`.
 - A node's transfer window is one cycle longer than rule 9 needs, because
   its counter is loaded after the message passes and the node sees the
   ring one register behind the link.
@@ -414,10 +445,6 @@ Known weaknesses:
   its holder has filled it, so a home downstream cannot refill the slot
   once the block is removed. Dropping it needs the ring stop and the ring
   proofs to change.
-- With a retry limit of 1 and other nodes reading lines of the three other
-  entries of one home-0 state-cache set, escalated writes to lines of the
-  fourth entry stayed open past the wait bound. Not traced. The reworked
-  D5 test therefore uses a retry limit of 2.
 - At the proof size the fill timeout (512 cycles) is below a legitimate
   reply wait at the Interface document's limits, so it can fire without a
   fault there.
@@ -431,9 +458,6 @@ Known weaknesses:
 - The ring monitor checks transfer windows of nodes only, not those of the
   homes or the bridge's `DmaWrite`, and checks node escalation records
   without an entry limit, since the documents give none.
-- The cluster proofs' RAM models keep only the two low bits of each
-  line-wide word. An assertion in the proofs checks that nothing writes
-  above them, and it more than doubles the proof model's gates.
 - If software writes a fill timeout at or above the request timer's range,
   the timeout never fires. The Interface document says so.
 - The L2 runs atomics to one line at a time, and each atomic holds the
@@ -455,6 +479,31 @@ Known weaknesses:
 - The equivalence check of the power manager runs with the checker's clock
   and reset control rule off, so glitches on its reset and clock-gate
   outputs are not checked.
+- The L2 meets the clock in the full-size netlist by 0.2 ps (`make synth`,
+  a recall entry's valid bit into its kind register), and synthesis' own
+  layout estimate for the cluster is 138 ps short on the L2's tag compare.
+  A change in one unit can move another unit's slack by over 100 ps
+  between runs (on one intermediate run of this release the atomics
+  unit's adder missed by 134 ps). Only the unit layouts of `make pnr` sign
+  timing off, and there the node meets the clock by 115 ps at WC.
+- The cluster proof model starts the cluster's registers without reset at
+  zero, its reduced search also the harness's, and takes undefined values
+  as zero. Its check against the simulator covers one read with DMA idle.
+  The proof build must run `async2sync` before any `opt`, because the
+  synthesis tool's `opt` turns the idle register block's settings into
+  latches that `async2sync` would leave reading zero, and the build
+  raises the stack limit, since the tool overflowed its stack in two of
+  five builds.
+- Synthesis warns that the L2 recall unit's reply-slot rotation
+  (`lnc_l2_recall.sv`, line 257) can read past the end of a four-entry
+  array. The index is the head pointer plus a step, wrapped once, so it
+  stays inside the array, but the warning stands.
+- Inputs that go straight into registers gather long hold-buffer chains in
+  layout, because the ports' 40 ps minimum delay starts at the ideal clock
+  edge while the registers' clock arrives 250 to 360 ps later. On the node
+  such a chain made a core input path miss setup by 2 ps once, which a
+  50 ps setup margin in the layout's repair now covers. Port budgets that
+  follow the clock tree's latency would remove the chains.
 - The state cache testbench did not catch a stalled update queue during
   earlier timing work; only the assertion added then catches it.
 - The cluster checks compare few fills under heavy DMA traffic (44 for the
