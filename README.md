@@ -57,7 +57,8 @@ starvation escalation, DMA coherence and node power-down.
 ## Status
 
 This tree is the candidate for release 1.0, and its figures were
-measured on commit @@COMMIT@@ unless a figure names another commit. It
+measured on commit `178de5b`, whose RTL and tests later commits keep,
+unless a figure names another commit. It
 is not release 1.0, because one hang is known: at a retry limit of 31
 with slow memory, home 0 appears to deadlock when escalation records pin
 a whole state-cache set (Known issues, Known hang). Every unit is built
@@ -68,7 +69,9 @@ Every test that CI runs passes in the simulator and in Verilator. The
 tests listed under Known issues fail and stay out of CI: `tb/throughput`
 measures a target that the design misses, and the others show the hang
 above, a node's starving notices asking for the probe grant during its
-rest, and a counter read in Verilator that the documents leave unsettled.
+rest, an error response from random register state in Verilator at a
+retry limit of 20, and a counter read in Verilator that the documents
+leave unsettled.
 No data corruption is known.
 
 | unit | module | state |
@@ -87,7 +90,7 @@ No data corruption is known.
 ## Measured results
 
 The first four figures come from the top-level tests named, run in the
-simulator on the RTL of this release. `tb/throughput` is a listed known
+simulator on the RTL of this tree. `tb/throughput` is a listed known
 failure, so CI leaves it to `make test-known`, and its figures come from a
 run of that test to its end. `syn/README.rst` describes the synthesis and
 layout flows, says which commit each unit was laid out from, and gives
@@ -98,9 +101,9 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `make test-sim`, `tb/c2c_latency` | 52 to 63 cycles over all 112 ordered node pairs, with and without the owner's L1 holding the line: met |
 | bank reads at most 30% of probes, 90% private streams | `make test-sim`, `tb/snoop_filter` | 6.1% to 19.6% of the probes passing each node: met |
-| probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.2% utilization (62.4% probes alone) and 3.2% nacks: utilization missed, nacks met |
+| probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +49.4 ps in the request engine, total negative slack 0 (commit `86a944c`, same RTL): met in the netlist; synthesis' layout estimate is 19.4 ps short on the L2's tag compare |
+| 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
 | 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | all seven units routed with no DRC violation, every net routed, setup slack at least +71.8 ps at WC and hold slack at least +13.1 ps at BC, each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
 | the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
 
@@ -163,14 +166,16 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took @@CIMIN@@ minutes (@@CISEC@@ s) as `bash .ci/run` on a clean clone of
-commit `@@CICOMMIT@@` with an empty home folder, on an 8-core machine while
-@@CILOAD@@. In that run @@CISIM@@ simulator tests, @@CIVLT@@ Verilator unit tests
-and @@CITOP@@ top-level and cluster harness tests in Verilator passed, 28
-mutants were killed and three waived or proved equivalent, the ring proofs
-passed (the longest task, `prove`, took @@CIPROVE@@ minutes), coverage came to
-@@CILINES@@ of lines and @@CIBRANCHES@@ of branches with all 31 cover points hit,
-and CI ended with `@@CITOTAL@@`.
+`make ci` took 14 minutes (865 s) as `bash .ci/run` on a clean clone of
+commit `5b3ec6f` with an empty home folder, on an 8-core machine with no
+other job of the project running. In that run 356 simulator tests, 198
+Verilator unit tests and 74 top-level and cluster harness tests in
+Verilator passed, 28 mutants were killed and three waived or proved
+equivalent, the ring proofs passed (the longest task, `prove`, took 8
+minutes), coverage came to 98.9% of lines and 97.6% of branches with all
+31 cover points hit, and CI ended with `634 passed, 0 failed`. An earlier
+run of the same steps beside a unit layout and four other simulation and
+proof jobs took 23 minutes.
 
 ## Documents
 
@@ -214,17 +219,20 @@ same-line tests send every ordered pair of the eight request kinds from one
 core to one line, 0 to 8 cycles apart, alone, with another node's write in
 flight, and with the first fill held behind an older recall. The directed
 tests named in `doc/design_review.rst` drive each case of the design
-review and the protocol model to its collision. The D5 tests run a retry
-limit of 1 with nodes and the bridge reading lines of one state-cache set,
-and check that a round of waiting writes is served after at most one turn
-of each reading stop's escalations.
+review and the protocol model to its collision. The D5 tests run retry
+limits of 1 to 20 with nodes and the bridge reading lines of one
+state-cache set, and bound the escalations that each reading stop starts
+while a waiting write asks for the probe grant.
 
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for row F1, a patch, and runs its covering test there.
-On the RTL of this tree `make fix-removals` took @@FIXMIN@@ minutes with
-three jobs, and @@FIXKILL@@. Rows D5, F3 and F8 had survived earlier in this
-release, F3 and F8 because the fill swap of row F15 also ends the hang that
+On the RTL of this tree `make fix-removals` took 7 minutes with
+three jobs on commit `0263391`, and all 48 rows with a change failed their
+test, row F19 of this tree's ring master fix included. Rows R7 and M6,
+whose tests changed after that commit, were run again on the tests of
+commit `178de5b`, and both failed their test. Rows D5, F3 and F8 had survived on earlier
+RTL of this tree, F3 and F8 because the fill swap of row F15 also ends the hang that
 their tests showed, and each now has a test that fails on its copy and
 passes on the design: `dir_d5_escalated_probe_state_cache_slow_fill` keeps
 a state-cache set missing between the passes of an escalated write,
@@ -237,7 +245,9 @@ issues). Row F16's copy fails `l2/l2_same_line_pairs` in the simulator, and
 Rows A2, A6, B1, B2 and F11 have no change to run, each with its reason
 in the table.
 
-CI measures coverage on its own Verilator runs. @@COVERAGE@@
+CI measures coverage on its own Verilator runs. On this tree they
+covered 98.9% of the RTL's lines and 97.6% of its branches, against the
+requirements' 90%, and hit all 31 cover points that the simulations build.
 `doc/test_plan_top.rst` (Coverage) says what is left out and why.
 
 The mutant table `dv/mutants/mutants.tsv` holds 31 rows across the units.
@@ -291,6 +301,7 @@ test-known` and stays out of CI.
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31` | at a retry limit of 31 with 40-cycle memory, home 0 appears to deadlock and reads end in fill timeouts (below) |
+| `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Known hang:
@@ -308,7 +319,7 @@ Known hang:
 
 Missed targets:
 
-- Probe-slot utilization is 71.2% against 80% (`make test-known`,
+- Probe-slot utilization is 71.3% against 80% (`make test-known`,
   `tb/throughput`). The block slots leaving both homes are about 91%
   occupied and bind first, as the architecture's budget of 74 to 75%
   predicts. Of the block slots that leave a home empty while it owes a
@@ -317,7 +328,9 @@ Missed targets:
   staged, because the home's eight reply buffers wait about 30 cycles from
   ack to staged reply. Leaving the reserved slot free on the pass after
   the holder has used it (review row B6) took utilization from 70.1% to
-  about 70.9%. No further change was tried for this release.
+  about 70.9%, and passing a reservation on past an untaken block (row
+  F19) moved it to 71.3%. No change aimed at utilization was tried for
+  this tree.
 
 Not built or not run:
 
@@ -332,18 +345,21 @@ Not built or not run:
   build, and property 6 (progress) is unproved. Earlier cluster results
   were withdrawn, because they were made on a model that read the
   register settings as zero.
-- The two rumur models (`make model`) were not extended for this
-  release's changes, among them the probe grant's turn of review row F17.
+- The two rumur models (`make model`) were not extended for this tree's
+  changes, among them the probe grant's turn (review row F17), the
+  bridge's held-operation order (F18) and the ring master's passed-on
+  block-slot reservation (F19).
 - Beyond CI's fixed seeds, 678 runs of new seeds (5000 upward) of the 11
   random top-level tests and the cluster harness's random tests, 202 in the
   simulator and 476 in Verilator, were made on commit `ef766df`, whose RTL
-  differs from the release only in the bridge's held-operation order and
-  the RAM wrappers' row clamp. 676 passed. The two failures were faults of
-  the testbench, both fixed since. The cluster harness's core model sent a request for a
-  line while its own eviction of the line waited, against the Interface
-  document's Core port rules, and `evict_upgrade_stress` read a node
-  counter too soon after its last response (listed above). Both seeds are
-  now in the test lists. The tests whose operations are fixed and only
+  lacks this tree's bridge held-operation order, RAM wrappers' row clamp
+  and ring master reservation rule. 676 passed. The two failures were
+  faults of the testbench. The cluster harness's core model sent a
+  request for a line while its own eviction of the line waited, against
+  the Interface document's Core port rules, which is fixed.
+  `evict_upgrade_stress` read a node counter two cycles after its last
+  response, which the documents leave unsettled (listed above). Both
+  seeds are now in the test lists. The tests whose operations are fixed and only
   their timing follows the seed were not soaked.
 
 Known weaknesses:
@@ -479,13 +495,14 @@ Known weaknesses:
 - The equivalence check of the power manager runs with the checker's clock
   and reset control rule off, so glitches on its reset and clock-gate
   outputs are not checked.
-- The L2 meets the clock in the full-size netlist by 0.2 ps (`make synth`,
-  a recall entry's valid bit into its kind register), and synthesis' own
-  layout estimate for the cluster is 138 ps short on the L2's tag compare.
-  A change in one unit can move another unit's slack by over 100 ps
-  between runs (on one intermediate run of this release the atomics
-  unit's adder missed by 134 ps). Only the unit layouts of `make pnr` sign
-  timing off, and there the node meets the clock by 115 ps at WC.
+- Synthesis' own layout estimate for the full-size cluster is 84 ps short
+  on the L2's tag compare (`make synth`), and the netlist slack of the
+  request engine and the L2 is about 40 ps. A change in one unit can move
+  another unit's slack by over 100 ps between runs: on runs of this tree's
+  earlier RTL the L2 met the clock by only 0.2 ps, and on another the
+  atomics unit's adder missed by 134 ps. Only the unit layouts of
+  `make pnr` sign timing off, and there the node meets the clock by 115 ps
+  at WC.
 - The cluster proof model starts the cluster's registers without reset at
   zero, its reduced search also the harness's, and takes undefined values
   as zero. Its check against the simulator covers one read with DMA idle.
