@@ -271,10 +271,13 @@ passed. What each model leaves out is written in `doc/protocol.rst` and
 mask and the block reservation included, in SymbiYosys on the proof size,
 unbounded by k-induction at depth 16. It also proves the block grant's
 bound, that a staged block waits at most the Ring document's (6 + 5R) x L
-cycles for a block slot (312 at the proof size), unbounded by k-induction at depth 4 under the agent
-rules that the Ring document states, and a 45-step cover shows the grant
-still reachable under those rules. `dv/formal/ring/README.rst` gives the
-tasks, their helper invariants and times. The six protocol invariants of the requirements are written for the
+cycles for a block slot (312 at the proof size), unbounded by k-induction
+at depth 4 under the agent rules that the Ring document states, and a
+45-step cover shows the grant still reachable under those rules.
+`dv/formal/ring/README.rst` gives the tasks, their helper invariants and
+times.
+
+The six protocol invariants of the requirements are written for the
 three-node cluster in `dv/formal/cluster/`, each also as concurrent SVA
 bound into the formal-configuration cluster bench, where it runs in every
 simulation of that bench. `make formal-full` (outside CI) checks them by
