@@ -29,15 +29,34 @@ TRACE = re.compile(r"^trace (\S+) (\d+)$")
 SAMPLED = 1
 
 
+def aiger_header(data, name):
+    # The counts M I L O A B C J F of a binary AIGER file, absent ones zero,
+    # and where the lines after the header begin
+    end = data.index(b"\n")
+    header = data[:end].decode().split()
+    if header[0] != "aig":
+        raise ValueError(f"{name}: not a binary AIGER file")
+    counts = [int(field) for field in header[1:]] + [0] * 8
+    return counts[:9], end + 1
+
+
+def aiger_number(data, position):
+    # One delta of the AND section, seven bits a byte, low bits first
+    value = 0
+    shift = 0
+    while True:
+        byte = data[position]
+        position += 1
+        value |= (byte & 0x7F) << shift
+        if not byte & 0x80:
+            return value, position
+        shift += 7
+
+
 def read_aiger(path):
     data = path.read_bytes()
-    position = data.index(b"\n")
-    header = data[:position].decode().split()
-    if header[0] != "aig":
-        raise ValueError(f"{path}: not a binary AIGER file")
-    counts = [int(field) for field in header[1:]] + [0] * 8
-    maximum, inputs, latches, outputs, ands, bad, constraints, justice, fairness = counts[:9]
-    position += 1
+    counts, position = aiger_header(data, path)
+    maximum, inputs, latches, outputs, ands, bad, constraints, justice, fairness = counts
 
     def line():
         nonlocal position
@@ -62,23 +81,11 @@ def read_aiger(path):
     for _ in range(fairness):
         line()
 
-    def number():
-        nonlocal position
-        value = 0
-        shift = 0
-        while True:
-            byte = data[position]
-            position += 1
-            value |= (byte & 0x7F) << shift
-            if not byte & 0x80:
-                return value
-            shift += 7
-
     and_list = []
     left = 2 * (inputs + latches + 1)
     for _ in range(ands):
-        delta0 = number()
-        delta1 = number()
+        delta0, position = aiger_number(data, position)
+        delta1, position = aiger_number(data, position)
         right0 = left - delta0
         and_list.append((left, right0, right0 - delta1))
         left += 2

@@ -9,6 +9,8 @@ import sys
 import time
 from pathlib import Path
 
+from model_trace import aiger_header, aiger_number
+
 FRAME = re.compile(r"^\s*(\d+) \+ :")
 ASSERTED = re.compile(r"^Output (\d+) of miter .* was asserted in frame (\d+)")
 NONE_ASSERTED = re.compile(r"^No output asserted in (\d+) frames")
@@ -53,11 +55,9 @@ def tie_initial_values(aig, ywa, out):
     # inputs to zero starts them at zero, as the cluster's own registers are.
     tied = {entry["input"] for entry in ywa["inits"]}
     data = aig.read_bytes()
-    position = data.index(b"\n")
-    header = data[:position].decode().split()
-    counts = [int(field) for field in header[1:]] + [0] * 8
-    inputs, latches, outputs, ands = counts[1], counts[2], counts[3], counts[4]
-    lines = data[position + 1:].split(b"\n")
+    counts, body_start = aiger_header(data, aig)
+    inputs, latches, outputs, ands = counts[1:5]
+    lines = data[body_start:].split(b"\n")
     sections = latches + outputs + sum(counts[5:9])
     body, rest = lines[:sections], b"\n".join(lines[sections:])
 
@@ -73,20 +73,6 @@ def tie_initial_values(aig, ywa, out):
         fields[0] = str(constant(int(fields[0]))).encode()
         fixed.append(b" ".join(fields))
 
-    position = 0
-
-    def number():
-        nonlocal position
-        value = 0
-        shift = 0
-        while True:
-            byte = rest[position]
-            position += 1
-            value |= (byte & 0x7F) << shift
-            if not byte & 0x80:
-                return value
-            shift += 7
-
     def encode(value):
         encoded = bytearray()
         while value & ~0x7F:
@@ -96,19 +82,18 @@ def tie_initial_values(aig, ywa, out):
         return encoded
 
     gates = bytearray()
+    position = 0
     left = 2 * (inputs + latches + 1)
     for _ in range(ands):
-        right0 = left - number()
-        right1 = right0 - number()
+        delta, position = aiger_number(rest, position)
+        right0 = left - delta
+        delta, position = aiger_number(rest, position)
+        right1 = right0 - delta
         right0, right1 = sorted((constant(right0), constant(right1)), reverse=True)
         gates += encode(left - right0) + encode(right0 - right1)
         left += 2
-    out.write_bytes(data[:position_header(data)] + b"\n".join(fixed) + b"\n" + bytes(gates) +
+    out.write_bytes(data[:body_start] + b"\n".join(fixed) + b"\n" + bytes(gates) +
                     rest[position:])
-
-
-def position_header(data):
-    return data.index(b"\n") + 1
 
 
 def reduce_model(abc, task_dir, log_path):
