@@ -166,12 +166,12 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 14 minutes (865 s) as `bash .ci/run` on a clean clone of
-commit `5b3ec6f` with an empty home folder, on an 8-core machine with no
+`make ci` took 13 minutes (802 s) as `bash .ci/run` on a clean clone of
+commit `debab6f` with an empty home folder, on an 8-core machine with no
 other job of the project running. In that run 356 simulator tests, 198
 Verilator unit tests and 74 top-level and cluster harness tests in
 Verilator passed, 28 mutants were killed and three waived or proved
-equivalent, the ring proofs passed (the longest task, `prove`, took 8
+equivalent, the ring proofs passed (the longest task, `prove`, took 6
 minutes), coverage came to 98.9% of lines and 97.6% of branches with all
 31 cover points hit, and CI ended with `634 passed, 0 failed`. An earlier
 run of the same steps beside a unit layout and four other simulation and
