@@ -10,8 +10,10 @@ A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
 changes, F from requests that the top-level tests saw reissued past the
-bound or left waiting, and B from the review of the reissue
-bound, same-core requests to one line and the throughput figure.
+bound or left waiting, B from the review of the reissue
+bound, same-core requests to one line and the throughput figure, and C
+from cases run at the cluster's ports and on single units after the units
+were laid out.
 
 .. list-table::
    :header-rows: 1
@@ -724,3 +726,14 @@ bound, same-core requests to one line and the throughput figure.
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
        ring proofs (``make formal``)
+   * - C10
+     - ``lnc_sync`` with its input held at 1 and its reset falling in a low
+       clock phase, held over one rising edge and released in the next low
+       phase. The output is right, but the assertion that the output
+       follows the input after ``Stages`` cycles fails at the first edge
+       after the release, because ``$past`` of the reset saw it high at
+       both sampled edges.
+     - low
+     - The assertion counts edges out of reset in a register that the reset
+       clears at once, and checks only after ``Stages`` such edges.
+     - ``common/clock_reset_1``, ``common/clock_reset_2``

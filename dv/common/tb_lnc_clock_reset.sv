@@ -14,6 +14,8 @@ module tb_lnc_clock_reset;
   logic sync_rst_n;
   logic [3:0] sync_in;
   logic [3:0] sync_out;
+  logic raw_rst_n;
+  logic raw_sync_out;
 
   always #5 clk = !clk;
 
@@ -43,10 +45,23 @@ module tb_lnc_clock_reset;
       .q_o   (sync_out)
   );
 
+  // Reset straight from the input, falling and rising between clock edges
+  lnc_sync #(
+      .Width     (1),
+      .Stages    (SyncStages),
+      .ResetValue(1'b0)
+  ) u_sync_raw (
+      .clk_i (clk),
+      .rst_ni(raw_rst_n),
+      .d_i   (1'b1),
+      .q_o   (raw_sync_out)
+  );
+
   int unsigned errors;
   int unsigned gated_edges;
   int unsigned expected_edges;
   int unsigned high_cycles;
+  int unsigned raw_high_edges;
   logic [3:0] sync_history[SyncStages];
   logic enable_at_rise;
 
@@ -61,9 +76,12 @@ module tb_lnc_clock_reset;
     enable = 1'b0;
     test_enable = 1'b0;
     async_rst_n = 1'b1;
+    raw_rst_n = 1'b1;
     #1 async_rst_n = 1'b0;
+    raw_rst_n = 1'b0;
     sync_in = '0;
     #23 async_rst_n = 1'b1;
+    raw_rst_n = 1'b1;
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
       #1;
@@ -80,6 +98,13 @@ module tb_lnc_clock_reset;
         #(($urandom_range(1) == 0) ? 1 : 4) async_rst_n = 1'b0;
       end else if (cycle % 400 == 160) begin
         #(($urandom_range(1) == 0) ? 1 : 4) async_rst_n = 1'b1;
+      end
+
+      // Raw reset pulse over one to three rising edges
+      if (cycle % 50 == 20) begin
+        #1 raw_rst_n = 1'b0;
+      end else if (cycle % 50 == 21 + (cycle / 50) % 3) begin
+        #1 raw_rst_n = 1'b1;
       end
     end
     @(posedge clk);
@@ -115,6 +140,22 @@ module tb_lnc_clock_reset;
     if (sync_rst_n !== (async_rst_n && high_cycles >= ResetStages)) begin
       errors++;
       $error("reset sync: output %b after %0d high edges", sync_rst_n, high_cycles);
+    end
+  end
+
+  // Raw-reset synchronizer holds its reset value until Stages edges after the release
+  always @(posedge clk or negedge raw_rst_n) begin
+    if (!raw_rst_n) begin
+      raw_high_edges <= 0;
+    end else if (raw_high_edges < SyncStages) begin
+      raw_high_edges <= raw_high_edges + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (raw_sync_out !== (raw_rst_n && raw_high_edges >= SyncStages)) begin
+      errors++;
+      $error("sync with raw reset: output %b after %0d high edges", raw_sync_out, raw_high_edges);
     end
   end
 

@@ -34,10 +34,24 @@ module lnc_sync #(
     else $fatal(1, "lnc_sync: at least two stages are needed");
   end
 
+  // Edges out of reset, cleared at once when the reset falls
+  // The check needs the reset high at each of the last Stages edges, and a
+  // reset pulse between two edges never shows in $past of rst_ni.
+  localparam int unsigned SettleWidth = $clog2(Stages + 1);
+
+  logic [SettleWidth-1:0] settled_edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_edges_q <= '0;
+    end else if (settled_edges_q != SettleWidth'(Stages)) begin
+      settled_edges_q <= settled_edges_q + 1'b1;
+    end
+  end
+
   // Output follows input after exactly Stages cycles
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni, Stages
-  ) |-> q_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      settled_edges_q == SettleWidth'(Stages) |-> q_o == $past(
       d_i, Stages
   ));
 `endif
