@@ -75,7 +75,10 @@ the node nacks every other agent's probe to the line, so a response held
 back delays every other requester of that line. The reissue bound of the
 protocol specification holds only for a core that keeps to the limits
 given under `Environment limits`_. Fills carry the state the L1 may keep (I,
-S or M). A fill with state I returns data for the waiting access only.
+S or M). A fill with state I returns data for the waiting access only. The
+node picks the state when it installs the fill in its L2, so a probe that
+passes after that can still recall an S or M fill right after the core
+has taken it.
 
 The request and release channels are not ordered against each other, so
 the core sends no request for a line while a release of that line is
@@ -141,8 +144,11 @@ request             response
 ``ReadUnique``      ``Fill`` with state M
 ``Upgrade``         ``Grant`` (no data) when the L1's copy is still current, or
                     ``Fill`` with state M when a recall took it while the
-                    request waited
-``CleanLine``       ``Done`` once the line is clean in the L2 and in memory
+                    request waited, or when the ``Upgrade`` was nacked and
+                    went out again as ``ReadUnique`` (Ring protocol, rule 6),
+                    even though the L1 still holds its copy
+``CleanLine``       ``Done`` once the line is clean in the L2. Memory is written
+                    after it, and no agent can read the old data meanwhile
 ``FlushLine``       ``Done`` once no cache of the cluster holds the line
 AMO                 ``Done`` with the old value in ``data[63:0]``, sign-extended
                     to 64 bits for a word operation
@@ -207,7 +213,8 @@ succeeds when the reservation is still there and covers the SC's line, at
 any offset within the line, and fails otherwise. An SC to a line that the
 node does not own fails at once, without a ring request, because a
 reservation never outlives ownership. An AMO or a store of the node's own
-core leaves the reservation in place.
+core leaves the reservation in place, and so does an LR or SC that ends
+in ``Error`` for any reason, a failed fill included.
 
 For ``CONFIG.RESV_WINDOW`` cycles after an LR the node nacks the probes of
 other agents to the line, so that a short LR/SC sequence can finish
@@ -261,6 +268,10 @@ recall                  L1 state afterwards    answer on the release channel
 ``RecallFetch``         unchanged              the same
 ======================  =====================  =========================================
 
+A release's ``dirty`` bit is set when the L1 has written the line since it
+last received or returned the line's data. The node keeps the release's
+data only when ``dirty`` is set.
+
 The state change takes effect when the recall is taken. A recall that
 crosses an L1 write-back of the same line (``ReleaseWriteBack``) is
 answered with ``ReleaseAck`` after the write-back. A request of the core's
@@ -294,6 +305,10 @@ illegal length or alignment, size above 32 bytes       written (``SLVERR`` wins 
 exclusive access (``AxLOCK`` = 1)                      done as a normal access, ``OKAY``
 line read that the home's memory answers with an       ``SLVERR`` on the beats of that line
 error
+line write that the home's memory answers with an      ``OKAY``, because B is sent once the
+error                                                  write is ordered at the home. The
+                                                       home records ``HOME_WRITE`` and
+                                                       ``HOME_ERROR_ADDR_LO`` and ``_HI``
 =====================================================  ====================================
 
 Read data of one ID returns in request order, and B responses of one ID
@@ -359,7 +374,8 @@ follows back to back returns the new value. ``PRDATA`` is zero for writes
 and for reads that end in an error.
 
 A write changes only the byte lanes whose ``PSTRB`` bit is set, and a write
-with ``PSTRB`` all zero changes nothing and ends without error. Reserved
+with ``PSTRB`` all zero changes nothing and ends without error, unless the
+list below refuses it. Reserved
 bits read as zero and ignore writes. ``PPROT`` is ignored.
 
 ``PSLVERR`` is raised, and nothing changes, for:
@@ -492,10 +508,10 @@ bits  field       access  reset  meaning
                                  section Block grant)
 ====  ==========  ======  =====  ==========================================================
 
-The request timers count with ``Cfg.request_timer_width`` bits (16 in the
-product) and stop at their largest value, so a ``CYCLES`` value at or above
-two to that power never ends a request. The proof configuration uses 10
-bits with the reset value 512.
+The request timers count with ``Cfg.request_timer_width`` bits (16 in
+every provided configuration) and stop at their largest value, so a
+``CYCLES`` value at or above two to that power never ends a request. The
+proof configuration's reset value is 512.
 
 ``COUNTER_CONTROL``
 
@@ -523,8 +539,9 @@ bits  field     access  reset  meaning
 
 ``ERROR_STATUS`` and ``ERROR_IRQ_ENABLE`` share one layout. A status bit is
 set by its event and stays set until software writes one to it. An enable
-bit lets its status bit drive the interrupt. Bits of homes that the build
-does not have never set.
+bit lets its status bit drive the interrupt. Status bits of homes that the
+build does not have never set. Their enable bits can be written and read
+back, and have no effect.
 
 ====  ===================  =====  ==================================================================
 bits  field                reset  set by
@@ -596,6 +613,9 @@ bits   field            access  reset  meaning
 7:0    ``DOWN``         RW      0      bit *n*: power node *n* down, or wake it when 0
 15:8   ``NODE_RESET``   WO      0      bit *n*: reset node *n* through a power cycle
 =====  ===============  ======  =====  ==============================================
+
+The ``DOWN`` and ``NODE_RESET`` bits of nodes that the build does not have
+read as zero and ignore writes.
 
 ``POWER_STATUS`` shows how far the current or last sequence of each node
 has come, one byte lane per step and bit *n* of each lane for node *n*.

@@ -108,7 +108,9 @@ exclusive access (``AxLOCK`` set)                     served as a normal access,
                                                       succeeds, never EXOKAY
 read line completed with ``error`` set                SLVERR on the beats in that line, the other
                                                       beats as usual
-write line completed with ``error`` set               SLVERR in the burst's B response
+write line completed with ``error`` set, which no      SLVERR in the burst's B response
+error of the ring side does, because a write line
+completes once its ``DmaWrite`` is inserted
 ====================================================  ============================================
 
 SLVERR for a malformed burst takes precedence over DECERR. Every R beat

@@ -175,13 +175,12 @@ test                what it covers
 
 A second testbench (``dv/power/cluster``) runs ``lnc_cluster`` at the proof
 size with idle cores and checks the wiring through the registers. Each
-node's power status is forced from a node model, because the node does not
-drive it yet. Every node in turn is powered down and woken, then reset,
+node's power status is forced from a node model, so that the bench sets
+the timing of every step. Every node in turn is powered down and woken, then reset,
 and the testbench checks the state, progress and event registers, the
 interrupt, that the node's clock stops while it is off, that its stop is in
 bypass and its core port not ready, and that the other nodes stay on the
 ring. A cluster reset while a node is off brings every node back on.
 
-The unit tests pass in the simulator and in Verilator. The top-level test
-``tb/corner_power_down`` needs the node side of the interface, which is not
-built yet, and fails until it is.
+The unit tests pass in the simulator and in Verilator. The node's own
+drain, flush and wake run at the top level in ``tb/corner_power_down``.

@@ -207,10 +207,13 @@ checks.
 
 7. **A read fill can be stale on arrival.** If an invalidating probe to
    the line passes a node between the insertion of its ``ReadShared`` and
-   the moment its core accepts the fill, and the node does not see that
-   probe nacked,
-   an S fill is returned to the core for the waiting access only, with
-   state I, and the line is not kept. The node cannot see a nack written
+   the fill's install in the L2 (Snoop pipeline, section Hand-over with the
+   core side), and the node does not see that probe nacked, an S fill is
+   returned to the core for the waiting access only, with state I, and the
+   line is not kept. The choice is made at the install, not when the core
+   accepts the fill. A probe that passes after the install invalidates the
+   installed copy under rule 2, and the L1 is recalled once it has taken
+   the fill. The node cannot see a nack written
    downstream of it, so this is conservative. E fills are safe because the
    granting owner nacks under rule 4. The mark is cleared when the
    ``ReadShared`` is reissued, because a probe that passed before the

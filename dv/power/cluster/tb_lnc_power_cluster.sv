@@ -1,6 +1,4 @@
-// Power manager inside lnc_cluster at the proof size: power-down, wake and
-// node reset through the registers, with the node's power status taken from
-// a node model, because the node does not drive it yet
+// Power manager inside lnc_cluster at the proof size, with each node's power status from a model
 
 // Bus tasks return values that some callers ignore
 // verilator lint_off UNUSEDSIGNAL
@@ -147,7 +145,7 @@ module tb_lnc_power_cluster;
       initial node_edges[Id] = 0;
       always @(posedge node_clk[Id]) node_edges[Id]++;
 
-      // The node reports nothing yet, so its status is taken from the model
+      // Status from the model, so the bench sets each step's timing
       initial force dut.node_power[Id] = model_status[Id];
     end
   end

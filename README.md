@@ -87,6 +87,12 @@ No data corruption is known.
 | registers | `lnc_regs` and `sw/lnc_regs.h` | unit tests pass |
 | top | `lnc_cluster` | builds in every tool; every top-level test passes but those listed under Known issues |
 
+The bit synchronizer `lnc_sync` passes each bit through `Stages` flops on
+its own, so during a change its output can take any mix of old and new
+bits in any cycle. A value of several bits must change one bit at a time
+or be held until it has been sampled. No unit of the cluster instantiates
+it at present.
+
 ## Measured results
 
 The first four figures come from the top-level tests named, run in the
