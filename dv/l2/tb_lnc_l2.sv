@@ -66,6 +66,7 @@ module tb_lnc_l2;
   logic [Mshrs-1:0] mshr_stale;
   snoop_lock_t [1:0] snoop_lock;
   logic reply_room;
+  owed_t owed_lines;
   reservation_t reservation;
   logic amo_done;
   logic sc_success;
@@ -101,6 +102,7 @@ module tb_lnc_l2;
       .snoop_cmd_i       (snoop_cmd),
       .snoop_lock_i      (snoop_lock),
       .reply_room_o      (reply_room),
+      .owed_o            (owed_lines),
       .snoop_data_valid_o(snoop_data_valid),
       .snoop_data_ready_i(snoop_data_ready),
       .snoop_data_o      (snoop_data),
@@ -219,6 +221,7 @@ module tb_lnc_l2;
   int unsigned notices;
   int unsigned stale_fills;
   int unsigned recalls;
+  int unsigned owed_checks;
   longint unsigned cycle;
   longint unsigned last_progress;
 
@@ -1299,6 +1302,20 @@ module tb_lnc_l2;
         $display("%0d recall kind %0d", cycle, hs_rcl_data.kind);
       if (hs_rel && hs_rel_data.line == trace_line)
         $display("%0d release kind %0d", cycle, hs_rel_data.kind);
+      // A fill of M or a grant waiting at the port makes the snoop unit nack its line
+      if (core_rsp.rsp_valid && core_rsp.rsp.state == LineM &&
+          core_rsp.rsp.kind inside {RspFill, RspGrant}) begin
+        line_addr_t owed_line;
+        bit shown;
+        owed_line = id_req[core_rsp.rsp.id].addr[AddrWidth-1:LineOffsetWidth];
+        shown = 1'b0;
+        foreach (owed_lines[entry]) begin
+          if (owed_lines[entry].valid && owed_lines[entry].line == owed_line) shown = 1'b1;
+        end
+        if (!shown)
+          fail($sformatf("response of M for line %h waits at the port but is not owed", owed_line));
+        owed_checks++;
+      end
       if (hs_rsp) take_response(hs_rsp_data);
       if (core_rsp.rcl_valid && !rcl_was_valid) rcl_offered_at = cycle;
       rcl_was_valid = core_rsp.rcl_valid && !hs_rcl;
@@ -1467,6 +1484,7 @@ module tb_lnc_l2;
         "cycles %0d responses %0d snoops %0d recalls %0d write-backs %0d notices %0d stale fills %0d",
         cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
     $display("responses while the recall channel was shut %0d", stall_responses);
+    $display("fills of M and grants checked against the owed lines %0d", owed_checks);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -59,6 +59,7 @@
   logic [Mshrs-1:0] mshr_stale;
   snoop_lock_t [1:0] snoop_lock;
   logic reply_room;
+  owed_t owed;
   reservation_t reservation;
   logic amo_done;
   logic sc_success;
@@ -94,6 +95,7 @@
       .snoop_cmd_i       (snoop_cmd),
       .snoop_lock_i      (snoop_lock),
       .reply_room_o      (reply_room),
+      .owed_o            (owed),
       .snoop_data_valid_o(snoop_data_valid),
       .snoop_data_ready_i(snoop_data_ready),
       .snoop_data_o      (snoop_data),

@@ -33,6 +33,7 @@ module tb_lnc_node_snoop;
   logic [Mshrs-1:0] mshr_window;
   reservation_t reservation;
   logic reply_room;
+  owed_t owed;
   snoop_lock_t [1:0] snoop_lock;
   logic snoop_cmd_valid;
   logic snoop_cmd_ready;
@@ -80,6 +81,7 @@ module tb_lnc_node_snoop;
       .snoop_cmd_o         (snoop_cmd),
       .snoop_lock_o        (snoop_lock),
       .reply_room_i        (reply_room),
+      .owed_i              (owed),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_ready_o  (snoop_data_ready),
       .snoop_data_i        (snoop_data),
@@ -112,6 +114,7 @@ module tb_lnc_node_snoop;
   int covered_room_nacks = 0;
   int covered_resv_nacks = 0;
   int covered_protocol_errors = 0;
+  int covered_owed_nacks = 0;
   int checks = 0;
   int n = 0;
   int since_reset = 0;
@@ -349,6 +352,8 @@ module tb_lnc_node_snoop;
       in.window_open = window_live(probe.line, n);
       in.owner_mshr = 1'b0;
       in.upgrade_in_flight = 1'b0;
+      in.owed = 1'b0;
+      foreach (owed[entry]) if (owed[entry].valid && owed[entry].line == probe.line) in.owed = 1'b1;
       for (int index = 0; index < Mshrs; index++) begin
         if (mshr_view[index].valid && mshr_view[index].line == probe.line) begin
           if (mshr_view[index].phase inside {MshrWon, MshrFilling} &&
@@ -389,6 +394,7 @@ module tb_lnc_node_snoop;
       if (decision.owner && !in.reply_room && in.reply_free && decision.resp == Nack) begin
         covered_room_nacks++;
       end
+      if (decision.owner && in.owed && !in.owner_mshr && !in.window_open) covered_owed_nacks++;
     end
 
     // Commit of the probe seen three cycles ago
@@ -804,7 +810,8 @@ module tb_lnc_node_snoop;
     if (random_traffic && $urandom_range(0, 15) == 0) reply_room <= $urandom_range(0, 2) != 0;
     block_send_ready <= !stage_busy && (random_traffic ? $urandom_range(0, 99) < 60 : 1'b1);
     snoop_data_valid <= 1'b0;
-    if (data_returns.size() != 0 && data_returns[0].at <= next) begin
+    // No data during a reset, whose release the DUT's checks see at once
+    if (rst_n && data_returns.size() != 0 && data_returns[0].at <= next) begin
       snoop_data_valid <= 1'b1;
       snoop_data <= data_returns[0].data;
     end
@@ -874,6 +881,29 @@ module tb_lnc_node_snoop;
         entry.phase = MshrInFlight;
       end
       mshr_view[index] <= entry;
+    end
+    // The L2 owes its core a fill of M or a grant of a line it holds E or M
+    if (random_traffic && $urandom_range(0, 15) == 0) begin
+      int entry;
+      line_addr_t line;
+      entry = $urandom_range(0, OwedEntries - 1);
+      line  = pool[$urandom_range(0, 1)][$urandom_range(0, 5)];
+      owed[entry] <= '{
+          valid:
+          ref_state.exists
+          (
+              line
+          ) &&
+          ref_state[line]
+          inside {
+          LineE
+          ,
+          LineM
+          } && $urandom_range(
+              0, 1
+          ),
+          line: line
+      };
     end
     if (random_traffic && $urandom_range(0, 63) == 0) begin
       reservation.valid  <= $urandom_range(0, 2) == 0;
@@ -1285,6 +1315,31 @@ module tb_lnc_node_snoop;
         named(seen_write[t+18] && seen_resp[t+18] == AckData, "acked once the MSHR is free");
         named(cmd_cycle(SnoopShare, a) == t + 19, "share offered at t+19");
       end
+      "owed_grant": begin
+        // The L2 answered the core's Upgrade from its E copy, and the grant
+        // waits for the core. Every probe to the line is nacked until the
+        // core takes it, and the next WriteFull is acked.
+        install(a, 2, LineM);
+        owed[3] <= '{valid: 1'b1, line: a};
+        t = even_slot(n + 6);
+        put_probe(t, MsgWriteFull, a);
+        put_probe(t + 3, MsgReadShared, a);
+        put_probe(t + 6, MsgUpgrade, a);
+        put_probe(t + 9, MsgReadUnique, a, 4'd6, 1'b1);
+        wait_until(t + 13);
+        owed[3] <= '{valid: 1'b0, line: a};
+        put_probe(t + 15, MsgWriteFull, a);
+        wait_until(t + 24);
+        named(seen_write[t+3] && seen_resp[t+3] == Nack, "WriteFull nacked");
+        named(seen_write[t+6] && seen_resp[t+6] == Nack, "ReadShared nacked");
+        named(seen_write[t+9] && seen_resp[t+9] == Nack && !seen_protocol_error[t+9],
+              "Upgrade nacked without a protocol error");
+        named(seen_write[t+12] && seen_resp[t+12] == Nack, "escalated ReadUnique nacked");
+        named(seen_write[t+18] && seen_resp[t+18] == Ack, "WriteFull acked once the core has it");
+        named(cmd_cycle(SnoopInvalidate, a) == t + 19, "invalidation offered at t+19");
+        named(observed_cmd.size() == 1, "no command while owed");
+        named(!ref_state.exists(a), "A invalid");
+      end
       "clean_hand_over_window": begin
         // The core cleans A, which the node holds in M: the write-back
         // carries ownership to the home, so the node nacks until a loop
@@ -1411,6 +1466,7 @@ module tb_lnc_node_snoop;
     repeat (hold) @(posedge clk);
     reset_model();
     mshr_view   <= '0;
+    owed        <= '0;
     miss_taken  <= 1'b0;
     reservation <= '0;
     reply_room  <= 1'b1;
@@ -1429,6 +1485,7 @@ module tb_lnc_node_snoop;
     clear = 1'b0;
     view = '0;
     mshr_view = '0;
+    owed = '0;
     miss_taken = 1'b0;
     miss_line = '0;
     reservation = '0;
@@ -1496,10 +1553,12 @@ module tb_lnc_node_snoop;
           covered_handovers);
       $display("locked cycles %0d, room nacks %0d, reservation nacks %0d, protocol errors %0d",
                covered_locks, covered_room_nacks, covered_resv_nacks, covered_protocol_errors);
+      $display("owner decisions on a line owed to the core %0d", covered_owed_nacks);
       check(
           covered_acks > 20 && covered_nacks > 20 && covered_actions > 20 &&
             covered_invalidations > 5 && covered_blocks > 10 && covered_handovers > 50 &&
-            covered_locks > 40 && covered_room_nacks > 2 && covered_protocol_errors > 2,
+            covered_locks > 40 && covered_room_nacks > 2 && covered_protocol_errors > 2 &&
+            covered_owed_nacks > 2,
           "random stream covered too few cases");
     end
 

@@ -46,6 +46,7 @@ package tb_lnc_node_snoop_ref;
   typedef struct {
     logic        held;
     logic        owner_mshr;
+    logic        owed;
     logic        upgrade_in_flight;
     logic        window_open;
     logic        reserved;
@@ -125,7 +126,7 @@ package tb_lnc_node_snoop_ref;
         MsgUpgrade: begin
           d.resp = Nack;
           d.act = 1'b0;
-          d.protocol_error = !in.window_open && !in.owner_mshr;
+          d.protocol_error = !in.window_open && !in.owner_mshr && !in.owed;
         end
         MsgReadUnique: begin
           d.resp = AckData;
@@ -179,7 +180,9 @@ package tb_lnc_node_snoop_ref;
     end
     busy = owner && (in.reserved || in.record_other ||
                      (d.need_data && !(in.reply_free && in.reply_room)));
-    if (in.window_open || in.owner_mshr || busy) begin
+    // Rule 5 holds for an MSHR that won the line and for a fill of M or a
+    // grant that the L2 answered from its own copy, until the core takes it
+    if (in.window_open || in.owner_mshr || in.owed || busy) begin
       d.resp = Nack;
       d.act  = 1'b0;
     end else if (d.sharer_invalidate && in.upgrade_in_flight) begin

@@ -48,6 +48,7 @@ module lnc_l2 #(
     input  lnc_node_pkg::snoop_cmd_t               snoop_cmd_i,
     input  lnc_node_pkg::snoop_lock_t  [      1:0] snoop_lock_i,
     output logic                                   reply_room_o,
+    output lnc_node_pkg::owed_t                    owed_o,
     output logic                                   snoop_data_valid_o,
     input  logic                                   snoop_data_ready_i,
     output lnc_node_pkg::snoop_data_t              snoop_data_o,
@@ -91,7 +92,7 @@ module lnc_l2 #(
   localparam int unsigned LineTagWidth = LineAddrWidth - SetWidth;
   localparam int unsigned ReplyEntries = Cfg.reply_entries + 2;
   localparam int unsigned SlotWidth = ReplySlotWidth;
-  localparam int unsigned RspDepth = 4;
+  localparam int unsigned RspDepth = lnc_node_pkg::CoreRspDepth;
   localparam int unsigned BlockLines = RspDepth + 4;
 
   typedef logic [L2WayWidth-1:0] l2_way_t;
@@ -724,6 +725,7 @@ module lnc_l2 #(
       .block_valid_o     (block_valid),
       .block_line_o      (block_line),
       .rsp_install_o     (rsp_install),
+      .owed_o            (owed_o),
       .rsp_valid_o       (core_rsp_o.rsp_valid),
       .rsp_ready_i       (core_req_i.rsp_ready),
       .rsp_o             (core_rsp_o.rsp),

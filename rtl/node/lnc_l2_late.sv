@@ -54,6 +54,8 @@ module lnc_l2_late #(
     output lnc_pkg::line_addr_t        [BlockLines-1:0] block_line_o,
     // A fill or grant of the compare stage's line not yet taken by the core
     output logic                                        rsp_install_o,
+    // Fills of M and grants not yet taken by the core, for the snoop unit
+    output lnc_node_pkg::owed_t                         owed_o,
     // Responses to the core
     output logic                                        rsp_valid_o,
     input  logic                                        rsp_ready_i,
@@ -305,6 +307,7 @@ module lnc_l2_late #(
   core_response_t rsp_push_data;
   logic [RspDepth-1:0] rsp_used;
   logic [RspDepth-1:0] rsp_install;
+  logic [RspDepth-1:0] rsp_owed;
   line_addr_t [RspDepth-1:0] rsp_lines;
 
   always_comb begin
@@ -331,6 +334,7 @@ module lnc_l2_late #(
       .count_o    (rsp_count),
       .used_o     (rsp_used),
       .install_o  (rsp_install),
+      .owed_o     (rsp_owed),
       .lines_o    (rsp_lines)
   );
 
@@ -357,10 +361,38 @@ module lnc_l2_late #(
     end
   end
 
+  // Fills of M and grants on their way to the core. The snoop unit nacks
+  // probes to these lines from its decision, which reads them straight
+  // from these flops. A response decided at stage C in the cycle before a
+  // probe's decision is already in stage D then, and one decided in the
+  // same cycle was parked by the probe's lock.
+  function automatic logic owes(core_rsp_kind_e kind, line_state_e state);
+    return state == LineM && kind inside {RspFill, RspGrant};
+  endfunction
+
+  always_comb begin
+    owed_o[0] = '{
+        valid: d_resp && owes(d_late_q.rsp.kind, d_late_q.rsp.state),
+        line: d_late_q.rsp_line
+    };
+    owed_o[1] = '{
+        valid: r_resp && owes(r_late_q.rsp.kind, r_late_q.rsp.state),
+        line: r_late_q.rsp_line
+    };
+    for (int entry = 0; entry < RspDepth; entry++) begin
+      owed_o[entry+2] = '{valid: rsp_owed[entry], line: rsp_lines[entry]};
+    end
+  end
+
   assign idle_o = evict_idle && !d_valid_q && !r_valid_q && rsp_count == '0 && !amo_hold;
 
 `ifndef SYNTHESIS
   // Assertions
+  initial begin
+    assert (RspDepth + 2 == OwedEntries)
+    else $fatal(1, "lnc_l2_late: the owed lines need one entry per queue place and stage");
+  end
+
   // The response claims match the data and response stages
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    d_claim_q == {d_amo, d_resp} && r_claim_q == {r_amo, r_resp})

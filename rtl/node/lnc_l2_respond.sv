@@ -22,6 +22,7 @@ module lnc_l2_respond #(
     output logic                    [CountWidth-1:0] count_o,
     output logic                    [     Depth-1:0] used_o,
     output logic                    [     Depth-1:0] install_o,
+    output logic                    [     Depth-1:0] owed_o,
     output lnc_pkg::line_addr_t     [     Depth-1:0] lines_o
 );
 
@@ -90,9 +91,11 @@ module lnc_l2_respond #(
   assign used_o  = rsp_used_q;
   assign lines_o = rsp_line_q;
 
-  // Entries that give the L1 a copy
+  // Entries that give the L1 a copy, and those that make it the owner
   for (genvar entry = 0; entry < Depth; entry++) begin : g_install
     assign install_o[entry] = rsp_used_q[entry] && rsp_q[entry].state != LineI &&
+        rsp_q[entry].kind inside {RspFill, RspGrant};
+    assign owed_o[entry] = rsp_used_q[entry] && rsp_q[entry].state == LineM &&
         rsp_q[entry].kind inside {RspFill, RspGrant};
   end
 

@@ -148,6 +148,7 @@ module lnc_node #(
   // Snoop lock, reply room and reservation
   snoop_lock_t [1:0] snoop_lock;
   logic reply_room;
+  owed_t owed;
   reservation_t reservation;
   logic amo_done;
   logic sc_success;
@@ -192,6 +193,7 @@ module lnc_node #(
       .snoop_cmd_i       (snoop_cmd),
       .snoop_lock_i      (snoop_lock),
       .reply_room_o      (reply_room),
+      .owed_o            (owed),
       .snoop_data_valid_o(snoop_data_valid),
       .snoop_data_ready_i(snoop_data_ready),
       .snoop_data_o      (snoop_data),
@@ -279,6 +281,7 @@ module lnc_node #(
       .snoop_cmd_o         (snoop_cmd),
       .snoop_lock_o        (snoop_lock),
       .reply_room_i        (reply_room),
+      .owed_i              (owed),
       .snoop_data_valid_i  (snoop_data_valid),
       .snoop_data_ready_o  (snoop_data_ready),
       .snoop_data_i        (snoop_data),
@@ -553,6 +556,20 @@ module lnc_node #(
     assert (cfg_valid(Cfg))
     else $fatal(1, "lnc_node: invalid configuration");
   end
+
+  // No snoop command reaches a line whose fill of M or grant the core has
+  // not taken, because the snoop unit nacks every probe to it
+  logic owed_hit;
+
+  always_comb begin
+    owed_hit = 1'b0;
+    for (int entry = 0; entry < OwedEntries; entry++) begin
+      if (owed[entry].valid && owed[entry].line == snoop_cmd.line) owed_hit = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_cmd_valid |-> !owed_hit)
+  else $error("lnc_node: snoop command for line %h while its core is owed it", snoop_cmd.line);
 
   // One writer of the response field per cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -17,6 +17,7 @@ module lnc_node_snoop #(
     parameter type block_send_t = lnc_node_pkg::block_send_t,
     parameter type snoop_lock_t = lnc_node_pkg::snoop_lock_t,
     parameter type reservation_t = lnc_node_pkg::reservation_t,
+    parameter type owed_t = lnc_node_pkg::owed_t,
     localparam int unsigned Mshrs = Cfg.num_mshrs
 ) (
     input  logic                              clk_i,
@@ -59,6 +60,7 @@ module lnc_node_snoop #(
     output snoop_cmd_t                        snoop_cmd_o,
     output snoop_lock_t           [      1:0] snoop_lock_o,
     input  logic                              reply_room_i,
+    input  owed_t                             owed_i,
     input  logic                              snoop_data_valid_i,
     output logic                              snoop_data_ready_o,
     input  snoop_data_t                       snoop_data_i,
@@ -167,7 +169,8 @@ module lnc_node_snoop #(
         .snoop_cmd_t  (snoop_cmd_t),
         .probe_seen_t (probe_seen_t),
         .snoop_lock_t (snoop_lock_t),
-        .reservation_t(reservation_t)
+        .reservation_t(reservation_t),
+        .owed_t       (owed_t)
     ) u_half (
         .clk_i                 (clk_i),
         .rst_ni                (rst_ni),
@@ -179,6 +182,7 @@ module lnc_node_snoop #(
         .resp_o                (resp[half]),
         .mshr_view_i           (lookup_view),
         .reservation_i         (reservation_i),
+        .owed_i                (owed_i),
         .reply_free_i          (reply_free),
         .reply_free_escalated_i(reply_free_escalated),
         .reply_room_i          (reply_room[half]),

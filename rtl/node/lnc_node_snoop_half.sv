@@ -1,7 +1,8 @@
 // One parity half of the snoop pipeline. A probe seen at t reads its filter
 // counter at t, the dual-tag bank at t+1 when the counter is nonzero, is
-// decided at t+2 against the MSHR view and the half's windows and records,
-// and commits at t+3 into the trailing slot, where the first response wins.
+// decided at t+2 against the MSHR view, the fills and grants that the L2
+// owes its core, and the half's windows and records, and commits at t+3
+// into the trailing slot, where the first response wins.
 // The commit's command reaches the L2 at t+4, and an owner's line stays
 // locked in the L2 from t+2 until then. Core-side hand-overs are taken only
 // in the bank-read cycle, so nothing a decision reads changes before it.
@@ -17,7 +18,9 @@ module lnc_node_snoop_half #(
     parameter type probe_seen_t = lnc_node_pkg::probe_seen_t,
     parameter type snoop_lock_t = lnc_node_pkg::snoop_lock_t,
     parameter type reservation_t = lnc_node_pkg::reservation_t,
+    parameter type owed_t = lnc_node_pkg::owed_t,
     localparam int unsigned Mshrs = Cfg.num_mshrs,
+    localparam int unsigned OwedEntries = lnc_node_pkg::OwedEntries,
     localparam int unsigned Ways = Cfg.l2_ways,
     localparam int unsigned SetWidth = $clog2(Cfg.l2_sets),
     localparam int unsigned LineTagWidth = lnc_pkg::LineAddrWidth - SetWidth
@@ -43,6 +46,8 @@ module lnc_node_snoop_half #(
     // verilator lint_off UNUSEDSIGNAL
     input  reservation_t                     reservation_i,
     // verilator lint_on UNUSEDSIGNAL
+    // Fills of M and grants that the core has not taken yet
+    input  owed_t                            owed_i,
     input  logic                             reply_free_i,
     input  logic                             reply_free_escalated_i,
     input  logic                             reply_room_i,
@@ -378,6 +383,7 @@ module lnc_node_snoop_half #(
   logic hit;
   logic mshr_owner;
   logic mshr_upgrade;
+  logic core_owed;
   logic reserved_line;
   logic reply_room;
   logic window_fit;
@@ -415,6 +421,15 @@ module lnc_node_snoop_half #(
           mshr_upgrade = 1'b1;
         end
       end
+    end
+  end
+
+  // Rule 5 also covers an answer that the L2 gave from its own E or M copy,
+  // which has no MSHR, until the core takes it
+  always_comb begin
+    core_owed = 1'b0;
+    for (int entry = 0; entry < OwedEntries; entry++) begin
+      if (owed_i[entry].valid && owed_i[entry].line == s2_probe_q.line) core_owed = 1'b1;
     end
   end
 
@@ -510,7 +525,7 @@ module lnc_node_snoop_half #(
     // Only the home answers an Upgrade, so one that finds a node owner is an
     // error. We nack it rather than hand over a line without data.
     decision.protocol_error = decision.owner && s2_probe_q.msg == MsgUpgrade && !window_open &&
-        !mshr_owner;
+        !mshr_owner && !core_owed;
     decision.reserved = decision.owner && reserved_line;
 
     // Rows 1 to 3 turn any answer into a bare nack
@@ -518,7 +533,7 @@ module lnc_node_snoop_half #(
                                    (decision.need_data && !reply_room) ||
                                    (decision.window && !window_fit) ||
                                    s2_probe_q.msg == MsgUpgrade);
-    if (window_open || mshr_owner || busy_nack) begin
+    if (window_open || mshr_owner || core_owed || busy_nack) begin
       decision.resp = '{ack: 1'b0, nack: 1'b1, exclusive: 1'b0, data_follows: 1'b0};
       decision.act  = 1'b0;
     end else if (!decision.owner && decision.sharer_invalidate && mshr_upgrade) begin

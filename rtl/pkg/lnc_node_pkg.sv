@@ -76,6 +76,19 @@ package lnc_node_pkg;
     line_data_t data;
   } snoop_data_t;
 
+  // L2 to snoop unit: a line whose fill of M or grant the core has not taken
+  // yet, one entry for the data stage, one for the response stage and one
+  // for each place of the response queue
+  localparam int unsigned CoreRspDepth = 4;
+  localparam int unsigned OwedEntries = CoreRspDepth + 2;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t line;
+  } owed_entry_t;
+
+  typedef owed_entry_t [OwedEntries-1:0] owed_t;
+
   // L2 to snoop unit: dual-tag and presence-filter update
   typedef enum logic [1:0] {
     DirFill  = 2'd0,
