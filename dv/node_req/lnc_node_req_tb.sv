@@ -444,7 +444,6 @@ module lnc_node_req_tb;
           fail($sformatf("line %h grant %0b", line, fill.grant));
         if (!fill.error && !fill.grant && fill.data != r.expect_value)
           fail($sformatf("line %h filled with wrong data", line));
-        if (r.notice_due) fail($sformatf("line %h fill before its notice", line));
         if (r.filling) fail($sformatf("line %h filled twice", line));
         requests[line].filling  = 1'b1;
         fill_line_of[fill.mshr] = line;
@@ -455,14 +454,20 @@ module lnc_node_req_tb;
     end
   end
 
-  // Notices from a fill timeout
+  // Notices of an owner whose fill timed out or failed. The node returns the
+  // line only once the error fill is done, so that the L2 has dropped any
+  // older copy of it before the home can grant it elsewhere.
+  bit notice_owed[line_addr_t];
+
   always @(negedge clk) begin
     if (rst_n && send_valid && send_ready) begin
       if (send.hdr.msg != MsgEvictNotice || !send.hdr.error || send.hdr.source != Me)
         fail("malformed timeout notice");
-      if (!requests.exists(send.hdr.line) || !requests[send.hdr.line].notice_due)
+      if (requests.exists(send.hdr.line) && requests[send.hdr.line].notice_due)
+        fail($sformatf("notice for line %h before its error fill was done", send.hdr.line));
+      else if (!notice_owed.exists(send.hdr.line))
         fail($sformatf("unexpected notice for line %h", send.hdr.line));
-      else requests[send.hdr.line].notice_due = 1'b0;
+      else notice_owed.delete(send.hdr.line);
       notices_seen++;
     end
   end
@@ -494,6 +499,8 @@ module lnc_node_req_tb;
       else begin
         requests[line].freed_at = cycle;
         done_lines.push_back(line);
+        if (requests[line].notice_due) notice_owed[line] = 1'b1;
+        requests[line].notice_due = 1'b0;
       end
     end
   end
@@ -906,6 +913,7 @@ module lnc_node_req_tb;
     done_delay_queue.delete();
     done_index_queue.delete();
     done_lines.delete();
+    notice_owed.delete();
     grant_on = 1'b0;
     starving_seen_loop = 1'b0;
   endtask
@@ -1110,6 +1118,25 @@ module lnc_node_req_tb;
     late.due = cycle;
     inject_queue.push_back(late);
     repeat (3 * Stages) @(posedge clk);
+  endtask
+
+  // Data replies with an error: the exclusive requests return the line with
+  // a notice after their error fill is done, the S read does not
+  task automatic test_error_reply();
+    line_addr_t a = line_of(57, 0, 0);
+    line_addr_t b = line_of(58, 1, 1);
+    line_addr_t c = line_of(59, 0, 0);
+    set_world(a);
+    set_world(b);
+    set_world(c, 0, 1);
+    world[a].reply_error = 1'b1;
+    world[b].reply_error = 1'b1;
+    world[c].reply_error = 1'b1;
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    queue_miss(MsgReadShared, c);
+    expect_notices = 2;
+    wait_idle();
   endtask
 
   task automatic test_unmatched();
@@ -1579,6 +1606,7 @@ module lnc_node_req_tb;
       "escalate": test_escalate();
       "timeout": test_timeout();
       "unmatched": test_unmatched();
+      "error_reply": test_error_reply();
       "reset_mid": test_reset_mid();
       "random": test_random();
       "fair_issue": test_fair_issue();

@@ -221,6 +221,7 @@ module lnc_l2_decide #(
       .result_l1_i       (result_l1_i),
       .busy_ways_i       (busy_ways_i),
       .fill_state_i      (fill_state),
+      .fill_error_i      (fill_i.error),
       .walk_way_i        (walk_way_i),
       .a_snoop_valid_i   (a_snoop_valid_i),
       .a_snoop_line_i    (a_snoop_line_i),

@@ -178,10 +178,17 @@ module lnc_l2_decide_line #(
   // A CleanLine's or FlushLine's grant comes with state I and installs
   // nothing, even where a later miss has brought the line back
   logic no_install;
+  logic error_drop;
 
   assign no_install = fill_i.error || fill_i.state == LineI ||
       (fill_i.state == LineS && mshr_stale_i[fill_i.mshr] && !fill_i.grant) ||
       (fill_i.grant && !result_hit_i);
+
+  // An error fill drops the copy that the L2 still holds from before the
+  // miss, an S line under a ReadUnique. The request engine returns the line
+  // to the home only after this fill, and the home then clears cached, so
+  // the copy must not outlive it.
+  assign error_drop = fill_i.error && result_hit_i;
 
   // Decision of the operation in the stage
   logic walk_hold;
@@ -399,11 +406,23 @@ module lnc_l2_decide_line #(
           recall_way_o = victim_way_i;
           if (!fill_clear_i || (miss_valid_i && miss_line_i == fill_i.line)) begin
             fill_sleep_o = 1'b1;
-          end else if (no_install) begin
+          end else if (no_install && !error_drop) begin
             fill_mark_valid_o  = 1'b1;
             fill_mark_answer_o = 1'b1;
           end else if (!handover_ok_i || snoop_hazard_i || zombie_match) begin
             fill_sleep_o = 1'b1;
+          end else if (error_drop) begin
+            dir_want_o = 1'b1;
+            if (dir_update_ready_i) begin
+              tag_write_o = 1'b1;
+              tag_write_state_o = LineI;
+              tag_write_l1_dirty_o = 1'b0;
+              tag_write_epoch_o = epoch_i;
+              mark_valid_o = hit_l1;
+              resv_clear_o = 1'b1;
+              fill_mark_valid_o = 1'b1;
+              fill_mark_answer_o = 1'b1;
+            end
           end else if (amo_busy_i.valid && amo_busy_i.line == victim_line_i && !result_hit_i &&
                        victim_valid_i && !victim_free_i[victim_way_i]) begin
             fill_sleep_o = 1'b1;
@@ -539,6 +558,19 @@ module lnc_l2_decide_line #(
   else
     $error(
         "lnc_l2_decide_line: L1 release of line %h that the L2 does not hold", $sampled(c_line_i)
+    );
+  // The only copy an error fill can meet is an S line, which leaves silently
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   c_valid_i && c_op_i == OpFill && error_drop |-> hit_state_o == LineS)
+  else
+    $error(
+        "lnc_l2_decide_line: error fill of line %h held %0d",
+        $sampled(
+            c_line_i
+        ),
+        $sampled(
+            hit_state_o
+        )
     );
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    c_valid_i && c_op_i == OpRelease && release_dirty_i |->

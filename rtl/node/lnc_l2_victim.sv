@@ -25,6 +25,7 @@ module lnc_l2_victim #(
     input  logic                      [      Ways-1:0]                   result_l1_i,
     input  logic                      [      Ways-1:0]                   busy_ways_i,
     input  lnc_pkg::line_state_e                                         fill_state_i,
+    input  logic                                                         fill_error_i,
     input  logic                      [L2WayWidth-1:0]                   walk_way_i,
     // Snoop commands ahead of it and the snoop lock
     input  logic                                                         a_snoop_valid_i,
@@ -119,7 +120,14 @@ module lnc_l2_victim #(
     dir_update_o = '{op: DirState, line: c_line_i, way: way_t'(hit_way_i), state: LineM};
     unique case (c_op_i)
       OpFill: begin
-        if (result_hit_i) begin
+        if (result_hit_i && fill_error_i) begin
+          dir_update_o = '{
+              op: DirEvict,
+              line: c_line_i,
+              way: way_t'(hit_way_i),
+              state: hit_state_i
+          };
+        end else if (result_hit_i) begin
           dir_update_o.state = fill_state_i;
         end else if (victim_free_o[victim_way_o]) begin
           dir_update_o = '{

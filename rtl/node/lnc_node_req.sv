@@ -57,7 +57,7 @@ module lnc_node_req #(
     output logic                                 take_o,
     // Header of the probe inserted in the last cycle
     output lnc_pkg::slot_hdr_t                   insert_hdr_o,
-    // Fill-timeout notices to the send queue
+    // Error notices to the send queue
     output logic                                 block_send_valid_o,
     input  logic                                 block_send_ready_i,
     output block_send_t                          block_send_o,
@@ -441,7 +441,7 @@ module lnc_node_req #(
       .fill_index_o   (fill_index)
   );
 
-  // Fill-timeout notices
+  // Error notices
   logic [NumMshrs-1:0] notice_set;
   tag_t [NumMshrs-1:0] mshr_tags;
   logic notice_fire;
@@ -564,20 +564,22 @@ module lnc_node_req #(
         if (block_accept && block_index == index_t'(i)) begin
           has_data_q[i] <= 1'b1;
           error_q[i]    <= view_i.hdr.error;
-          state_q[i]    <= (view_i.hdr.error && exclusive_q[i]) ? StNotice : StReady;
+          state_q[i]    <= StReady;
         end
 
-        // Timed-out owners return the line before the error fill
         if (fill_late[i]) begin
           error_q[i] <= 1'b1;
-          state_q[i] <= exclusive_q[i] ? StNotice : StReady;
-        end
-
-        if (notice_fire && notice_index == index_t'(i)) begin
           state_q[i] <= StReady;
         end
 
+        // An owner whose fill failed returns the line only after the L2 has
+        // dropped any older copy of it with the error fill. The home clears
+        // cached on the notice and may then grant E to another node.
         if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
+          state_q[i] <= (error_q[i] && exclusive_q[i]) ? StNotice : StIdle;
+        end
+
+        if (notice_fire && notice_index == index_t'(i)) begin
           state_q[i] <= StIdle;
         end
 

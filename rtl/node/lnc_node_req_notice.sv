@@ -1,7 +1,7 @@
-// Fill-timeout notices of the node request engine. An owner whose reply
-// never came returns the line with an EvictNotice before its error fill.
-// We pick one MSHR waiting to send it, round robin, and hold the notice
-// until the send queue takes it.
+// Error notices of the node request engine. An owner whose reply never came,
+// or came with an error, returns the line with an EvictNotice once its error
+// fill is done. We pick one MSHR waiting to send it, round robin, and hold
+// the notice until the send queue takes it.
 module lnc_node_req_notice #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
