@@ -2,6 +2,8 @@
 // scripted remote node and a core model checked against a reference memory.
 // With +notice_parity the I/O stop keeps every even probe slot busy, and an
 // even notice must ask for the grant and leave while odd notices go out.
+// +owed_grant and +error_fill_copy run the cases of the Interface document's
+// core port rule on held grants and of an exclusive fill that fails.
 module tb_lnc_node;
 
   import lnc_pkg::*;
@@ -182,6 +184,7 @@ module tb_lnc_node;
   line_data_t memory[Lines];
   logic dirty[Lines];
   logic cached[Lines];
+  logic read_error[Lines];
   int unsigned window[Lines];
 
   typedef struct {
@@ -257,6 +260,7 @@ module tb_lnc_node;
             reply.tag = home_pipe[2].tag;
             reply.dest = home_pipe[2].source;
             reply.exclusive = home_pipe[2].resp.exclusive;
+            reply.error = read_error[line];
             reply_queue.push_back(reply);
           end
         end
@@ -327,7 +331,10 @@ module tb_lnc_node;
     take[HomePosition] <= take_block;
   end
 
-  // Scripted remote node: one ReadUnique at a time, then a write-back
+  // Scripted remote node: one request at a time. A ReadUnique, or a
+  // ReadShared granted E, stores a new version and writes it back. An acked
+  // WriteFull stands for a DMA write of the whole line, which the bench
+  // writes to the home's memory at once.
   typedef enum logic [2:0] {
     RemoteIdle,
     RemoteSend,
@@ -338,7 +345,9 @@ module tb_lnc_node;
   } remote_phase_e;
 
   remote_phase_e remote_phase;
+  msg_e remote_msg;
   line_addr_t remote_line;
+  int unsigned remote_nacks;
   line_data_t remote_data;
   int unsigned remote_countdown;
   logic remote_done;
@@ -361,9 +370,19 @@ module tb_lnc_node;
         if (remote_countdown == 0) begin
           command.resp_write = 1'b1;
           command.resp = RespNone;
-          if (hdr.resp.ack && !hdr.resp.nack) begin
+          if (hdr.resp.ack && !hdr.resp.nack && remote_msg == MsgWriteFull) begin
+            int line;
+            line = int'(remote_line);
+            latest[line] = pattern(line, 150);
+            memory[line] = latest[line];
+            dirty[line] = 1'b0;
+            cached[line] = 1'b0;
+            remote_phase = RemoteIdle;
+            remote_done = 1'b1;
+          end else if (hdr.resp.ack && !hdr.resp.nack) begin
             remote_phase = RemoteData;
           end else begin
+            remote_nacks++;
             remote_phase = RemoteSend;
           end
         end
@@ -377,7 +396,7 @@ module tb_lnc_node;
             command.insert = 1'b1;
             command.insert_hdr = '0;
             command.insert_hdr.valid = 1'b1;
-            command.insert_hdr.msg = MsgReadUnique;
+            command.insert_hdr.msg = remote_msg;
             command.insert_hdr.line = remote_line;
             command.insert_hdr.source = RemoteId;
             command.insert_hdr.tag = tag_t'(remote_tag);
@@ -397,12 +416,18 @@ module tb_lnc_node;
             remote_data = view_data[RemotePosition];
             if (remote_data != latest[int'(remote_line)])
               fail($sformatf("remote fill of line %h is stale", remote_line));
-            if (hdr.update_home) fail("data reply for a ReadUnique asks the home to take it");
+            if (remote_msg == MsgReadUnique && hdr.update_home)
+              fail("data reply for a ReadUnique asks the home to take it");
             command.remove = 1'b1;
             // Store a new version and write it back
-            remote_data = pattern(int'(remote_line), 200);
-            latest[int'(remote_line)] = remote_data;
-            remote_phase = RemoteWriteBack;
+            if (remote_msg == MsgReadUnique || hdr.exclusive) begin
+              remote_data = pattern(int'(remote_line), 200);
+              latest[int'(remote_line)] = remote_data;
+              remote_phase = RemoteWriteBack;
+            end else begin
+              remote_phase = RemoteIdle;
+              remote_done  = 1'b1;
+            end
           end
         end
         RemoteWriteBack: begin
@@ -637,6 +662,135 @@ module tb_lnc_node;
     end
   endtask
 
+  // First response that the node writes as an ack once watching starts
+  logic watch_ack;
+  longint unsigned node_ack_cycle;
+  longint unsigned taken_cycle[core_id_t];
+
+  always @(posedge clk) begin
+    if (rst_n && watch_ack && cmd[DutPosition].resp_write && cmd[DutPosition].resp.ack) begin
+      node_ack_cycle = cycle;
+      watch_ack = 1'b0;
+    end
+    if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready) taken_cycle[core_rsp.rsp.id] = cycle;
+  end
+
+  // The L2 answers an Upgrade from its E copy, and the core takes the grant
+  // 28 cycles after it is offered, inside the fill acceptance limit. A DMA
+  // write of the whole line (the remote's WriteFull) meanwhile must be
+  // nacked until the core has the grant, and acked after it. The core
+  // stores to the line before the write is acked, so a later read returns
+  // the DMA data.
+  task automatic owed_grant();
+    localparam line_addr_t LineX = 34'h130;
+    core_request_t upgrade;
+    longint unsigned offered;
+    int index;
+    index = int'(LineX);
+
+    core_access(CoreReadShared, LineX, 1'b0);
+    if (!dirty[index]) fail("read of an uncached line not granted E by the home");
+    if (l1_state[index] != LineS) fail("read of X not filled S");
+
+    upgrade = '0;
+    upgrade.op = CoreUpgrade;
+    upgrade.id = next_id;
+    upgrade.addr = addr_t'(LineX) << LineOffsetWidth;
+    next_id++;
+    @(negedge clk);
+    core_req.rsp_ready = 1'b0;
+    core_send(upgrade);
+    while (!core_rsp.rsp_valid) @(posedge clk);
+    offered = cycle;
+    watch_ack = 1'b1;
+    remote_line = LineX;
+    remote_msg = MsgWriteFull;
+    remote_done = 1'b0;
+    remote_phase = RemoteSend;
+    while (cycle < offered + 28) @(posedge clk);
+    @(negedge clk);
+    core_req.rsp_ready = 1'b1;
+    wait_answer(upgrade.id, 100);
+    if (!answers.exists(upgrade.id)) begin
+      fail("Upgrade of X not answered");
+      return;
+    end
+    if (answers[upgrade.id].kind != RspGrant || answers[upgrade.id].state != LineM)
+      fail($sformatf(
+           "Upgrade of X answered kind %0d state %0d",
+           answers[upgrade.id].kind,
+           answers[upgrade.id].state
+           ));
+    l1_state[index] = LineM;
+    l1_data[index][63:0] = {32'hC0DE0000 | 32'(index), cycle[31:0]};
+    l1_dirty[index] = 1'b1;
+    latest[index] = l1_data[index];
+
+    wait_remote();
+    if (remote_nacks == 0) fail("the WriteFull never met the waiting grant");
+    if (node_ack_cycle <= taken_cycle[upgrade.id])
+      fail($sformatf(
+           "WriteFull acked at cycle %0d, before the core took the grant at %0d",
+           node_ack_cycle,
+           taken_cycle[upgrade.id]
+           ));
+    $display("grant offered at %0d, taken at %0d, WriteFull nacked %0d times and acked at %0d",
+             offered, taken_cycle[upgrade.id], remote_nacks, node_ack_cycle);
+    wait_cycles(4 * Loop);
+    if (l1_state[index] != LineI) fail("L1 copy of X kept after the DMA write");
+    core_access(CoreReadShared, LineX, 1'b0);
+  endtask
+
+  // The node holds Y S in its L2 only (the core gave its copy back) and its
+  // core writes Y. The ReadUnique is acked by the home, whose memory read
+  // fails, so the core gets Error and the node returns the line with an
+  // error notice. The remote node then reads Y, is granted E, stores and
+  // writes back. A read of the core must return the remote's data.
+  task automatic error_fill_copy();
+    localparam line_addr_t LineY = 34'h134;
+    core_request_t write;
+    longint unsigned start;
+    int index;
+    index = int'(LineY);
+
+    cached[index] = 1'b1;
+    core_access(CoreReadShared, LineY, 1'b0);
+    if (l1_state[index] != LineS) fail("read of a cached line not filled S");
+    evict_line = LineY;
+    evict_pending = 1'b1;
+    wait_cycles(8);
+    if (evict_pending) fail("clean eviction of Y not sent");
+
+    read_error[index] = 1'b1;
+    write = '0;
+    write.op = CoreReadUnique;
+    write.id = next_id;
+    write.addr = addr_t'(LineY) << LineOffsetWidth;
+    next_id++;
+    core_send(write);
+    wait_answer(write.id, 2000);
+    read_error[index] = 1'b0;
+    if (!answers.exists(write.id)) begin
+      fail("ReadUnique of Y not answered");
+      return;
+    end
+    if (answers[write.id].kind != RspError)
+      fail($sformatf("ReadUnique of Y with a failed read answered kind %0d", answers[write.id].kind
+           ));
+    start = cycle;
+    while ((dirty[index] || cached[index]) && cycle - start < 2000) @(posedge clk);
+    if (dirty[index] || cached[index]) fail("no error notice of Y reached the home");
+
+    remote_line  = LineY;
+    remote_msg   = MsgReadShared;
+    remote_done  = 1'b0;
+    remote_phase = RemoteSend;
+    wait_remote();
+    if (latest[index] != pattern(index, 200)) fail("the remote node was not granted E for Y");
+    wait_cycles(4 * Loop);
+    core_access(CoreReadShared, LineY, 1'b0);
+  endtask
+
   // Lines of set 0 (even) and set 1 (odd)
   localparam line_addr_t LineA = 34'h100;
   localparam line_addr_t LineB = 34'h104;
@@ -766,6 +920,8 @@ module tb_lnc_node;
     notices_taken = 0;
     odd_notices = 0;
     remote_done = 1'b0;
+    remote_msg = MsgReadUnique;
+    remote_nacks = 0;
     remote_countdown = 0;
     remote_tag = 2'd1;
     // The notice test runs at the product's reset limit, so that odd
@@ -773,6 +929,8 @@ module tb_lnc_node;
     notice_test = $test$plusargs("notice_parity");
     retry_limit = notice_test ? 6 : Cfg.retry_limit_reset;
     blocking = 1'b0;
+    watch_ack = 1'b0;
+    node_ack_cycle = 0;
     evict_pending = 1'b0;
     evict_line = '0;
     core_req = '0;
@@ -783,6 +941,7 @@ module tb_lnc_node;
       memory[line] = latest[line];
       dirty[line] = 1'b0;
       cached[line] = 1'b0;
+      read_error[line] = 1'b0;
       window[line] = 0;
       l1_state[line] = LineI;
       l1_dirty[line] = 1'b0;
@@ -796,6 +955,8 @@ module tb_lnc_node;
 
     if (notice_test) notice_parity();
     else if ($test$plusargs("fill_behind_sleep")) fill_behind_sleep();
+    else if ($test$plusargs("owed_grant")) owed_grant();
+    else if ($test$plusargs("error_fill_copy")) error_fill_copy();
     else smoke();
 
     if (errors == 0) begin
