@@ -10,8 +10,9 @@ A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
 changes, F from requests that the top-level tests saw reissued past the
-bound or left waiting, and B from the review of the reissue
-bound, same-core requests to one line and the throughput figure.
+bound or left waiting, B from the review of the reissue
+bound, same-core requests to one line and the throughput figure, and C
+from cases run at the cluster's ports after layout.
 
 .. list-table::
    :header-rows: 1
@@ -724,3 +725,27 @@ bound, same-core requests to one line and the throughput figure.
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
        ring proofs (``make formal``)
+   * - C1
+     - A core's ``Upgrade`` is answered from the L2's E copy, and the core
+       takes the grant 28 cycles later. A DMA ``WriteFull`` of the line
+       meanwhile is acked by the node, whose L2 drops the line, and the
+       core then holds M with the data from before the write. A
+       ``ReadUnique`` answered from an E or M line fails the same way.
+     - high
+     - The L2 shows the snoop unit the line of every fill of M and grant in
+       its data and response stages and response queue, and the decision
+       nacks every probe to those lines, as for an MSHR that won the line
+       (rule 5).
+     - ``node/node_owed_grant``, ``node_snoop/owed_grant``, the owed-line
+       check of the L2 testbench
+   * - C7
+     - Two nodes hold a line S. One core's ``ReadUnique`` is acked by the
+       home, whose memory read fails. The core gets ``Error``, the node
+       returns the line with an error notice, and the home clears
+       ``cached``. Another node is then granted E and stores, while the
+       first node's L2 still answers reads from its old S copy.
+     - high
+     - An error fill drops the L2's copy of its line, with a ``DirEvict``
+       and a recall of any L1 copy. The request engine sends the error
+       notice of an owner only after that fill is done.
+     - ``node/node_error_fill_copy``, ``node_req/error_reply``

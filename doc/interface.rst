@@ -156,7 +156,9 @@ a bad address       `Atomics`_)
 
 The L1 is never given E. A core that holds a line S and wants to write
 sends ``Upgrade`` or ``ReadUnique``, and the node answers from its own L2
-without ring traffic when the L2 holds the line E or M. Before a
+without ring traffic when the L2 holds the line E or M. Such a fill of M
+or grant holds other agents' probes off like one that came over the ring,
+until the core has taken it. Before a
 ``CleanLine`` or ``FlushLine`` of a line that the L1 holds M, the core
 writes the line back on the release channel.
 

@@ -27,8 +27,8 @@ The request engine keeps its probe issue in a module of its own,
 ``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
 the escalation of each parity, the end of a turn of the grant and the
 starvation request. The fill offer
-to the L2 is in ``lnc_node_req_fill``, and the choice of the fill-timeout
-notice to send next in ``lnc_node_req_notice``.
+to the L2 is in ``lnc_node_req_fill``, and the choice of the error notice
+to send next in ``lnc_node_req_notice``.
 
 Ports of ``lnc_node``
 ---------------------
@@ -131,6 +131,12 @@ snoop lock              ``lnc_node_snoop``    ``lnc_l2``                        
 reply room              ``lnc_l2``            ``lnc_node_snoop``                A level. The L2 has room to park one more owner
                                                                                 reply that waits for an L1 recall. Without it the
                                                                                 owner nacks any probe that needs data.
+owed lines              ``lnc_l2``            ``lnc_node_snoop``                ``owed_t``, six lines with valid bits, a level from
+                                                                                registers: every fill of M and grant in stage D,
+                                                                                stage R or the response queue. The decision nacks
+                                                                                every probe to these lines (rule 5), which covers
+                                                                                the answers that the L2 gives from its own E or M
+                                                                                copy without an MSHR.
 snoop data              ``lnc_l2``            ``lnc_node_snoop``                ``snoop_data_t``. Data for an owner reply, after
                                                                                 any recall.
 hand-over               ``lnc_node``          ``lnc_l2``                        One strobe per parity, the bank-read cycle of that
@@ -561,7 +567,12 @@ not kept (state I, which includes the grant of a ``CleanLine`` or
 ``FlushLine``, a stale Read-Only fill, an error, or a grant for a line that
 is not held) stays in the request engine while its waiting requests
 pass the pipeline and are answered from the fill's data, and no miss of its
-line leaves the table meanwhile.
+line leaves the table meanwhile. An error fill that finds its line in the
+tags (an S copy under a ``ReadUnique``) first invalidates it in its
+hand-over cycle with a ``DirEvict``, and an L1 copy then owes a recall.
+The request engine sends an owner's error notice only after ``fill
+done``, so the home cannot grant the line elsewhere while the node still
+holds that copy.
 
 Power hooks
 ~~~~~~~~~~~

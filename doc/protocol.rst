@@ -193,7 +193,12 @@ checks.
    probe acked in that time would take the line while the core is about to
    receive it as E or M. The rule applies to E and M grants and to the
    bridge between the ack of a DMA write and the insertion of its
-   ``DmaWrite``. An S grant does not make the requester an owner.
+   ``DmaWrite``. An S grant does not make the requester an owner. A node
+   that answers its core's ``ReadUnique`` or ``Upgrade`` from its own E or
+   M copy, with no probe on the ring, nacks in the same way from that
+   answer until its core has taken the fill or grant. Otherwise a
+   ``WriteFull``, which needs no data from the owner, would be acked and
+   the line invalidated while the core is about to receive it as M.
 
 6. **A pending Upgrade protects its copy for one flight.** A node whose
    ``Upgrade`` is on the ring nacks any other invalidating probe to the
@@ -833,10 +838,8 @@ frees it. The message is lost, and the protocol recovers as follows:
 - A requester whose acked fill has not arrived within the fill timeout
   (``CONFIG`` fill timeout, reset value above the longest wait of a reply
   for a block slot under escalation) completes the request to its core
-  with an error. If the grant was E or M, it sends an ``EvictNotice`` with
-  ``error`` set, so that the home owns the line again with the last data
-  written to memory. A block that arrives after the timeout matches no
-  request and is removed and counted.
+  with an error, as below. A block that arrives after the timeout matches
+  no request and is removed and counted.
 - A lost ``DataReply`` with ``update_home``, ``WriteBack`` or
   ``EvictNotice`` leaves ``dirty`` set with no owner. Every later probe to
   the line comes back without a response and is counted as a protocol
@@ -844,6 +847,14 @@ frees it. The message is lost, and the protocol recovers as follows:
   headers, which is later work, would correct these errors.
 - An AXI read error at the home sets ``error`` in the ``DataReply``. The
   requester completes with an error and does not keep the line.
+
+A requester that completes with an error drops any copy of the line that
+it still holds, such as the S copy under a ``ReadUnique``. If the grant was
+E or M, it then sends an ``EvictNotice`` with ``error`` set, so that the
+home owns the line again with the last data written to memory. The notice
+leaves only after the copy is dropped and the core has taken the error,
+because the home clears ``cached`` on it and may grant the line E to
+another node at once.
 
 Resets
 ------

@@ -41,6 +41,9 @@ dual-tag bank           the tag and state of every way of the half's sets,
                         a one-port RAM per way behind a small write buffer
                         (``lnc_dual_tags_bank``)
 MSHR view               ``mshr_view_t`` of every MSHR, from ``lnc_node_req``
+owed lines              the lines of every fill of M and grant that the L2
+                        has decided and the core has not taken
+                        (``owed_t``, from ``lnc_l2``)
 transfer windows        lines whose ownership this node gave away, or is
                         giving away by a write-back or notice, until a loop
                         after the message was last seen
@@ -133,7 +136,8 @@ that it is clean everywhere.
 1   transfer window open                              nack       none
 2   MSHR for the line ``MshrWon`` or ``MshrFilling``  nack       none
     with ownership (``ReadUnique``, ``Upgrade``, or
-    ``ReadShared`` with ``exclusive``)
+    ``ReadShared`` with ``exclusive``), or the line
+    among the owed lines
 3   line ``E`` or ``M``, and any of: the reservation  nack       none
     window on it for a probe that is not escalated,
     an escalation record for it from another source,
@@ -431,6 +435,19 @@ probe to the line, although the dual tags already show it in E or M
 (rule 5). The MSHR view is read only by the decision, so a ``fill_done``
 in any cycle acts as if it came in the next bank-read cycle.
 
+A ``ReadUnique`` or ``Upgrade`` that the L2 answers from its own E or M
+copy has no MSHR, so row 2 also reads the owed lines. The L2 drives them
+from the registers of its stages D and R and of its response queue, and
+the decision compares them with the probe's line at ``t+2``. An answer
+decided at stage C in cycle ``t+1`` is in stage D at ``t+2``. One that
+would be decided at ``t+2`` or later, up to the probe's command, finds the
+line under the snoop lock and parks. For example, the core sends an
+``Upgrade`` of a line that the L2 holds E, stage C answers it with a grant
+and the core takes the grant 28 cycles later. A ``WriteFull`` that reaches
+the node meanwhile is nacked, and the bridge's first try after the core
+has taken the grant is acked. Acking it at once would invalidate the L2's line while the
+grant still gave the core M.
+
 A ``DirEvict`` or ``DirState`` must name a way that the dual tags hold
 with that line, and a ``DirFill`` a way that they hold empty. The L2 must
 therefore drop an eviction whose victim a snoop command took away after
@@ -530,7 +547,8 @@ These rules were settled while the pipeline model was built.
 - The insert of a data reply without ``update_home`` neither releases nor
   restarts a transfer window.
 - The MSHR stays owning until ``fill_done``, which comes only when the core
-  has taken the fill or grant.
+  has taken the fill or grant. A fill of M or grant from the L2's own copy
+  owns its line until the core takes it.
 - The dual-tag state M covers an E line whose L1 copy is writable, so
   ``WritePartial`` nacks it (write-back or notice, then I).
 
