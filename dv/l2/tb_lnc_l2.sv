@@ -141,6 +141,7 @@ module tb_lnc_l2;
   int unsigned snoop_rate = 6;
   int unsigned send_stall = 20;
   int unsigned stale_rate = 0;
+  int unsigned error_rate = 0;
   int unsigned resets = 0;
   int unsigned rcl_stall = 0;
   int unsigned amo_rate = 14;
@@ -183,6 +184,14 @@ module tb_lnc_l2;
   int fill_owed[Mshrs][Lines];
   logic fill_seen[Mshrs];
   int id_mshr[Ids];
+
+  // Error fills. An id that waited on the line when its error fill was
+  // offered may be answered with Error, and one bound to that fill's MSHR
+  // when it is taken must be.
+  logic mshr_error[Mshrs];
+  logic id_error_ok[Ids];
+  logic id_error_must[Ids];
+  int unsigned error_answers;
 
   // Snoop lock stand-in
   logic lock_active;
@@ -388,6 +397,9 @@ module tb_lnc_l2;
     end
     for (int id = 0; id < Ids; id++) id_busy[id] = 1'b0;
     for (int id = 0; id < Ids; id++) id_bad[id] = 1'b0;
+    for (int id = 0; id < Ids; id++) id_error_ok[id] = 1'b0;
+    for (int id = 0; id < Ids; id++) id_error_must[id] = 1'b0;
+    for (int m = 0; m < Mshrs; m++) mshr_error[m] = 1'b0;
     for (int line = 0; line < Lines; line++) amo_pending[line] = 1'b0;
     resv_model = ResvNone;
     resv_line = -1;
@@ -467,7 +479,10 @@ module tb_lnc_l2;
       if (!plain_request(request, line, pick)) return;
     end
     id_busy[id] = 1'b1;
-    id_req[id]  = request;
+    id_req[id] = request;
+    id_error_ok[id] = fill_mshr >= 0 && mshr_error[fill_mshr] &&
+        mshrs[fill_mshr].line == line_addr_t'(line);
+    id_error_must[id] = 1'b0;
     core_req.req_valid <= 1'b1;
     core_req.req <= request;
     issued++;
@@ -583,6 +598,24 @@ module tb_lnc_l2;
         fail($sformatf("atomic at bad address %h answered kind %0d", request.addr, rsp.kind));
       return;
     end
+    if (rsp.kind == RspError || id_error_must[rsp.id]) begin
+      if (!id_error_ok[rsp.id])
+        fail($sformatf("id %0d of line %0d answered Error without an error fill", rsp.id, line));
+      if (rsp.kind != RspError)
+        fail($sformatf(
+             "id %0d of line %0d answered kind %0d by an error fill", rsp.id, line, rsp.kind));
+      if (request.op == CoreReadShared) reads_out[line]--;
+      else write_out[line] = 1'b0;
+      id_busy[rsp.id] = 1'b0;
+      id_mshr[rsp.id] = -1;
+      id_error_ok[rsp.id] = 1'b0;
+      id_error_must[rsp.id] = 1'b0;
+      responses++;
+      error_answers++;
+      last_progress = cycle;
+      return;
+    end
+    id_error_ok[rsp.id] = 1'b0;
     if (atomics_out != 0 && !(request.op inside {CoreAmo, CoreLoadReserved, CoreStoreConditional}))
       other_under_amo++;
     if (rcl_open[line] && rsp.kind inside {RspFill, RspGrant})
@@ -812,6 +845,12 @@ module tb_lnc_l2;
                line
                ));
       end
+      if (mshr_error[fill_mshr]) begin
+        for (int id = 0; id < Ids; id++) begin
+          if (id_busy[id] && id_mshr[id] == fill_mshr) id_error_must[id] = 1'b1;
+        end
+        mshr_error[fill_mshr] = 1'b0;
+      end
       fill_seen[fill_mshr]  = 1'b0;
       mshrs[fill_mshr].sent = 1'b1;
       fill_valid <= 1'b0;
@@ -858,6 +897,30 @@ module tb_lnc_l2;
               value.grant = 1'b1;
             end
           endcase
+          // A read error of the home, on a request that no atomic or
+          // maintenance waits for, since those never share an MSHR with it
+          if (mshrs[i].msg inside {MsgReadShared, MsgReadUnique} && error_rate != 0 &&
+              $urandom_range(
+                  99
+              ) < error_rate) begin
+            logic plain;
+            plain = 1'b1;
+            for (int id = 0; id < Ids; id++) begin
+              if (id_busy[id] && id_req[id].addr[AddrWidth-1:LineOffsetWidth] == mshrs[i].line &&
+                  !(id_req[id].op inside {CoreReadShared, CoreReadUnique, CoreUpgrade}))
+                plain = 1'b0;
+            end
+            if (plain) begin
+              value.error   = 1'b1;
+              value.state   = LineI;
+              value.grant   = 1'b0;
+              mshr_error[i] = 1'b1;
+              for (int id = 0; id < Ids; id++) begin
+                if (id_busy[id] && id_req[id].addr[AddrWidth-1:LineOffsetWidth] == mshrs[i].line)
+                  id_error_ok[id] = 1'b1;
+              end
+            end
+          end
           fill_mshr = i;
           fill_valid <= 1'b1;
           fill <= value;
@@ -1165,6 +1228,7 @@ module tb_lnc_l2;
     void'($value$plusargs("snoop_rate=%d", snoop_rate));
     void'($value$plusargs("send_stall=%d", send_stall));
     void'($value$plusargs("stale_rate=%d", stale_rate));
+    void'($value$plusargs("error_rate=%d", error_rate));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("rcl_stall=%d", rcl_stall));
     void'($value$plusargs("lock_cycles=%d", lock_cycles));
@@ -1485,6 +1549,10 @@ module tb_lnc_l2;
         cycle, responses, snoops, recalls, writebacks, notices, stale_fills);
     $display("responses while the recall channel was shut %0d", stall_responses);
     $display("fills of M and grants checked against the owed lines %0d", owed_checks);
+    if (error_rate != 0) begin
+      $display("requests answered by an error fill %0d", error_answers);
+      if (error_answers == 0) fail("no request was answered by an error fill");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
