@@ -106,16 +106,16 @@ is why ``amo_add_counter`` runs its mixed operations four at a time.
 
 An AMO, LR or SC that is misaligned, outside memory or in a home's state
 region must end in ``Error``, and the model opens no write for it. Any
-other ``Error`` is a violation unless the test injects memory errors. A
-request that ends in ``Error`` read and wrote nothing, and the line is
-checked on as before. An error that follows a memory read error leaves the
-line as it was, because only a home that owns the line reads it from
-memory, and memory then holds its value. After any other error, a fill
-timeout, the line may also go back to the value memory last took, because
-the requester hands an E or M grant back to the home with an
-``EvictNotice`` and the home serves what memory holds (Protocol document,
-Errors and timeouts). The memory models tell the reference model of each
-line read they answer with an error.
+other ``Error`` is a violation unless the test allows it. A request that
+ends in ``Error`` read and wrote nothing, and the line keeps its value and
+is checked on as before. After a memory read error that is plain, because
+only a home that owns the line reads it from memory, and memory then holds
+its value. A fill timeout in these tests comes from latency alone, since
+no test loses a message on the ring, and the cluster must stay coherent
+whatever the latencies are (Interface document, Environment limits). So
+when the timed-out fill carried an owner's stores, those stores are still
+the line's value, and a later load that returns what memory held before
+them is a violation.
 A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in

@@ -15,8 +15,15 @@ package lnc_axi_mem_model_pkg;
     int count;
   endclass
 
+  class lnc_axi_slow_rule;
+    addr_t low;
+    addr_t high;
+    int unsigned latency;
+  endclass
+
   class lnc_axi_mem_burst;
     axi_ax_t ax;
+    bit slow;
     axi_w_t beats[$];
     logic [1:0] resp;
     longint due;
@@ -54,6 +61,7 @@ package lnc_axi_mem_model_pkg;
     axi_data_t contents[addr_t];
 
     lnc_axi_error_rule rules[$];
+    lnc_axi_slow_rule slow_rules[$];
     axi_ax_t aw_queue[$];
     axi_w_t w_queue[$];
     lnc_axi_mem_burst writes[$];
@@ -78,6 +86,7 @@ package lnc_axi_mem_model_pkg;
     int unsigned late_responses;
     longint latest_read;
     longint latest_write;
+    int unsigned slow_reads_done;
 
     function new(string name, cfg_t cfg, virtual lnc_axi_if vif);
       this.name = name;
@@ -107,6 +116,7 @@ package lnc_axi_mem_model_pkg;
       late_responses = 0;
       latest_read = 0;
       latest_write = 0;
+      slow_reads_done = 0;
       ar_since = -1;
       aw_since = -1;
     endfunction
@@ -137,8 +147,12 @@ package lnc_axi_mem_model_pkg;
       return 3 * longint'(cfg.mem_outstanding) + 8;
     endfunction
 
+    function longint read_limit_for(int unsigned latency);
+      return stall_cycles(ar_ready) + latency + extra_latency + read_drain() + 2;
+    endfunction
+
     function longint read_limit();
-      return stall_cycles(ar_ready) + read_latency + extra_latency + read_drain() + 2;
+      return read_limit_for(read_latency);
     endfunction
 
     function longint write_limit();
@@ -163,6 +177,34 @@ package lnc_axi_mem_model_pkg;
       rule.resp = resp;
       rule.count = count;
       rules.push_back(rule);
+    endfunction
+
+    // Reads that touch [low, high] take latency cycles instead of
+    // read_latency, and their deadline moves out to match
+    function void slow_reads(addr_t low, addr_t high, int unsigned latency);
+      lnc_axi_slow_rule rule;
+      rule = new();
+      rule.low = low;
+      rule.high = high;
+      rule.latency = latency;
+      slow_rules.push_back(rule);
+    endfunction
+
+    function void clear_slow_reads();
+      slow_rules.delete();
+    endfunction
+
+    function int slow_latency(axi_ax_t ax);
+      addr_t last;
+      int latency;
+      last = ax.addr + addr_t'(burst_bytes(ax)) - 1;
+      latency = -1;
+      foreach (slow_rules[i]) begin
+        if (ax.addr <= slow_rules[i].high && last >= slow_rules[i].low &&
+            int'(slow_rules[i].latency) > latency)
+          latency = int'(slow_rules[i].latency);
+      end
+      return latency;
     endfunction
 
     // Backdoor access
@@ -372,12 +414,18 @@ package lnc_axi_mem_model_pkg;
       if (w_fire) w_queue.push_back(vif.req.w);
       if (ar_fire) begin
         lnc_axi_mem_burst burst;
+        int latency;
         burst = new();
         burst.ax = vif.req.ar;
         burst.resp = decide_resp(vif.req.ar, 1'b0);
-        burst.due = cycle + read_latency - 1 + pick(0, extra_latency);
+        latency = slow_latency(vif.req.ar);
+        burst.slow = latency >= 0;
+        if (!burst.slow) latency = int'(read_latency);
+        burst.due = cycle + latency - 1 + pick(0, extra_latency);
         burst.start = ar_since;
         burst.deadline = ar_since + ar_limit;
+        if (burst.slow && ar_since + read_limit_for(latency) > burst.deadline)
+          burst.deadline = ar_since + read_limit_for(latency);
         burst.checked = within_shape(burst);
         keep_id_order(burst, reads, r_current);
         burst.beat = 0;
@@ -399,8 +447,7 @@ package lnc_axi_mem_model_pkg;
         r_current.beat++;
         r_current.presented = 1'b0;
         if (r_current.beat > r_current.ax.len) begin
-          if (r_current.resp != AxiRespOkay && ref_model != null)
-            ref_model.memory_read_error(line_of(r_current.ax.addr));
+          if (r_current.slow) slow_reads_done++;
           finish_burst(r_current, 1'b0);
           r_current = null;
         end

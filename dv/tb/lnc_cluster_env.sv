@@ -252,6 +252,7 @@ package lnc_cluster_env_pkg;
       for (int n = 0; n < int'(cfg.num_nodes); n++) begin
         longint lines;
         if (stall_cycles(cores[n].rsp_ready) > fill) fill = stall_cycles(cores[n].rsp_ready);
+        if (cores[n].response_delay > fill) fill = cores[n].response_delay;
         if (stall_cycles(cores[n].rcl_ready) + cores[n].answer_delay_max > recall)
           recall = stall_cycles(cores[n].rcl_ready) + cores[n].answer_delay_max;
         lines = longint'(cores[n].l1_lines) + cores[n].max_outstanding;

@@ -165,6 +165,9 @@ package lnc_core_model_pkg;
     int unsigned answer_delay_max;
     lnc_backpressure rsp_ready;
     lnc_backpressure rcl_ready;
+    // When nonzero, every response is taken exactly this many cycles after
+    // its request was accepted, or at its first valid cycle if later
+    int unsigned response_delay;
     int unsigned same_line_limit;
     // Chance per cycle that the L1 gives up a copy of a line it has no
     // request of open
@@ -226,6 +229,7 @@ package lnc_core_model_pkg;
       answer_delay_max = 6;
       rsp_ready = new(100);
       rcl_ready = new(100);
+      response_delay = 0;
       same_line_limit = 1;
       give_up_percent = 0;
       stimulus = new(lnc_random::derive(64'h1, node, 0));
@@ -275,6 +279,14 @@ package lnc_core_model_pkg;
     function void set_answer_delay(int unsigned low, int unsigned high);
       answer_delay_min = (low == 0) ? 1 : low;
       answer_delay_max = (high < answer_delay_min) ? answer_delay_min : high;
+    endfunction
+
+    // Ready for the response on the port in the next cycle
+    function bit response_due();
+      lnc_core_op op;
+      if (!vif.rsp.rsp_valid || !outstanding.exists(int'(vif.rsp.rsp.id))) return 1'b0;
+      op = outstanding[int'(vif.rsp.rsp.id)].op;
+      return op.accepted >= 0 && cycle + 1 - op.accepted >= longint'(response_delay);
     endfunction
 
     // Operation queue
@@ -746,7 +758,7 @@ package lnc_core_model_pkg;
         next.rel_valid = release_queue.size() > 0 && release_queue[0].ready_cycle <= cycle;
         if (next.rel_valid) next.rel = release_queue[0].release_item;
       end
-      next.rsp_ready = draw_ready(rsp_ready);
+      next.rsp_ready = draw_ready(rsp_ready) && (response_delay == 0 || response_due());
       next.rcl_ready = draw_ready(rcl_ready);
       vif.req <= next;
     endfunction

@@ -136,7 +136,6 @@ package lnc_ref_model_pkg;
     bit condemned[MaxNodes];
     longint recall_due[MaxNodes];
     string due_reason[MaxNodes];
-    line_data_t memory;
     longint settles;
 
     function new(line_addr_t line, line_data_t value);
@@ -146,7 +145,6 @@ package lnc_ref_model_pkg;
       first.value = value;
       candidates.push_back(first);
       history[$sformatf("%h", value)] = 1'b1;
-      memory = value;
       settles = 0;
       owner = -1;
       for (int c = 0; c < MaxNodes; c++) begin
@@ -217,10 +215,6 @@ package lnc_ref_model_pkg;
     lnc_ref_ticket open_requests[int];
     lnc_ref_ticket open_dma[int];
     int next_dma_key;
-
-    // Line reads that a memory answered with an error and no request has
-    // yet ended on
-    int unsigned read_errors[line_addr_t];
 
     // Last LR per core: line and completion cycle
     bit reserved[MaxNodes];
@@ -775,13 +769,11 @@ package lnc_ref_model_pkg;
         if (op == CoreStoreConditional) reserved[core] = 1'b0;
         if (ticket.observer != null) unwatch(entry, ticket.observer);
         if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
-        // A read error comes from a home that owned the line, so memory held
-        // its value and the error changes nothing. Any other error is a fill
-        // timeout, after which the home owns the line again with what memory
-        // last took.
-        if (read_errors.exists(ticket.line) && read_errors[ticket.line] != 0)
-          read_errors[ticket.line]--;
-        else restore_memory(entry);
+        // The line keeps its value. A read error comes from a home that owned
+        // the line, so memory held that value. A fill timeout here comes from
+        // latency alone, because no test loses a message on the ring, and the
+        // cluster must stay coherent whatever the latencies are, so the data
+        // that the timed-out fill carried is still owed to the line.
         return;
       end
 
@@ -1049,20 +1041,12 @@ package lnc_ref_model_pkg;
       open_dma.delete(ticket.key);
     endfunction
 
-    // A line read that the memory answered with an error
-    function void memory_read_error(line_addr_t line);
-      if (in_state_region(cfg, addr_of(line))) return;
-      if (!read_errors.exists(line)) read_errors[line] = 0;
-      read_errors[line]++;
-    endfunction
-
     // Memory side: every committed line must be a value the line once had
     function void memory_write(line_addr_t line, line_data_t value);
       lnc_ref_line entry;
       if (in_state_region(cfg, addr_of(line))) return;
       entry = get_line(line);
       memory_writes_checked++;
-      entry.memory = value;
       if (entry.history.exists($sformatf("%h", value))) return;
       if (entry.has_value(value)) return;
       violation($sformatf(
@@ -1083,25 +1067,9 @@ package lnc_ref_model_pkg;
 
     function void restart();
       lines.delete();
-      read_errors.delete();
       open_requests.delete();
       open_dma.delete();
       for (int c = 0; c < MaxNodes; c++) reserved[c] = 1'b0;
-    endfunction
-
-    // After a fill timeout of an E or M grant the requester hands the line
-    // back with an EvictNotice, and the home owns it again with the data
-    // that memory last took. That can be older than the latest store when
-    // the lost fill came from a Read-Write owner. A ReadShared may have been
-    // granted E, so every timeout leaves the line as it was or as memory
-    // holds it.
-    function void restore_memory(lnc_ref_line entry);
-      lnc_ref_candidate restored;
-      if (entry.has_value(entry.memory)) return;
-      restored = new();
-      restored.value = entry.memory;
-      entry.candidates.push_back(restored);
-      settle(entry);
     endfunction
 
     // Time and bounds

@@ -527,7 +527,7 @@ module tb_selftest_ref_model;
         return "memory holds";
       end
       49: begin
-        name = "a fill that timed out gives the line back as memory holds it";
+        name = "a fill that timed out loses an owner's stores";
         model.allow_error_responses = 1'b1;
         fill(0, 1, CoreReadUnique, LineM, initial_a);
         store(0, 0, 64'h1111_2222_3333_4444);
@@ -536,8 +536,20 @@ module tb_selftest_ref_model;
         wait_cycles(20);
         model.core_response(1, response(1, RspError, LineI), '0);
         fill(2, 1, CoreReadShared, LineS, initial_a);
+        return "never the latest";
+      end
+      50: begin
+        name = "a fill that timed out keeps an owner's stores in the line";
+        model.allow_error_responses = 1'b1;
+        fill(0, 1, CoreReadUnique, LineM, initial_a);
+        store(0, 0, 64'h1111_2222_3333_4444);
+        model.core_lose(0, line_a, LineI, '0);
+        model.core_request(1, request(CoreReadUnique, 1, LineBase));
+        wait_cycles(20);
+        model.core_response(1, response(1, RspError, LineI), '0);
+        fill(2, 1, CoreReadShared, LineS, after_x);
         model.core_lose(2, line_a, LineI, '0);
-        model.compare_memory(line_a, initial_a);
+        model.compare_memory(line_a, after_x);
         return "";
       end
       default: begin
