@@ -736,8 +736,8 @@ from cases run at the cluster's ports after layout.
        its data and response stages and response queue, and the decision
        nacks every probe to those lines, as for an MSHR that won the line
        (rule 5).
-     - ``node/node_owed_grant``, ``node_snoop/owed_grant``, the owed-line
-       check of the L2 testbench
+     - ``dir_c1_dma_write_during_local_grant``, ``node/node_owed_grant``,
+       ``node_snoop/owed_grant``, the owed-line check of the L2 testbench
    * - C7
      - Two nodes hold a line S. One core's ``ReadUnique`` is acked by the
        home, whose memory read fails. The core gets ``Error``, the node
