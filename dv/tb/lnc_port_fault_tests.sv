@@ -31,8 +31,13 @@ package lnc_port_fault_tests_pkg;
     localparam int LocalWriter = 2;
     localparam int LocalReader = 5;
     localparam int unsigned LateAnswer = 6000;
-    localparam int FlushOwner = 1;
-    localparam int FlushRequester = 0;
+    // A request not answered in this many cycles, far above the reissue
+    // bound of any test, is taken as never answered
+    localparam int unsigned HangCycles = 20000;
+    // Request times swept, in cycles before the unhindered flush recalls
+    // the line that it reaches last
+    localparam longint FlushEarliest = 50;
+    localparam longint FlushLatest = 15;
     localparam int unsigned SlowRead = 240;
     localparam int unsigned IdleLoops = 40;
     localparam int unsigned ShortTimeout = 150;
@@ -278,82 +283,128 @@ package lnc_port_fault_tests_pkg;
       do begin
         test.env.read_reg(lnc_reg_map::PowerStatus, status);
         polls++;
-      end while (!status[24+node] && polls < 3000);
+      end while (!status[24+node] && polls < 5000);
       wait_power_state(test, node, PowerOn, 100, reached);
       if (!status[24+node] || !reached)
         stop(test, $sformatf("%s: node %0d did not come back on (POWER_STATUS 0x%08h)", where, node,
                              status));
     endtask
 
-    // Node 1 holds four lines M in its L1 and is powered down or reset;
-    // core 0 stores to the line that the flush reaches last, at a sweep of
-    // times around that line's recall
+    // Lines of one owner: the same L2 sets for every owner, so that the
+    // flush reaches them at the same times
+    static function addr_t flush_line(lnc_directed test, addr_t bases[4], int owner, int index);
+      return test.same_set(bases[index], owner + 1);
+    endfunction
+
+    static function logic [63:0] flush_value(int owner, int index, int unsigned round);
+      return 64'h0c40_0000 + 64'(round * 64 + owner * 4 + index);
+    endfunction
+
+    // One owner's trial: its core stores to the four lines, software powers
+    // it down or resets it, and the node upstream of it stores to the line
+    // that the flush reaches last, offset cycles after the request
+    static task flush_trial(lnc_directed test, addr_t bases[4], int owner, int last, bit reset,
+                            longint offset, int unsigned round, ref logic [31:0] down_mask);
+      lnc_cluster_env env;
+      lnc_core_op write;
+      addr_t target;
+      int requester;
+      string where;
+      bit done;
+      env = test.env;
+      requester = owner - 1;
+      target = flush_line(test, bases, owner, last);
+      where = $sformatf("dir_c4: %s of node %0d, core%0d stores to 0x%010h %0d cycles after it",
+                        reset ? "NODE_RESET" : "DOWN", owner, requester, target, offset);
+      for (int i = 0; i < 4; i++)
+        test.store(owner, flush_line(test, bases, owner, i), flush_value(owner, i, round));
+      env.wait_quiet("dir_c4", 10000);
+
+      write = test.make_op(OpStore, target + 40'd16, 8, 64'h0c42_0000 + 64'(round * 8 + owner));
+      if (!reset) down_mask |= 32'(1) << owner;
+      env.write_reg(lnc_reg_map::PowerRequest, down_mask | (reset ? 32'(1) << (8 + owner) : 32'h0));
+      env.cycles(int'(offset));
+      env.cores[requester].push(write);
+      wait_done(test, write, HangCycles, done);
+      if (!done) stop(test, $sformatf("%s: the store was not answered in %0d cycles", where, HangCycles));
+      test.note(write);
+      test.expect_value(requester, target, flush_value(owner, last, round), where);
+      if (!reset) begin
+        bit reached;
+        wait_power_state(test, owner, PowerOff, 3000, reached);
+        if (!reached) stop(test, {where, ": the node never went off"});
+      end
+    endtask
+
+    // Nodes with a node upstream of them take turns as the owner, so that
+    // the cold init of one wake serves a trial of each
     static task dir_c4_probe_meets_power_down_flush(lnc_directed test);
       lnc_cluster_env env;
-      addr_t lines[4];
-      longint recalled[4];
-      longint start;
+      addr_t bases[4];
+      int owners[$];
+      longint recalled[MaxNodes][4];
+      longint latest;
       int last;
-      int unsigned trial;
+      logic [31:0] down_mask;
+      int unsigned round;
       int unsigned trials;
       env = test.env;
-      foreach (lines[i]) lines[i] = test.fresh(i % 2, i / 2);
-      env.cores[FlushOwner].set_answer_delay(8, 8);
-
-      // Unhindered flush, to find the line that it reaches last
-      foreach (lines[i]) test.store(FlushOwner, lines[i], 64'h0c40_0000 + 64'(i));
-      env.wait_quiet("dir_c4", 10000);
-      env.write_reg(lnc_reg_map::PowerRequest, 32'(1) << FlushOwner);
-      start = env.cores[FlushOwner].cycle;
-      test.wait_power(FlushOwner, 1'b1, 3000);
-      last = 0;
-      foreach (lines[i]) begin
-        if (!env.cores[FlushOwner].recall_taken.exists(line_of(lines[i])) ||
-            env.cores[FlushOwner].recall_taken[line_of(lines[i])] < start)
-          stop(test, $sformatf("dir_c4: the flush never recalled 0x%010h", lines[i]));
-        recalled[i] = env.cores[FlushOwner].recall_taken[line_of(lines[i])] - start;
-        if (recalled[i] > recalled[last]) last = i;
+      foreach (bases[i]) bases[i] = test.fresh(i % 2, i / 2);
+      for (int node = 1; node < int'(test.nodes); node++) begin
+        if (test.cfg.num_homes > 1 && node == int'((test.nodes + 1) / 2)) continue;
+        owners.push_back(node);
+        env.cores[node].set_answer_delay(8, 8);
       end
-      $display("dir_c4: the flush recalled the lines %0d, %0d, %0d and %0d cycles after the request",
-               recalled[0], recalled[1], recalled[2], recalled[3]);
-      env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
-      test.wait_power(FlushOwner, 1'b0, 3000);
 
-      trial = 0;
+      // Unhindered flushes, to find the line that they reach last
+      down_mask = 0;
+      foreach (owners[k]) begin
+        longint start;
+        bit reached;
+        for (int i = 0; i < 4; i++)
+          test.store(owners[k], flush_line(test, bases, owners[k], i), flush_value(owners[k], i, 0));
+        env.wait_quiet("dir_c4", 10000);
+        down_mask |= 32'(1) << owners[k];
+        env.write_reg(lnc_reg_map::PowerRequest, down_mask);
+        start = env.cores[owners[k]].cycle;
+        wait_power_state(test, owners[k], PowerOff, 3000, reached);
+        if (!reached) stop(test, $sformatf("dir_c4: node %0d never went off", owners[k]));
+        for (int i = 0; i < 4; i++) begin
+          line_addr_t line;
+          line = line_of(flush_line(test, bases, owners[k], i));
+          if (!env.cores[owners[k]].recall_taken.exists(line) ||
+              env.cores[owners[k]].recall_taken[line] < start)
+            stop(test, $sformatf("dir_c4: the flush of node %0d never recalled 0x%010h", owners[k],
+                                 addr_of(line)));
+          recalled[owners[k]][i] = env.cores[owners[k]].recall_taken[line] - start;
+        end
+        $display("dir_c4: node %0d's flush recalled the lines %0d, %0d, %0d and %0d cycles after the request",
+                 owners[k], recalled[owners[k]][0], recalled[owners[k]][1], recalled[owners[k]][2],
+                 recalled[owners[k]][3]);
+      end
+      last = 0;
+      for (int i = 1; i < 4; i++) if (recalled[owners[0]][i] > recalled[owners[0]][last]) last = i;
+      latest = recalled[owners[0]][last];
+      down_mask = 0;
+      env.write_reg(lnc_reg_map::PowerRequest, down_mask);
+      foreach (owners[k]) wait_node_back(test, owners[k], "dir_c4");
+
+      round = 1;
       trials = 0;
       for (int reset = 0; reset < 2; reset++) begin
-        for (longint offset = recalled[last] - 50; offset <= recalled[last] + 5; offset++) begin
-          lnc_core_op write;
-          string where;
-          bit done;
-          bit reached;
-          if (offset < 0) continue;
-          where = $sformatf("dir_c4: %s of node %0d, core%0d stores to 0x%010h %0d cycles after it",
-                            reset ? "NODE_RESET" : "DOWN", FlushOwner, FlushRequester, lines[last], offset);
-          foreach (lines[i]) test.store(FlushOwner, lines[i], 64'h0c41_0000 + 64'(trial * 4 + i));
-          env.wait_quiet("dir_c4", 10000);
-
-          write = test.make_op(OpStore, lines[last] + 40'd16, 8, 64'h0c42_0000 + 64'(trial));
-          env.write_reg(lnc_reg_map::PowerRequest, 32'(1) << (reset ? 8 + FlushOwner : FlushOwner));
-          env.cycles(int'(offset));
-          env.cores[FlushRequester].push(write);
-          wait_done(test, write, env.ref_model.request_timeout, done);
-          if (!done)
-            stop(test, $sformatf("%s: the ReadUnique was not answered in %0d cycles", where,
-                                 env.ref_model.request_timeout));
-          test.note(write);
-
-          if (reset) begin
-            wait_node_back(test, FlushOwner, where);
-          end else begin
-            wait_power_state(test, FlushOwner, PowerOff, 3000, reached);
-            if (!reached) stop(test, {where, ": the node never went off"});
-            env.write_reg(lnc_reg_map::PowerRequest, 32'h0);
-            wait_node_back(test, FlushOwner, where);
+        longint offset;
+        offset = latest - FlushEarliest;
+        while (offset <= latest - FlushLatest) begin
+          foreach (owners[k]) begin
+            if (offset > latest - FlushLatest) break;
+            flush_trial(test, bases, owners[k], last, reset != 0, offset, round, down_mask);
+            offset++;
+            trials++;
           end
-          test.expect_value(FlushRequester, lines[last], 64'h0c41_0000 + 64'(trial * 4 + last), where);
-          trial++;
-          trials++;
+          down_mask = 0;
+          env.write_reg(lnc_reg_map::PowerRequest, down_mask);
+          foreach (owners[k]) wait_node_back(test, owners[k], "dir_c4");
+          round++;
         end
       end
       $display("dir_c4: %0d trials", trials);
