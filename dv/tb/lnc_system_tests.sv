@@ -14,7 +14,7 @@ package lnc_system_tests_pkg;
   import lnc_directed_pkg::*;
   import lnc_notice_tests_pkg::*;
   import lnc_progress_tests_pkg::*;
-  import lnc_port_fault_tests_pkg::*;
+  import lnc_fault_sweeps_pkg::*;
   import lnc_same_line_tests_pkg::*;
 
   class lnc_system_tests extends lnc_same_line_tests;
@@ -577,15 +577,15 @@ package lnc_system_tests_pkg;
         "progress_notice_rest": lnc_progress_tests::progress_notice_stream(this, 1'b1);
         "progress_dma_held": lnc_progress_tests::progress_dma_held(this);
         "dir_c1_dma_write_during_local_grant":
-        lnc_port_fault_tests::dir_c1_dma_write_during_local_grant(this);
-        "dir_c2_state_entry_read_error": lnc_port_fault_tests::dir_c2_state_entry_read_error(this);
+        lnc_fault_sweeps::dir_c1_dma_write_during_local_grant(this);
+        "dir_c2_state_entry_read_error": lnc_fault_sweeps::dir_c2_state_entry_read_error(this);
         "dir_c3_owner_data_after_fill_timeout":
-        lnc_port_fault_tests::dir_c3_owner_data_after_fill_timeout(this);
+        lnc_fault_sweeps::dir_c3_owner_data_after_fill_timeout(this);
         "dir_c4_probe_meets_power_down_flush":
-        lnc_port_fault_tests::dir_c4_probe_meets_power_down_flush(this);
+        lnc_fault_sweeps::dir_c4_probe_meets_power_down_flush(this);
         "dir_c5_late_blocks_for_bypassed_stop":
-        lnc_port_fault_tests::dir_c5_late_blocks_for_bypassed_stop(this);
-        "dir_c8_probe_after_fill_error": lnc_port_fault_tests::dir_c8_probe_after_fill_error(this);
+        lnc_fault_sweeps::dir_c5_late_blocks_for_bypassed_stop(this);
+        "dir_c8_probe_after_fill_error": lnc_fault_sweeps::dir_c8_probe_after_fill_error(this);
         default: super.run_named(name, size, found);
       endcase
     endtask

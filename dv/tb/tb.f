@@ -15,7 +15,7 @@ lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
-lnc_port_fault_tests.sv
+lnc_fault_sweeps.sv
 lnc_notice_tests.sv
 lnc_progress_tests.sv
 lnc_same_line_tests.sv

@@ -16,7 +16,7 @@
 ../tb/lnc_cluster_env.sv
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
-../tb/lnc_port_fault_tests.sv
+../tb/lnc_fault_sweeps.sv
 ../tb/lnc_notice_tests.sv
 ../tb/lnc_progress_tests.sv
 ../tb/lnc_same_line_tests.sv

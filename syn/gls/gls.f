@@ -17,7 +17,7 @@
 ../../dv/tb/lnc_cluster_env.sv
 ../../dv/tb/lnc_workloads.sv
 ../../dv/tb/lnc_directed.sv
-../../dv/tb/lnc_port_fault_tests.sv
+../../dv/tb/lnc_fault_sweeps.sv
 ../../dv/tb/lnc_notice_tests.sv
 ../../dv/tb/lnc_progress_tests.sv
 ../../dv/tb/lnc_same_line_tests.sv

@@ -1,7 +1,7 @@
-// Directed tests of faults found at the cluster's ports
+// Directed sweeps of faults found at the cluster's ports
 // verilator lint_off DECLFILENAME
 // One package per testbench file, holding the file's classes.
-package lnc_port_fault_tests_pkg;
+package lnc_fault_sweeps_pkg;
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
   import lnc_dma_master_pkg::*;
@@ -17,7 +17,7 @@ package lnc_port_fault_tests_pkg;
     UniqueFromModified
   } local_answer_e;
 
-  class lnc_port_fault_tests;
+  class lnc_fault_sweeps;
     localparam int FillTimeouts = 'h084;
     localparam int BadResponses = 'h088;
     localparam int UnmatchedBlocks = 'h08c;
