@@ -652,6 +652,13 @@ before nodes 0 to 3.
        ``Upgrade`` saw no ``RecallInvalidate`` of its line at the core port
        meanwhile, because the victim recall of a waiting ``Upgrade`` turns
        it into a ``ReadUnique`` and an ``Upgrade`` in an MSHR keeps its way
+   * - ``dir_c7_error_fill_drops_shared_copy_formal``
+     - nodes 0 and 1 hold a line S, core 0 gives its copy back and sends
+       ``ReadUnique``, whose memory read the home's memory answers with
+       SLVERR; core 2 then reads, stores and writes the line back into its
+       L2, and core 0 reads it again. Line ``0xa7`` and two fresh lines
+     - core 0's ``ReadUnique`` ends in ``Error``; core 0's last read returns
+       core 2's store
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
