@@ -659,6 +659,17 @@ before nodes 0 to 3.
        L2, and core 0 reads it again. Line ``0xa7`` and two fresh lines
      - core 0's ``ReadUnique`` ends in ``Error``; core 0's last read returns
        core 2's store
+   * - ``dir_c6_second_read_after_write``
+     - cores 1 and 2 share a fresh home-0 line and core 5 holds another
+       line S; core 0 writes that line and core 5 holds its recall back
+       (at most 400 cycles), so node 5's fills wait. Core 5 reads the first
+       line, core 1 stores to it 0 to 44 cycles later (step 4), and core 5
+       reads it again 0 to 9 cycles (step 3) after core 1's store was
+       performed
+     - a second read accepted after the store returns the stored value (the
+       reference model checks every load against the values its line held
+       from its acceptance on); a second read was accepted while the first
+       was still open
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and

@@ -20,8 +20,8 @@ package lnc_port_fault_tests_pkg;
     localparam int unsigned WriteStep = 4;
     localparam int unsigned SecondReadOffsets = 4;
     localparam int unsigned SecondReadStep = 3;
-    // The reader's recall channel stays shut until its second read is in or
-    // this many cycles have gone by
+    // The reader's recall channel stays shut until its second read is in,
+    // and never longer than this
     localparam int unsigned RecallHold = 400;
 
     // Random workload of the DMA hang case
@@ -139,7 +139,7 @@ package lnc_port_fault_tests_pkg;
 
           // A write of the blocker leaves a recall owed to the reader, which
           // holds every later fill of the reader's node
-          slow_recalls(reader, 32'hffff_ffff);
+          slow_recalls(reader, RecallHold);
           recall_write = make_op(OpStore, blocker, 8, {32'h0c61_0000, 32'(w * 16 + r)});
           run_op(other, recall_write);
 

@@ -557,12 +557,29 @@ package lnc_ref_model_pkg;
       end
     endfunction
 
+    // The last write performed before a load was accepted, which the load
+    // must return or follow. A core store is performed at one cycle, so a
+    // read accepted later must not share a fill that the store overtook.
+    function string overtaken_by(lnc_ref_line entry, longint start);
+      for (int i = entry.writes.size() - 1; i >= 0; i--) begin
+        if (entry.writes[i].finish < start)
+          return $sformatf(
+              "; %s wrote the line at cycle %0d, before the load was accepted, so the load must return that write or a later one",
+              agent_name(
+                  entry.writes[i].agent
+              ),
+              entry.writes[i].finish
+          );
+      end
+      return "";
+    endfunction
+
     function void check_load(lnc_ref_line entry, lnc_ref_observer observer, line_data_t data,
                              line_mask_t mask, string what);
       loads_checked++;
       if (!observer.saw(data, mask)) begin
         violation($sformatf(
-                  "%s: %s returned %0h..%0h (mask %h), which was never the latest value between cycle %0d and now; values now:%s",
+                  "%s: %s returned %0h..%0h (mask %h), which was never the latest value between cycle %0d and now%s; values now:%s",
                   line_text(
                       entry.line
                   ),
@@ -571,6 +588,9 @@ package lnc_ref_model_pkg;
                   data[63:0],
                   mask,
                   observer.start,
+                  overtaken_by(
+                      entry, observer.start
+                  ),
                   values_text(
                       entry
                   )
