@@ -670,6 +670,20 @@ before nodes 0 to 3.
        reference model checks every load against the values its line held
        from its acceptance on); a second read was accepted while the first
        was still open
+   * - ``dir_c9_state_pressure_dma_limit1``,
+       ``dir_c9_state_pressure_dma_limit31``
+     - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
+       writes; for 30,000 cycles the three cores keep up to 10 loads,
+       stores, evictions, cleans and flushes open on 16 lines, two in each
+       of the 8 state entries, and a DMA burst starts in 6% of the cycles
+       (80% writes, up to 171 beats, INCR inside its 4 KiB page). One
+       burst in 20 runs into the state region and must end in DECERR, and
+       one in five starts within 8 lines below it
+     - no core request stays open past the wait bound that the reference
+       model holds it to, and no DMA line past twice that bound. A
+       watchdog of the test checks it every 64 cycles, prints the late
+       requests and home 0's state-cache and busy-nack counters, and ends
+       the test, because a hung cluster never drains
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and

@@ -1,4 +1,4 @@
-// Tests of faults seen at the cluster's ports: a stale S copy after a failed fill, a read merged into a stale fill, a home-0 hang under DMA
+// Tests of faults found at the cluster's ports
 // verilator lint_off DECLFILENAME
 // One package per testbench file, holding the file's classes.
 package lnc_port_fault_tests_pkg;
@@ -12,10 +12,10 @@ package lnc_port_fault_tests_pkg;
   import lnc_stress_tests_pkg::*;
 
   class lnc_port_fault_tests extends lnc_stress_tests;
-    // Line of the failing run of the failed-fill case
+    // Line of the first failing run of the error-fill test
     localparam line_addr_t FailedFillLine = line_addr_t'('ha7);
 
-    // Offsets of the load ordering case
+    // Offsets of the second-read test
     localparam int unsigned WriteOffsets = 12;
     localparam int unsigned WriteStep = 4;
     localparam int unsigned SecondReadOffsets = 4;
@@ -24,7 +24,7 @@ package lnc_port_fault_tests_pkg;
     // and never longer than this
     localparam int unsigned RecallHold = 400;
 
-    // Random workload of the DMA hang case
+    // Random workload beside DMA
     localparam int unsigned HangLines = 16;
     localparam int unsigned HangOpen = 10;
     localparam int unsigned HangMemory = 40;
@@ -38,8 +38,8 @@ package lnc_port_fault_tests_pkg;
       super.new(env);
     endfunction
 
-    // Case 7: nodes 0 and 1 share a line, node 0's ReadUnique gets an error
-    // fill, node 2 takes the line E and writes it, and node 0 reads it again
+    // Nodes 0 and 1 share a line, node 0's ReadUnique gets an error fill,
+    // node 2 takes the line E and writes it, and node 0 reads it again
     task dir_c7_error_fill_drops_shared_copy();
       int unsigned reached;
       env.ref_model.allow_error_responses = 1'b1;
@@ -96,7 +96,7 @@ package lnc_port_fault_tests_pkg;
       env.ref_model.allow_error_responses = 1'b0;
     endtask
 
-    // Case 6: core 5 reads a line that core 1 holds S, core 1 writes it, and
+    // Core 5 reads a line that core 1 holds S, core 1 writes it, and
     // core 5 reads it again once the write was performed but before its first
     // fill arrived. Node 5's fill is held behind a recall that core 5 answers
     // late, so that the second read meets the first's MSHR.
@@ -195,13 +195,12 @@ package lnc_port_fault_tests_pkg;
       env.cores[reader].same_line_limit = 1;
     endtask
 
-    // Case 9: loads, stores, evictions, cleans and flushes of three cores on
+    // Loads, stores, evictions, cleans and flushes of three cores on
     // 16 lines of the 8 state entries, beside long DMA bursts, with slow
     // memory. The test ends at the first request open past the wait bound.
     addr_t hang_lines[$];
     bit hang_stop;
     bit hang_seen;
-    longint hang_deadline;
 
     function void pick_hang_lines();
       int unsigned entries;
@@ -242,7 +241,8 @@ package lnc_port_fault_tests_pkg;
       end
     endtask
 
-    // A burst from one of the lines, or one that runs into the state region
+    // A burst from one of the lines, from just below the state region, or
+    // one aimed into it
     function lnc_axi_txn hang_burst(lnc_random draw);
       lnc_axi_txn txn;
       addr_t addr;
@@ -250,20 +250,23 @@ package lnc_port_fault_tests_pkg;
       int unsigned len;
       int unsigned bytes;
       bit write;
+      bit into_state;
       write = draw.chance(DmaWritePercent);
       size = draw.pick(2, 5);
       bytes = 1 << size;
       len = draw.below(DmaMostBeats);
-      if (draw.chance(DmaStatePercent)) begin
-        addr = state_region_base(cfg) - addr_t'(LineBytes * draw.pick(0, 2));
-      end else begin
-        addr = hang_lines[draw.below(hang_lines.size())];
-        if (draw.chance(25)) addr = state_region_base(cfg) - addr_t'(LineBytes * draw.pick(1, 8));
-      end
+      into_state = draw.chance(DmaStatePercent);
+      if (into_state) addr = state_region_base(cfg) - addr_t'(LineBytes * draw.pick(0, 2));
+      else if (draw.chance(20)) addr = state_region_base(cfg) - addr_t'(LineBytes * draw.pick(1, 8));
+      else addr = hang_lines[draw.below(hang_lines.size())];
       addr = (addr + addr_t'(draw.below(LineBytes))) & ~addr_t'(bytes - 1);
-      // INCR bursts stay inside their 4 KiB page and inside memory
+
+      // INCR bursts stay inside their 4 KiB page, and only the few meant for
+      // the state region run into it (the bridge answers those DECERR)
       while (len > 0 && (addr & 40'hfff) + addr_t'(len + 1) * bytes > 40'h1000) len--;
-      while (len > 0 && !in_memory(cfg, addr + addr_t'(len + 1) * bytes - 1)) len--;
+      while (len > 0 && !into_state &&
+             in_state_region(cfg, addr + addr_t'(len + 1) * bytes - 1))
+        len--;
       txn = env.dma.make(write, axi_id_t'(draw.below(1 << AxiIdWidth)), addr, len, size,
                          AxiBurstIncr);
       env.dma.expect_bridge(txn);
@@ -283,35 +286,54 @@ package lnc_port_fault_tests_pkg;
       end
     endtask
 
-    // Every open request and DMA line, and the home counters that tell a
-    // busy home from a lost one
+    // Cycle in which the watchdog first saw each open request or DMA line.
+    // The reference model restarts a request's age once it has reported it,
+    // so the watchdog keeps ages of its own.
+    longint first_seen[string];
+
+    function longint age_of(lnc_ref_ticket ticket, ref longint seen[string]);
+      if (!first_seen.exists(ticket.what)) first_seen[ticket.what] = ticket.start;
+      seen[ticket.what] = first_seen[ticket.what];
+      return env.ref_model.cycle - first_seen[ticket.what];
+    endfunction
+
+    // Requests and DMA lines open past the bound (DMA lines twice that),
+    // oldest first in the report
+    function int unsigned late_requests(longint limit, bit show, string test);
+      longint seen[string];
+      int unsigned late;
+      int unsigned shown;
+      late  = 0;
+      shown = 0;
+      foreach (env.ref_model.open_requests[key]) begin
+        longint age;
+        age = age_of(env.ref_model.open_requests[key], seen);
+        if (age <= limit) continue;
+        late++;
+        if (show && shown++ < 12)
+          $display("%s: open for %0d cycles: %s", test, age, env.ref_model.open_requests[key].what);
+      end
+      foreach (env.ref_model.open_dma[key]) begin
+        longint age;
+        age = age_of(env.ref_model.open_dma[key], seen);
+        if (age <= 2 * limit) continue;
+        late++;
+        if (show && shown++ < 12)
+          $display("%s: open for %0d cycles: %s", test, age, env.ref_model.open_dma[key].what);
+      end
+      first_seen = seen;
+      return late;
+    endfunction
+
+    // The open requests, and the home counters that tell a busy home from a
+    // lost one
     task report_hang(string test, longint limit);
       logic [31:0] hits;
       logic [31:0] busy;
       logic [31:0] misses;
       logic [31:0] state_nacks;
-      int unsigned open;
-      int unsigned shown;
-      open  = 0;
-      shown = 0;
-      foreach (env.ref_model.open_requests[key]) begin
-        lnc_ref_ticket ticket;
-        ticket = env.ref_model.open_requests[key];
-        if (env.ref_model.cycle - ticket.start <= limit) continue;
-        open++;
-        if (shown++ < 12)
-          $display("%s: open for %0d cycles: %s", test, env.ref_model.cycle - ticket.start,
-                   ticket.what);
-      end
-      foreach (env.ref_model.open_dma[key]) begin
-        lnc_ref_ticket ticket;
-        ticket = env.ref_model.open_dma[key];
-        if (env.ref_model.cycle - ticket.start <= 2 * limit) continue;
-        open++;
-        if (shown++ < 12)
-          $display("%s: open for %0d cycles: %s", test, env.ref_model.cycle - ticket.start,
-                   ticket.what);
-      end
+      int unsigned late;
+      late = late_requests(limit, 1'b1, test);
       env.read_reg('h210, hits);
       env.read_reg('h214, misses);
       env.read_reg('h218, state_nacks);
@@ -326,28 +348,23 @@ package lnc_port_fault_tests_pkg;
                  lnc_ring_stats::escalated[s], lnc_ring_stats::acks[s], lnc_ring_stats::nacks[s]);
       end
       env.fail($sformatf(
-               "%s: %0d requests open past the wait bound of %0d cycles (DMA lines twice that) at cycle %0d",
+               "%s: %0d requests and DMA lines open past the wait bound of %0d cycles (DMA lines twice that) at cycle %0d",
                test,
-               open,
+               late,
                limit,
                env.ref_model.cycle
                ));
     endtask
 
-    // The wait bound is the one the reference model holds every request
-    // to, taken once the limits of the run are in force
+    // The bound is the one the reference model holds every request to,
+    // with the limits of the run in force
     task hang_watchdog(string test);
+      first_seen.delete();
       while (!hang_stop) begin
         longint limit;
-        bit late;
         env.cycles(HangPoll);
         limit = env.ref_model.request_timeout;
-        late  = 1'b0;
-        foreach (env.ref_model.open_requests[key])
-        if (env.ref_model.cycle - env.ref_model.open_requests[key].start > limit) late = 1'b1;
-        foreach (env.ref_model.open_dma[key])
-        if (env.ref_model.cycle - env.ref_model.open_dma[key].start > 2 * limit) late = 1'b1;
-        if (late) begin
+        if (late_requests(limit, 1'b0, test) != 0) begin
           hang_seen = 1'b1;
           hang_stop = 1'b1;
           report_hang(test, limit);
@@ -372,6 +389,8 @@ package lnc_port_fault_tests_pkg;
       end
       hang_stop = 1'b0;
       hang_seen = 1'b0;
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
       $display("%s: %0d lines over %0d state entries, %0d cycles of traffic", test,
                hang_lines.size(), 1 << (cfg.mem_bytes_log2 - LineOffsetWidth - 7), cycles);
 
