@@ -82,7 +82,9 @@ has one member except while a DMA write, an AMO or an SC is in flight,
 because those are ordered somewhere between acceptance and response, and
 the set then holds every state that applying them in any order can give.
 A load is checked against every value the set held between its acceptance
-and its completion. A Read-Write grant, an AMO old value, an SC result and
+and its completion, so a read accepted after a core's store was performed
+must return that store or a later one. A load that fails is reported with
+the last write performed before its acceptance. A Read-Write grant, an AMO old value, an SC result and
 the final memory image remove the states they rule out.
 
 An AMO is a read and a store at one place of the line's store order,
@@ -677,10 +679,11 @@ before nodes 0 to 3.
        stores, evictions, cleans and flushes open on 16 lines, two in each
        of the 8 state entries, and a DMA burst starts in 6% of the cycles
        (80% writes, up to 171 beats, INCR inside its 4 KiB page). One
-       burst in 20 runs into the state region and must end in DECERR, and
-       one in five starts within 8 lines below it
+       burst in 20 is aimed at the state region, which the bridge answers
+       with DECERR, and one in five starts within 8 lines below it
      - no core request stays open past the wait bound that the reference
-       model holds it to, and no DMA line past twice that bound. A
+       model holds it to, and no DMA line past twice that bound, timed
+       like the reference model from its burst's address handshake. A
        watchdog of the test checks it every 64 cycles, prints the late
        requests and home 0's state-cache and busy-nack counters, and ends
        the test, because a hung cluster never drains
