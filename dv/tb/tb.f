@@ -15,7 +15,7 @@ lnc_core_model.sv
 lnc_cluster_env.sv
 lnc_workloads.sv
 lnc_directed.sv
-lnc_port_fault_tests.sv
+lnc_fault_sweeps.sv
 lnc_notice_tests.sv
 lnc_progress_tests.sv
 lnc_same_line_tests.sv
@@ -24,6 +24,7 @@ lnc_home_tests.sv
 lnc_bound_tests.sv
 lnc_victim_tests.sv
 lnc_stress_tests.sv
+lnc_port_fault_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv
