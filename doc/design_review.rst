@@ -748,4 +748,6 @@ from cases run at the cluster's ports after layout.
      - An error fill drops the L2's copy of its line, with a ``DirEvict``
        and a recall of any L1 copy. The request engine sends the error
        notice of an owner only after that fill is done.
-     - ``node/node_error_fill_copy``, ``node_req/error_reply``
+     - ``dir_c7_error_fill_drops_shared_copy_formal``,
+       ``node/node_error_fill_copy``, ``node_req/error_reply``, the error
+       fills of the L2 testbench
