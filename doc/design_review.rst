@@ -14,6 +14,7 @@ bound or left waiting, B from the review of the reissue
 bound, same-core requests to one line and the throughput figure, and C
 from cases run at the cluster's ports and on single units after the units
 were laid out.
+from cases run at the cluster's ports after layout.
 
 .. list-table::
    :header-rows: 1
@@ -737,3 +738,29 @@ were laid out.
      - The assertion counts edges out of reset in a register that the reset
        clears at once, and checks only after ``Stages`` such edges.
      - ``common/clock_reset_1``, ``common/clock_reset_2``
+   * - C1
+     - A core's ``Upgrade`` is answered from the L2's E copy, and the core
+       takes the grant 28 cycles later. A DMA ``WriteFull`` of the line
+       meanwhile is acked by the node, whose L2 drops the line, and the
+       core then holds M with the data from before the write. A
+       ``ReadUnique`` answered from an E or M line fails the same way.
+     - high
+     - The L2 shows the snoop unit the line of every fill of M and grant in
+       its data and response stages and response queue, and the decision
+       nacks every probe to those lines, as for an MSHR that won the line
+       (rule 5).
+     - ``dir_c1_dma_write_during_local_grant``, ``node/node_owed_grant``,
+       ``node_snoop/owed_grant``, the owed-line check of the L2 testbench
+   * - C7
+     - Two nodes hold a line S. One core's ``ReadUnique`` is acked by the
+       home, whose memory read fails. The core gets ``Error``, the node
+       returns the line with an error notice, and the home clears
+       ``cached``. Another node is then granted E and stores, while the
+       first node's L2 still answers reads from its old S copy.
+     - high
+     - An error fill drops the L2's copy of its line, with a ``DirEvict``
+       and a recall of any L1 copy. The request engine sends the error
+       notice of an owner only after that fill is done.
+     - ``dir_c7_error_fill_drops_shared_copy_formal``,
+       ``node/node_error_fill_copy``, ``node_req/error_reply``, the error
+       fills of the L2 testbench
