@@ -10,8 +10,9 @@ A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
 changes, F from requests that the top-level tests saw reissued past the
-bound or left waiting, and B from the review of the reissue
-bound, same-core requests to one line and the throughput figure.
+bound or left waiting, B from the review of the reissue
+bound, same-core requests to one line and the throughput figure, and C
+from faults found at the cluster's ports.
 
 .. list-table::
    :header-rows: 1
@@ -724,3 +725,13 @@ bound, same-core requests to one line and the throughput figure.
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
        ring proofs (``make formal``)
+   * - C6
+     - Core 5's ``ReadShared`` is acked S, and node 1's ``Upgrade`` passes
+       node 5 unnacked before the data arrives, so the MSHR is marked
+       stale. Core 1 stores, and a second read of core 5 accepted after
+       the store merges into the stale MSHR and returns the old data.
+     - high
+     - A miss never merges into a Read-Only MSHR with the stale mark and
+       no E grant. It waits for the MSHR to free and goes out on its own,
+       and the stale fill does not wait for it in the L2.
+     - ``node_req/stale_merge``

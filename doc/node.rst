@@ -85,9 +85,12 @@ fill sleeping           ``lnc_l2``            ``lnc_node_req``                  
                                                                                 the pipeline and none is admitted in this cycle.
                                                                                 The request engine may then offer another ready
                                                                                 fill instead.
-stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level. The L2 reads it in the
+stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level, set for a Read-Only MSHR
+                                                                                without an E grant that an unnacked invalidating
+                                                                                probe has passed. The L2 reads it in the
                                                                                 hand-over cycle to decide whether a Read-Only fill
-                                                                                is kept.
+                                                                                is kept, and a marked fill does not wait for a
+                                                                                miss of its line.
 fill done               ``lnc_l2``            ``lnc_node_req``                  ``fill_done_t``, a pulse once the line is installed
                                                                                 and the core has taken every response that the
                                                                                 fill answers. Only then may the MSHR stop nacking
@@ -401,6 +404,15 @@ The request engine never merges a ``CleanLine`` or ``FlushLine`` with
 another request, and takes such a miss only once the line's MSHR is done.
 A fill therefore never waits for such a miss, and the fill of a
 ``CleanLine`` or ``FlushLine`` (a grant with state I) waits for no miss.
+
+A miss also never merges into a Read-Only MSHR with the stale mark. Take
+core 5's read of a line, acked S, and an ``Upgrade`` from node 1 that
+passes node 5 unnacked before the data arrives. Core 1 may store as soon
+as it has its grant, and a second read of core 5 accepted after that
+store must see it, so it cannot share a fill that may hold the old data.
+The second miss waits until the MSHR frees and then goes out as a new
+request. The fill of a marked MSHR therefore does not wait for a miss of
+its line either.
 
 Such a request must not leave for a line that another miss of the same
 core is about to bring back. A node never answers its own probe, so the

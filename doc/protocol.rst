@@ -214,7 +214,10 @@ checks.
    downstream of it, so this is conservative. E fills are safe because the
    granting owner nacks under rule 4. The mark is cleared when the
    ``ReadShared`` is reissued, because a probe that passed before the
-   reissue is ahead of the new one.
+   reissue is ahead of the new one. An access that misses after the mark
+   is set does not join the marked request, because the writer may have
+   stored already. It is sent as a request of its own once the marked one
+   is done.
 
 8. **The home nacks when it does not know.** A state-cache miss, a line
    busy in the home's ordering table or an uninitialized state region is a

@@ -867,13 +867,16 @@ module tb_lnc_l2;
       end
     end
     // Like the request engine, no merge into an MSHR whose fill was taken
+    // or that holds a stale Read-Only fill
     miss_ready <= $urandom_range(
         99
     ) < 80 && (miss_valid && !hs_miss && find_mshr(
         miss.line
     ) >= 0 ? !mshrs[find_mshr(
         miss.line
-    )].sent : free_mshr() >= 0);
+    )].sent && !mshrs[find_mshr(
+        miss.line
+    )].stale : free_mshr() >= 0);
   endtask
 
 
@@ -1097,6 +1100,7 @@ module tb_lnc_l2;
               nacked: 1'b0
           };
           if (!mshrs[m].sent) mshrs[m].stale = 1'b1;
+          if (miss_valid && miss.line == mshrs[m].line) miss_ready <= 1'b0;
           break;
         end
       end

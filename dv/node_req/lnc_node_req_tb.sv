@@ -1438,6 +1438,30 @@ module lnc_node_req_tb;
     if (merges < 12) fail($sformatf("only %0d misses merged", merges));
   endtask
 
+  // A read that misses after an unnacked invalidating probe passed a
+  // Read-Only MSHR of its line does not share that MSHR's fill
+  task automatic test_stale_merge();
+    for (int n = 0; n < 4; n++) begin
+      line_addr_t line = line_of(820 + n, n[0], n[1]);
+      int merges_before;
+      int allocations_before;
+      set_world(line, 0, 1, 0, 0, 0, 80);
+      queue_miss(MsgReadShared, line);
+      while (!(requests.exists(line) && (n < 2 ? requests[line].acked : requests[line].on_ring)))
+        @(posedge clk);
+      foreign_probe(line, MsgReadUnique, 1'b0);
+      world[line].value = random_line_data();
+      merges_before = merges;
+      allocations_before = allocations;
+      queue_miss(n[0] ? MsgReadUnique : MsgReadShared, line, cycle + 2);
+      wait_idle();
+      if (merges != merges_before)
+        fail($sformatf("miss of line %h merged into a stale Read-Only fill", line));
+      if (allocations != allocations_before + 1)
+        fail($sformatf("miss of line %h after a stale fill not sent on its own", line));
+    end
+  endtask
+
   // A fill that sleeps in the L2 until the fill of another MSHR is taken,
   // as a fill does on a way protected for that MSHR's Upgrade. The Upgrade
   // is nacked once, so the sleeping fill is offered first.
@@ -1593,6 +1617,7 @@ module lnc_node_req_tb;
       "merge_at_insert": test_merge_at_insert();
       "fill_sleep": test_fill_sleep();
       "recall_upgrade": test_recall_upgrade();
+      "stale_merge": test_stale_merge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

@@ -551,13 +551,14 @@ module lnc_l2 #(
   // A fill waits while a miss of its line is offered, so that the miss merges
   // into the fill's MSHR. A CleanLine or FlushLine never merges, nor does any
   // miss into a CleanLine's or FlushLine's MSHR, whose fill is a grant of
-  // state I. The request engine takes such a miss only once the MSHR is done,
-  // so the fill must not wait for it.
+  // state I, nor into a Read-Only MSHR with the stale mark. The request
+  // engine takes such a miss only once the MSHR is done, so the fill must
+  // not wait for it.
   logic miss_apart;
   logic miss_merging;
 
   assign miss_apart = miss_o.msg inside {MsgCleanLine, MsgFlushLine} ||
-      (fill_i.grant && fill_i.state == LineI);
+      (fill_i.grant && fill_i.state == LineI) || mshr_stale_i[fill_i.mshr];
   assign miss_merging = miss_valid_o && !miss_apart;
 
   lnc_l2_decide #(

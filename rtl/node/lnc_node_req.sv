@@ -334,6 +334,8 @@ module lnc_node_req #(
   // Neither is a CleanLine or FlushLine, so the allocation never reads the
   // message, and the merge reads it only at the last gate.
   logic [NumMshrs-1:0] line_live;
+  logic [NumMshrs-1:0] merge_shut;
+  logic [NumMshrs-1:0] stale_shared;
   logic [NumMshrs-1:0] mergeable;
   logic [NumMshrs-1:0] free_select;
   logic any_live;
@@ -345,12 +347,21 @@ module lnc_node_req #(
 
   assign miss_maintenance = miss_i.msg inside {MsgCleanLine, MsgFlushLine};
 
+  // A miss accepted after an unnacked invalidating probe passed must not
+  // share that read's fill, which may hold the data from before the write.
+  // It waits for the MSHR to free and then goes out on its own. The terms
+  // come from flops and meet the line compare only at the last gate.
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_merge_shut
+    assign stale_shared[i] = stale_q[i] && !exclusive_q[i];
+    assign merge_shut[i] = msg_now[i] inside {MsgCleanLine, MsgFlushLine} ||
+        state_q[i] inside {StNotice, StFilling} || stale_shared[i];
+  end
+
   always_comb begin
     any_free = 1'b0;
     for (int i = 0; i < NumMshrs; i++) begin
       line_live[i] = miss_valid_i && state_q[i] != StIdle && line_q[i] == miss_i.line;
-      mergeable[i] = line_live[i] && !(msg_now[i] inside {MsgCleanLine, MsgFlushLine}) &&
-          !(state_q[i] inside {StNotice, StFilling});
+      mergeable[i] = line_live[i] && !merge_shut[i];
       free_select[i] = state_q[i] == StIdle && !any_free;
       if (state_q[i] == StIdle) any_free = 1'b1;
     end
@@ -639,7 +650,7 @@ module lnc_node_req #(
     end
   end
 
-  assign mshr_stale_o = stale_q;
+  assign mshr_stale_o = stale_shared;
 
   // Events
   node_events_t events_d;
@@ -793,6 +804,10 @@ module lnc_node_req #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_done_valid_i |-> state_q[fill_done_i.mshr] == StFilling)
   else $error("lnc_node_req: fill done for an MSHR that has no fill");
+
+  mshr_stale_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fire |-> (mergeable & stale_shared) == '0)
+  else $error("lnc_node_req: miss merged into a stale Read-Only fill");
 
   miss_only_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) miss_ready_o |-> ready_i)
