@@ -97,9 +97,11 @@ from faults found at the cluster's ports.
        and the requester waits for ever while nacking the line.
      - medium
      - The master frees a slot that fails parity. An acked fill missing past
-       the fill timeout completes with an error and returns ownership with a
-       notice. A lost dirty reply or write-back still leaves the line
-       unowned (see the protocol specification's error section).
+       the fill timeout completes with an error, so the core does not wait.
+       After an E or M grant the requester keeps the line until the reply
+       comes (row C3), so a lost reply, like a lost dirty reply or
+       write-back, leaves the line unusable (Ring protocol, section Errors
+       and timeouts).
      - ``dir_r9_lost_fill_times_out`` (the fill timeout), the ring test
        ``parity`` (the freed slot)
    * - R10
@@ -725,6 +727,19 @@ from faults found at the cluster's ports.
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
        ring proofs (``make formal``)
+   * - C3
+     - Core 0 holds a line M, and node 1's ``ReadUnique`` is acked by node
+       0, whose reply waits about 6,000 cycles for the L1 recall. Node 1's
+       fill timeout (4,096) gives core 1 an error and returns the line with
+       an ``EvictNotice`` with ``error``. The late reply is then removed as
+       unmatched, and core 2 reads the data from before core 0's stores.
+     - high
+     - After an E or M grant the timed-out requester answers its core with
+       an error but keeps the MSHR, nacking under rule 5, until the reply
+       arrives. It then writes the reply's data back to the home, or sends
+       the error notice if the reply carried an error. A later miss of the
+       line waits for the MSHR.
+     - ``node_req/late_reply``, ``node_req/timeout``
    * - C6
      - Core 5's ``ReadShared`` is acked S, and node 1's ``Upgrade`` passes
        node 5 unnacked before the data arrives, so the MSHR is marked
@@ -735,3 +750,13 @@ from faults found at the cluster's ports.
        no E grant. It waits for the MSHR to free and goes out on its own,
        and the stale fill does not wait for it in the L2.
      - ``node_req/stale_merge``
+   * - C8
+     - The home's reply to node 1's E grant carries a memory error, node 1
+       sends an ``EvictNotice`` with ``error`` and frees the MSHR at core
+       1's error. Node 2's probe passes the home before the notice reaches
+       it and then passes node 1, and comes back without an answer.
+     - low
+     - An MSHR that returns its line (error notice or late write-back)
+       stays allocated and nacks under rule 5 while the message is queued
+       and for one transfer window after it was inserted or came round.
+     - ``node_req/error_cover``

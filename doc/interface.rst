@@ -492,6 +492,13 @@ bits  field       access  reset  meaning
                                  section Block grant)
 ====  ==========  ======  =====  ==========================================================
 
+A request that fails this way gets an error response. If it was granted E
+or M, its node still owns the line, waits for the late reply and writes
+its data back to the home, so no data is lost and a later request to the
+line waits until then (Ring protocol document, section Errors and
+timeouts). A timeout below a legitimate reply wait therefore costs errors
+but never data.
+
 The request timers count with ``Cfg.request_timer_width`` bits (16 in the
 product) and stop at their largest value, so a ``CYCLES`` value at or above
 two to that power never ends a request. The proof configuration uses 10

@@ -27,8 +27,14 @@ The request engine keeps its probe issue in a module of its own,
 ``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
 the escalation of each parity, the end of a turn of the grant and the
 starvation request. The fill offer
-to the L2 is in ``lnc_node_req_fill``, and the choice of the fill-timeout
-notice to send next in ``lnc_node_req_notice``.
+to the L2 is in ``lnc_node_req_fill``, and the choice of the next line
+return in ``lnc_node_req_notice``. A line return is the ``EvictNotice``
+with ``error`` of an owner whose reply carried an error, or the
+``WriteBack`` of an owner whose reply came after the fill timeout. Such an
+MSHR keeps nacking under rule 5 until its message has been inserted and
+one transfer window has passed, because it is the line's old owner. A
+miss of the line neither merges into an MSHR whose fill timed out nor
+takes a new one until that MSHR is free.
 
 Ports of ``lnc_node``
 ---------------------
@@ -154,12 +160,13 @@ notice starving         ``lnc_node``          ``lnc_node_req``                  
 block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
-sent                    ``lnc_node``          ``lnc_node_snoop``                A line address and a pulse when the node inserts a
-                                                                                block or notice. The snoop unit restarts the
+sent                    ``lnc_node``          ``lnc_node_snoop``,               A line address and a pulse when the node inserts a
+                                              ``lnc_node_req``                  block or notice. The snoop unit restarts the
                                                                                 transfer window of the line only for a message
                                                                                 that carries ownership, and leaves out a data
                                                                                 reply without ``update_home`` that it handed over
-                                                                                itself.
+                                                                                itself. The request engine times the nacking of
+                                                                                a returned line from it.
 atomic operation        ``lnc_l2``            ``lnc_node_amo``                  ``amo_req_t`` and the line's data, a pulse from the
                                                                                 L2 pipeline's data stage for an AMO, LR or SC on
                                                                                 a line that the node owns.

@@ -72,8 +72,8 @@ field                  slots       meaning in the protocol
 ``exclusive``          block       the ``DataReply`` grants E (copy of the response bit)
 ``requester_taken``,   block       delivery bits of a ``DataReply`` with ``update_home``
 ``home_taken``
-``error``              block,      data lost or failed (AXI read error, fill timeout notice)
-                       probe
+``error``              block,      data lost or failed (AXI read error, and the notice that
+                       probe       returns a line whose reply carried it)
 ``byte_mask``          block       bytes written by a ``DmaWrite``
 ``starving``           all         one bit per stop asking for the escalation grant
 ``block_starving``     all         one bit per stop asking for the block-slot grant
@@ -193,7 +193,9 @@ checks.
    probe acked in that time would take the line while the core is about to
    receive it as E or M. The rule applies to E and M grants and to the
    bridge between the ack of a DMA write and the insertion of its
-   ``DmaWrite``. An S grant does not make the requester an owner.
+   ``DmaWrite``. An S grant does not make the requester an owner. A
+   requester whose fill failed keeps nacking until it has returned the
+   line (see `Errors and timeouts`_).
 
 6. **A pending Upgrade protects its copy for one flight.** A node whose
    ``Upgrade`` is on the ring nacks any other invalidating probe to the
@@ -836,17 +838,37 @@ frees it. The message is lost, and the protocol recovers as follows:
 - A requester whose acked fill has not arrived within the fill timeout
   (``CONFIG`` fill timeout, reset value above the longest wait of a reply
   for a block slot under escalation) completes the request to its core
-  with an error. If the grant was E or M, it sends an ``EvictNotice`` with
-  ``error`` set, so that the home owns the line again with the last data
-  written to memory. A block that arrives after the timeout matches no
-  request and is removed and counted.
+  with an error. An S grant ends there, and a reply that arrives later
+  matches no request and is removed and counted. After an E or M grant
+  the requester still owns the line, and the reply may be late for a
+  legitimate reason (a slow L1 recall at the old owner, or a block-slot
+  wait past the bound) while it carries the only current data. The MSHR
+  therefore stays allocated and nacks probes to the line under rule 5
+  until the reply arrives. It then sends the reply's data to the home as a
+  dirty ``WriteBack``, or an ``EvictNotice`` with ``error`` set if the
+  reply carried an error, and frees as described below. A core request to
+  the line waits for the MSHR meanwhile.
 - A lost ``DataReply`` with ``update_home``, ``WriteBack`` or
   ``EvictNotice`` leaves ``dirty`` set with no owner. Every later probe to
   the line comes back without a response and is counted as a protocol
-  error, and the line stays unusable until a cluster reset. SECDED on slot
+  error, and the line stays unusable until a cluster reset. A lost
+  ``DataReply`` for an E or M grant leaves the requester's MSHR waiting
+  and nacking, so the line is unusable in the same way, one MSHR stays
+  busy and the node cannot finish a power-down drain. SECDED on slot
   headers, which is later work, would correct these errors.
 - An AXI read error at the home sets ``error`` in the ``DataReply``. The
-  requester completes with an error and does not keep the line.
+  requester completes with an error and does not keep the line. After an
+  E grant it returns the line with an ``EvictNotice`` with ``error`` set,
+  which it sends before the error reaches the core.
+
+A requester that returns a line this way is the old owner of rule 4. Its
+MSHR stays allocated and keeps nacking probes to the line while the
+``WriteBack`` or notice waits in the node's send queue and for one
+transfer window (rule 9) after it was inserted or last came round. Take an
+``EvictNotice`` with ``error`` that waits for a slot while another node's
+probe passes the home, which still has ``dirty`` set and stays silent. The
+probe then reaches the requester, which nacks it, and the other node
+reissues once the notice has passed the home.
 
 Resets
 ------

@@ -48,6 +48,8 @@ module lnc_node_req_tb;
   logic send_ready;
   block_send_t send;
   line_data_t send_data;
+  logic sent_valid;
+  line_addr_t sent_line;
   rt_cfg_t rt_cfg;
   node_events_t events;
 
@@ -84,6 +86,8 @@ module lnc_node_req_tb;
       .block_send_ready_i(send_ready),
       .block_send_o      (send),
       .block_send_data_o (send_data),
+      .sent_valid_i      (sent_valid),
+      .sent_line_i       (sent_line),
       .rt_cfg_i          (rt_cfg),
       .events_o          (events)
   );
@@ -109,6 +113,7 @@ module lnc_node_req_tb;
     int bads;
     bit drop_reply;
     bit reply_error;
+    bit reply_late;
     int reply_delay;
   } line_world_t;
 
@@ -136,7 +141,37 @@ module lnc_node_req_tb;
     int freed_at;
     int bypassed;
     int index;
+    tag_t tag;
   } request_t;
+
+  // An owner that hands its line back to the home after its core's fill: a
+  // late reply written back, a lost reply that keeps the line, or an error
+  // reply's notice. The MSHR must nack probes to the line cover_end the
+  // message has left the node and one window has passed.
+  typedef struct {
+    bit late;
+    bit lost;
+    bit arrived;
+    bit error;
+    line_data_t value;
+    tag_t tag;
+    bit sent_msg;
+    bit held;
+    int cover_end;
+    int freed;
+  } line_return_t;
+
+  line_return_t returns[line_addr_t];
+
+  typedef struct {
+    int due;
+    line_addr_t line;
+  } sent_item_t;
+
+  sent_item_t sent_queue[$];
+  int sent_delay_min;
+  int sent_delay_max;
+  int returns_done;
 
   line_world_t world[line_addr_t];
   request_t requests[line_addr_t];
@@ -191,7 +226,7 @@ module lnc_node_req_tb;
   int expect_notices;
   int fill_ready_percent;
   logic fill_ready_draw;
-  // A fill of sleep_line sleeps in the L2 until the fill of wake_line is taken
+  // A fill of sleep_line sleeps in the L2 cover_end the fill of wake_line is taken
   bit sleep_on;
   line_addr_t sleep_line;
   line_addr_t wake_line;
@@ -297,11 +332,23 @@ module lnc_node_req_tb;
     else if (msg != MsgReadShared) requests[line].expect_state = LineM;
     else if (resp.exclusive) requests[line].expect_state = LineE;
     else requests[line].expect_state = LineS;
-    if (world[line].drop_reply && resp.data_follows) begin
+    // A timed-out owner answers its core with an error and keeps the line
+    // cover_end the reply comes, which it then writes back
+    if ((world[line].drop_reply || world[line].reply_late) && resp.data_follows) begin
       requests[line].timeout = 1'b1;
+      if (requests[line].exclusive) begin
+        line_return_t ret;
+        ret = '{default: 0, cover_end: -1, freed: -1};
+        ret.late = 1'b1;
+        ret.lost = world[line].drop_reply;
+        ret.error = world[line].reply_error;
+        ret.value = world[line].value;
+        ret.tag = requests[line].tag;
+        returns[line] = ret;
+      end
+    end else if (world[line].reply_error) begin
       requests[line].notice_due = requests[line].exclusive;
     end
-    if (world[line].reply_error) requests[line].notice_due = requests[line].exclusive;
     if (!world[line].owner_node && msg == MsgReadShared && !resp.exclusive)
       world[line].cached = 1'b1;
   endfunction
@@ -337,6 +384,7 @@ module lnc_node_req_tb;
     lw.bads = bads;
     lw.drop_reply = drop_reply;
     lw.reply_error = 1'b0;
+    lw.reply_late = 1'b0;
     lw.reply_delay = reply_delay;
     world[line] = lw;
   endtask
@@ -414,10 +462,13 @@ module lnc_node_req_tb;
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n && miss_valid && !requests.exists(miss.line)) begin
+    if (rst_n && miss_valid && !requests.exists(miss.line) && returns.size() == 0) begin
       if (busy_count() < NumMshrs && !miss_ready) fail("miss not accepted with an MSHR free");
       if (busy_count() >= NumMshrs && miss_ready) fail("miss accepted with every MSHR busy");
     end
+    if (rst_n && miss_valid && miss_ready && returns.exists(miss.line) &&
+        !requests.exists(miss.line) && return_open(miss.line))
+      fail($sformatf("miss of line %h taken while its MSHR still returns the line", miss.line));
   end
 
   // Fill check against the model
@@ -455,17 +506,117 @@ module lnc_node_req_tb;
     end
   end
 
-  // Notices from a fill timeout
+  // Line returns: the notice of an error reply before its fill, and the
+  // write-back or notice of a late reply
+  function automatic bit return_open(line_addr_t line);
+    return !returns[line].sent_msg || returns[line].held || cycle <= returns[line].cover_end;
+  endfunction
+
+  function automatic void schedule_sent(line_addr_t line);
+    sent_item_t item;
+    item.due  = cycle + $urandom_range(sent_delay_max, sent_delay_min);
+    item.line = line;
+    sent_queue.push_back(item);
+    returns[line].sent_msg = 1'b1;
+    returns[line].held = 1'b1;
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n && send_valid && send_ready) begin
-      if (send.hdr.msg != MsgEvictNotice || !send.hdr.error || send.hdr.source != Me)
-        fail("malformed timeout notice");
-      if (!requests.exists(send.hdr.line) || !requests[send.hdr.line].notice_due)
-        fail($sformatf("unexpected notice for line %h", send.hdr.line));
-      else requests[send.hdr.line].notice_due = 1'b0;
+      line_addr_t line;
+      line = send.hdr.line;
+      if (send.hdr.source != Me) fail("line return with a foreign source");
+      if (requests.exists(line) && requests[line].notice_due) begin
+        line_return_t ret;
+        if (send.hdr.msg != MsgEvictNotice || !send.hdr.error)
+          fail($sformatf("line %h error reply returned without an error notice", line));
+        requests[line].notice_due = 1'b0;
+        ret = '{default: 0, cover_end: -1, freed: -1};
+        ret.arrived = 1'b1;
+        ret.error = 1'b1;
+        returns[line] = ret;
+        schedule_sent(line);
+      end else if (returns.exists(line) && returns[line].arrived && !returns[line].sent_msg) begin
+        if (returns[line].error) begin
+          if (send.hdr.msg != MsgEvictNotice || !send.hdr.error)
+            fail($sformatf("line %h late error reply returned without an error notice", line));
+        end else begin
+          if (send.hdr.msg != MsgWriteBack || send.hdr.error || !send.hdr.dirty ||
+              send.hdr.dest != home_id(line))
+            fail($sformatf("line %h late reply not written back to its home", line));
+          if (send_data != returns[line].value)
+            fail($sformatf("line %h written back with other data than its late reply", line));
+        end
+        schedule_sent(line);
+      end else begin
+        fail($sformatf("unexpected %s for line %h", send.hdr.msg.name(), line));
+      end
       notices_seen++;
     end
   end
+
+  // The node's insert of a returned line, after a wait in its send queue
+  always @(posedge clk) begin
+    #1;
+    sent_valid = 1'b0;
+    if (rst_n && sent_queue.size() > 0 && sent_queue[0].due <= cycle) begin
+      sent_item_t item;
+      item = sent_queue.pop_front();
+      sent_valid = 1'b1;
+      sent_line = item.line;
+      returns[item.line].held = 1'b0;
+      returns[item.line].cover_end = cycle + Stages + 1;
+    end
+  end
+
+  // An MSHR that the snoop unit would count as the line's owner (rule 5)
+  function automatic bit owner_view(line_addr_t line);
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (mshr_view[i].valid && mshr_view[i].line == line &&
+          mshr_view[i].phase inside {MshrWon, MshrFilling} &&
+          (mshr_view[i].msg inside {MsgReadUnique, MsgUpgrade} ||
+           (mshr_view[i].msg == MsgReadShared && mshr_view[i].exclusive)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit line_held(line_addr_t line);
+    for (int i = 0; i < NumMshrs; i++) if (mshr_view[i].valid && mshr_view[i].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      line_addr_t done[$];
+      done.delete();
+      foreach (returns[line]) begin
+        if (return_open(line) && !owner_view(line))
+          fail($sformatf("a probe to line %h would pass unnacked while the line is returned", line));
+        if (returns[line].sent_msg && !return_open(line) && cycle > returns[line].cover_end + 4) begin
+          if (!requests.exists(line) && line_held(line))
+            fail($sformatf("MSHR of line %h not freed after its line return", line));
+          done.push_back(line);
+        end
+      end
+      foreach (done[i]) begin
+        returns.delete(done[i]);
+        returns_done++;
+      end
+    end
+  end
+
+  task automatic wait_returns(int limit = 20000);
+    int start;
+    bit open;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      open = 1'b0;
+      foreach (returns[line]) if (!returns[line].lost) open = 1'b1;
+    end while (open && cycle - start < limit);
+    if (open) fail("a line return never finished");
+  endtask
 
   // Fill done retires the request; done carries its reissues
   line_addr_t done_lines[$];
@@ -493,6 +644,7 @@ module lnc_node_req_tb;
       if (!requests.exists(line) || !requests[line].filling) fail("fill done without a fill");
       else begin
         requests[line].freed_at = cycle;
+        if (returns.exists(line) && returns[line].late) returns[line].freed = cycle;
         done_lines.push_back(line);
       end
     end
@@ -624,7 +776,7 @@ module lnc_node_req_tb;
         fail($sformatf("line %h escalated before the retry limit", line));
       if (probe_seen_valid && probe_seen.line == line && ins.msg == MsgUpgrade)
         fail("Upgrade inserted in the commit cycle of an invalidating probe");
-      // A held request keeps the reserved slot of its parity until it is
+      // A held request keeps the reserved slot of its parity cover_end it is
       // acked, even while its own window holds it back, so no other held
       // request goes out meanwhile. A starving notice of the node comes
       // before a new escalation and before any normal request.
@@ -643,7 +795,7 @@ module lnc_node_req_tb;
         end
         if (!escalation_open(line[0]) && notice_starving[line[0]])
           fail($sformatf("held line %h escalated ahead of a starving notice", line));
-        // A new escalation waits until the request rides a slot that the
+        // A new escalation waits cover_end the request rides a slot that the
         // master's next decision sees, two cycles with the command register,
         // so the grant stays for its later passes
         if (!escalation_open(line[0]) && starving_run < 2)
@@ -658,6 +810,7 @@ module lnc_node_req_tb;
         last_escalated_line[line[0]]  = line;
       end
       requests[line].index = int'(mshr_index_t'(ins.tag));
+      requests[line].tag = ins.tag;
       requests[line].on_ring = 1'b1;
       requests[line].inserted = 1'b1;
       requests[line].inserts++;
@@ -682,6 +835,23 @@ module lnc_node_req_tb;
 
   function automatic void check_block(slot_hdr_t h);
     bit matched;
+    // A late reply stays on the ring while its error fill is with the L2
+    // and is taken once the core has it
+    if (returns.exists(h.line) && returns[h.line].late && !returns[h.line].arrived &&
+        h.tag == returns[h.line].tag && !(h.update_home && h.requester_taken)) begin
+      if (returns[h.line].freed >= 0 && returns[h.line].freed < cycle) begin
+        if (!cmd.remove || take) fail($sformatf("line %h late reply not taken", h.line));
+        returns[h.line].arrived = 1'b1;
+        if (h.error != returns[h.line].error) fail($sformatf("line %h late reply error", h.line));
+        // The slow owner has answered, so later requests are served at once
+        world[h.line].reply_late = 1'b0;
+        world[h.line].reply_error = 1'b0;
+        world[h.line].reply_delay = 0;
+      end else if (take || cmd.remove) begin
+        fail($sformatf("line %h late reply taken before its error fill was done", h.line));
+      end
+      return;
+    end
     matched = requests.exists(h.line) && requests[h.line].acked && !requests[h.line].timeout &&
         !requests[h.line].filling && !(h.update_home && h.requester_taken);
     if (h.update_home && h.requester_taken) begin
@@ -906,6 +1076,8 @@ module lnc_node_req_tb;
     done_delay_queue.delete();
     done_index_queue.delete();
     done_lines.delete();
+    returns.delete();
+    sent_queue.delete();
     grant_on = 1'b0;
     starving_seen_loop = 1'b0;
   endtask
@@ -1097,9 +1269,10 @@ module lnc_node_req_tb;
     queue_miss(MsgReadUnique, a);
     queue_miss(MsgReadShared, b);
     expect_timeouts = 2;
-    expect_notices  = 1;
+    expect_notices  = 0;
     wait_idle();
-    // The reply that finally turns up matches nothing
+    // The owner whose reply was lost keeps the line, and a reply of an
+    // older generation that finally turns up matches nothing
     late.hdr = '0;
     late.hdr.msg = MsgDataReply;
     late.hdr.line = a;
@@ -1110,6 +1283,80 @@ module lnc_node_req_tb;
     late.due = cycle;
     inject_queue.push_back(late);
     repeat (3 * Stages) @(posedge clk);
+    if (!owner_view(a)) fail("owner whose reply was lost gave its line up");
+  endtask
+
+  // Owners whose replies come after the fill timeout: the core gets an
+  // error, the reply is taken once the error fill is done and written back,
+  // or returned with an error notice if it carries an error, and the MSHR
+  // nacks meanwhile. A later read of the line waits for the MSHR.
+  task automatic test_late_reply();
+    line_addr_t a = line_of(800, 0, 0);
+    line_addr_t b = line_of(801, 1, 1);
+    line_addr_t c = line_of(802, 0, 1);
+    rt_cfg.fill_timeout = 16'd200;
+    sent_delay_min = 1;
+    sent_delay_max = 40;
+    set_world(a, 1, 0, 0, 0, 0, 600);
+    set_world(b, 0, 0, 0, 0, 0, 400);
+    set_world(c, 1, 0, 0, 0, 0, 500);
+    world[a].reply_late = 1'b1;
+    world[b].reply_late = 1'b1;
+    world[c].reply_late = 1'b1;
+    world[c].reply_error = 1'b1;
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    queue_miss(MsgReadUnique, c);
+    queue_miss(MsgReadShared, a, cycle + 350);
+    expect_timeouts = 3;
+    expect_notices  = 3;
+    wait_idle();
+    wait_returns();
+    wait_idle();
+    if (returns_done != 3) fail($sformatf("%0d line returns finished, expected 3", returns_done));
+  endtask
+
+  // Owners whose replies carry an error return the line with a notice, and
+  // keep nacking cover_end the notice has left the node and a window has passed
+  task automatic test_error_cover();
+    line_addr_t a = line_of(810, 0, 0);
+    line_addr_t b = line_of(811, 1, 0);
+    sent_delay_min = 20;
+    sent_delay_max = 40;
+    set_world(a);
+    set_world(b);
+    world[a].reply_error = 1'b1;
+    world[b].reply_error = 1'b1;
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    expect_notices = 2;
+    wait_idle();
+    wait_returns();
+    if (returns_done != 2) fail($sformatf("%0d line returns finished, expected 2", returns_done));
+  endtask
+
+  // A read that misses after an unnacked invalidating probe passed a
+  // Read-Only MSHR of its line does not share that MSHR's fill
+  task automatic test_stale_merge();
+    for (int n = 0; n < 4; n++) begin
+      line_addr_t line = line_of(820 + n, n[0], n[1]);
+      int merges_before;
+      int allocations_before;
+      set_world(line, 0, 1, 0, 0, 0, 80);
+      queue_miss(MsgReadShared, line);
+      while (!(requests.exists(line) && (n < 2 ? requests[line].acked : requests[line].on_ring)))
+        @(posedge clk);
+      foreign_probe(line, MsgReadUnique, 1'b0);
+      world[line].value = random_line_data();
+      merges_before = merges;
+      allocations_before = allocations;
+      queue_miss(n[0] ? MsgReadUnique : MsgReadShared, line, cycle + 2);
+      wait_idle();
+      if (merges != merges_before)
+        fail($sformatf("miss of line %h merged into a stale Read-Only fill", line));
+      if (allocations != allocations_before + 1)
+        fail($sformatf("miss of line %h after a stale fill not sent on its own", line));
+    end
   endtask
 
   task automatic test_unmatched();
@@ -1194,7 +1441,7 @@ module lnc_node_req_tb;
   endtask
 
   // The core takes its fills late, and the MSHR keeps showing the line as
-  // owned and filling until fill done
+  // owned and filling cover_end fill done
   task automatic test_fill_held();
     line_addr_t a = line_of(210, 0, 0);
     line_addr_t b = line_of(211, 1, 1);
@@ -1254,7 +1501,7 @@ module lnc_node_req_tb;
   endtask
 
   // Two held requests of one parity: the first goes out in every reserved
-  // slot until it is acked, then the second
+  // slot cover_end it is acked, then the second
   task automatic test_held_order();
     line_addr_t a = line_of(230, 0, 0);
     line_addr_t b = line_of(231, 0, 0);
@@ -1438,31 +1685,7 @@ module lnc_node_req_tb;
     if (merges < 12) fail($sformatf("only %0d misses merged", merges));
   endtask
 
-  // A read that misses after an unnacked invalidating probe passed a
-  // Read-Only MSHR of its line does not share that MSHR's fill
-  task automatic test_stale_merge();
-    for (int n = 0; n < 4; n++) begin
-      line_addr_t line = line_of(820 + n, n[0], n[1]);
-      int merges_before;
-      int allocations_before;
-      set_world(line, 0, 1, 0, 0, 0, 80);
-      queue_miss(MsgReadShared, line);
-      while (!(requests.exists(line) && (n < 2 ? requests[line].acked : requests[line].on_ring)))
-        @(posedge clk);
-      foreign_probe(line, MsgReadUnique, 1'b0);
-      world[line].value = random_line_data();
-      merges_before = merges;
-      allocations_before = allocations;
-      queue_miss(n[0] ? MsgReadUnique : MsgReadShared, line, cycle + 2);
-      wait_idle();
-      if (merges != merges_before)
-        fail($sformatf("miss of line %h merged into a stale Read-Only fill", line));
-      if (allocations != allocations_before + 1)
-        fail($sformatf("miss of line %h after a stale fill not sent on its own", line));
-    end
-  endtask
-
-  // A fill that sleeps in the L2 until the fill of another MSHR is taken,
+  // A fill that sleeps in the L2 cover_end the fill of another MSHR is taken,
   // as a fill does on a way protected for that MSHR's Upgrade. The Upgrade
   // is nacked once, so the sleeping fill is offered first.
   task automatic test_fill_sleep();
@@ -1563,6 +1786,8 @@ module lnc_node_req_tb;
     steady_skips = 0;
     reserved_left = '{0, 0};
     send_ready = 1'b0;
+    sent_valid = 1'b0;
+    sent_line = '0;
     rt_cfg = '{
         retry_limit: RetryCountWidth'(Cfg.retry_limit_reset),
         fill_timeout: 16'(Cfg.fill_timeout_reset),
@@ -1581,6 +1806,9 @@ module lnc_node_req_tb;
     escalated_streak = 0;
     expect_timeouts = 0;
     expect_notices = 0;
+    sent_delay_min = 1;
+    sent_delay_max = 6;
+    returns_done = 0;
     clear_ring();
     if (!$value$plusargs("test=%s", test_name)) test_name = "primary";
     repeat (3) @(posedge clk);
@@ -1617,6 +1845,8 @@ module lnc_node_req_tb;
       "merge_at_insert": test_merge_at_insert();
       "fill_sleep": test_fill_sleep();
       "recall_upgrade": test_recall_upgrade();
+      "late_reply": test_late_reply();
+      "error_cover": test_error_cover();
       "stale_merge": test_stale_merge();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

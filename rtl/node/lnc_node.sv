@@ -248,6 +248,8 @@ module lnc_node #(
       .block_send_ready_i(source_ready[SourceRequest]),
       .block_send_o      (source_item[SourceRequest]),
       .block_send_data_o (source_data[SourceRequest]),
+      .sent_valid_i      (sent_valid),
+      .sent_line_i       (sent_line),
       .rt_cfg_i          (rt_cfg_i),
       .events_o          (request_events)
   );

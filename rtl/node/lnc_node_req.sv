@@ -3,7 +3,9 @@
 // We remove the probe when it comes back, read its response from the trailing
 // slot three cycles later, and then reissue, wait for the DataReply addressed
 // to us, or hand a grant to the L2. Past the retry limit a request is held and
-// sent escalated in the slots the master reserves for this stop.
+// sent escalated in the slots the master reserves for this stop. An owner
+// whose reply misses the fill timeout answers its core with an error but
+// keeps the line until the reply comes, and then writes it back.
 module lnc_node_req #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -57,11 +59,13 @@ module lnc_node_req #(
     output logic                                 take_o,
     // Header of the probe inserted in the last cycle
     output lnc_pkg::slot_hdr_t                   insert_hdr_o,
-    // Fill-timeout notices to the send queue
+    // Line returns to the send queue, and the node's inserts
     output logic                                 block_send_valid_o,
     input  logic                                 block_send_ready_i,
     output block_send_t                          block_send_o,
     output lnc_pkg::line_data_t                  block_send_data_o,
+    input  logic                                 sent_valid_i,
+    input  lnc_pkg::line_addr_t                  sent_line_i,
     // Settings and events; the window and filter settings belong to the snoop unit
     // verilator lint_off UNUSEDSIGNAL
     input  lnc_pkg::rt_cfg_t                     rt_cfg_i,
@@ -76,6 +80,7 @@ module lnc_node_req #(
   localparam int unsigned LoopCycles = 3 * Cfg.num_frames;
   localparam int unsigned TimerWidth = Cfg.request_timer_width;
   localparam logic [TimerWidth-1:0] LostProbeCycles = TimerWidth'(LoopCycles + 2);
+  localparam logic [TimerWidth-1:0] CoverCycles = TimerWidth'(LoopCycles + 1);
   localparam logic [RetryCountWidth-1:0] RetryMax = '1;
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -91,7 +96,9 @@ module lnc_node_req #(
     StWon      = 4'd5,
     StNotice   = 4'd6,
     StReady    = 4'd7,
-    StFilling  = 4'd8
+    StFilling  = 4'd8,
+    StLate     = 4'd9,
+    StCover    = 4'd10
   } state_e;
 
   // MSHR registers
@@ -106,6 +113,9 @@ module lnc_node_req #(
   logic       [NumMshrs-1:0] error_q;
   logic       [NumMshrs-1:0] issued_q;
   logic       [NumMshrs-1:0] has_data_q;
+  logic       [NumMshrs-1:0] late_q;
+  logic       [NumMshrs-1:0] cover_q;
+  logic       [NumMshrs-1:0] cover_held_q;
   retry_t     [NumMshrs-1:0] retries_q;
   timer_t     [NumMshrs-1:0] timer_q;
   line_data_t [NumMshrs-1:0] data_q;
@@ -298,8 +308,9 @@ module lnc_node_req #(
     for (int i = 0; i < NumMshrs; i++) begin
       if (block_index == index_t'(i) && view_i.hdr.tag[TagWidth-1] == generation_q[i] &&
           view_i.hdr.line == line_q[i]) begin
-        block_match = state_q[i] == StWon;
-        block_early = state_q[i] inside {StInFlight, StResponse};
+        block_match = state_q[i] inside {StWon, StLate};
+        block_early = state_q[i] inside {StInFlight, StResponse} ||
+            (late_q[i] && state_q[i] inside {StReady, StFilling});
       end
     end
   end
@@ -311,7 +322,9 @@ module lnc_node_req #(
   assign block_unmatched = block_for_us && !block_seen_before && !block_match && !block_early;
 
   // An unmatched reply that the home still needs is only marked, so the
-  // home keeps its copy of dirty data
+  // home keeps its copy of dirty data. A reply that comes early, or late
+  // while its error fill is still with the L2, stays on the ring for
+  // another loop.
   always_comb begin
     cmd_o = StopCmdIdle;
     take_o = 1'b0;
@@ -354,7 +367,7 @@ module lnc_node_req #(
   for (genvar i = 0; i < NumMshrs; i++) begin : g_merge_shut
     assign stale_shared[i] = stale_q[i] && !exclusive_q[i];
     assign merge_shut[i] = msg_now[i] inside {MsgCleanLine, MsgFlushLine} ||
-        state_q[i] inside {StNotice, StFilling} || stale_shared[i];
+        state_q[i] inside {StNotice, StFilling, StLate, StCover} || late_q[i] || stale_shared[i];
   end
 
   always_comb begin
@@ -452,7 +465,7 @@ module lnc_node_req #(
       .fill_index_o   (fill_index)
   );
 
-  // Fill-timeout notices
+  // Line returns
   logic [NumMshrs-1:0] notice_set;
   tag_t [NumMshrs-1:0] mshr_tags;
   logic notice_fire;
@@ -473,6 +486,8 @@ module lnc_node_req #(
       .due_i             (notice_set),
       .line_i            (line_q),
       .tag_i             (mshr_tags),
+      .error_i           (error_q),
+      .data_i            (data_q),
       .block_send_valid_o(block_send_valid_o),
       .block_send_ready_i(block_send_ready_i),
       .block_send_o      (block_send_o),
@@ -492,6 +507,38 @@ module lnc_node_req #(
       fill_late[i] = state_q[i] == StWon && timer_q[i] >= rt_cfg_i.fill_timeout &&
           !(block_accept && block_index == index_t'(i));
     end
+  end
+
+  // Cover after a line return
+  // An MSHR that sent its line back keeps nacking under rule 5 until the
+  // message has left the node and one window has passed since it was last
+  // seen, as the old owner's window of rule 4 would. The node's insert and
+  // the message's pass are registered first, which only makes the cover a
+  // cycle longer. An insert needs an empty slot, so the two never coincide.
+  logic own_return_pass;
+  logic restart_valid_q;
+  line_addr_t restart_line_q;
+  logic [NumMshrs-1:0] cover_restart;
+  logic [NumMshrs-1:0] cover_done;
+
+  assign own_return_pass = view_i.valid && view_i.hdr.valid && view_i.hdr.source == StopId &&
+      view_i.hdr.msg inside {MsgWriteBack, MsgEvictNotice};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_valid_q <= 1'b0;
+    end else begin
+      restart_valid_q <= sent_valid_i || own_return_pass;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    restart_line_q <= sent_valid_i ? sent_line_i : view_i.hdr.line;
+  end
+
+  for (genvar i = 0; i < NumMshrs; i++) begin : g_cover
+    assign cover_restart[i] = cover_q[i] && restart_valid_q && restart_line_q == line_q[i];
+    assign cover_done[i] = !cover_held_q[i] && !cover_restart[i] && timer_q[i] >= CoverCycles;
   end
 
   // MSHR state
@@ -518,6 +565,9 @@ module lnc_node_req #(
       error_q      <= '0;
       issued_q     <= '0;
       has_data_q   <= '0;
+      late_q       <= '0;
+      cover_q      <= '0;
+      cover_held_q <= '0;
       retries_q    <= '0;
       timer_q      <= '0;
     end else begin
@@ -572,24 +622,42 @@ module lnc_node_req #(
           end
         end
 
+        // An owner's error reply returns the line before the error fill. A
+        // late reply goes back to the home with its data.
         if (block_accept && block_index == index_t'(i)) begin
           has_data_q[i] <= 1'b1;
           error_q[i]    <= view_i.hdr.error;
-          state_q[i]    <= (view_i.hdr.error && exclusive_q[i]) ? StNotice : StReady;
+          if (state_q[i] == StLate) state_q[i] <= StNotice;
+          else state_q[i] <= (view_i.hdr.error && exclusive_q[i]) ? StNotice : StReady;
         end
 
-        // Timed-out owners return the line before the error fill
+        // A timed-out owner still holds the line, and its reply may still
+        // carry the only current data, so it answers the core and waits
         if (fill_late[i]) begin
           error_q[i] <= 1'b1;
-          state_q[i] <= exclusive_q[i] ? StNotice : StReady;
-        end
-
-        if (notice_fire && notice_index == index_t'(i)) begin
+          late_q[i]  <= exclusive_q[i];
           state_q[i] <= StReady;
         end
 
-        if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
+        if (notice_fire && notice_index == index_t'(i)) begin
+          cover_q[i]      <= 1'b1;
+          cover_held_q[i] <= 1'b1;
+          state_q[i]      <= late_q[i] ? StCover : StReady;
+        end
+
+        if (cover_restart[i]) begin
+          cover_held_q[i] <= 1'b0;
+          timer_q[i]      <= '0;
+        end
+
+        if (state_q[i] == StCover && cover_done[i]) begin
           state_q[i] <= StIdle;
+        end
+
+        if (fill_done_valid_i && fill_done_i.mshr == index_t'(i) && state_q[i] == StFilling) begin
+          if (late_q[i]) state_q[i] <= StLate;
+          else if (cover_q[i] && !cover_done[i]) state_q[i] <= StCover;
+          else state_q[i] <= StIdle;
         end
 
         // Allocation, insertion and the fill handshake come last, on top of
@@ -608,6 +676,9 @@ module lnc_node_req #(
           error_q[i]      <= 1'b0;
           issued_q[i]     <= 1'b0;
           has_data_q[i]   <= 1'b0;
+          late_q[i]       <= 1'b0;
+          cover_q[i]      <= 1'b0;
+          cover_held_q[i] <= 1'b0;
           retries_q[i]    <= '0;
         end
 
@@ -643,7 +714,7 @@ module lnc_node_req #(
         StQueued: mshr_view_o[i].phase = MshrQueued;
         StHeld: mshr_view_o[i].phase = MshrHeld;
         StInFlight, StResponse: mshr_view_o[i].phase = MshrInFlight;
-        StWon, StNotice: mshr_view_o[i].phase = MshrWon;
+        StWon, StNotice, StLate, StCover: mshr_view_o[i].phase = MshrWon;
         StReady, StFilling: mshr_view_o[i].phase = MshrFilling;
         default: mshr_view_o[i].phase = MshrIdle;
       endcase
@@ -665,7 +736,8 @@ module lnc_node_req #(
     events_d.reissue = insert_fire && (issued_q & insert_select) != '0;
     events_d.done = done_fire;
     events_d.done_reissues = done_fire ? retries_q[fill_done_i.mshr] : '0;
-    events_d.c2c_fill = block_accept && view_i.hdr.source < stop_id_t'(HomeStopBase);
+    events_d.c2c_fill = block_accept && view_i.hdr.source < stop_id_t'(HomeStopBase) &&
+        !late_q[block_index];
     events_d.fill_timeout = |fill_late;
     events_d.unmatched_block = block_unmatched;
   end
@@ -804,6 +876,28 @@ module lnc_node_req #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_done_valid_i |-> state_q[fill_done_i.mshr] == StFilling)
   else $error("lnc_node_req: fill done for an MSHR that has no fill");
+
+  // A late reply is waited for only by an owner, and a returned line is
+  // covered until its message has left the node
+  for (genvar g = 0; g < NumMshrs; g++) begin : gen_return
+    mshr_late_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) late_q[g] |-> exclusive_q[g])
+    else $error("lnc_node_req: MSHR %0d waits for a late reply without owning the line", g);
+
+    mshr_cover_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cover_held_q[g] && state_q[g] != StIdle |=> state_q[g] != StIdle)
+    else $error("lnc_node_req: MSHR %0d freed before its line return left the node", g);
+  end
+
+  // The node inserts into empty slots only
+  return_insert_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sent_valid_i && own_return_pass))
+  else $error("lnc_node_req: insert reported in a slot that holds a message");
+
+  mshr_late_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fire |-> (mergeable & late_q) == '0)
+  else $error("lnc_node_req: miss merged into a timed-out fill");
 
   mshr_stale_merge :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_fire |-> (mergeable & stale_shared) == '0)

@@ -1,7 +1,8 @@
-// Fill-timeout notices of the node request engine. An owner whose reply
-// never came returns the line with an EvictNotice before its error fill.
-// We pick one MSHR waiting to send it, round robin, and hold the notice
-// until the send queue takes it.
+// Line returns of the node request engine. An owner whose reply carried an
+// error returns the line with an EvictNotice with error set, and an owner
+// whose reply came after its fill timeout writes the reply's data back. We
+// pick one MSHR waiting to send, round robin, and hold the message until
+// the send queue takes it.
 module lnc_node_req_notice #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = '0,
@@ -18,6 +19,8 @@ module lnc_node_req_notice #(
     input  logic                [  NumMshrs-1:0] due_i,
     input  lnc_pkg::line_addr_t [  NumMshrs-1:0] line_i,
     input  lnc_pkg::tag_t       [  NumMshrs-1:0] tag_i,
+    input  logic                [  NumMshrs-1:0] error_i,
+    input  lnc_pkg::line_data_t [  NumMshrs-1:0] data_i,
     // Send queue
     output logic                                 block_send_valid_o,
     input  logic                                 block_send_ready_i,
@@ -53,18 +56,30 @@ module lnc_node_req_notice #(
     end
   end
 
+  logic notice_error;
+
+  assign notice_error = error_i[notice_index_q];
+
+  // The reply may be dirty and its dirty bit is not kept, so a write-back
+  // always counts as dirty
   always_comb begin
     block_send_o = '0;
     block_send_o.hdr.valid = 1'b1;
-    block_send_o.hdr.msg = MsgEvictNotice;
     block_send_o.hdr.line = line_i[notice_index_q];
     block_send_o.hdr.source = StopId;
     block_send_o.hdr.tag = tag_i[notice_index_q];
-    block_send_o.hdr.error = 1'b1;
+    if (notice_error) begin
+      block_send_o.hdr.msg   = MsgEvictNotice;
+      block_send_o.hdr.error = 1'b1;
+    end else begin
+      block_send_o.hdr.msg   = MsgWriteBack;
+      block_send_o.hdr.dest  = home_stop_id(line_home(Cfg, line_i[notice_index_q]));
+      block_send_o.hdr.dirty = 1'b1;
+    end
   end
 
   assign block_send_valid_o = notice_active_q;
-  assign block_send_data_o  = '0;
+  assign block_send_data_o  = notice_error ? '0 : data_i[notice_index_q];
   assign notice_index_o     = notice_index_q;
 
   // Assertions
@@ -78,6 +93,8 @@ module lnc_node_req_notice #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_send_valid_o && !block_send_ready_i |=> block_send_valid_o && $stable(
       block_send_o
+  ) && $stable(
+      block_send_data_o
   ))
   else $error("lnc_node_req_notice: notice dropped or changed before it was taken");
 

@@ -466,7 +466,14 @@ Known weaknesses:
   proofs to change.
 - At the proof size the fill timeout (512 cycles) is below a legitimate
   reply wait at the Interface document's limits, so it can fire without a
-  fault there.
+  fault there. The core then gets an error response, and the late reply's
+  data is written back.
+- A reply lost to a header parity error after an E or M grant keeps its
+  requester's MSHR busy and nacking until a cluster reset, so that node
+  never finishes a power-down drain. A later miss of that line is offered
+  to the request engine and never taken, which holds every later miss of
+  the node behind it. A late reply that does arrive holds them only until
+  it is written back.
 - A DMA read error leaves a count that a later core error on the same line
   would take as a read error in the reference model. No test does this.
 - The L2 bench's reservation model leaves both SC outcomes open when the
