@@ -54,7 +54,7 @@ Design review cases
      - both stay not ready until initialization ends, then complete with the memory model's data and an E fill (every line starts home-owned with ``dirty`` and ``cached`` clear)
    * - ``dir_r9_lost_fill_times_out``
      - node 2's ``ReadUnique`` for ``A`` is acked; the reply's header parity is flipped by the testbench's ring fault hook
-     - node 2 completes with an error after the fill timeout, sends an ``EvictNotice`` with ``error``; a later read of ``A`` is served by the home
+     - node 2 completes with an error after the fill timeout and keeps nacking ``A``, which stays unusable, because a lost reply of an M grant may have held the only current data
    * - ``dir_r10_filter_gates_bank_read``
      - node 3 has no line of a set; probes to that set pass node 3, then node 3 fills a line and the next probe to the set arrives one frame later
      - no bank read for the first probe; the second decision sees the fill (bypass of the previous commit)

@@ -110,12 +110,11 @@ other ``Error`` is a violation unless the test injects memory errors. A
 request that ends in ``Error`` read and wrote nothing, and the line is
 checked on as before. An error that follows a memory read error leaves the
 line as it was, because only a home that owns the line reads it from
-memory, and memory then holds its value. After any other error, a fill
-timeout, the line may also go back to the value memory last took, because
-the requester hands an E or M grant back to the home with an
-``EvictNotice`` and the home serves what memory holds (Protocol document,
-Errors and timeouts). The memory models tell the reference model of each
-line read they answer with an error.
+memory, and memory then holds its value. Any other error is a fill
+timeout, which leaves the line as it was too, because a requester granted
+E or M keeps the line until its late reply comes and writes that back
+(Ring protocol document, section Errors and timeouts). The memory models
+tell the reference model of each line read they answer with an error.
 A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in
@@ -467,9 +466,10 @@ before nodes 0 to 3.
      - ``FILL_TIMEOUT`` set to 8 with 120-cycle memory reads, one load (the
        ports give no place to flip a header bit, so the freed slot itself is
        left to the ring test ``parity``)
-     - the load ends in ``Error``; ``FILL_TIMEOUT`` and
-       ``UNMATCHED_BLOCK`` status bits and counters set; the line then
-       reads as memory holds it and takes a new store
+     - the load ends in ``Error``; the ``FILL_TIMEOUT`` status bit and
+       counter set, and no block counted as unmatched, since the E grant's
+       late reply is written back; the line then reads as memory holds it
+       and takes a new store
    * - ``dir_r10_filter_gates_bank_read``
      - 24 loads of fresh lines by nodes 0 to 5 with the filter on, then off;
        then node 7 writes a line and the others read it

@@ -573,8 +573,9 @@ package lnc_directed_pkg;
       $display("dir_r9: ERROR_STATUS 0x%08h, FILL_TIMEOUTS %0d, UNMATCHED_BLOCKS %0d", status,
                timeouts, unmatched);
       if (!status[1] || timeouts == 0) env.fail("dir_r9: the fill timeout was not reported");
-      if (!status[3] || unmatched == 0)
-        env.fail("dir_r9: the late block was not reported as unmatched");
+      // The load was granted E, so the late reply is taken and written back
+      if (status[3] || unmatched != 0)
+        env.fail("dir_r9: the late reply of an E grant was removed as unmatched");
       // Ownership came back to the home: the line reads as memory holds it
       env.ref_model.allow_error_responses = 1'b0;
       expect_value(6, addr, take_word(env.memories[0].peek_line(line_of(addr)), 0, 8), "dir_r9");

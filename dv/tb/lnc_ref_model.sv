@@ -777,11 +777,10 @@ package lnc_ref_model_pkg;
         if (ticket.slot >= 0) resolve(entry, ticket.slot, 1'b0, 1'b0, '0, ticket.what);
         // A read error comes from a home that owned the line, so memory held
         // its value and the error changes nothing. Any other error is a fill
-        // timeout, after which the home owns the line again with what memory
-        // last took.
+        // timeout, which loses no data either: an E or M requester keeps the
+        // line until its late reply comes and writes that back.
         if (read_errors.exists(ticket.line) && read_errors[ticket.line] != 0)
           read_errors[ticket.line]--;
-        else restore_memory(entry);
         return;
       end
 
@@ -1087,21 +1086,6 @@ package lnc_ref_model_pkg;
       open_requests.delete();
       open_dma.delete();
       for (int c = 0; c < MaxNodes; c++) reserved[c] = 1'b0;
-    endfunction
-
-    // After a fill timeout of an E or M grant the requester hands the line
-    // back with an EvictNotice, and the home owns it again with the data
-    // that memory last took. That can be older than the latest store when
-    // the lost fill came from a Read-Write owner. A ReadShared may have been
-    // granted E, so every timeout leaves the line as it was or as memory
-    // holds it.
-    function void restore_memory(lnc_ref_line entry);
-      lnc_ref_candidate restored;
-      if (entry.has_value(entry.memory)) return;
-      restored = new();
-      restored.value = entry.memory;
-      entry.candidates.push_back(restored);
-      settle(entry);
     endfunction
 
     // Time and bounds
