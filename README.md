@@ -226,10 +226,12 @@ while a waiting write asks for the probe grant.
 
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
-changed line or, for row F1, a patch, and runs its covering test there.
+changed line or, for rows F1 and C3, a patch, and runs its covering test there.
 On the RTL of this tree `make fix-removals` took 7 minutes with
 three jobs on commit `0263391`, and all 48 rows with a change failed their
-test, row F19 of this tree's ring master fix included. Rows R7 and M6,
+test, row F19 of this tree's ring master fix included. Rows C3, C6 and C8,
+and rows R2, R6, R9, A3, A5, F7, F8 and F10, whose lines the C fixes moved,
+were run on commit `b028484`, and each failed its test. Rows R7 and M6,
 whose tests changed after that commit, were run again on the tests of
 commit `178de5b`, and both failed their test. Rows D5, F3 and F8 had survived on earlier
 RTL of this tree, F3 and F8 because the fill swap of row F15 also ends the hang that
