@@ -739,7 +739,8 @@ from faults found at the cluster's ports.
        arrives. It then writes the reply's data back to the home, or sends
        the error notice if the reply carried an error. A later miss of the
        line waits for the MSHR.
-     - ``node_req/late_reply``, ``node_req/timeout``
+     - ``dir_c3_owner_data_after_fill_timeout``, ``node_req/late_reply``,
+       ``node_req/timeout``
    * - C6
      - Core 5's ``ReadShared`` is acked S, and node 1's ``Upgrade`` passes
        node 5 unnacked before the data arrives, so the MSHR is marked
