@@ -52,11 +52,13 @@ core and L1            holds lines I, S, E or M, goes E to M on a store without 
                        issues ReadShared, ReadUnique, Upgrade, CleanLine, FlushLine, AMO, LR and
                        SC, evicts to a capacity (WriteBack for M, Evict for S and E), answers every
                        recall from the L1 as it stands after a set delay (4 cycles in the latency
-                       test), applies random ready on the response and recall channels
+                       test), applies random ready on the response and recall channels, or
+                       takes every response a set number of cycles after its request was accepted
 AXI4 memory            sparse memory, read latency (20 cycles in the throughput test) plus random
                        extra, random ready on AW, W and AR, random gaps between response beats,
                        one beat per cycle, responses of different IDs reordered, injected SLVERR
-                       and DECERR, DECERR outside memory, writes committed at the response
+                       and DECERR, DECERR outside memory, writes committed at the response, a
+                       longer read latency for chosen address ranges
 DMA master             INCR, WRAP and FIXED bursts, narrow, unaligned and sparse-strobe transfers,
                        exclusive accesses, W ahead of AW, random B and R ready, per-ID order of
                        responses, expected response per burst (SLVERR before DECERR, DECERR for
@@ -409,7 +411,9 @@ Directed tests of the design review
 -----------------------------------
 
 Each row of the design review table has a directed test of the name given
-there, in ``lnc_directed.sv`` and ``lnc_system_tests.sv``. A test drives a
+there, in ``lnc_directed.sv`` and ``lnc_system_tests.sv``. The ``dir_c``
+tests, of faults found at the cluster's ports, are in
+``lnc_fault_sweeps.sv`` and ``lnc_port_fault_tests.sv``. A test drives a
 concrete case into the collision the row describes, usually swept over a
 range of offsets between the two requests, and checks the outcome through
 the reference model, the ring monitor and checks of its own. A test whose
@@ -687,6 +691,59 @@ before nodes 0 to 3.
        watchdog of the test checks it every 64 cycles, prints the late
        requests and home 0's state-cache and busy-nack counters, and ends
        the test, because a hung cluster never drains
+   * - ``dir_c1_dma_write_during_local_grant``
+     - node 2's L2 holds a fresh line E with the L1 S (the store goes out
+       as ``Upgrade``), E with the L1 empty, or M with the L1 empty (both
+       ``ReadUnique``), so the node answers from its own L2. Core 2 takes
+       the response 28, 30, 32, 64 or 151 cycles after its request was
+       accepted, and the DMA port writes the whole line 0 to 12 cycles
+       after the acceptance, 195 trials
+     - the DMA write's B response comes after core 2 took its response,
+       because the ``WriteFull`` may be acked only then; 100 cycles after
+       the write core 2 no longer holds the line, and cores 2 and 5 read
+       the DMA data
+   * - ``dir_c3_owner_data_after_fill_timeout``
+     - ``FILL_TIMEOUT`` at its reset value. Core 0 holds a line M with two
+       stores, core 1 stores to it and core 0 answers the recall 6,000
+       cycles after taking it; line ``0x1ff`` and a fresh line of each
+       home
+     - 500 cycles after core 0's answer, core 2 reads core 0's stores, or
+       core 1's where its store completed; a fill of core 1 timed out
+   * - ``dir_c4_probe_meets_power_down_flush``
+     - each node with a node upstream of it (1, 2, 3, 5, 6 and 7) in turn
+       holds four lines M in its L1 and answers recalls 8 cycles after
+       taking them. An unhindered power-down first gives the time at which
+       the flush recalls the line that it reaches last. Then software sets
+       the node's ``DOWN`` bit, or its ``NODE_RESET`` bit, and the node
+       upstream stores to that line 50 to 15 cycles before that time, one
+       cycle apart, 72 trials. A wake serves one trial of every node
+     - the store is answered within 20,000 cycles and the storing core
+       then reads the flushed node's store; the node goes off, or comes
+       back on after the reset
+   * - ``dir_c8_probe_after_fill_error``
+     - core 1 reads a fresh home-0 line whose memory read the memory
+       answers with SLVERR, and core 2 reads it 0 to 110 cycles later
+     - no probe comes back with neither ack nor nack (ring monitor), and
+       ``BAD_RESPONSES`` reads zero; core 1's read ended in ``Error`` in
+       at least one trial
+   * - ``dir_c5_late_blocks_for_bypassed_stop_formal``
+     - proof configuration, ``FILL_TIMEOUT`` 150, memory reads of one
+       cycle except 240 for the lines of nodes 1 and 2. Nodes 1 and 2
+       read two lines each, and software powers both down while they
+       wait; then node 1 alone with one line
+     - the late reads end in ``Error`` and both nodes are off before the
+       memory answers them; node 0's four reads of other lines that follow
+       end without ``Error`` within 3,000 cycles; ``BLOCK_BUSY`` does not
+       rise over 40 loops of an idle ring while the nodes are off
+   * - ``dir_c2_state_entry_read_error_formal``
+     - proof configuration. The memory answers SLVERR once to home 0's
+       read of the state entry that covers line ``0x81``; core 0 reads
+       line ``0x81``, then the three cores read and store to lines
+       ``0x81``, ``0xa3`` and ``0xc1`` of that entry and read back the
+       stores
+     - every request is answered, ``Error`` included, within the wait bound
+       of the reference model; no probe comes back without exactly one
+       answer (ring monitor) and ``BAD_RESPONSES`` reads zero
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
