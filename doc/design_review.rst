@@ -750,7 +750,7 @@ from faults found at the cluster's ports.
      - A miss never merges into a Read-Only MSHR with the stale mark and
        no E grant. It waits for the MSHR to free and goes out on its own,
        and the stale fill does not wait for it in the L2.
-     - ``node_req/stale_merge``
+     - ``dir_c6_second_read_after_write``, ``node_req/stale_merge``
    * - C8
      - The home's reply to node 1's E grant carries a memory error, node 1
        sends an ``EvictNotice`` with ``error`` and frees the MSHR at core
@@ -760,4 +760,4 @@ from faults found at the cluster's ports.
      - An MSHR that returns its line (error notice or late write-back)
        stays allocated and nacks under rule 5 while the message is queued
        and for one transfer window after it was inserted or came round.
-     - ``node_req/error_cover``
+     - ``dir_c8_probe_after_fill_error``, ``node_req/error_cover``
