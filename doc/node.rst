@@ -27,8 +27,14 @@ The request engine keeps its probe issue in a module of its own,
 ``lnc_node_req_issue``: the choice of the MSHR for each free probe slot,
 the escalation of each parity, the end of a turn of the grant and the
 starvation request. The fill offer
-to the L2 is in ``lnc_node_req_fill``, and the choice of the error notice
-to send next in ``lnc_node_req_notice``.
+to the L2 is in ``lnc_node_req_fill``, and the choice of the next line
+return in ``lnc_node_req_notice``. A line return is the ``EvictNotice``
+with ``error`` of an owner whose reply carried an error, or the
+``WriteBack`` of an owner whose reply came after the fill timeout. Such an
+MSHR keeps nacking under rule 5 until its message has been inserted and
+one transfer window has passed, because it is the line's old owner. A
+miss of the line neither merges into an MSHR whose fill timed out nor
+takes a new one until that MSHR is free.
 
 Ports of ``lnc_node``
 ---------------------
@@ -85,9 +91,12 @@ fill sleeping           ``lnc_l2``            ``lnc_node_req``                  
                                                                                 the pipeline and none is admitted in this cycle.
                                                                                 The request engine may then offer another ready
                                                                                 fill instead.
-stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level. The L2 reads it in the
+stale mark              ``lnc_node_req``      ``lnc_l2``                        One bit per MSHR, a level, set for a Read-Only MSHR
+                                                                                without an E grant that an unnacked invalidating
+                                                                                probe has passed. The L2 reads it in the
                                                                                 hand-over cycle to decide whether a Read-Only fill
-                                                                                is kept.
+                                                                                is kept, and a marked fill does not wait for a
+                                                                                miss of its line.
 fill done               ``lnc_l2``            ``lnc_node_req``                  ``fill_done_t``, a pulse once the line is installed
                                                                                 and the core has taken every response that the
                                                                                 fill answers. Only then may the MSHR stop nacking
@@ -157,12 +166,13 @@ notice starving         ``lnc_node``          ``lnc_node_req``                  
 block send              any unit              ``lnc_node``                      ``block_send_t`` with 512-bit data. Data replies,
                                                                                 write-backs and notices wait here for a slot of
                                                                                 their kind.
-sent                    ``lnc_node``          ``lnc_node_snoop``                A line address and a pulse when the node inserts a
-                                                                                block or notice. The snoop unit restarts the
+sent                    ``lnc_node``          ``lnc_node_snoop``,               A line address and a pulse when the node inserts a
+                                              ``lnc_node_req``                  block or notice. The snoop unit restarts the
                                                                                 transfer window of the line only for a message
                                                                                 that carries ownership, and leaves out a data
                                                                                 reply without ``update_home`` that it handed over
-                                                                                itself.
+                                                                                itself. The request engine times the nacking of
+                                                                                a returned line from it.
 atomic operation        ``lnc_l2``            ``lnc_node_amo``                  ``amo_req_t`` and the line's data, a pulse from the
                                                                                 L2 pipeline's data stage for an AMO, LR or SC on
                                                                                 a line that the node owns.
@@ -407,6 +417,15 @@ The request engine never merges a ``CleanLine`` or ``FlushLine`` with
 another request, and takes such a miss only once the line's MSHR is done.
 A fill therefore never waits for such a miss, and the fill of a
 ``CleanLine`` or ``FlushLine`` (a grant with state I) waits for no miss.
+
+A miss also never merges into a Read-Only MSHR with the stale mark. Take
+core 5's read of a line, acked S, and an ``Upgrade`` from node 1 that
+passes node 5 unnacked before the data arrives. Core 1 may store as soon
+as it has its grant, and a second read of core 5 accepted after that
+store must see it, so it cannot share a fill that may hold the old data.
+The second miss waits until the MSHR frees and then goes out as a new
+request. The fill of a marked MSHR therefore does not wait for a miss of
+its line either.
 
 Such a request must not leave for a line that another miss of the same
 core is about to bring back. A node never answers its own probe, so the

@@ -232,10 +232,12 @@ while a waiting write asks for the probe grant.
 
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
-changed line or, for row F1, a patch, and runs its covering test there.
+changed line or, for rows F1 and C3, a patch, and runs its covering test there.
 On the RTL of this tree `make fix-removals` took 7 minutes with
 three jobs on commit `0263391`, and all 48 rows with a change failed their
-test, row F19 of this tree's ring master fix included. Rows R7 and M6,
+test, row F19 of this tree's ring master fix included. Rows C3, C6 and C8,
+and rows R2, R6, R9, A3, A5, F7, F8 and F10, whose lines the C fixes moved,
+were run on commit `b028484`, and each failed its test. Rows R7 and M6,
 whose tests changed after that commit, were run again on the tests of
 commit `178de5b`, and both failed their test. Rows D5, F3 and F8 had survived on earlier
 RTL of this tree, F3 and F8 because the fill swap of row F15 also ends the hang that
@@ -472,7 +474,14 @@ Known weaknesses:
   proofs to change.
 - At the proof size the fill timeout (512 cycles) is below a legitimate
   reply wait at the Interface document's limits, so it can fire without a
-  fault there.
+  fault there. The core then gets an error response, and the late reply's
+  data is written back.
+- A reply lost to a header parity error after an E or M grant keeps its
+  requester's MSHR busy and nacking until a cluster reset, so that node
+  never finishes a power-down drain. A later miss of that line is offered
+  to the request engine and never taken, which holds every later miss of
+  the node behind it. A late reply that does arrive holds them only until
+  it is written back.
 - A DMA read error leaves a count that a later core error on the same line
   would take as a read error in the reference model. No test does this.
 - The L2 bench's reservation model leaves both SC outcomes open when the
