@@ -1362,10 +1362,14 @@ test                         why it runs outside CI
 ===========================  ==================================================================
 
 The tests listed in ``dv/known_failures.list`` fail anyway, so CI leaves
-them out too. ``make test-known`` runs them alone, each for at most
-``KNOWN_TIMEOUT`` seconds (600), reports each failure with its listed
-reason and fails when one of them passes, so that it comes off the list.
-``make test-full`` runs them with the same limit. Every directed case of
+them out too. Each entry gives the error lines that its failure prints,
+with ``*`` for any text. ``make test-known`` runs them alone, each for at
+most ``KNOWN_TIMEOUT`` seconds (600). A run counts as the listed failure
+when it printed the first of its lines and every error line it printed
+matches one of them, and the runner then reports it with its reason. A
+run that prints another error, ends by time-out or leaves no error line
+fails, and so does one that passes, so that it comes off the list.
+``make test-full`` runs them with the same limit and the same rule. Every directed case of
 the design review, every corner case (two of them at the proof size only)
 and the measurements ``c2c_latency`` and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
 targets too, but they are known failures and run in ``make test-known``.

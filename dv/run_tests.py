@@ -13,7 +13,7 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL)", re.MULTILINE)
+FAIL_LINE = re.compile(r"^\s*(\[\d+\] )?(%Error|%Fatal|ERROR|FATAL).*$", re.MULTILINE)
 TIMES = os.path.join("dv", "test_times.list")
 OUTSIDE_CI = os.path.join("dv", "outside_ci.list")
 
@@ -64,8 +64,69 @@ def read_for_backend(path, backend):
     return found
 
 
+KNOWN = os.path.join("dv", "known_failures.list")
+# Verilator ends a run at its first error with a line of its own, which
+# repeats no message
+STOP_LINE = re.compile(r"Verilog \$stop\s*$")
+
+
+def read_known_entries():
+    """Entries of dv/known_failures.list: a line 'name [backend] reason',
+    then indented lines, each the text of an error line that the failure
+    prints, with * for any text"""
+    entries = []
+    path = os.path.join(ROOT, KNOWN)
+    if not os.path.exists(path):
+        return entries
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            if line[0].isspace():
+                if not entries:
+                    sys.exit(f"{KNOWN}:{number}: an error line with no test above it")
+                pattern = ".*".join(re.escape(piece) for piece in text.split("*"))
+                entries[-1]["expect"].append((text, re.compile(pattern)))
+                continue
+            name, _, reason = text.partition(" ")
+            entries.append({"name": name, "reason": reason.strip(), "expect": [], "line": number})
+    for entry in entries:
+        if not entry["expect"]:
+            sys.exit(f"{KNOWN}:{entry['line']}: {entry['name']} names no error line")
+    return entries
+
+
 def read_known(backend):
-    return read_for_backend(os.path.join("dv", "known_failures.list"), backend)
+    """Known failures of one backend: name to (reason, expected error lines)"""
+    known = {}
+    for entry in read_known_entries():
+        reason = entry["reason"]
+        only = re.match(r"\[(sim|verilator)\]\s*", reason)
+        if only:
+            if only.group(1) != backend:
+                continue
+            reason = reason[only.end():]
+        known[entry["name"]] = (reason, entry["expect"])
+    return known
+
+
+def unlisted_error(code, log, expect):
+    """Why a failed run of a known failure is not the listed one, or None.
+    The run must have ended by itself and printed error lines, the first
+    expected line must be among them, and each must match an expected line."""
+    if code == "timeout":
+        return "time-out"
+    errors = [match.group(0) for match in FAIL_LINE.finditer(open(log, errors="replace").read())]
+    errors = [line for line in errors if not STOP_LINE.search(line)]
+    if not errors:
+        return "no error line"
+    for line in errors:
+        if not any(pattern.search(line) for _, pattern in expect):
+            return f"unlisted error: {line.strip()}"
+    if not any(expect[0][1].search(line) for line in errors):
+        return f"no error line '{expect[0][0]}'"
+    return None
 
 
 def read_times():
@@ -333,7 +394,7 @@ def main():
     outside = read_for_backend(OUTSIDE_CI, args.backend)
     everything = read_tests(None)
     names = {test["name"] for test in everything} | {f"{test['unit']}/{test['top']}" for test in everything}
-    for name in list(read_named(os.path.join("dv", "known_failures.list"))) + list(read_named(OUTSIDE_CI)):
+    for name in [entry["name"] for entry in read_known_entries()] + list(read_named(OUTSIDE_CI)):
         if name not in names:
             sys.exit(f"{name} is listed but is in no tests.list")
     for test in tests:
@@ -419,7 +480,7 @@ def main():
         else:
             binary, build_log = binaries[(test["unit"], test["top"])]
             if binary is None:
-                return f"build failed ({os.path.relpath(build_log, ROOT)})", 0.0, 0.0, log
+                return f"build failed ({os.path.relpath(build_log, ROOT)})", "build failed", 0.0, 0.0, log
             # Every register starts from a random value of the test's seed
             start = "+verilator+rand+reset+0" if args.zero_state else "+verilator+rand+reset+2"
             command = [binary, f"+verilator+seed+{test['seed']}", start] + test["args"]
@@ -437,7 +498,10 @@ def main():
         problem = verdict(code, log)
         if problem is None and args.backend == "verilator" and args.coverage and not os.path.exists(data):
             problem = "no coverage file written"
-        return problem, seconds, cpu, log
+        unlisted = None
+        if problem is not None and test["name"] in known:
+            unlisted = unlisted_error(code, log, known[test["name"]][1])
+        return problem, unlisted, seconds, cpu, log
 
     scheduler = Scheduler(tests, expected, args.backend == "sim" and bool(args.sim_cache_option))
     results = {}
@@ -451,7 +515,7 @@ def main():
             if test is None:
                 return
             try:
-                problem, seconds, cpu, log = one(test)
+                problem, unlisted, seconds, cpu, log = one(test)
             finally:
                 scheduler.done(test)
             name = test["name"]
@@ -462,11 +526,13 @@ def main():
                     state = "PASS"
                     if name in known:
                         fixed.append(name)
-                elif name in known:
+                elif name in known and unlisted is None:
                     counts["known"] += 1
-                    state = f"KNOWN FAIL ({problem}; {known[name]})"
+                    state = f"KNOWN FAIL ({problem}; {known[name][0]})"
                 else:
                     counts["failed"] += 1
+                    if name in known:
+                        problem = f"{problem}, not the listed failure: {unlisted}"
                     state = f"FAIL ({problem}; log {os.path.relpath(log, ROOT)})"
                 print(f"{args.backend:9s} {name:48s} {seconds:6.1f}s {cpu:6.1f} CPU s  {state}", flush=True)
 

@@ -154,7 +154,7 @@ CI leaves out the tests below, each named with its reason in
 | `tb/smoke_full_memory` | `make test-full` | `smoke` again on the full memory, about 160 CPU seconds of state-region writes |
 | `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full`, `make test-verilator-all` | product-size sweeps; the same corners run in CI at the proof size |
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
-| the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
+| the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they fail as listed; each runs for at most 600 seconds, and a run that ends in any other way fails the step |
 | further sizes of a unit bench, the proof-size top-level bench and the testbench's self-tests, in Verilator | `make test-verilator-all` | a build costs far more than the runs; they run in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
@@ -296,8 +296,13 @@ the constraints and the results.
 
 ## Known issues
 
-Failing tests. Each is listed in `dv/known_failures.list`, runs in `make
-test-known` and stays out of CI.
+Failing tests. Each is listed in `dv/known_failures.list` with the error
+lines that its failure prints, runs in `make test-known` and stays out of
+CI. A listed test counts as failing as listed only when it printed the
+first of its lines and every error line it printed matches one of them.
+A run that passes, times out, crashes without an error line or prints
+any other error fails `make test-known` and `make test-full` like any
+other test.
 
 | test | reason |
 |---|---|
