@@ -338,6 +338,8 @@ test                           stimulus                                         
 ``throughput``                 uniform random over 4 MiB, 70% loads, 16         utilization 80%, nacks 10%      MSHRs all busy, block-slot occupancy
                                requests per core, 20-cycle memory reads,                                        on the links leaving the homes
                                measured after warm-up until a core runs dry
+``throughput_correctness``     ``throughput`` with ``+report_utilization``:     the same run's data, reissue    as ``throughput``
+                               the utilization is printed, not checked          bound and nacks, in CI
 ``tts_lock``                   Test&Test&Set on one lock by every core: the     progress target, 16 reissues    escalation grants
                                set is an AMOSWAP, a core that finds the lock    and the whole
                                taken spins on loads until it reads zero, the    ``NODE_MAX_REISSUES``
@@ -1371,8 +1373,13 @@ run that prints another error, ends by time-out or leaves no error line
 fails, and so does one that passes, so that it comes off the list.
 ``make test-full`` runs them with the same limit and the same rule. Every directed case of
 the design review, every corner case (two of them at the proof size only)
-and the measurements ``c2c_latency`` and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
-targets too, but they are known failures and run in ``make test-known``.
+and the measurements ``c2c_latency`` and ``tts_lock`` run in CI.
+``throughput`` misses its utilization target, so it is a known failure
+and runs in ``make test-known``. Its workload runs in CI all the same, as
+``throughput_correctness`` with the same seed. That test keeps the
+reference model, the reissue bound, the memory compare at the end and the
+nack target, and prints the utilization beside its target without failing
+on it.
 
 ``make test-verilator`` runs the unit lists in Verilator in CI, with C++
 at ``-O0``, because for these small benches the build costs far more than

@@ -92,7 +92,10 @@ No data corruption is known.
 The first four figures come from the top-level tests named, run in the
 simulator on the RTL of this tree. `tb/throughput` is a listed known
 failure, so CI leaves it to `make test-known`, and its figures come from a
-run of that test to its end. `syn/README.rst` describes the synthesis and
+run of that test to its end. CI runs the same workload and seed as
+`tb/throughput_correctness`, which prints the same figures and fails on
+any data, reissue-bound, memory or nack check, but not on the utilization
+target. `syn/README.rst` describes the synthesis and
 layout flows, says which commit each unit was laid out from, and gives
 every unit's figures. The layouts are of single units, with the L2
 reduced to 16 KiB, as the requirements allow past 40,000 cells.
