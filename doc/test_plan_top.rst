@@ -333,8 +333,15 @@ test                           stimulus                                         
 ``c2c_latency``                every ordered node pair, owner holds the line    latency target, 64 cycles       L1 M with recall, L1 empty
                                M with and without its L1 copy, idle ring,
                                4-cycle recall answer
-``snoop_filter``               90% private and 10% shared streams, counters     filtering target, 30%           bank reads per node
-                               cleared and frozen around the run
+``snoop_filter``               every node streams consecutive new lines from    filtering target, 30% at        bank reads per node
+                               a random start line in a 1 MiB region of its     every node
+                               own for 90% of its requests and reads or writes
+                               one of 64 shared lines for the rest, 80% loads
+                               (ReadShared) and 20% stores (ReadUnique), 10
+                               requests open per core; nodes 1 and 3 start at
+                               the offsets of nodes 0 and 2, so their streams
+                               walk the same sets in step; counters cleared
+                               after 30,000 cycles and frozen 20,000 later
 ``throughput``                 uniform random over 4 MiB, 70% loads, 16         utilization 80%, nacks 10%      MSHRs all busy, block-slot occupancy
                                requests per core, 20-cycle memory reads,                                        on the links leaving the homes
                                measured after warm-up until a core runs dry
@@ -1374,9 +1381,9 @@ fails, and so does one that passes, so that it comes off the list.
 ``make test-full`` runs them with the same limit and the same rule. Every directed case of
 the design review, every corner case (two of them at the proof size only)
 and the measurements ``c2c_latency`` and ``tts_lock`` run in CI.
-``throughput`` misses its utilization target, so it is a known failure
-and runs in ``make test-known``. Its workload runs in CI all the same, as
-``throughput_correctness`` with the same seed. That test keeps the
+``throughput`` and ``snoop_filter`` miss their targets, so they are known
+failures and run in ``make test-known``. The throughput workload runs in
+CI all the same, as ``throughput_correctness`` with the same seed. That test keeps the
 reference model, the reissue bound, the memory compare at the end and the
 nack target, and prints the utilization beside its target without failing
 on it.

@@ -241,19 +241,88 @@ package lnc_workloads_pkg;
       for (int n = 0; n < int'(nodes); n++) env.read_reg(lnc_reg_map::node_counter(n, counter), values[n]);
     endtask
 
-    // 90% private and 10% shared streams; bank reads per probe per node
-    task snoop_filter(int unsigned per_core);
+    // Next line and end of each core's stream in snoop_filter
+    addr_t stream_next[MaxNodes];
+    addr_t stream_end[MaxNodes];
+
+    // One request of the snoop-filter streams: a new line of the core's own
+    // stream, or one of the 64 shared lines
+    function lnc_core_op filter_op(int core);
+      lnc_random draw;
+      addr_t addr;
+      draw = env.cores[core].stimulus;
+      if (draw.chance(90)) begin
+        addr = stream_next[core];
+        stream_next[core] += LineBytes;
+        if (addr >= stream_end[core]) env.fail($sformatf("snoop_filter: core %0d ran out of new lines", core));
+      end else begin
+        addr = line_addr(env.plan.shared_base, draw.below(64));
+      end
+      return make_op(draw.chance(80) ? OpLoad : OpStore, addr, 8, draw.next64());
+    endfunction
+
+    // Bank reads per probe at every node, on private streams that miss in
+    // the L2. Each node streams through a 1 MiB region of its own from the
+    // random window's base up. Nodes 1 and 3 start at the same offset as
+    // nodes 0 and 2, one region higher, so those streams walk the same sets
+    // in step with tags 64 apart.
+    task snoop_filter();
+      int unsigned warmup;
+      int unsigned window;
+      addr_t region;
+      addr_t first[MaxNodes];
+      int unsigned offset[MaxNodes];
       logic [31:0] seen[MaxNodes];
       logic [31:0] reads[MaxNodes];
+      bit feeding;
+      longint start;
+      warmup = 30000;
+      window = 20000;
+      region = 40'h10_0000;
+
+      // Start lines
+      for (int n = 0; n < int'(nodes); n++) begin
+        if (n == 1 || n == 3) offset[n] = offset[n-1];
+        else offset[n] = env.cores[n].stimulus.below(int'(region / LineBytes / 2));
+        first[n] = env.plan.random_base + addr_t'(n) * region + addr_t'(offset[n]) * LineBytes;
+        stream_next[n] = first[n];
+        stream_end[n] = env.plan.random_base + addr_t'(n + 1) * region;
+        $display("snoop_filter: node %0d streams from 0x%010h", n, first[n]);
+      end
+
+      for (int n = 0; n < int'(nodes); n++) begin
+        env.cores[n].max_outstanding = 10;
+        env.cores[n].lookahead = 16;
+        env.cores[n].set_backpressure(100);
+      end
+
+      // Streams, and the counters cleared after warm-up
+      feeding = 1'b1;
+      for (int n = 0; n < int'(nodes); n++) begin
+        automatic int core = n;
+        fork
+          while (feeding) begin
+            if (env.cores[core].pending_ops.size() < 16) env.cores[core].push(filter_op(core));
+            else @(posedge env.clock_vif.clk_i);
+          end
+        join_none
+      end
+      env.cycles(warmup);
       env.clear_counters();
-      stream(per_core, env.plan.shared_base, env.plan.shared_span, 30, 1'b0, 1'b1, 90);
+      start = env.ref_model.cycle;
+      env.cycles(window);
       env.freeze_counters();
+      $display("snoop_filter: counters cleared after %0d cycles of warm-up and frozen %0d cycles later", warmup,
+               env.ref_model.cycle - start);
+      feeding = 1'b0;
+      env.wait_quiet("snoop_filter", 200000);
+
       read_node_counters(lnc_reg_map::NodeProbesSeen, seen);
       read_node_counters(lnc_reg_map::NodeBankReads, reads);
       for (int n = 0; n < int'(nodes); n++) begin
-        $display("snoop_filter: node %0d: %0d probes, %0d bank reads, %0d.%0d%% (target at most 30%%)", n, seen[n],
-                 reads[n], seen[n] == 0 ? 0 : reads[n] * 100 / seen[n],
-                 seen[n] == 0 ? 0 : (reads[n] * 1000 / seen[n]) % 10);
+        $display("snoop_filter: node %0d: %0d lines streamed, %0d probes, %0d bank reads, %0d.%0d%% (target at most 30%%)",
+                 n, (stream_next[n] - first[n]) / LineBytes, seen[n], reads[n],
+                 seen[n] == 0 ? 0 : reads[n] * 100 / seen[n], seen[n] == 0 ? 0 : (reads[n] * 1000 / seen[n]) % 10);
         if (seen[n] == 0) env.fail($sformatf("snoop_filter: node %0d counted no probes", n));
         else if (64'(reads[n]) * 100 > 64'(seen[n]) * 30) begin
           env.fail($sformatf("snoop_filter: node %0d bank reads over 30%% of probes", n));
@@ -730,7 +799,7 @@ package lnc_workloads_pkg;
         "random_mixed": random_mixed(size);
         "dma_coherence": dma_coherence(size);
         "c2c_latency": c2c_latency();
-        "snoop_filter": snoop_filter(size);
+        "snoop_filter": snoop_filter();
         "throughput": throughput(size);
         "tts_lock": tts_lock(size);
         "corner_upgrade_race": corner_upgrade_race();
