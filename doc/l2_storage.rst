@@ -241,18 +241,43 @@ port (per bank *b*)       dir   meaning
 Presence filter
 ---------------
 
-A counter counts the ways of one set that hold lines whose tag hashes to
-the counter, so it never exceeds ``l2_ways`` (8). Counters are four bits.
-The hash folds the line tag onto itself by XOR in pieces of ``HashWidth``
-bits, where ``HashWidth`` is ``log2(filter_counters / l2_sets)``:
+A counter counts the ways of one set that hold lines whose tag and set
+hash to the counter, so it never exceeds ``l2_ways`` (8). Counters are four
+bits. The hash takes the line tag in pieces of ``HashWidth`` bits, where
+``HashWidth`` is ``log2(filter_counters / l2_sets)``. At full size, where
+the tag is line address bits 33 to 8 and a filter half sees the set as
+``line[7:1]``, it is
 
 .. code-block:: text
 
-   hash = tag[5:0] ^ tag[11:6] ^ tag[17:12] ^ tag[23:18] ^ {4'b0, tag[25:24]}
+   fold   = tag[5:0] ^ tag[11:6] ^ tag[17:12] ^ tag[23:18] ^ {4'b0, tag[25:24]} ^ line[6:1]
+   spread = rotl(tag[11:6], 3) ^ rotl(tag[17:12], 4) ^ rotl(tag[23:18], 5) ^ {4'b0, tag[25:24]}
+   hash   = (fold x (2 fold + 1) mod 64) ^ spread
 
-This is the full-size case, where the tag is line address bits 33 to 8.
-The counter number is ``{line[0], set[7:1], hash}``, so the even half holds
-counters 0 to 8,191 and the odd half the rest.
+where ``rotl`` rotates left within six bits. In general, piece *k* of the
+tag (piece 0 at the bottom, the top piece padded with zeros) is rotated by
+*k* + 2 modulo ``HashWidth`` in the spread, piece 0 stays out of it, and
+the fold starts from the low ``HashWidth`` bits of the set, padded with
+zeros where the set is narrower. The counter number is
+``{line[0], set[7:1], hash}``, so the even half holds counters 0 to 8,191
+and the odd half the rest.
+
+We don't use a plain XOR fold of the tag, because it fails on streams. A
+node that reads consecutive lines keeps one tag for a whole pass over the
+sets and then steps it by one, and its L2 holds the last eight tags of
+every set. When another node streams through the same sets at about the
+same pace, the two folds keep a fixed XOR distance, so a stream whose
+hashes fall among the other node's resident tags stays there, and that
+node reads its banks for most of the stream's probes. The map
+``x(2x + 1) mod 2^HashWidth`` is a permutation but not linear in XOR, so the
+distance between two streams' hashes changes with every tag step and, with
+the set in the fold, from set to set. The spread adds a second view of
+the upper pieces, so two tags that differ only where the fold cancels
+still land on different counters in most sets.
+
+The hash is computed from the probe's line, which comes straight from the
+ring stop's header register, or from the registered update line, and it is
+registered before use, so the six-bit multiply has the whole cycle.
 
 Probe reads and updates must both be served in every cycle. Each set owns
 one word of 64 counters in a one-read, one-write counter RAM (256 x 256

@@ -77,14 +77,21 @@ module tb_lnc_presence_filter_case #(
     $error("presence_filter[%0d sets] cycle %0d: %s", Sets, cycle, message);
   endtask
 
-  // Tag bit i lands on hash bit i mod HashWidth
+  // Tag bit i lands on bit i mod HashWidth of the fold, which starts from the
+  // set, and tag bits above the first piece also on the rotated fold
   function automatic int unsigned hash_reference(line_addr_t line);
-    line_tag_t tag = line_tag_t'(line / Sets);
-    logic [HashWidth-1:0] hash = '0;
+    line_tag_t   tag = line_tag_t'(line / Sets);
+    int unsigned size = 1 << HashWidth;
+    int unsigned fold = (line % Sets) % size;
+    int unsigned spread = 0;
     for (int bit_index = 0; bit_index < LineTagWidth; bit_index++) begin
-      hash[bit_index%HashWidth] ^= tag[bit_index];
+      int unsigned piece = bit_index / HashWidth;
+      if (tag[bit_index]) begin
+        fold ^= 1 << (bit_index % HashWidth);
+        if (piece > 0) spread ^= 1 << ((bit_index % HashWidth + piece + 2) % HashWidth);
+      end
     end
-    return hash;
+    return ((fold * (2 * fold + 1)) % size) ^ spread;
   endfunction
 
   function automatic int counter_key(line_addr_t line);
@@ -135,8 +142,20 @@ module tb_lnc_presence_filter_case #(
       fail($sformatf("clear_done_o %b, expected %b", clear_done, done_due));
   endtask
 
-  // Small pools: a few sets, a few tags, and tags that fold onto the same hash
-  // (t ^ (k << HashWidth) ^ k folds to the hash of t)
+  // Tags of sets 0 and 1 that share the counter of tag 3
+  line_tag_t same_counter[2][$];
+
+  function automatic void find_same_counter();
+    for (int set = 0; set < 2; set++) begin
+      int target = counter_key(line_addr_t'(3) * Sets + set);
+      for (int tag = 0; tag < 1 << 16 && same_counter[set].size() < 16; tag++) begin
+        if (counter_key(line_addr_t'(tag) * Sets + set) == target)
+          same_counter[set].push_back(line_tag_t'(tag));
+      end
+    end
+  endfunction
+
+  // Small pools: a few sets and tags, and tags that share one counter
   function automatic line_addr_t pick_line(int unsigned mode);
     line_tag_t   tag;
     int unsigned set;
@@ -144,13 +163,10 @@ module tb_lnc_presence_filter_case #(
       0: begin
         set = $urandom % 4;
         tag = line_tag_t'($urandom % 16);
-        if ($urandom % 2)
-          tag ^= (line_tag_t'(1 + $urandom % 3) << HashWidth) ^ line_tag_t'(1 + $urandom % 3);
       end
       1: begin
-        int unsigned twist = $urandom % 16;
         set = $urandom % 2;
-        tag = line_tag_t'(3) ^ (line_tag_t'(twist) << HashWidth) ^ line_tag_t'(twist);
+        tag = same_counter[set][$urandom%same_counter[set].size()];
       end
       default: begin
         set = $urandom % Sets;
@@ -248,6 +264,7 @@ module tb_lnc_presence_filter_case #(
     idle_inputs();
     rst_n = 1'b0;
     reset_at = cycles / 3 + $urandom % (cycles / 3);
+    find_same_counter();
 
     @(negedge clk_i);
     apply_reset(2);

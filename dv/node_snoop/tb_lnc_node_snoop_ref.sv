@@ -64,13 +64,23 @@ package tb_lnc_node_snoop_ref;
   };
   localparam probe_resp_t Nack = '{ack: 1'b0, nack: 1'b1, exclusive: 1'b0, data_follows: 1'b0};
 
+  // Tag bits and set bits 6 to 1 folded, taken through x(2x + 1), and the
+  // tag pieces above the first added rotated left by their number plus two
   function automatic logic [HashBits-1:0] line_hash(line_addr_t line);
-    logic [29:0] tag;
-    logic [HashBits-1:0] hash;
-    tag  = 30'(line[33:8]);
-    hash = '0;
-    for (int piece = 0; piece < 5; piece++) hash ^= tag[piece*HashBits+:HashBits];
-    return hash;
+    logic [25:0] tag;
+    int unsigned fold;
+    int unsigned spread;
+    tag = line[33:8];
+    fold = int'(line[6:1]);
+    spread = 0;
+    for (int index = 0; index < 26; index++) begin
+      if (tag[index]) begin
+        fold ^= 1 << (index % HashBits);
+        if (index >= HashBits)
+          spread ^= 1 << ((index % HashBits + index / HashBits + 2) % HashBits);
+      end
+    end
+    return HashBits'((fold * (2 * fold + 1)) ^ spread);
   endfunction
 
   // Counter index inside one half: set bits 7 to 1 and the hash

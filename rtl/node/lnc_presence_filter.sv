@@ -1,9 +1,9 @@
 // Counting presence filter of the snoop unit. Each set owns one RAM word of
-// four-bit counters, one per tag hash, and a second RAM holds a nonzero bit
-// per counter, so probe reads use only the bit RAM, updates read only the
-// counter RAM, and both are served every cycle. An update reads, modifies and
-// writes over three cycles, and the two words last computed are bypassed to
-// younger updates and reads of the same set.
+// four-bit counters, one per hash of tag and set, and a second RAM holds a
+// nonzero bit per counter, so probe reads use only the bit RAM, updates read
+// only the counter RAM, and both are served every cycle. An update reads,
+// modifies and writes over three cycles, and the two words last computed are
+// bypassed to younger updates and reads of the same set.
 module lnc_presence_filter #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     localparam int unsigned Sets = Cfg.l2_sets,
@@ -53,16 +53,29 @@ module lnc_presence_filter #(
     return word_addr_t'({set, set} >> 1);
   endfunction
 
-  // The tag folded onto itself by XOR in HashWidth-bit pieces
-  function automatic hash_t hash_of(logic [LineTagWidth-1:0] tag);
-    logic [FoldChunks*HashWidth-1:0] padded;
-    hash_t hash;
-    padded = (FoldChunks * HashWidth)'(tag);
-    hash   = '0;
-    for (int chunk = 0; chunk < FoldChunks; chunk++) begin
-      hash ^= padded[chunk*HashWidth+:HashWidth];
+  function automatic hash_t rotate_left(hash_t value, int unsigned amount);
+    hash_t rotated;
+    for (int index = 0; index < HashWidth; index++) begin
+      rotated[(index+amount)%HashWidth] = value[index];
     end
-    return hash;
+    return rotated;
+  endfunction
+
+  // Counter within the set. A plain XOR fold keeps two streams that walk the
+  // sets in step on the same counters, so we take the fold of tag and set
+  // through the permutation x(2x + 1) and add a second fold of rotated pieces.
+  function automatic hash_t hash_of(logic [LineAddrWidth-1:0] line);
+    logic [FoldChunks*HashWidth-1:0] padded;
+    hash_t fold;
+    hash_t spread;
+    padded = (FoldChunks * HashWidth)'(line[LineAddrWidth-1:SetWidth]);
+    fold   = hash_t'(line[SetWidth-1:0]);
+    spread = '0;
+    for (int chunk = 0; chunk < FoldChunks; chunk++) begin
+      fold ^= padded[chunk*HashWidth+:HashWidth];
+      if (chunk > 0) spread ^= rotate_left(padded[chunk*HashWidth+:HashWidth], chunk + 2);
+    end
+    return hash_t'(fold * ((fold << 1) | hash_t'(1))) ^ spread;
   endfunction
 
   function automatic present_bits_t present_bits(counters_t counters);
@@ -179,7 +192,7 @@ module lnc_presence_filter #(
   always_ff @(posedge clk_i) begin
     if (update_fire) begin
       modify_word_q <= word_of(update_line_i[SetWidth-1:0]);
-      modify_lane_q <= hash_of(update_line_i[LineAddrWidth-1:SetWidth]);
+      modify_lane_q <= hash_of(update_line_i);
       modify_increment_q <= update_increment_i;
     end
     if (modify_valid_q) begin
@@ -226,7 +239,7 @@ module lnc_presence_filter #(
   always_ff @(posedge clk_i) begin
     if (read_valid_i) begin
       read_word_q <= word_of(read_line_i[SetWidth-1:0]);
-      read_lane_q <= hash_of(read_line_i[LineAddrWidth-1:SetWidth]);
+      read_lane_q <= hash_of(read_line_i);
     end
   end
 
