@@ -1380,10 +1380,10 @@ run that prints another error, ends by time-out or leaves no error line
 fails, and so does one that passes, so that it comes off the list.
 ``make test-full`` runs them with the same limit and the same rule. Every directed case of
 the design review, every corner case (two of them at the proof size only)
-and the measurements ``c2c_latency`` and ``tts_lock`` run in CI.
-``throughput`` and ``snoop_filter`` miss their targets, so they are known
-failures and run in ``make test-known``. The throughput workload runs in
-CI all the same, as ``throughput_correctness`` with the same seed. That test keeps the
+and the measurements ``c2c_latency``, ``tts_lock`` and ``snoop_filter``
+run in CI. ``throughput`` misses its utilization target, so it is a known
+failure and runs in ``make test-known``. Its workload runs in CI all the
+same, as ``throughput_correctness`` with the same seed. That test keeps the
 reference model, the reissue bound, the memory compare at the end and the
 nack target, and prints the utilization beside its target without failing
 on it.

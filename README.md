@@ -67,8 +67,7 @@ grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
 Every test that CI runs passes in the simulator and in Verilator. The
 tests listed under Known issues fail and stay out of CI: `tb/throughput`
-and `tb/snoop_filter` measure targets that the design misses, and the
-others show the hang
+measures a target that the design misses, and the others show the hang
 above, a node's starving notices asking for the probe grant during its
 rest, an error response from random register state in Verilator at a
 retry limit of 20, and a counter read in Verilator that the documents
@@ -104,7 +103,7 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | target (requirements) | make target, test | result |
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `make test-sim`, `tb/c2c_latency` | 52 to 63 cycles over all 112 ordered node pairs, with and without the owner's L1 holding the line: met |
-| bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-known`, `tb/snoop_filter` | 47.0% to 65.6% at seven nodes and 2.9% at node 6, on private streams that miss in the L2: missed |
+| bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-sim`, `tb/snoop_filter` | 9.8% to 17.9% of the probes passing each node on private streams that miss in the L2 (seed 22), and 9.9% to 23.7% on seeds 5, 77 and 1234 (commit `b60b9c8`): met |
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
@@ -311,7 +310,6 @@ other test.
 | test | reason |
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
-| `tb/snoop_filter` | dual-tag bank reads exceed 30% of the probes at seven of eight nodes (below) |
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31` | at a retry limit of 31 with 40-cycle memory, home 0 appears to deadlock and reads end in fill timeouts (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
@@ -331,14 +329,6 @@ Known hang:
   it this tree is not release 1.0 (see Status).
 
 Missed targets:
-
-- Dual-tag bank reads reach 47.0% to 65.6% of the probes passing nodes 0
-  to 5 and 7, and 2.9% at node 6, against at most 30% (`make test-known`,
-  `tb/snoop_filter`, seed 22). Each node streams consecutive new lines
-  from a random start line, so its private requests miss in the L2. Such
-  streams walk the same sets in step, and the presence filter's index, an
-  XOR fold of the tag, then keeps mapping the lines of one stream onto
-  counters that another node's resident lines hold.
 
 - Probe-slot utilization is 71.3% against 80% (`make test-known`,
   `tb/throughput`). The block slots leaving both homes are about 91%
@@ -385,6 +375,16 @@ Not built or not run:
 
 Known weaknesses:
 
+- `tb/snoop_filter` measures one layout of start lines per seed, with
+  two pairs of streams walking the same sets in step, and was run on four
+  seeds. Two streams whose tags agree in both the presence filter's fold
+  and its spread still share counters in every set they walk together.
+  For random start lines that is about one pair in 4,096, and no test
+  builds such a pair (L2 storage document, Presence filter).
+- The snoop-filter figures rest on the nodes' own counters
+  (`NODE_PROBES_SEEN`, `NODE_BANK_READS`), which the Interface document
+  defines as the measure, and the test does not count probes or bank
+  reads independently.
 - The reissue bound of the Ring protocol document is loose. At the
   Interface document's limits it is 357 reissues for the product (127 at
   the proof size), mostly because a fill may wait for a recall of every
