@@ -241,9 +241,12 @@ package lnc_workloads_pkg;
       for (int n = 0; n < int'(nodes); n++) env.read_reg(lnc_reg_map::node_counter(n, counter), values[n]);
     endtask
 
-    // Next line and end of each core's stream in snoop_filter
+    // Next line and end of each core's stream in snoop_filter. The feeding
+    // flag is a member rather than a task variable, because Verilator gives a
+    // forked process its own copy of a task variable that it only reads.
     addr_t stream_next[MaxNodes];
     addr_t stream_end[MaxNodes];
+    bit feeding;
 
     // One request of the snoop-filter streams: a new line of the core's own
     // stream, or one of the 64 shared lines
@@ -274,7 +277,6 @@ package lnc_workloads_pkg;
       int unsigned offset[MaxNodes];
       logic [31:0] seen[MaxNodes];
       logic [31:0] reads[MaxNodes];
-      bit feeding;
       longint start;
       warmup = 30000;
       window = 20000;
