@@ -337,11 +337,20 @@ test                           stimulus                                         
 ``c2c_latency``                every ordered node pair, owner holds the line    latency target, 64 cycles       L1 M with recall, L1 empty
                                M with and without its L1 copy, idle ring,
                                4-cycle recall answer
-``snoop_filter``               90% private and 10% shared streams, counters     filtering target, 30%           bank reads per node
-                               cleared and frozen around the run
+``snoop_filter``               every node streams consecutive new lines from    filtering target, 30% at        bank reads per node
+                               a random start line in a 1 MiB region of its     every node
+                               own for 90% of its requests and reads or writes
+                               one of 64 shared lines for the rest, 80% loads
+                               (ReadShared) and 20% stores (ReadUnique), 10
+                               requests open per core; nodes 1 and 3 start at
+                               the offsets of nodes 0 and 2, so their streams
+                               walk the same sets in step; counters cleared
+                               after 30,000 cycles and frozen 20,000 later
 ``throughput``                 uniform random over 4 MiB, 70% loads, 16         utilization 80%, nacks 10%      MSHRs all busy, block-slot occupancy
                                requests per core, 20-cycle memory reads,                                        on the links leaving the homes
                                measured after warm-up until a core runs dry
+``throughput_correctness``     ``throughput`` with ``+report_utilization``:     the same run's data, reissue    as ``throughput``
+                               the utilization is printed, not checked          bound and nacks, in CI
 ``tts_lock``                   Test&Test&Set on one lock by every core: the     progress target, 16 reissues    escalation grants
                                set is an AMOSWAP, a core that finds the lock    and the whole
                                taken spins on loads until it reads zero, the    ``NODE_MAX_REISSUES``
@@ -1455,13 +1464,22 @@ test                         why it runs outside CI
 ===========================  ==================================================================
 
 The tests listed in ``dv/known_failures.list`` fail anyway, so CI leaves
-them out too. ``make test-known`` runs them alone, each for at most
-``KNOWN_TIMEOUT`` seconds (600), reports each failure with its listed
-reason and fails when one of them passes, so that it comes off the list.
-``make test-full`` runs them with the same limit. Every directed case of
+them out too. Each entry gives the error lines that its failure prints,
+with ``*`` for any text. ``make test-known`` runs them alone, each for at
+most ``KNOWN_TIMEOUT`` seconds (600). A run counts as the listed failure
+when it printed the first of its lines and every error line it printed
+matches one of them, and the runner then reports it with its reason. A
+run that prints another error, ends by time-out or leaves no error line
+fails, and so does one that passes, so that it comes off the list.
+``make test-full`` runs them with the same limit and the same rule. Every directed case of
 the design review, every corner case (two of them at the proof size only)
-and the measurements ``c2c_latency`` and ``tts_lock`` run in CI. ``throughput`` and ``snoop_filter`` measure
-targets too, but they are known failures and run in ``make test-known``.
+and the measurements ``c2c_latency``, ``tts_lock`` and ``snoop_filter``
+run in CI. ``throughput`` misses its utilization target, so it is a known
+failure and runs in ``make test-known``. Its workload runs in CI all the
+same, as ``throughput_correctness`` with the same seed. That test keeps the
+reference model, the reissue bound, the memory compare at the end and the
+nack target, and prints the utilization beside its target without failing
+on it.
 
 ``make test-verilator`` runs the unit lists in Verilator in CI, with C++
 at ``-O0``, because for these small benches the build costs far more than

@@ -98,7 +98,10 @@ it at present.
 The first four figures come from the top-level tests named, run in the
 simulator on the RTL of this tree. `tb/throughput` is a listed known
 failure, so CI leaves it to `make test-known`, and its figures come from a
-run of that test to its end. `syn/README.rst` describes the synthesis and
+run of that test to its end. CI runs the same workload and seed as
+`tb/throughput_correctness`, which prints the same figures and fails on
+any data, reissue-bound, memory or nack check, but not on the utilization
+target. `syn/README.rst` describes the synthesis and
 layout flows, says which commit each unit was laid out from, and gives
 every unit's figures. The layouts are of single units, with the L2
 reduced to 16 KiB, as the requirements allow past 40,000 cells.
@@ -106,7 +109,7 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | target (requirements) | make target, test | result |
 |---|---|---|
 | cache-to-cache latency at most 64 cycles, every node pair | `make test-sim`, `tb/c2c_latency` | 52 to 63 cycles over all 112 ordered node pairs, with and without the owner's L1 holding the line: met |
-| bank reads at most 30% of probes, 90% private streams | `make test-sim`, `tb/snoop_filter` | 6.1% to 19.6% of the probes passing each node: met |
+| bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-sim`, `tb/snoop_filter` | 9.8% to 17.9% of the probes passing each node on private streams that miss in the L2 (seed 22), and 9.9% to 23.7% on seeds 5, 77 and 1234 (commit `b60b9c8`): met |
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
@@ -160,7 +163,7 @@ CI leaves out the tests below, each named with its reason in
 | `tb/smoke_full_memory` | `make test-full` | `smoke` again on the full memory, about 160 CPU seconds of state-region writes |
 | `tb/corner_upgrade_race`, `tb/corner_wb_cross_read` | `make test-full`, `make test-verilator-all` | product-size sweeps; the same corners run in CI at the proof size |
 | `tb/dma_coherence` | `make test-full`, `make test-verilator-all` | a random workload of about 100 CPU seconds; DMA beside cores runs in CI in `random_mixed` and the directed DMA cases |
-| the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they cannot fail CI; each runs for at most 600 seconds and is reported |
+| the known failures | `make test-known`, `make test-full`, `make test-verilator-all` | they fail as listed; each runs for at most 600 seconds, and a run that ends in any other way fails the step |
 | further sizes of a unit bench, the proof-size top-level bench and the testbench's self-tests, in Verilator | `make test-verilator-all` | a build costs far more than the runs; they run in CI in the simulator |
 
 Outside CI, `make model` runs the two protocol models, `make formal-full`
@@ -304,8 +307,13 @@ the constraints and the results.
 
 ## Known issues
 
-Failing tests. Each is listed in `dv/known_failures.list`, runs in `make
-test-known` and stays out of CI.
+Failing tests. Each is listed in `dv/known_failures.list` with the error
+lines that its failure prints, runs in `make test-known` and stays out of
+CI. A listed test counts as failing as listed only when it printed the
+first of its lines and every error line it printed matches one of them.
+A run that passes, times out, crashes without an error line or prints
+any other error fails `make test-known` and `make test-full` like any
+other test.
 
 | test | reason |
 |---|---|
@@ -375,6 +383,16 @@ Not built or not run:
 
 Known weaknesses:
 
+- `tb/snoop_filter` measures one layout of start lines per seed, with
+  two pairs of streams walking the same sets in step, and was run on four
+  seeds. Two streams whose tags agree in both the presence filter's fold
+  and its spread still share counters in every set they walk together.
+  For random start lines that is about one pair in 4,096, and no test
+  builds such a pair (L2 storage document, Presence filter).
+- The snoop-filter figures rest on the nodes' own counters
+  (`NODE_PROBES_SEEN`, `NODE_BANK_READS`), which the Interface document
+  defines as the measure, and the test does not count probes or bank
+  reads independently.
 - The reissue bound of the Ring protocol document is loose. At the
   Interface document's limits it is 357 reissues for the product (127 at
   the proof size), mostly because a fill may wait for a recall of every
