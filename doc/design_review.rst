@@ -724,3 +724,18 @@ bound, same-core requests to one line and the throughput figure.
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
        ring proofs (``make formal``)
+   * - C9
+     - Escalation records pin both ways of a state-cache set of home 0, and
+       its four block buffers wait for other entries of that set. The
+       buffer with the lowest index wins every lookup, so buffers whose
+       entries are present never hit either. The write-backs and DMA writes
+       that home 0 cannot take fill every block slot, its replies find no
+       slot, the escalated requests behind the pins are nacked as busy, and
+       the records never expire.
+     - high
+     - The buffers take turns at the lookup, and the entries they wait for
+       are held against other misses. Once all four buffers are taken and
+       each waiting one has missed in a row, their lookups may evict a
+       pinned entry.
+     - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``,
+       ``home_state/small_stuck_set``, ``home_state/one_home_stuck_set``

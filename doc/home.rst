@@ -113,11 +113,12 @@ it.
 An escalated probe for one of our lines creates a record of its line and
 source, or refreshes the matching one, for three loops (72 cycles). A live
 record pins its line's state-cache entry, so that once the entry is in, the
-escalated probe is never nacked for a miss, and it holds back one tracker
+escalated probe is not nacked for a miss, and it holds back one tracker
 for its requester. While it lives,
 requests from other sources for that line are nacked. With all records in
 use a new escalated probe is not recorded, and it is then served like any
-other probe.
+other probe. The one case in which a pinned entry is evicted is a stuck
+block intake, described under `Incoming blocks and notices`_.
 
 Replies
 -------
@@ -170,6 +171,28 @@ repeating until the lookup hits, and writes the bits one cycle after the
 hit. The buffer stays valid, and its line busy, until both are done. When
 every buffer is full we take nothing, and the message comes round again.
 Its sender's window restarts as it passes, so this is safe.
+
+The buffers waiting for their bits take turns at the lookup, starting after
+the one that looked up last. The entries they wait for are held in the state
+cache, so a probe's miss cannot evict an entry that a buffer is about to
+hit. A buffer whose entry is missing starts a fill like a probe does, but
+the fill needs a way of the set that is neither pinned nor held. Escalation
+records can pin both ways of a set, and then a buffer waiting for a third
+entry of that set waits until a record expires.
+
+That wait can close a loop. For example, records of node 6 pin entries
+``A`` and ``B`` of one set, all four buffers hold blocks for entry ``C`` of
+the same set, and every block slot on the ring carries another block for
+us that we cannot take. Our replies then find no empty block slot, the
+escalated requests behind the pins are nacked because their lines are still
+busy with those replies, and the records never expire. To break it, the
+buffers count their lookups that miss in a row while all four are taken
+and the state cache reports that only pins keep the entry out. Once every
+waiting buffer has missed that way (four misses), the intake is stuck, and
+the next lookup of a buffer may evict a pinned entry of its set, the least
+recently used first. Any other result or a free buffer ends the run, so the
+fill that the eviction starts ends it too. The escalated probe whose entry
+was evicted is nacked for a miss and refills the entry on a later pass.
 
 Note that a buffer is freed when the memory port accepts its write, not when
 the write completes. The data then waits in the port's queues, and the write

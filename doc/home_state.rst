@@ -6,7 +6,7 @@ reserved region at the top 1/256 of memory. The home state cache
 (``lnc_home_state``) holds the recently used part of that region on chip so
 that the home can decide on a probe within its three-cycle window. The
 protocol logic of the home sits on top of it and sees only a lookup port, an
-update port and a set of pins.
+update port, a set of pins and a set of holds.
 
 An entry holds the bits of 128 consecutive lines of one home, 256 bits in
 all, which is exactly one 32-byte beat of the memory port. Line ``k`` of an
@@ -57,16 +57,22 @@ port                        dir    description
 ``clk_i``, ``rst_ni``       in     clock, asynchronous active-low reset
 ``lookup_valid_i``          in     look up the bits of ``lookup_line_i``
 ``lookup_line_i``           in     line address (``line_addr_t``)
+``lookup_urgent_i``         in     a miss of this lookup may evict a pinned entry
 ``result_valid_o``          out    result of the lookup made two cycles earlier
 ``result_hit_o``            out    the entry is present and the bits are valid
 ``result_dirty_o``          out    dirty bit, zero without a hit
 ``result_cached_o``         out    cached bit, zero without a hit
+``result_pinned_o``         out    the miss started no fill only because pins keep
+                                   every way it could have taken
 ``update_valid_i``          in     write the bits of ``update_line_i``
 ``update_line_i``           in     line address
 ``update_dirty_i``          in     new dirty bit
 ``update_cached_i``         in     new cached bit
 ``pin_valid_i[MaxPins]``    in     pin slot in use
 ``pin_line_i[MaxPins]``     in     any line of the entry to keep
+``hold_valid_i[Holds]``     in     hold slot in use
+``hold_line_i[Holds]``      in     any line of the entry to keep, even for an
+                                   urgent lookup
 ``mem_cmd_valid_o``         out    command to the memory port
 ``mem_cmd_ready_i``         in     memory port takes the command
 ``mem_cmd_o``               out    ``mem_cmd_t``, always with ``state_entry`` set
@@ -89,13 +95,14 @@ parameter              default  meaning
                                 part of the state region
 ``NumFills``           4        fills in flight, each with its own memory tag
 ``MaxPins``            4        pin slots
+``Holds``              4        hold slots
 ``UpdateWindow``       2        cycles after a hit in which its entry may be
                                 updated
 ``UpdateQueueDepth``   2        updates waiting for a free write cycle
 ``TagBase``            0        first memory tag of the fill slots
 =====================  =======  ===============================================
 
-Every lookup, update and pin must name a line of this home inside memory
+Every lookup, update, pin and hold must name a line of this home inside memory
 (line address bit 1 equal to ``HomeIndex`` when there are two homes, and no
 address bit at or above ``Cfg.mem_bytes_log2``). Assertions check it.
 
@@ -128,8 +135,8 @@ caller nacks. This happens in these cases:
 * the entry is not present (a fill is started unless one of the next cases
   holds),
 * a fill or write-back of the entry is still in flight,
-* no fill slot is free, or both ways of the set are pinned, reserved for
-  fills or protected by recent hits or queued updates,
+* no fill slot is free, or both ways of the set are pinned, held, reserved
+  for fills or protected by recent hits or queued updates,
 * initialization has not finished,
 * the row was written in the cycle it was read (an install into the set, or
   a queued update forced out of a full queue).
@@ -163,9 +170,11 @@ Misses and fills
 
 On a miss we choose the victim in the compare cycle. An empty way that no
 fill has reserved is taken first, then the least recently used way, then the
-other way. A present way can be the victim only if it is not pinned, was not
-shown hit within the update window, has no queued update and was not
-written in the cycle it was read. The victim is invalidated at once and its
+other way. A present way can be the victim only if it is not pinned or held,
+was not shown hit within the update window, has no queued update and was not
+written in the cycle it was read. An urgent lookup that finds no such way may
+then take a pinned way under the same conditions, the least recently used
+first. The victim is invalidated at once and its
 row, captured from the lookup read, goes into the fill slot. A victim that
 was updated since its fill is written back, and a clean one is dropped.
 
@@ -176,15 +185,25 @@ write-back of that entry has completed, so the unit does not rely on the
 memory port's read-after-write check. An entry installed in cycle i hits for
 lookups made in cycle i+1 or later.
 
-Pins
-----
+Pins and holds
+--------------
 
 A pin slot holds any line of an entry. A valid pin takes effect for lookups
 made in the cycle it is first presented and later, and a pinned entry is then
-never chosen as a victim. A pin does not start a fill. The caller's lookup
-does that, and once the entry is installed it stays. If both ways of a set
-hold pinned entries, other entries of that set cannot be filled until a pin
-is released.
+not chosen as a victim unless the lookup is urgent. A pin does not start a
+fill. The caller's lookup does that, and once the entry is installed it
+stays. If both ways of a set hold pinned entries, other entries of that set
+cannot be filled until a pin is released or an urgent lookup takes a pinned
+way.
+
+A hold works like a pin, takes effect at the same time, and is never given
+up, not even for an urgent lookup. The home pins the entries of its
+escalation records and holds the entries that its block buffers wait for,
+and it marks a buffer's lookup urgent once every buffer is stuck behind
+pins, which it learns from ``result_pinned_o`` (Home document, section
+Incoming blocks and notices). A caller that holds both ways
+of a set must release one before it can expect a third entry of that set to
+fill.
 
 State region and memory traffic
 -------------------------------
@@ -269,12 +288,19 @@ Every hit is checked against the reference. Every write-back is checked
 line by line, and every clean fill must read back the reference. The model
 also checks that initialization writes each entry exactly once with zeros
 and reads nothing, that no command overlaps an outstanding one for the same
-entry, that a pinned entry seen present is never filled again, that the
+entry, that a held entry seen present is never filled again, that a pinned
+one is filled again only after an urgent lookup of its set, that the
 error pulses carry the right address, and that no entry of the small working
 set misses more than 40 times in a row. Resets are applied at random points,
 some during initialization, and a lookup is made in the first cycle after
 reset and in the first cycle after initialization. A final sweep looks up
 random lines until each hits.
+
+The stuck-set case pins two entries of one set, and then 40 plain lookups of
+a third entry of that set must neither hit nor read it, while urgent lookups
+of it must hit, and afterwards the two pinned entries must not both hit. It
+then holds that third entry and fills two other entries of the set, and the
+held entry must still hit without being read again.
 
 ==========================  ======================================================
 test                        configuration and stimulus
@@ -284,14 +310,17 @@ test                        configuration and stimulus
 ``small_slow_memory``       25% ready, latency up to 120 cycles, pins
 ``small_update_storm``      a lookup every cycle, updates after 90% of hits
 ``small_many_resets``       25 resets, 1% errors, short phases
+``small_stuck_set``         the stuck-set case first, then random holds, and 10% of
+                            lookups urgent
 ``one_home_random``         one home, 8 entries, 2 fill slots, 2 pins, window 3,
                             queue depth 1, tag base 5
 ``one_home_errors_resets``  as above, 3% errors, 4 resets
+``one_home_stuck_set``      the stuck-set case, holds, 20% of lookups urgent, 2% errors
 ``large_random``            512 entries, 16 MiB memory (1,024 entries per home)
 ``large_fast_memory``       as above, memory always ready, latency up to 2
 ``default_init_reset``      default configuration, two full initializations
 ==========================  ======================================================
 
-All ten tests pass in the simulator and in Verilator. The simulator runs the
+All twelve tests pass in the simulator. The simulator runs the
 list in a few seconds. Verilator spends most of its time building the four
 test tops.

@@ -328,6 +328,13 @@ test                           stimulus                                         
 ``random_mixed_formal``        ``random_mixed`` at ``FormalCfg``                as above at proof size          as above
 ``smoke_full_memory``          ``smoke`` at ``DefaultCfg`` with 4 GiB memory    initialization of the product   262,144 state writes per home
 ``dma_coherence``              cores and DMA on the same 16 KiB                 DMA coherence, partial writes   DMA write beside an M owner
+``home_pins_dma_formal``       three cores on 16 lines over all 8 state         home 0 under state-cache        DMA decode errors
+                               entries: loads, stores, evictions, cleans and    pressure with pinned sets
+                               flushes, 10 requests open; DMA bursts at 6% a
+                               cycle, 80% writes, up to 171 beats, 10% into
+                               the state region; 40-cycle memory, retry
+                               limit 1
+``home_pins_dma_31_formal``    as above at a retry limit of 31                  as above                        as above
 ``mem_error``                  SLVERR and DECERR on memory reads of 9 lines,    error path to cores and DMA     error fill, DMA SLVERR
                                then a random stream
 ``c2c_latency``                every ordered node pair, owner holds the line    latency target, 64 cycles       L1 M with recall, L1 empty
@@ -532,9 +539,10 @@ before nodes 0 to 3.
    * - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``
      - as ``dir_d5_escalated_probe_state_cache_slow_fill`` with a retry
        limit of 31
-     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout. Listed
-       as a known failure: home 0 appears to deadlock when two escalation
-       records pin the set
+     - as ``dir_d5_escalated_probe_state_cache``; no fill timeout. Two
+       escalation records pin the set while home 0's block buffers wait for
+       entries of it, and home 0 deadlocks unless the buffers take turns at
+       the state-cache lookup
    * - ``dir_d6_home_nacks_only_by_rule``
      - 256 loads warm the state cache, then 256 loads of other lines in the
        same entries, 32 per node at once; then 64 warmed home-0 lines read

@@ -4,6 +4,7 @@ module tb_lnc_home_state_env #(
     parameter int unsigned HomeIndex = 0,
     parameter int unsigned NumFills = 4,
     parameter int unsigned MaxPins = 4,
+    parameter int unsigned Holds = 4,
     parameter int unsigned UpdateWindow = 2,
     parameter int unsigned UpdateQueueDepth = 2,
     parameter int unsigned TagBase = 0
@@ -35,12 +36,16 @@ module tb_lnc_home_state_env #(
   logic result_hit;
   logic result_dirty;
   logic result_cached;
+  logic result_pinned;
   logic update_valid;
   line_addr_t update_line;
   logic update_dirty;
   logic update_cached;
+  logic lookup_urgent;
   logic [MaxPins-1:0] pin_valid;
   line_addr_t [MaxPins-1:0] pin_line;
+  logic [Holds-1:0] hold_valid;
+  line_addr_t [Holds-1:0] hold_line;
   logic mem_cmd_valid;
   logic mem_cmd_ready;
   mem_cmd_t mem_cmd;
@@ -58,6 +63,7 @@ module tb_lnc_home_state_env #(
       .HomeIndex       (HomeIndex),
       .NumFills        (NumFills),
       .MaxPins         (MaxPins),
+      .Holds           (Holds),
       .UpdateWindow    (UpdateWindow),
       .UpdateQueueDepth(UpdateQueueDepth),
       .TagBase         (TagBase)
@@ -66,16 +72,20 @@ module tb_lnc_home_state_env #(
       .rst_ni          (rst_n),
       .lookup_valid_i  (lookup_valid),
       .lookup_line_i   (lookup_line),
+      .lookup_urgent_i (lookup_urgent),
       .result_valid_o  (result_valid),
       .result_hit_o    (result_hit),
       .result_dirty_o  (result_dirty),
       .result_cached_o (result_cached),
+      .result_pinned_o (result_pinned),
       .update_valid_i  (update_valid),
       .update_line_i   (update_line),
       .update_dirty_i  (update_dirty),
       .update_cached_i (update_cached),
       .pin_valid_i     (pin_valid),
       .pin_line_i      (pin_line),
+      .hold_valid_i    (hold_valid),
+      .hold_line_i     (hold_line),
       .mem_cmd_valid_o (mem_cmd_valid),
       .mem_cmd_ready_i (mem_cmd_ready),
       .mem_cmd_o       (mem_cmd),
@@ -96,6 +106,11 @@ module tb_lnc_home_state_env #(
   int unsigned lookup_percent;
   int unsigned update_percent;
   int unsigned pin_permille;
+  int unsigned hold_permille;
+  int unsigned urgent_percent;
+  bit stuck_set;
+  bit stuck_set_done;
+  bit last_pinned;
   int unsigned phase_cycles;
   int unsigned sweep_lines;
 
@@ -117,6 +132,10 @@ module tb_lnc_home_state_env #(
       local_line = longint'(line);
     end
     return int'(local_line >> 7);
+  endfunction
+
+  function automatic int unsigned set_of_entry(int unsigned entry);
+    return entry % (CacheEntries / 2);
   endfunction
 
   function automatic longint unsigned region_base();
@@ -154,6 +173,8 @@ module tb_lnc_home_state_env #(
   bit [1:0] ref_bits[longint unsigned];
   bit unknown_line[longint unsigned];
   bit poisoned_unwritten[int unsigned];
+  int unsigned reads_of[int unsigned];
+  longint unsigned urgent_cycle[int unsigned];
 
   function automatic bit [1:0] ref_of(line_addr_t line);
     return ref_bits.exists(longint'(line)) ? ref_bits[longint'(line)] : 2'b00;
@@ -221,7 +242,8 @@ module tb_lnc_home_state_env #(
     bit seen_present;
   } pin_slot_t;
 
-  pin_slot_t pins[MaxPins];
+  pin_slot_t pins [MaxPins];
+  pin_slot_t holds[  Holds];
 
   // Error reports expected in the next cycle
   typedef struct {
@@ -248,6 +270,7 @@ module tb_lnc_home_state_env #(
   longint unsigned writebacks;
   longint unsigned read_errors;
   longint unsigned write_errors;
+  longint unsigned pinned_evictions;
   longint unsigned checked_bits;
   longint unsigned init_lookups;
   int unsigned resets_done;
@@ -266,12 +289,15 @@ module tb_lnc_home_state_env #(
   task automatic clear_inputs();
     lookup_valid = 1'b0;
     lookup_line = '0;
+    lookup_urgent = 1'b0;
     update_valid = 1'b0;
     update_line = '0;
     update_dirty = 1'b0;
     update_cached = 1'b0;
     pin_valid = '0;
     pin_line = '0;
+    hold_valid = '0;
+    hold_line = '0;
     mem_cmd_ready = 1'b0;
     mem_done_valid = 1'b0;
     mem_done = '0;
@@ -282,6 +308,8 @@ module tb_lnc_home_state_env #(
     ref_bits.delete();
     unknown_line.delete();
     poisoned_unwritten.delete();
+    reads_of.delete();
+    urgent_cycle.delete();
     memory.delete();
     pending.delete();
     init_written.delete();
@@ -291,6 +319,9 @@ module tb_lnc_home_state_env #(
     miss_run.delete();
     for (int k = 0; k < MaxPins; k++) begin
       pins[k] = '{valid: 1'b0, line: '0, since: 0, seen_present: 1'b0};
+    end
+    for (int k = 0; k < Holds; k++) begin
+      holds[k] = '{valid: 1'b0, line: '0, since: 0, seen_present: 1'b0};
     end
     expected_report = '{valid: 1'b0, fill: 1'b0, address: 0};
     init_seen = 1'b0;
@@ -354,6 +385,15 @@ module tb_lnc_home_state_env #(
                 lookup.line
             ) && pins[k].since + 2 <= cycle) begin
           pins[k].seen_present = 1'b1;
+        end
+      end
+      for (int k = 0; k < Holds; k++) begin
+        if (holds[k].valid && entry_of_line(
+                holds[k].line
+            ) == entry_of_line(
+                lookup.line
+            ) && holds[k].since + 2 <= cycle) begin
+          holds[k].seen_present = 1'b1;
         end
       end
       miss_run[longint'(entry_of_line(lookup.line))] = 0;
@@ -432,9 +472,28 @@ module tb_lnc_home_state_env #(
           end
         end else begin
           fills++;
+          if (!reads_of.exists(entry)) reads_of[entry] = 0;
+          reads_of[entry]++;
+          // Only an urgent lookup of the same set may evict a pinned entry
           for (int k = 0; k < MaxPins; k++) begin
             if (pins[k].valid && pins[k].seen_present && entry_of_line(pins[k].line) == entry) begin
-              fail($sformatf("entry %0d refilled while pinned, so it was evicted", entry));
+              if (urgent_cycle.exists(
+                      set_of_entry(entry)
+                  ) && urgent_cycle[set_of_entry(
+                      entry
+                  )] >= pins[k].since) begin
+                pinned_evictions++;
+                pins[k].seen_present = 1'b0;
+              end else begin
+                fail($sformatf("entry %0d refilled while pinned, so it was evicted", entry));
+              end
+            end
+          end
+          for (int k = 0; k < Holds; k++) begin
+            if (holds[k].valid && holds[k].seen_present && entry_of_line(
+                    holds[k].line
+                ) == entry) begin
+              fail($sformatf("entry %0d refilled while held, so it was evicted", entry));
             end
           end
         end
@@ -537,8 +596,9 @@ module tb_lnc_home_state_env #(
 
   // Stimulus for one cycle
   task automatic drive_cycle();
-    update_valid = 1'b0;
-    lookup_valid = 1'b0;
+    update_valid  = 1'b0;
+    lookup_valid  = 1'b0;
+    lookup_urgent = 1'b0;
 
     // Drop hits older than the update window
     while (shown_hits.size() > 0 && shown_hits[0].cycle + longint'(UpdateWindow) <= cycle) begin
@@ -575,18 +635,25 @@ module tb_lnc_home_state_env #(
         end
       end
     end
-    for (int k = 0; k < MaxPins; k++) begin
-      pin_valid[k] = pins[k].valid;
-      pin_line[k]  = pins[k].valid ? pins[k].line : line_addr_t'($urandom);
+    if (traffic_on && $urandom_range(0, 999) < hold_permille) begin
+      int unsigned pick;
+      pick = $urandom_range(0, Holds - 1);
+      if (holds[pick].valid) begin
+        holds[pick].valid = 1'b0;
+      end else begin
+        holds[pick] = '{valid: 1'b1, line: pick_line(), since: cycle, seen_present: 1'b0};
+      end
     end
-    if (!pin_valid[0]) pin_line[0] = 'x;
+    drive_pins();
 
     // Lookup
     if (first_after_reset || first_after_init || (traffic_on && $urandom_range(
             0, 99
         ) < lookup_percent)) begin
-      lookup_valid = 1'b1;
-      lookup_line  = pick_line();
+      lookup_valid  = 1'b1;
+      lookup_line   = pick_line();
+      lookup_urgent = $urandom_range(0, 99) < urgent_percent;
+      if (lookup_urgent) note_urgent(lookup_line);
     end
     issued.push_back('{valid: lookup_valid, line: lookup_line, expected: ref_of(lookup_line),
                      unknown: is_unknown(lookup_line), during_init: !init_done,
@@ -597,6 +664,22 @@ module tb_lnc_home_state_env #(
     if (!lookup_valid) lookup_line = line_addr_t'($urandom);
   endtask
 
+  task automatic drive_pins();
+    for (int k = 0; k < MaxPins; k++) begin
+      pin_valid[k] = pins[k].valid;
+      pin_line[k]  = pins[k].valid ? pins[k].line : line_addr_t'($urandom);
+    end
+    if (!pin_valid[0]) pin_line[0] = 'x;
+    for (int k = 0; k < Holds; k++) begin
+      hold_valid[k] = holds[k].valid;
+      hold_line[k]  = holds[k].valid ? holds[k].line : line_addr_t'($urandom);
+    end
+  endtask
+
+  function automatic void note_urgent(line_addr_t line);
+    urgent_cycle[set_of_entry(entry_of_line(line))] = cycle;
+  endfunction
+
   // Phases: a thrashing working set, then one the cache can hold
   task automatic next_phase();
     hot_phase   = !hot_phase;
@@ -606,6 +689,7 @@ module tb_lnc_home_state_env #(
       hot_base  = $urandom_range(0, NumEntries - 1);
       hot_count = CacheEntries / 4;
       for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+      for (int k = 0; k < Holds; k++) holds[k].valid = 1'b0;
     end
   endtask
 
@@ -680,6 +764,7 @@ module tb_lnc_home_state_env #(
         step();
         lookup_valid = 1'b1;
         lookup_line = line;
+        lookup_urgent = 1'b0;
         issued[$] = '{
             valid: 1'b1,
             line: line,
@@ -700,6 +785,108 @@ module tb_lnc_home_state_env #(
     end
   endtask
 
+  // One lookup of a chosen line, with its result two cycles later
+  task automatic look_up(line_addr_t line, bit urgent, output bit hit);
+    step();
+    lookup_valid  = 1'b1;
+    lookup_line   = line;
+    lookup_urgent = urgent;
+    if (urgent) note_urgent(line);
+    issued[$] = '{
+        valid: 1'b1,
+        line: line,
+        expected: ref_of(line),
+        unknown: is_unknown(line),
+        during_init: 1'b0,
+        must_miss: 1'b0
+    };
+    repeat (2) step();
+    hit = result_valid === 1'b1 && result_hit === 1'b1;
+    last_pinned = result_valid === 1'b1 && result_pinned === 1'b1;
+  endtask
+
+  task automatic look_up_until_hit(line_addr_t line, bit urgent, string what);
+    bit hit;
+    for (int unsigned tries = 0; tries < 400; tries++) begin
+      look_up(line, urgent, hit);
+      if (hit) return;
+    end
+    fail($sformatf("%s: line %h never hit", what, line));
+  endtask
+
+  // Both ways of a set pinned: plain lookups of a third entry must not fill
+  // it, and urgent ones must. Then a held entry must survive misses of two
+  // other entries of its set.
+  task automatic stuck_set_case();
+    int unsigned set;
+    int unsigned sets;
+    line_addr_t a, b, c, d;
+    int unsigned reads_before;
+    int unsigned pinned_misses;
+    bit hit;
+    traffic_on = 1'b0;
+    pinned_misses = 0;
+    sets = CacheEntries / 2;
+    set = $urandom_range(0, sets - 1);
+    if (NumEntries < 4 * sets) begin
+      fail("stuck_set: the memory has fewer than four entries a set");
+      return;
+    end
+    a = line_of(set, 1);
+    b = line_of(set + sets, 2);
+    c = line_of(set + 2 * sets, 3);
+    d = line_of(set + 3 * sets, 4);
+    look_up_until_hit(a, 1'b0, "stuck_set");
+    look_up_until_hit(b, 1'b0, "stuck_set");
+    pins[0] = '{valid: 1'b1, line: a, since: cycle, seen_present: 1'b0};
+    pins[1] = '{valid: 1'b1, line: b, since: cycle, seen_present: 1'b0};
+    drive_pins();
+    repeat (3) step();
+    look_up(a, 1'b0, hit);
+    if (!hit) fail("stuck_set: pinned entry of line a missed");
+    look_up(b, 1'b0, hit);
+    if (!hit) fail("stuck_set: pinned entry of line b missed");
+
+    // Plain lookups find no victim
+    reads_before = reads_of.exists(entry_of_line(c)) ? reads_of[entry_of_line(c)] : 0;
+    for (int k = 0; k < 40; k++) begin
+      look_up(c, 1'b0, hit);
+      if (hit) fail("stuck_set: a third entry hit while both ways were pinned");
+      if (last_pinned) pinned_misses++;
+      repeat ($urandom_range(0, 6)) step();
+    end
+    if ((reads_of.exists(entry_of_line(c)) ? reads_of[entry_of_line(c)] : 0) != reads_before)
+      fail("stuck_set: a third entry was read while both ways were pinned");
+    if (pinned_misses == 0) fail("stuck_set: no miss behind two pins was reported as pinned");
+
+    // Urgent lookups fill past a pin
+    look_up_until_hit(c, 1'b1, "stuck_set urgent");
+    if (pinned_evictions == 0) begin
+      look_up(a, 1'b0, hit);
+      if (hit) begin
+        look_up(b, 1'b0, hit);
+        if (hit) fail("stuck_set: both pinned entries hit after an urgent fill of a third");
+      end
+    end
+
+    // A held entry stays while two other entries of its set come and go
+    pins[0].valid = 1'b0;
+    pins[1].valid = 1'b0;
+    holds[0] = '{valid: 1'b1, line: c, since: cycle, seen_present: 1'b0};
+    drive_pins();
+    repeat (3) step();
+    look_up_until_hit(c, 1'b0, "stuck_set held");
+    reads_before = reads_of[entry_of_line(c)];
+    look_up_until_hit(d, 1'b0, "stuck_set held");
+    look_up_until_hit(a, 1'b0, "stuck_set held");
+    look_up(c, 1'b0, hit);
+    if (!hit || reads_of[entry_of_line(c)] != reads_before)
+      fail("stuck_set: the held entry was evicted by misses of its set");
+    holds[0].valid = 1'b0;
+    drive_pins();
+    stuck_set_done = 1'b1;
+  endtask
+
   initial begin
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
     if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
@@ -709,6 +896,10 @@ module tb_lnc_home_state_env #(
     if (!$value$plusargs("lookups=%d", lookup_percent)) lookup_percent = 70;
     if (!$value$plusargs("updates=%d", update_percent)) update_percent = 40;
     if (!$value$plusargs("pins=%d", pin_permille)) pin_permille = 5;
+    if (!$value$plusargs("holds=%d", hold_permille)) hold_permille = 0;
+    if (!$value$plusargs("urgent=%d", urgent_percent)) urgent_percent = 0;
+    stuck_set = $test$plusargs("stuck_set");
+    stuck_set_done = 1'b0;
     if (!$value$plusargs("phase=%d", phase_cycles)) phase_cycles = 3000;
     if (!$value$plusargs("sweep=%d", sweep_lines)) sweep_lines = 300;
 
@@ -729,6 +920,10 @@ module tb_lnc_home_state_env #(
     first_after_reset = 1'b1;
     traffic_on = 1'b1;
     wait_init();
+    if (stuck_set) begin
+      stuck_set_case();
+      traffic_on = 1'b1;
+    end
 
     // Traffic with resets at random points, some of them during initialization
     begin
@@ -752,6 +947,7 @@ module tb_lnc_home_state_env #(
     traffic_on = 1'b0;
     hot_phase  = 1'b0;
     for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+    for (int k = 0; k < Holds; k++) holds[k].valid = 1'b0;
     repeat (max_latency * 4 + 50) step();
     sweep(sweep_lines);
     repeat (max_latency * 4 + 50) step();
@@ -762,6 +958,8 @@ module tb_lnc_home_state_env #(
              lookups, hits, checked_bits, updates_issued, fills, writebacks);
     $display("read errors %0d, write errors %0d, resets %0d, lookups during initialization %0d",
              read_errors, write_errors, resets_done, init_lookups);
+    $display("pinned entries evicted by urgent lookups %0d", pinned_evictions);
+    if (stuck_set && !stuck_set_done) fail("the stuck-set case did not run");
     if (checked_bits == 0 || fills == 0) fail("the test checked nothing");
     if (num_resets > 0 && resets_done == 0) fail("no reset was applied");
     if (traffic_cycles >= 10000 && writebacks == 0) fail("no write-back took place");

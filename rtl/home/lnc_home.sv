@@ -194,6 +194,7 @@ module lnc_home #(
   logic result_hit;
   logic result_dirty;
   logic result_cached;
+  logic result_pinned;
   logic state_update_valid;
   line_addr_t state_update_line;
   logic state_update_dirty;
@@ -211,6 +212,10 @@ module lnc_home #(
 
   logic block_lookup_valid;
   line_addr_t block_lookup_line;
+  logic block_room;
+  logic block_stuck;
+  logic [BlockEntries-1:0] block_waiting;
+  line_addr_t [BlockEntries-1:0] block_waiting_line;
   logic block_update_valid;
   line_addr_t block_update_line;
   logic block_update_cached;
@@ -226,6 +231,15 @@ module lnc_home #(
     assign pin_valid[i] = record_live[i];
   end
 
+  // Records can pin every way of a set while every buffer waits for other
+  // entries of it, and the blocks we cannot take then keep our replies off
+  // the ring. So once the buffers are stuck behind pins, their lookups may
+  // evict a pinned entry. The entries that buffers wait for are held against
+  // other misses.
+  logic block_urgent;
+
+  assign block_urgent = block_lookup_valid && block_stuck;
+
   lnc_home_state #(
       .Cfg         (Cfg),
       .mem_cmd_t   (mem_cmd_t),
@@ -233,6 +247,7 @@ module lnc_home #(
       .HomeIndex   (HomeIndex),
       .NumFills    (StateFills),
       .MaxPins     (EscalationRecords),
+      .Holds       (BlockEntries),
       .UpdateWindow(2),
       .TagBase     (StateTagBase)
   ) u_state (
@@ -240,16 +255,20 @@ module lnc_home #(
       .rst_ni          (rst_ni),
       .lookup_valid_i  (state_lookup_valid),
       .lookup_line_i   (state_lookup_line),
+      .lookup_urgent_i (block_urgent),
       .result_valid_o  (result_valid),
       .result_hit_o    (result_hit),
       .result_dirty_o  (result_dirty),
       .result_cached_o (result_cached),
+      .result_pinned_o (result_pinned),
       .update_valid_i  (state_update_valid),
       .update_line_i   (state_update_line),
       .update_dirty_i  (state_update_dirty),
       .update_cached_i (state_update_cached),
       .pin_valid_i     (pin_valid),
       .pin_line_i      (record_line),
+      .hold_valid_i    (block_waiting),
+      .hold_line_i     (block_waiting_line),
       .mem_cmd_valid_o (state_mem_valid),
       .mem_cmd_ready_i (state_mem_ready),
       .mem_cmd_o       (state_mem_cmd),
@@ -358,7 +377,6 @@ module lnc_home #(
   logic block_done_valid;
   logic block_write_error;
   addr_t block_error_addr;
-  logic block_room;
   logic block_alloc;
   logic block_write;
   logic block_cached;
@@ -438,9 +456,13 @@ module lnc_home #(
       .lookup_line_o     (block_lookup_line),
       .result_valid_i    (result_valid),
       .result_hit_i      (result_hit),
+      .result_pinned_i   (result_pinned),
       .update_valid_o    (block_update_valid),
       .update_line_o     (block_update_line),
       .update_cached_o   (block_update_cached),
+      .waiting_o         (block_waiting),
+      .waiting_line_o    (block_waiting_line),
+      .stuck_o           (block_stuck),
       .mem_cmd_valid_o   (block_mem_valid),
       .mem_cmd_ready_i   (block_mem_ready),
       .mem_cmd_o         (block_mem_cmd),

@@ -2,7 +2,8 @@
 // of a dirty DataReply and eviction notices. Each entry writes its data to
 // memory under one of a few write tags and, separately, looks its line up in
 // the state cache in block-slot cycles until it hits, then updates the bits.
-// An entry needs no tracker and no block slot, so every taken block drains.
+// An entry needs no tracker and no block slot, and the entries take turns at
+// the lookup, so every taken block drains.
 module lnc_home_blocks #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -11,42 +12,47 @@ module lnc_home_blocks #(
     parameter int unsigned WriteTags = 4,
     parameter int unsigned TagBase = 12
 ) (
-    input  logic                clk_i,
+    input  logic                              clk_i,
     // Assertions sample the reset in disable iff
     // verilator lint_off SYNCASYNCNET
-    input  logic                rst_ni,
+    input  logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
     // Intake from the stop
-    input  logic                alloc_valid_i,
-    input  lnc_pkg::line_addr_t alloc_line_i,
-    input  logic                alloc_write_i,
-    input  lnc_pkg::line_mask_t alloc_mask_i,
-    input  lnc_pkg::line_data_t alloc_data_i,
-    input  logic                alloc_cached_i,
-    output logic                room_o,
+    input  logic                              alloc_valid_i,
+    input  lnc_pkg::line_addr_t               alloc_line_i,
+    input  logic                              alloc_write_i,
+    input  lnc_pkg::line_mask_t               alloc_mask_i,
+    input  lnc_pkg::line_data_t               alloc_data_i,
+    input  logic                              alloc_cached_i,
+    output logic                              room_o,
     // Ordering table lookup
-    input  lnc_pkg::line_addr_t compare_line_i,
-    output logic                compare_busy_o,
+    input  lnc_pkg::line_addr_t               compare_line_i,
+    output logic                              compare_busy_o,
     // State cache, lookups only when the top offers the cycle
-    input  logic                lookup_slot_i,
-    output logic                lookup_valid_o,
-    output lnc_pkg::line_addr_t lookup_line_o,
-    input  logic                result_valid_i,
-    input  logic                result_hit_i,
-    output logic                update_valid_o,
-    output lnc_pkg::line_addr_t update_line_o,
-    output logic                update_cached_o,
+    input  logic                              lookup_slot_i,
+    output logic                              lookup_valid_o,
+    output lnc_pkg::line_addr_t               lookup_line_o,
+    input  logic                              result_valid_i,
+    input  logic                              result_hit_i,
+    input  logic                              result_pinned_i,
+    output logic                              update_valid_o,
+    output lnc_pkg::line_addr_t               update_line_o,
+    output logic                              update_cached_o,
+    // Entries still waiting for their bits
+    output logic                [Entries-1:0] waiting_o,
+    output lnc_pkg::line_addr_t [Entries-1:0] waiting_line_o,
+    output logic                              stuck_o,
     // Memory writes
-    output logic                mem_cmd_valid_o,
-    input  logic                mem_cmd_ready_i,
-    output mem_cmd_t            mem_cmd_o,
-    input  logic                mem_done_valid_i,
+    output logic                              mem_cmd_valid_o,
+    input  logic                              mem_cmd_ready_i,
+    output mem_cmd_t                          mem_cmd_o,
+    input  logic                              mem_done_valid_i,
     // Write completions carry no data
     // verilator lint_off UNUSEDSIGNAL
-    input  mem_done_t           mem_done_i,
+    input  mem_done_t                         mem_done_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                write_error_o,
-    output lnc_pkg::addr_t      write_error_addr_o
+    output logic                              write_error_o,
+    output lnc_pkg::addr_t                    write_error_addr_o
 );
 
   import lnc_pkg::*;
@@ -96,18 +102,30 @@ module lnc_home_blocks #(
   // mark until it leaves, so it is not looked up twice.
   logic lookup_found;
   entry_index_t lookup_index;
+  entry_index_t lookup_next_q;
   logic [1:0] lookup_stage_q;
   entry_index_t lookup_entry_q[2];
   logic update_go;
   logic update_q;
   entry_index_t update_entry_q;
 
+  // The search starts at the entry after the last one looked up. An entry
+  // whose state cannot be filled yet would otherwise win every lookup, and
+  // the entries whose state is present would never drain.
+  logic [Entries-1:0] lookup_ready;
+
   always_comb begin
     lookup_found = 1'b0;
     lookup_index = '0;
     for (int i = Entries - 1; i >= 0; i--) begin
-      if (valid_q[i] && update_pending_q[i] && !lookup_busy_q[i]) begin
+      lookup_ready[i] = valid_q[i] && update_pending_q[i] && !lookup_busy_q[i];
+      if (lookup_ready[i]) begin
         lookup_found = 1'b1;
+        lookup_index = entry_index_t'(i);
+      end
+    end
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (lookup_ready[i] && entry_index_t'(i) >= lookup_next_q) begin
         lookup_index = entry_index_t'(i);
       end
     end
@@ -116,6 +134,40 @@ module lnc_home_blocks #(
   assign lookup_valid_o = lookup_slot_i && lookup_found && (lookup_stage_q == '0);
   assign lookup_line_o = line_q[lookup_index];
   assign update_go = lookup_stage_q[1] && result_valid_i && result_hit_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_next_q <= '0;
+    end else if (lookup_valid_o) begin
+      lookup_next_q <= (int'(lookup_index) == Entries - 1) ? '0 : lookup_index + 1'b1;
+    end
+  end
+
+  // Entries the state cache must keep
+  for (genvar i = 0; i < Entries; i++) begin : g_waiting
+    assign waiting_o[i] = valid_q[i] && update_pending_q[i];
+    assign waiting_line_o[i] = line_q[i];
+  end
+
+  // Lookups in a row, with every entry taken, that missed because pins
+  // hold their whole set. Once each waiting entry has missed that way,
+  // nothing we hold can drain, and we report it so that the state cache lets
+  // a pinned entry go for our lookups. Any other result ends the run.
+  localparam int unsigned StreakWidth = $clog2(Entries + 1);
+
+  logic [StreakWidth-1:0] miss_streak_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_streak_q <= '0;
+    end else if (free_found || (lookup_stage_q[1] && !result_pinned_i)) begin
+      miss_streak_q <= '0;
+    end else if (lookup_stage_q[1] && !stuck_o) begin
+      miss_streak_q <= miss_streak_q + 1'b1;
+    end
+  end
+
+  assign stuck_o = int'(miss_streak_q) >= Entries;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,6 +317,7 @@ module lnc_home_blocks #(
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> free_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(lookup_next_q) < Entries);
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_mine |-> tag_busy_q[done_tag]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_stage_q[1] |-> result_valid_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,7 +4,8 @@
 // picks its two bits in the second, and shows the result in the third. A miss
 // evicts its victim at once and hands the fill to lnc_home_state_fill. Updates
 // wait in a short queue until their row is not being read, and lookups see
-// queued updates through a bypass.
+// queued updates through a bypass. Pinned and held entries are kept, except
+// that a pin gives way to a lookup that the home marks as urgent.
 module lnc_home_state #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -12,6 +13,7 @@ module lnc_home_state #(
     parameter int unsigned HomeIndex = 0,
     parameter int unsigned NumFills = 4,
     parameter int unsigned MaxPins = 4,
+    parameter int unsigned Holds = 4,
     parameter int unsigned UpdateWindow = 2,
     parameter int unsigned UpdateQueueDepth = 2,
     parameter int unsigned TagBase = 0
@@ -21,10 +23,12 @@ module lnc_home_state #(
     // Lookup
     input  logic                              lookup_valid_i,
     input  lnc_pkg::line_addr_t               lookup_line_i,
+    input  logic                              lookup_urgent_i,
     output logic                              result_valid_o,
     output logic                              result_hit_o,
     output logic                              result_dirty_o,
     output logic                              result_cached_o,
+    output logic                              result_pinned_o,
     // Update
     input  logic                              update_valid_i,
     input  lnc_pkg::line_addr_t               update_line_i,
@@ -33,6 +37,9 @@ module lnc_home_state #(
     // Pins
     input  logic                [MaxPins-1:0] pin_valid_i,
     input  lnc_pkg::line_addr_t [MaxPins-1:0] pin_line_i,
+    // Holds
+    input  logic                [  Holds-1:0] hold_valid_i,
+    input  lnc_pkg::line_addr_t [  Holds-1:0] hold_line_i,
     // Memory port
     output logic                              mem_cmd_valid_o,
     input  logic                              mem_cmd_ready_i,
@@ -229,6 +236,7 @@ module lnc_home_state #(
   // Compare stage registers
   logic s1_valid_q;
   logic s1_busy_q;
+  logic s1_urgent_q;
   logic [Ways-1:0] s1_clobbered_q;
   local_line_t s1_line_q;
 
@@ -236,11 +244,13 @@ module lnc_home_state #(
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_busy_q <= 1'b0;
+      s1_urgent_q <= 1'b0;
       s1_clobbered_q <= '0;
       s1_line_q <= '0;
     end else begin
-      s1_valid_q <= lookup_valid_i;
-      s1_busy_q  <= !init_done || (install_fire && install_set == lookup_set);
+      s1_valid_q  <= lookup_valid_i;
+      s1_busy_q   <= !init_done || (install_fire && install_set == lookup_set);
+      s1_urgent_q <= lookup_valid_i && lookup_urgent_i;
       for (int w = 0; w < Ways; w++) begin
         s1_clobbered_q[w] <= lookup_valid_i && head_write && head.way == w[0] &&
                              head_set == lookup_set;
@@ -336,7 +346,12 @@ module lnc_home_state #(
   logic alloc_ready;
   entry_t pin_entry_q[MaxPins];
   logic [MaxPins-1:0] pin_valid_q;
+  entry_t hold_entry_q[Holds];
+  logic [Holds-1:0] hold_valid_q;
   logic [Ways-1:0] pinned;
+  logic [Ways-1:0] held;
+  logic [Ways-1:0] yieldable;
+  logic [Ways-1:0] yielding;
   logic [Ways-1:0] recently_hit;
   logic [Ways-1:0] queued;
   logic [Ways-1:0] evictable;
@@ -355,6 +370,12 @@ module lnc_home_state #(
           pinned[w] = 1'b1;
         end
       end
+      held[w] = 1'b0;
+      for (int k = 0; k < Holds; k++) begin
+        if (hold_valid_q[k] && hold_entry_q[k] == way_entry[w]) begin
+          held[w] = 1'b1;
+        end
+      end
       recently_hit[w] = 1'b0;
       for (int k = 0; k < UpdateWindow; k++) begin
         if (recent_q[k].hit && recent_q[k].entry == way_entry[w]) begin
@@ -368,12 +389,16 @@ module lnc_home_state #(
         end
       end
       free[w] = !way_valid[w] && !reserved[w];
-      evictable[w] = way_valid[w] && !pinned[w] && !recently_hit[w] && !queued[w] &&
+      evictable[w] = way_valid[w] && !pinned[w] && !held[w] && !recently_hit[w] && !queued[w] &&
                      !s1_clobbered_q[w];
+      yieldable[w] = way_valid[w] && pinned[w] && !held[w] && !recently_hit[w] && !queued[w] &&
+                     !s1_clobbered_q[w];
+      yielding[w] = s1_urgent_q && yieldable[w];
     end
   end
 
-  // Empty ways first, then the least recently used way, then the other
+  // Empty ways first, then the least recently used way, then the other, and
+  // for an urgent lookup the pinned ways in the same order
   always_comb begin
     victim_found = 1'b1;
     victim_way   = 1'b0;
@@ -385,6 +410,10 @@ module lnc_home_state #(
       victim_way = lru_q[s1_set];
     end else if (evictable[!lru_q[s1_set]]) begin
       victim_way = !lru_q[s1_set];
+    end else if (yielding[lru_q[s1_set]]) begin
+      victim_way = lru_q[s1_set];
+    end else if (yielding[!lru_q[s1_set]]) begin
+      victim_way = !lru_q[s1_set];
     end else begin
       victim_found = 1'b0;
     end
@@ -394,18 +423,42 @@ module lnc_home_state #(
   assign alloc_valid = miss && !query_busy && victim_found && alloc_ready;
   assign evict = alloc_valid && way_valid[victim_way];
 
-  // Pins are registered. That still covers a lookup made in the cycle the
-  // pin rises, because victims are chosen one cycle after the lookup.
+  // A miss that only a pin keeps from filling
+  logic pin_blocked;
+  logic result_pinned_q;
+
+  assign pin_blocked = miss && !query_busy && alloc_ready && !victim_found && yieldable != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pin_valid_q <= '0;
+      result_pinned_q <= 1'b0;
+    end else begin
+      result_pinned_q <= pin_blocked;
+    end
+  end
+
+  assign result_pinned_o = result_pinned_q;
+
+  // Pins and holds are registered. That still covers a lookup made in the
+  // cycle the pin rises, because victims are chosen one cycle after the lookup.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_valid_q  <= '0;
+      hold_valid_q <= '0;
       for (int k = 0; k < MaxPins; k++) begin
         pin_entry_q[k] <= '0;
       end
+      for (int k = 0; k < Holds; k++) begin
+        hold_entry_q[k] <= '0;
+      end
     end else begin
-      pin_valid_q <= pin_valid_i;
+      pin_valid_q  <= pin_valid_i;
+      hold_valid_q <= hold_valid_i;
       for (int k = 0; k < MaxPins; k++) begin
         pin_entry_q[k] <= entry_of(local_of(pin_line_i[k]));
+      end
+      for (int k = 0; k < Holds; k++) begin
+        hold_entry_q[k] <= entry_of(local_of(hold_line_i[k]));
       end
     end
   end
@@ -531,13 +584,17 @@ module lnc_home_state #(
   initial begin
     assert (lnc_home_state_pkg::geometry_valid(Cfg))
     else $fatal(1, "lnc_home_state: state cache geometry does not fit the configuration");
-    assert (HomeIndex < Cfg.num_homes && UpdateWindow >= 1 && UpdateQueueDepth >= 1 && MaxPins >= 1)
-    else $fatal(1, "lnc_home_state: bad home index, update window, queue depth or pin count");
+    assert (HomeIndex < Cfg.num_homes && UpdateWindow >= 1 && UpdateQueueDepth >= 1 && MaxPins >= 1
+            && Holds >= 1)
+    else $fatal(1, "lnc_home_state: bad home index, update window, queue depth, pin or hold count");
   end
 
   // Inputs known
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {lookup_valid_i, update_valid_i, pin_valid_i}
+      {lookup_valid_i, update_valid_i, pin_valid_i, hold_valid_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_i |-> !$isunknown(
+      lookup_urgent_i
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {result_valid_o, result_hit_o, result_dirty_o, result_cached_o}
@@ -588,12 +645,22 @@ module lnc_home_state #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !queue_full |-> !queue_valid_q[queue_write_q]);
 
-  // Victims: never pinned, recently hit, queued or half-written
+  // Victims: never held, recently hit, queued or half-written, and pinned
+  // only for an urgent lookup that found no other way
   for (genvar k = 0; k < MaxPins; k++) begin : g_pin_victim_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     evict && pin_valid_q[k] |-> way_entry[victim_way] != pin_entry_q[k])
+                     evict && pin_valid_q[k] && !s1_urgent_q |->
+                     way_entry[victim_way] != pin_entry_q[k])
     else $error("lnc_home_state: pinned entry %h evicted", pin_entry_q[k]);
   end
+  for (genvar k = 0; k < Holds; k++) begin : g_hold_victim_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     evict && hold_valid_q[k] |-> way_entry[victim_way] != hold_entry_q[k])
+    else $error("lnc_home_state: held entry %h evicted", hold_entry_q[k]);
+  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   evict && pinned[victim_way] |-> s1_urgent_q && evictable == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_pinned_o |-> !result_hit_o);
   for (genvar k = 0; k < UpdateWindow; k++) begin : g_recent_victim_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      evict && recent_q[k].hit |-> way_entry[victim_way] != recent_q[k].entry);

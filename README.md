@@ -57,21 +57,19 @@ starvation escalation, DMA coherence and node power-down.
 ## Status
 
 This tree is the candidate for release 1.0, and its figures were
-measured on commit `178de5b`, whose RTL and tests later commits keep,
-unless a figure names another commit. It
-is not release 1.0, because one hang is known: at a retry limit of 31
-with slow memory, home 0 appears to deadlock when escalation records pin
-a whole state-cache set (Known issues, Known hang). Every unit is built
+measured on commit `178de5b` unless a figure names another commit. Later
+commits change the home's block buffers and state cache, and the figures
+have not been measured again on them. Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
 Every test that CI runs passes in the simulator and in Verilator. The
 tests listed under Known issues fail and stay out of CI: `tb/throughput`
-measures a target that the design misses, and the others show the hang
-above, a node's starving notices asking for the probe grant during its
-rest, an error response from random register state in Verilator at a
-retry limit of 20, and a counter read in Verilator that the documents
-leave unsettled.
+measures a target that the design misses, and the others show a node's
+starving notices asking for the probe grant during its rest, home 0's reads
+waiting behind DMA writes at its memory port past the fill timeout, an
+error response from random register state in Verilator at a retry limit of
+20, and a counter read in Verilator that the documents leave unsettled.
 No data corruption is known.
 
 | unit | module | state |
@@ -303,22 +301,9 @@ test-known` and stays out of CI.
 |---|---|
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
-| `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31` | at a retry limit of 31 with 40-cycle memory, home 0 appears to deadlock and reads end in fill timeouts (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
+| `tb/home_pins_dma_31_formal` | home 0's reply reads wait behind block writes at its memory port, which the DMA writes keep busy, so acked reads end in fill timeouts; not fixed |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
-
-Known hang:
-
-- With a retry limit of 31 and 40-cycle memory, the slow-fill D5 stimulus
-  (`tb/dir_d5_escalated_probe_state_cache_slow_fill_limit31`, seed 60)
-  ends in fill timeouts and appears to deadlock home 0. All four of its
-  block buffers waited for state-cache hits that never came, while two
-  escalation records held their pins in the set, every block slot on the
-  ring carried a block for home 0, and the escalated requests behind the
-  pins could not be answered. A block buffer needs its line's entry in the
-  state cache to drain, so the Home document's claim that every taken
-  block drains does not hold when pins fill a set. Not fixed. Because of
-  it this tree is not release 1.0 (see Status).
 
 Missed targets:
 
