@@ -739,3 +739,13 @@ bound, same-core requests to one line and the throughput figure.
        pinned entry.
      - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``,
        ``home_state/small_stuck_set``, ``home_state/one_home_stuck_set``
+   * - C2
+     - A failed read of a state entry installs the entry with every line
+       dirty and cached. No node owns those lines, so the home's silence
+       leaves every probe to them with neither ack nor nack, and their
+       requests are never answered.
+     - high
+     - The fill read is issued again until it succeeds. Until then the
+       entry counts as a fill in flight, so the home nacks its lines'
+       probes, which is right whether or not a node owns the line.
+     - ``home/state_read_errors``, ``home_state/small_fill_errors``

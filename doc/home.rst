@@ -239,11 +239,18 @@ AXI read error on a reply      the ``DataReply`` carries ``error``, ``read_error
                                line address
 AXI write error on a block     ``write_error`` with the line address, memory holds what the
                                controller kept
-error on a state-cache fill    the entry is installed with every line dirty and cached, so
-                               those lines are never acked until written, ``read_error``
+error on a state-cache fill    the read is issued again until one succeeds, ``read_error``
+                               for each failure, and until then every probe to the entry's
+                               lines misses and is nacked
 error on a state-cache write   ``write_error`` with the entry's address
 ``DataReply`` for our stop     removed, ``unmatched_block``
 =============================  ============================================================
+
+A failed state-cache read leaves the entry's bits unknown, and a node may
+own any of its lines. If we stayed silent for such a line and no node owned
+it, nobody would answer, and if we answered and a node did own it, two agents
+would. A nack is right in both cases. If the memory keeps failing the read,
+requests to those lines are nacked for as long as it fails.
 
 When a read error and a write error are reported in the same cycle,
 ``error_addr`` holds the reply's address first, then the block's, then the
@@ -322,6 +329,7 @@ test                   what it covers
 ``state_misses``       48 lines over a four-entry state cache
 ``full_buffers``       slow memory (5% ready, latency 60), full trackers and buffers
 ``axi_errors``         read and write errors on poisoned lines
+``state_read_errors``  the first three reads of state entries answer ``SLVERR``
 ``escalation``         retry limit of 4, escalated probes in reserved slots, at most
                        the limit plus 11 reissues
 ``reset_mid_traffic``  three resets under traffic, a probe right after each

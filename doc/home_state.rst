@@ -244,11 +244,13 @@ not allowed. The cache starts empty, with every valid bit clear.
 Errors
 ------
 
-A fill read that returns an error installs the entry with every line dirty
-and cached, so the home never acks a line that it cannot prove clean. The
-entry is not marked modified. If it is evicted without an update, memory
-keeps its old contents and the next fill reads them again. If it was
-updated, the write-back stores the forced bits with the updates.
+A fill read that returns an error installs nothing. The slot issues the
+read again, and until a read succeeds the entry counts as a fill in flight,
+so every lookup of its lines misses and the home nacks the probe. We cannot
+install anything after a failure, because any line of the entry may be owned
+by a node or by nobody, and the bits would be wrong for one of the two. The
+slot keeps its reserved way and its memory tag while it retries, and a
+read that fails every time holds them for good.
 
 A write that returns an error, whether a write-back or a zeroing write, is
 only reported. The entry then holds whatever memory kept, and the next fill
@@ -289,7 +291,8 @@ line by line, and every clean fill must read back the reference. The model
 also checks that initialization writes each entry exactly once with zeros
 and reads nothing, that no command overlaps an outstanding one for the same
 entry, that a held entry seen present is never filled again, that a pinned
-one is filled again only after an urgent lookup of its set, that the
+one is filled again only after an urgent lookup of its set, that an entry
+whose read failed is read again before any of its lines hits, that the
 error pulses carry the right address, and that no entry of the small working
 set misses more than 40 times in a row. Resets are applied at random points,
 some during initialization, and a lookup is made in the first cycle after
@@ -310,6 +313,7 @@ test                        configuration and stimulus
 ``small_slow_memory``       25% ready, latency up to 120 cycles, pins
 ``small_update_storm``      a lookup every cycle, updates after 90% of hits
 ``small_many_resets``       25 resets, 1% errors, short phases
+``small_fill_errors``       15% errors, pins
 ``small_stuck_set``         the stuck-set case first, then random holds, and 10% of
                             lookups urgent
 ``one_home_random``         one home, 8 entries, 2 fill slots, 2 pins, window 3,
@@ -321,6 +325,6 @@ test                        configuration and stimulus
 ``default_init_reset``      default configuration, two full initializations
 ==========================  ======================================================
 
-All twelve tests pass in the simulator. The simulator runs the
+All thirteen tests pass in the simulator. The simulator runs the
 list in a few seconds. Verilator spends most of its time building the four
 test tops.

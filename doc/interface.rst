@@ -569,6 +569,12 @@ bits  field      access  reset  meaning
 A read error and a write error of one home in the same cycle record the
 write error's address with ``WRITE`` set.
 
+A home also reads its own state region, and a read error there is recorded
+like any other, with the address of the 32-byte entry. The home then reads
+the entry again, and requests to the 128 lines it covers wait, nacked and
+reissued, until a read succeeds. A memory that fails such a read every time
+therefore holds those requests.
+
 Power control
 ~~~~~~~~~~~~~
 

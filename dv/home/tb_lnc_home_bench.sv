@@ -141,6 +141,7 @@ module tb_lnc_home_bench #(
   int num_resets;
   int escalate_after;
   int read_errors;
+  int state_errors;
   int write_errors;
   int watchdog;
   int trace_line = -1;
@@ -1162,6 +1163,7 @@ module tb_lnc_home_bench #(
     if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
     if (!$value$plusargs("escalate=%d", escalate_after)) escalate_after = 0;
     if (!$value$plusargs("read_errors=%d", read_errors)) read_errors = 0;
+    if (!$value$plusargs("state_errors=%d", state_errors)) state_errors = 0;
     if (!$value$plusargs("write_errors=%d", write_errors)) write_errors = 0;
     if (!$value$plusargs("ready=%d", u_mem.ready_percent)) u_mem.ready_percent = 80;
     if (!$value$plusargs("latency=%d", u_mem.latency)) u_mem.latency = 10;
@@ -1189,6 +1191,7 @@ module tb_lnc_home_bench #(
     cycle = 0;
     #1;
     reset_all();
+    u_mem.state_read_errors = state_errors;
 
     // First access: a probe that reaches the home in the first cycle after init
     first_access_agent = 0;
@@ -1268,6 +1271,16 @@ module tb_lnc_home_bench #(
              "%0d write errors reported, %0d expected", seen_write_errors, expected_write_errors));
     end
     if (read_errors > 0 && seen_read_errors == 0) report($sformatf("no read error was reported"));
+    if (state_errors > 0 && u_mem.state_errors_done < state_errors)
+      report($sformatf("%0d of %0d state-entry reads failed", u_mem.state_errors_done, state_errors
+             ));
+    if (seen_read_errors < u_mem.state_errors_done) begin
+      report($sformatf(
+             "%0d read errors reported, %0d state-entry reads failed",
+             seen_read_errors,
+             u_mem.state_errors_done
+             ));
+    end
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
     check_home_events();
     if (filler_loops > 0) begin

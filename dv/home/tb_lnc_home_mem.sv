@@ -15,6 +15,7 @@ module tb_lnc_home_mem #(
   typedef struct {
     axi_ax_t ax;
     int      due;
+    bit      error;
   } pending_t;
 
   // Settings, changed by the bench
@@ -28,6 +29,9 @@ module tb_lnc_home_mem #(
   // Holds AW and W ready low
   bit hold_writes = 0;
   int data_reads = 0;
+  // Reads of state entries still to answer SLVERR, and those answered so far
+  int state_read_errors = 0;
+  int state_errors_done = 0;
 
   beat_t beats[logic [AddrWidth-1:0]];
 
@@ -69,8 +73,8 @@ module tb_lnc_home_mem #(
       axi_rsp_o.r_valid = 1'b1;
       axi_rsp_o.r.id = r_queue[0].ax.id;
       axi_rsp_o.r.data = read_beat(r_queue[0].ax.addr + addr_t'(32 * r_beat));
-      axi_rsp_o.r.resp = read_poison.exists(line_addr_t'(r_queue[0].ax.addr >> 6)) ? AxiRespSlverr :
-          AxiRespOkay;
+      axi_rsp_o.r.resp = read_poison.exists(line_addr_t'(r_queue[0].ax.addr >> 6)) ||
+          r_queue[0].error ? AxiRespSlverr : AxiRespOkay;
       axi_rsp_o.r.last = r_beat == int'(r_queue[0].ax.len);
     end
   end
@@ -112,8 +116,9 @@ module tb_lnc_home_mem #(
         w_queue.push_back(axi_req_i.w);
         if (axi_req_i.w.last) begin
           pending_t p;
-          p.ax  = aw_queue.pop_front();
+          p.ax = aw_queue.pop_front();
           p.due = cycle + latency;
+          p.error = 1'b0;
           b_queue.push_back(p);
         end
       end
@@ -124,8 +129,14 @@ module tb_lnc_home_mem #(
       end
       if (axi_req_i.ar_valid && ar_ready) begin
         pending_t p;
-        p.ax  = axi_req_i.ar;
+        p.ax = axi_req_i.ar;
         p.due = cycle + latency;
+        p.error = 1'b0;
+        if (in_state_region(Cfg, axi_req_i.ar.addr) && state_read_errors > 0) begin
+          p.error = 1'b1;
+          state_read_errors--;
+          state_errors_done++;
+        end
         r_queue.push_back(p);
         if (!in_state_region(Cfg, axi_req_i.ar.addr)) data_reads++;
       end

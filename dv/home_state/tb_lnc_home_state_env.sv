@@ -169,10 +169,11 @@ module tb_lnc_home_state_env #(
     return address < region_base();
   endfunction
 
-  // Reference bits of every line, with lines whose state memory lost
+  // Reference bits of every line, with lines whose state memory lost, and
+  // entries whose fill read failed and must be read again
   bit [1:0] ref_bits[longint unsigned];
   bit unknown_line[longint unsigned];
-  bit poisoned_unwritten[int unsigned];
+  bit reread_owed[int unsigned];
   int unsigned reads_of[int unsigned];
   longint unsigned urgent_cycle[int unsigned];
 
@@ -270,6 +271,7 @@ module tb_lnc_home_state_env #(
   longint unsigned writebacks;
   longint unsigned read_errors;
   longint unsigned write_errors;
+  longint unsigned rereads;
   longint unsigned pinned_evictions;
   longint unsigned checked_bits;
   longint unsigned init_lookups;
@@ -307,7 +309,7 @@ module tb_lnc_home_state_env #(
   task automatic reset_model();
     ref_bits.delete();
     unknown_line.delete();
-    poisoned_unwritten.delete();
+    reread_owed.delete();
     reads_of.delete();
     urgent_cycle.delete();
     memory.delete();
@@ -376,6 +378,11 @@ module tb_lnc_home_state_env #(
                lookup.expected[0]
                ));
         end
+      end
+      if (reread_owed.exists(entry_of_line(lookup.line))) begin
+        fail($sformatf(
+             "hit for line %h, whose entry's fill read failed and was not read again", lookup.line
+             ));
       end
       shown_hits.push_back('{entry: entry_of_line(lookup.line), cycle: cycle});
       for (int k = 0; k < MaxPins; k++) begin
@@ -474,6 +481,10 @@ module tb_lnc_home_state_env #(
           fills++;
           if (!reads_of.exists(entry)) reads_of[entry] = 0;
           reads_of[entry]++;
+          if (reread_owed.exists(entry)) begin
+            rereads++;
+            reread_owed.delete(entry);
+          end
           // Only an urgent lookup of the same set may evict a pinned entry
           for (int k = 0; k < MaxPins; k++) begin
             if (pins[k].valid && pins[k].seen_present && entry_of_line(pins[k].line) == entry) begin
@@ -531,28 +542,24 @@ module tb_lnc_home_state_env #(
             expected_report = '{valid: 1'b1, fill: 1'b0, address: entry_address(item.entry)};
           end else begin
             memory[item.entry] = item.data;
-            poisoned_unwritten.delete(item.entry);
           end
         end else begin
           row_t data;
           data = memory_read(item.entry);
           mem_done.data = line_data_t'(data);
           if (error) mem_done.data = line_data_t'({8{$urandom}});
+          // A failed read leaves the reference as it was, and the entry
+          // must be read again before any of its lines hits
           if (error) begin
             read_errors++;
-            for (int unsigned offset = 0; offset < 128; offset++) begin
-              ref_bits[longint'(line_of(item.entry, offset))] = 2'b11;
-              unknown_line.delete(longint'(line_of(item.entry, offset)));
-            end
-            poisoned_unwritten[item.entry] = 1'b1;
+            reread_owed[item.entry] = 1'b1;
             expected_report = '{valid: 1'b1, fill: 1'b1, address: entry_address(item.entry)};
           end else begin
-            // Lines whose state memory lost, and an error fill that left
-            // memory untouched, read back as memory holds them
+            // Lines whose state memory lost read back as memory holds them
             for (int unsigned offset = 0; offset < 128; offset++) begin
               line_addr_t line;
               line = line_of(item.entry, offset);
-              if (poisoned_unwritten.exists(item.entry) || is_unknown(line)) begin
+              if (is_unknown(line)) begin
                 ref_bits[longint'(line)] = data[2*offset+:2];
                 unknown_line.delete(longint'(line));
               end else if (data[2*offset+:2] != ref_of(line)) begin
@@ -567,7 +574,6 @@ module tb_lnc_home_state_env #(
                      ));
               end
             end
-            poisoned_unwritten.delete(item.entry);
           end
         end
       end
@@ -958,7 +964,10 @@ module tb_lnc_home_state_env #(
              lookups, hits, checked_bits, updates_issued, fills, writebacks);
     $display("read errors %0d, write errors %0d, resets %0d, lookups during initialization %0d",
              read_errors, write_errors, resets_done, init_lookups);
-    $display("pinned entries evicted by urgent lookups %0d", pinned_evictions);
+    $display(
+        "entries read again after a failed read %0d, pinned entries evicted by urgent lookups %0d",
+        rereads, pinned_evictions);
+    if (read_errors > 0 && rereads == 0) fail("no entry was read again after a failed read");
     if (stuck_set && !stuck_set_done) fail("the stuck-set case did not run");
     if (checked_bits == 0 || fills == 0) fail("the test checked nothing");
     if (num_resets > 0 && resets_done == 0) fail("no reset was applied");

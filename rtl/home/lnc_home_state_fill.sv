@@ -1,8 +1,9 @@
 // Memory side of the home state cache. After reset we zero the home's part
 // of the state region with one write per entry, then run fill slots: each
 // slot first writes back its victim, if it has one, then reads the new entry
-// and hands it to the cache for install. Commands leave through a one-entry
-// stage that holds its payload until the memory port takes it.
+// and hands it to the cache for install. A read that fails is issued again,
+// and the entry stays pending until one succeeds. Commands leave through a
+// one-entry stage that holds its payload until the memory port takes it.
 module lnc_home_state_fill #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -68,7 +69,6 @@ module lnc_home_state_fill #(
   slot_mask_t read_request_q;
   slot_mask_t read_outstanding_q;
   slot_mask_t landed_q;
-  slot_mask_t read_error_q;
   slot_mask_t writeback_busy_q;
   slot_mask_t writeback_request_q;
   slot_mask_t writeback_outstanding_q;
@@ -142,10 +142,7 @@ module lnc_home_state_fill #(
   assign install_fire = install_valid_o && install_ready_i;
   assign install_entry_o = fill_entry_q[install_slot];
   assign install_way_o = fill_way_q[install_slot];
-
-  // A fill that came back with an error installs every line as dirty and
-  // cached, so the home never answers for a line it cannot prove clean.
-  assign install_row_o = read_error_q[install_slot] ? '1 : buffer_q[install_slot];
+  assign install_row_o = buffer_q[install_slot];
 
   // Command arbitration
   slot_mask_t slot_request;
@@ -272,7 +269,6 @@ module lnc_home_state_fill #(
       read_request_q <= '0;
       read_outstanding_q <= '0;
       landed_q <= '0;
-      read_error_q <= '0;
       writeback_busy_q <= '0;
       writeback_request_q <= '0;
       writeback_outstanding_q <= '0;
@@ -308,10 +304,15 @@ module lnc_home_state_fill #(
           writeback_busy_q[i] <= 1'b0;
         end
 
+        // After a failed read nobody knows who owns the entry's lines, so
+        // the entry stays pending, its lookups miss and the home nacks them.
         if (done_slot_read && done_slot == slot_t'(i)) begin
           read_outstanding_q[i] <= 1'b0;
-          landed_q[i] <= 1'b1;
-          read_error_q[i] <= mem_done_i.error;
+          if (mem_done_i.error) begin
+            read_request_q[i] <= 1'b1;
+          end else begin
+            landed_q[i] <= 1'b1;
+          end
         end
 
         if (install_fire && install_slot == slot_t'(i)) begin
@@ -330,7 +331,7 @@ module lnc_home_state_fill #(
         fill_entry_q[i] <= alloc_entry_i;
         writeback_entry_q[i] <= alloc_victim_entry_i;
         buffer_q[i] <= alloc_victim_row_i;
-      end else if (done_slot_read && done_slot == slot_t'(i)) begin
+      end else if (done_slot_read && done_slot == slot_t'(i) && !mem_done_i.error) begin
         buffer_q[i] <= mem_done_i.data[RowWidth-1:0];
       end
     end
@@ -430,6 +431,11 @@ module lnc_home_state_fill #(
                        fill_active_q[i] && writeback_busy_q[j] |-> fill_entry_q[i] != writeback_entry_q[j])
       else $error("lnc_home_state_fill: slot %0d fills an entry that slot %0d writes back", i, j);
     end
+
+    // A failed read is asked again and never installed
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) |=>
+                     read_request_q[i] && !landed_q[i]);
 
     // Write-back goes out before the slot's fill read
     assert property (@(posedge clk_i) disable iff (!rst_ni)
