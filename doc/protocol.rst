@@ -542,8 +542,10 @@ Every agent that sees an escalated probe records its line and source.
 The record lives three loops (72 cycles) and every escalated pass
 restarts it. While the record lives, an owner nacks requests from other
 sources for that line, and the home holds a tracker for the escalated
-requester and pins the line's state-cache entry, so it never nacks the
-escalated probe for lack of room or state. An escalated request is
+requester and pins the line's state-cache entry, so it does not nack the
+escalated probe for lack of room or state. The one exception is a home
+whose block buffers are all stuck behind pins, which evicts a pinned entry
+(Home document, section Incoming blocks and notices). An escalated request is
 reissued every two loops (one loop for the probe, one frame for the
 response, then the next reserved frame), and a record of two loops would
 expire in the very cycle its next pass arrives. Rule 6 still applies to
@@ -675,7 +677,9 @@ them.
 
 The home pins the line's state-cache entry for a live record, so a
 state-cache miss costs only the first pass: the write of a dirty victim
-entry and one read. An owner whose reply places are all taken nacks until
+entry and one read. A home whose block buffers are all stuck behind pins
+evicts a pinned entry and costs that again, and the term does not count
+those evictions. An owner whose reply places are all taken nacks until
 the escalated reply place is free, which happens when the reply in it
 leaves, within the block grant's bound and, where the L1 holds the line
 modified, one recall round trip. A notice waits at most ``L`` loops for a
