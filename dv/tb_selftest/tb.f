@@ -16,6 +16,7 @@
 ../tb/lnc_cluster_env.sv
 ../tb/lnc_workloads.sv
 ../tb/lnc_directed.sv
+../tb/lnc_fault_sweeps.sv
 ../tb/lnc_notice_tests.sv
 ../tb/lnc_progress_tests.sv
 ../tb/lnc_same_line_tests.sv
@@ -24,6 +25,7 @@
 ../tb/lnc_bound_tests.sv
 ../tb/lnc_victim_tests.sv
 ../tb/lnc_stress_tests.sv
+../tb/lnc_port_fault_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv
