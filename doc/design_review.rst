@@ -738,6 +738,7 @@ bound, same-core requests to one line and the throughput figure.
        each waiting one has missed in a row, their lookups may evict a
        pinned entry.
      - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``,
+       ``dir_c9_state_pressure_dma_limit31``,
        ``home_state/small_stuck_set``, ``home_state/one_home_stuck_set``
    * - C2
      - A failed read of a state entry installs the entry with every line
@@ -748,4 +749,5 @@ bound, same-core requests to one line and the throughput figure.
      - The fill read is issued again until it succeeds. Until then the
        entry counts as a fill in flight, so the home nacks its lines'
        probes, which is right whether or not a node owns the line.
-     - ``home/state_read_errors``, ``home_state/small_fill_errors``
+     - ``dir_c2_state_entry_read_error_formal``,
+       ``home/state_read_errors``, ``home_state/small_fill_errors``
