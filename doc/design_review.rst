@@ -801,3 +801,30 @@ from faults found at the cluster's ports.
        stays allocated and nacks under rule 5 while the message is queued
        and for one transfer window after it was inserted or came round.
      - ``dir_c8_probe_after_fill_error``, ``node_req/error_cover``
+   * - C9
+     - Escalation records pin both ways of a state-cache set of home 0, and
+       its four block buffers wait for other entries of that set. The
+       buffer with the lowest index wins every lookup, so buffers whose
+       entries are present never hit either. The write-backs and DMA writes
+       that home 0 cannot take fill every block slot, its replies find no
+       slot, the escalated requests behind the pins are nacked as busy, and
+       the records never expire.
+     - high
+     - The buffers take turns at the lookup, and the entries they wait for
+       are held against other misses. Once all four buffers are taken and
+       each waiting one has missed in a row, their lookups may evict a
+       pinned entry.
+     - ``dir_d5_escalated_probe_state_cache_slow_fill_limit31``,
+       ``dir_c9_state_pressure_dma_limit31``,
+       ``home_state/small_stuck_set``, ``home_state/one_home_stuck_set``
+   * - C2
+     - A failed read of a state entry installs the entry with every line
+       dirty and cached. No node owns those lines, so the home's silence
+       leaves every probe to them with neither ack nor nack, and their
+       requests are never answered.
+     - high
+     - The fill read is issued again until it succeeds. Until then the
+       entry counts as a fill in flight, so the home nacks its lines'
+       probes, which is right whether or not a node owns the line.
+     - ``dir_c2_state_entry_read_error_formal``,
+       ``home/state_read_errors``, ``home_state/small_fill_errors``

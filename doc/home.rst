@@ -113,11 +113,12 @@ it.
 An escalated probe for one of our lines creates a record of its line and
 source, or refreshes the matching one, for three loops (72 cycles). A live
 record pins its line's state-cache entry, so that once the entry is in, the
-escalated probe is never nacked for a miss, and it holds back one tracker
+escalated probe is not nacked for a miss, and it holds back one tracker
 for its requester. While it lives,
 requests from other sources for that line are nacked. With all records in
 use a new escalated probe is not recorded, and it is then served like any
-other probe.
+other probe. The one case in which a pinned entry is evicted is a stuck
+block intake, described under `Incoming blocks and notices`_.
 
 Replies
 -------
@@ -171,6 +172,28 @@ hit. The buffer stays valid, and its line busy, until both are done. When
 every buffer is full we take nothing, and the message comes round again.
 Its sender's window restarts as it passes, so this is safe.
 
+The buffers waiting for their bits take turns at the lookup, starting after
+the one that looked up last. The entries they wait for are held in the state
+cache, so a probe's miss cannot evict an entry that a buffer is about to
+hit. A buffer whose entry is missing starts a fill like a probe does, but
+the fill needs a way of the set that is neither pinned nor held. Escalation
+records can pin both ways of a set, and then a buffer waiting for a third
+entry of that set waits until a record expires.
+
+That wait can close a loop. For example, records of node 6 pin entries
+``A`` and ``B`` of one set, all four buffers hold blocks for entry ``C`` of
+the same set, and every block slot on the ring carries another block for
+us that we cannot take. Our replies then find no empty block slot, the
+escalated requests behind the pins are nacked because their lines are still
+busy with those replies, and the records never expire. To break it, the
+buffers count their lookups that miss in a row while all four are taken
+and the state cache reports that only pins keep the entry out. Once every
+waiting buffer has missed that way (four misses), the intake is stuck, and
+the next lookup of a buffer may evict a pinned entry of its set, the least
+recently used first. Any other result or a free buffer ends the run, so the
+fill that the eviction starts ends it too. The escalated probe whose entry
+was evicted is nacked for a miss and refills the entry on a later pass.
+
 Note that a buffer is freed when the memory port accepts its write, not when
 the write completes. The data then waits in the port's queues, and the write
 keeps its tag until the port reports the completion. A read of the line that
@@ -216,11 +239,18 @@ AXI read error on a reply      the ``DataReply`` carries ``error``, ``read_error
                                line address
 AXI write error on a block     ``write_error`` with the line address, memory holds what the
                                controller kept
-error on a state-cache fill    the entry is installed with every line dirty and cached, so
-                               those lines are never acked until written, ``read_error``
+error on a state-cache fill    the read is issued again until one succeeds, ``read_error``
+                               for each failure, and until then every probe to the entry's
+                               lines misses and is nacked
 error on a state-cache write   ``write_error`` with the entry's address
 ``DataReply`` for our stop     removed, ``unmatched_block``
 =============================  ============================================================
+
+A failed state-cache read leaves the entry's bits unknown, and a node may
+own any of its lines. If we stayed silent for such a line and no node owned
+it, nobody would answer, and if we answered and a node did own it, two agents
+would. A nack is right in both cases. If the memory keeps failing the read,
+requests to those lines are nacked for as long as it fails.
 
 When a read error and a write error are reported in the same cycle,
 ``error_addr`` holds the reply's address first, then the block's, then the
@@ -299,6 +329,7 @@ test                   what it covers
 ``state_misses``       48 lines over a four-entry state cache
 ``full_buffers``       slow memory (5% ready, latency 60), full trackers and buffers
 ``axi_errors``         read and write errors on poisoned lines
+``state_read_errors``  the first three reads of state entries answer ``SLVERR``
 ``escalation``         retry limit of 4, escalated probes in reserved slots, at most
                        the limit plus 11 reissues
 ``reset_mid_traffic``  three resets under traffic, a probe right after each
