@@ -675,7 +675,7 @@ before nodes 0 to 3.
    * - ``dir_c9_state_pressure_dma_limit1``,
        ``dir_c9_state_pressure_dma_limit31``
      - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
-       writes; for 60,000 or 30,000 cycles (``+size``) the three cores keep
+       writes; for 60,000 cycles the three cores keep
        up to 10 loads, stores, evictions, cleans and flushes open on 16
        lines, two in each of the 8 state entries, and a DMA burst starts in
        6% of the cycles (80% writes, up to 171 beats, INCR inside its 4 KiB
