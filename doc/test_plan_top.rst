@@ -675,13 +675,12 @@ before nodes 0 to 3.
    * - ``dir_c9_state_pressure_dma_limit1``,
        ``dir_c9_state_pressure_dma_limit31``
      - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
-       writes; for 60,000 cycles the three cores keep
-       up to 10 loads, stores, evictions, cleans and flushes open on 16
-       lines, two in each of the 8 state entries, and a DMA burst starts in
-       6% of the cycles (80% writes, up to 171 beats, INCR inside its 4 KiB
-       page). One burst in 20 is aimed at the state region, which the
-       bridge answers with DECERR, and one in five starts within 8 lines
-       below it
+       writes; for 60,000 cycles the three cores keep up to 10 loads,
+       stores, evictions, cleans and flushes open on 16 lines, two in each
+       of the 8 state entries, and a DMA burst starts in 6% of the cycles
+       (80% writes, up to 171 beats, INCR inside its 4 KiB page). One burst
+       in 20 is aimed at the state region, which the bridge answers with
+       DECERR, and one in five starts within 8 lines below it
      - no core request stays open past the wait bound that the reference
        model holds it to, and no DMA line past twice that bound, timed
        like the reference model from its burst's address handshake. A
