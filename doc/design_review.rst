@@ -14,8 +14,6 @@ bound or left waiting, B from the review of the reissue
 bound, same-core requests to one line and the throughput figure, and C
 from cases run at the cluster's ports and on single units after the units
 were laid out.
-from cases run at the cluster's ports after layout.
-from faults found at the cluster's ports.
 
 .. list-table::
    :header-rows: 1
