@@ -2,6 +2,8 @@
 // scripted remote node and a core model checked against a reference memory.
 // With +notice_parity the I/O stop keeps every even probe slot busy, and an
 // even notice must ask for the grant and leave while odd notices go out.
+// With +power_reply the testbench plays the power manager around a remote
+// ReadUnique that meets the node's flush.
 module tb_lnc_node;
 
   import lnc_pkg::*;
@@ -19,6 +21,15 @@ module tb_lnc_node;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  localparam int DutPosition = 2;
+  localparam int HomePosition = 1;
+  localparam int RemotePosition = 4;
+
+  // The power manager's side of the node, played by the power test
+  node_power_ctrl_t power_ctrl;
+  logic dut_bypass;
+  logic node_rst_n;
 
   // Ring
   slot_t master_out;
@@ -57,7 +68,7 @@ module tb_lnc_node;
         .rst_ni          (rst_n),
         .slot_i          ((position == 0) ? master_out : link[(position+Stops-1)%Stops]),
         .slot_o          (link[position]),
-        .bypass_i        (1'b0),
+        .bypass_i        (position == DutPosition && dut_bypass),
         .view_o          (view[position]),
         .view_data_o     (view_data[position]),
         .link_view_o     (link_view[position]),
@@ -74,10 +85,6 @@ module tb_lnc_node;
     end
     return -1;
   endfunction
-
-  localparam int DutPosition = 2;
-  localparam int HomePosition = 1;
-  localparam int RemotePosition = 4;
 
   // Device under test, stop 0
   core_req_t core_req;
@@ -101,7 +108,7 @@ module tb_lnc_node;
       .StopId(stop_id_t'(0))
   ) dut (
       .clk_i        (clk),
-      .rst_ni       (rst_n),
+      .rst_ni       (rst_n && node_rst_n),
       .core_req_i   (core_req),
       .core_rsp_o   (core_rsp),
       .view_i       (link_view[DutPosition]),
@@ -111,7 +118,7 @@ module tb_lnc_node;
       .take_o       (take[DutPosition]),
       .ready_i      (ring_ready),
       .rt_cfg_i     (rt_cfg),
-      .power_i      ('0),
+      .power_i      (power_ctrl),
       .power_o      (power_status),
       .events_o     (events)
   );
@@ -124,6 +131,7 @@ module tb_lnc_node;
   localparam line_addr_t FillerLine = 34'h3f0;
 
   logic blocking;
+  logic block_blocking;
   int unsigned fillers;
 
   always @(negedge clk) begin
@@ -135,6 +143,23 @@ module tb_lnc_node;
     ours = hdr.valid && hdr.source == IoId && hdr.line == FillerLine;
     if (!rst_n) begin
       fillers = 0;
+    end else if (view[0].valid && hdr.kind == SlotBlock) begin
+      // Parked blocks are addressed to the I/O stop itself and go round
+      // until blocking ends or the slot is reserved for another stop
+      logic parked;
+      logic foreign;
+      parked  = hdr.valid && hdr.source == IoId && hdr.dest == IoId;
+      foreign = hdr.reserved && hdr.reserved_for != IoId;
+      if (parked) command.remove = 1'b1;
+      if (block_blocking && hdr.frame != '0 && !foreign && (!hdr.valid || parked)) begin
+        command.insert = 1'b1;
+        command.insert_hdr = '0;
+        command.insert_hdr.valid = 1'b1;
+        command.insert_hdr.msg = MsgDataReply;
+        command.insert_hdr.line = FillerLine;
+        command.insert_hdr.source = IoId;
+        command.insert_hdr.dest = IoId;
+      end
     end else if (view[0].valid && hdr.kind == SlotProbeEven) begin
       if (ours && (!blocking || (hdr.reserved && hdr.reserved_for != IoId))) begin
         command.remove = 1'b1;
@@ -196,6 +221,7 @@ module tb_lnc_node;
 
   home_decision_t home_pipe[3];
   slot_hdr_t reply_queue[$];
+  logic remote_acked_by_home;
   int unsigned writebacks_taken;
   int unsigned notices_taken;
   longint unsigned notice_cycle[Lines];
@@ -247,6 +273,7 @@ module tb_lnc_node;
             end
             default: ;
           endcase
+          if (home_pipe[2].source == RemoteId) remote_acked_by_home = 1'b1;
           if (home_pipe[2].msg inside {MsgReadShared, MsgReadUnique}) begin
             slot_hdr_t reply;
             reply = '0;
@@ -477,6 +504,23 @@ module tb_lnc_node;
       evict_pending = 1'b0;
       core_req.rel_valid <= 1'b1;
       core_req.rel <= release_message;
+    end
+  end
+
+  // Slow recalls: the core takes a recall only after it has waited
+  // recall_delay cycles
+  int unsigned recall_delay;
+  int unsigned recall_waited;
+
+  always @(negedge clk) begin
+    if (recall_delay != 0) begin
+      if (!core_rsp.rcl_valid || core_req.rcl_ready) begin
+        recall_waited = 0;
+        core_req.rcl_ready = 1'b0;
+      end else begin
+        recall_waited++;
+        if (recall_waited >= recall_delay) core_req.rcl_ready = 1'b1;
+      end
     end
   end
 
@@ -712,6 +756,91 @@ module tb_lnc_node;
     if (fillers != 0) fail("parked probes left on the ring");
   endtask
 
+  // Power-down around a remote ReadUnique. The node holds four lines M with
+  // stores in the L1, and the core takes each recall recall_delay cycles
+  // late. The node drains and starts its flush, and the remote node asks for
+  // the line of the last set a few cycles later in each round, so that the
+  // node answers it as owner at every point of the walk, or nacks it once
+  // the line has gone home. The I/O stop keeps every block slot but frame
+  // 0's busy, so a staged block waits up to a loop. Once the node shows
+  // drained, flushed and windows closed together, its stop goes into bypass
+  // at once, as no message of the node may be owed then. The remote must
+  // still get the line with the stores, from the node or from the home. The
+  // node is then reset and cold started for the next round.
+  localparam line_addr_t PowerLines[4] = '{34'h140, 34'h141, 34'h142, 34'h143};
+  int PowerRounds = 30;
+  int PowerStep = 4;
+
+  task automatic power_reply();
+    longint unsigned start;
+    int unsigned owner_rounds;
+    owner_rounds = 0;
+    recall_delay = 20;
+    void'($value$plusargs("recall_delay=%d", recall_delay));
+    void'($value$plusargs("rounds=%d", PowerRounds));
+    void'($value$plusargs("step=%d", PowerStep));
+    for (int round = 0; round < PowerRounds && errors == 0; round++) begin
+      line_addr_t line;
+      line = PowerLines[3];
+      foreach (PowerLines[i]) core_access(CoreReadUnique, PowerLines[i], 1'b1);
+      if (!dirty[int'(line)]) fail("the node does not own the last line");
+
+      // Drain, then flush
+      @(negedge clk);
+      block_blocking = 1'b1;
+      power_ctrl.drain = 1'b1;
+      start = cycle;
+      while (!power_status.drained && cycle - start < 2000) @(posedge clk);
+      if (!power_status.drained) fail("node did not drain");
+      @(negedge clk);
+      power_ctrl.flush = 1'b1;
+      wait_cycles(round * PowerStep);
+      remote_line = line;
+      remote_done = 1'b0;
+      remote_acked_by_home = 1'b0;
+      remote_phase = RemoteSend;
+
+      // Isolate the node as soon as it reports it may go off
+      start = cycle;
+      while (!(power_status.drained && power_status.flushed && power_status.windows_closed) &&
+             cycle - start < 3000) begin
+        @(posedge clk);
+      end
+      if (!power_status.flushed) fail("node did not flush");
+      @(negedge clk);
+      dut_bypass = 1'b1;
+      block_blocking = 1'b0;
+      wait_remote();
+      if (!remote_acked_by_home) owner_rounds++;
+      wait_cycles(4 * Loop);
+      if (memory[int'(line)] != latest[int'(line)])
+        fail($sformatf("round %0d: remote write-back of line %h did not reach the home", round, line
+             ));
+      foreach (PowerLines[i]) begin
+        if (i < 3 && memory[int'(PowerLines[i])] != latest[int'(PowerLines[i])])
+          fail($sformatf("round %0d: flush lost the stores of line %h", round, PowerLines[i]));
+      end
+
+      // Reset and cold start behind the bypass
+      @(negedge clk);
+      node_rst_n = 1'b0;
+      wait_cycles(3);
+      @(negedge clk);
+      node_rst_n = 1'b1;
+      power_ctrl.flush = 1'b0;
+      power_ctrl.cold_init = 1'b1;
+      start = cycle;
+      while (!power_status.cold_done && cycle - start < 2000) @(posedge clk);
+      if (!power_status.cold_done) fail("node did not finish its cold start");
+      @(negedge clk);
+      power_ctrl = '0;
+      dut_bypass = 1'b0;
+      wait_cycles(2 * Loop);
+    end
+    $display("%0d rounds, %0d answered by the node as owner", PowerRounds, owner_rounds);
+    if (owner_rounds == 0) fail("the node never answered the remote ReadUnique as owner");
+  endtask
+
   task automatic smoke();
     // Read miss filled by the home, E grant
     core_access(CoreReadShared, LineA, 1'b0);
@@ -773,6 +902,13 @@ module tb_lnc_node;
     notice_test = $test$plusargs("notice_parity");
     retry_limit = notice_test ? 6 : Cfg.retry_limit_reset;
     blocking = 1'b0;
+    block_blocking = 1'b0;
+    power_ctrl = '0;
+    dut_bypass = 1'b0;
+    node_rst_n = 1'b1;
+    recall_delay = 0;
+    recall_waited = 0;
+    remote_acked_by_home = 1'b0;
     evict_pending = 1'b0;
     evict_line = '0;
     core_req = '0;
@@ -796,6 +932,7 @@ module tb_lnc_node;
 
     if (notice_test) notice_parity();
     else if ($test$plusargs("fill_behind_sleep")) fill_behind_sleep();
+    else if ($test$plusargs("power_reply")) power_reply();
     else smoke();
 
     if (errors == 0) begin
@@ -808,7 +945,8 @@ module tb_lnc_node;
 
   // Watchdog
   initial begin
-    #200000;
+    if ($test$plusargs("power_reply")) #2000000;
+    else #200000;
     $fatal(1, "watchdog: test did not finish");
   end
 

@@ -51,6 +51,7 @@ module tb_lnc_node_snoop;
   line_addr_t sent_line;
   logic sent_owner;
   logic windows_closed;
+  logic replies_idle;
   node_events_t events;
 
   lnc_node_snoop #(
@@ -93,6 +94,7 @@ module tb_lnc_node_snoop;
       .sent_valid_i        (sent_valid),
       .sent_line_i         (sent_line),
       .windows_closed_o    (windows_closed),
+      .replies_idle_o      (replies_idle),
       .events_o            (events)
   );
 

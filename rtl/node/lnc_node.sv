@@ -144,6 +144,7 @@ module lnc_node #(
   logic [Mshrs-1:0] mshr_window;
   logic snoop_clear_busy;
   logic windows_closed;
+  logic replies_idle;
 
   // Snoop lock, reply room and reservation
   snoop_lock_t [1:0] snoop_lock;
@@ -292,6 +293,7 @@ module lnc_node #(
       .sent_valid_i        (sent_valid),
       .sent_line_i         (sent_line),
       .windows_closed_o    (windows_closed),
+      .replies_idle_o      (replies_idle),
       .events_o            (snoop_events)
   );
 
@@ -418,11 +420,8 @@ module lnc_node #(
   // notice is counted on its own, so one insert does not restart the other.
   logic [1:0][LoopCycleWidth-1:0] wait_cycles_q;
   logic [1:0][LoopCountWidth-1:0] wait_loops_q;
-  logic send_waiting;
   logic [LoopCycleWidth-1:0] block_wait_q;
   logic block_starving_q;
-
-  assign send_waiting = notice_valid_q != '0;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_notice_wait
     logic sent;
@@ -524,7 +523,14 @@ module lnc_node #(
   assign take_o = take_q;
 
   // Power status
+  // A staged block or notice, a source's offer and a snoop reply not yet
+  // offered are all owed on the ring. An owner's reply to a ReadUnique holds
+  // no transfer window, so nothing else keeps the node on while it waits.
   logic mshrs_idle;
+  logic send_waiting;
+
+  assign send_waiting = block_valid_q || notice_valid_q != '0 || source_valid != '0 ||
+      !replies_idle;
 
   always_comb begin
     mshrs_idle = 1'b1;
@@ -534,8 +540,8 @@ module lnc_node #(
   end
 
   assign power_o = '{
-          drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting && source_valid == '0,
-          flushed: l2_flushed && !send_waiting && source_valid == '0,
+          drained: power_i.drain && l2_idle && mshrs_idle && !send_waiting,
+          flushed: l2_flushed && !send_waiting,
           windows_closed: windows_closed,
           cold_done: l2_cold_done && !snoop_clear_busy && cold_q
       };

@@ -74,6 +74,7 @@ module lnc_node_snoop #(
     input  lnc_pkg::line_addr_t               sent_line_i,
     // Power manager and counters
     output logic                              windows_closed_o,
+    output logic                              replies_idle_o,
     output lnc_pkg::node_events_t             events_o
 );
 
@@ -371,6 +372,9 @@ module lnc_node_snoop #(
   end
 
   assign reply_free = reply_taken ? reply_free_taken_q : reply_free_q;
+
+  // No reply decided and not yet handed to the send queue
+  assign replies_idle_o = reply_used == '0;
   assign reply_free_escalated = reply_taken ? reply_free_escalated_taken_q : reply_free_escalated_q;
 
   // Block header

@@ -625,7 +625,8 @@ package lnc_pkg;
   } node_power_ctrl_t;
 
   // drained: no core request in the node, every MSHR idle and the send queue
-  // empty; flushed: the walk has left no E or M line in the L2
+  // empty; flushed: the walk has left no E or M line in the L2 and the send
+  // queue is empty
   typedef struct packed {
     logic drained;
     logic flushed;
