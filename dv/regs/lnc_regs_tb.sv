@@ -480,6 +480,8 @@ module lnc_regs_tb #(
       for (int node = 0; node < NumNodes; node++) total += 32'(p_node[node].bad_response);
       SrcUnmatchedBlocks: begin
         for (int node = 0; node < NumNodes; node++) total += 32'(p_node[node].unmatched_block);
+        for (int position = 0; position < NumStops; position++)
+        total += 32'(p_stop[position].unmatched_block);
         for (int home = 0; home < NumHomes; home++) total += 32'(p_home[home].unmatched_block);
         if (Cfg.io_present) total += 32'(p_bridge.unmatched_block);
       end
@@ -538,6 +540,9 @@ module lnc_regs_tb #(
       if (p_node[node].fill_timeout) set |= error_fill_timeout;
       if (p_node[node].bad_response) set |= error_bad_response;
       if (p_node[node].unmatched_block) set |= error_unmatched;
+    end
+    for (int position = 0; position < NumStops; position++) begin
+      if (p_stop[position].unmatched_block) set |= error_unmatched;
     end
     for (int home = 0; home < NumHomes; home++) begin
       if (p_home[home].unmatched_block) set |= error_unmatched;
@@ -817,11 +822,19 @@ module lnc_regs_tb #(
       power_report[node].on_done = chance(error_pct);
     end
     for (int position = 0; position < NumStops; position++) begin
-      stop_events[position].probe_slot  = chance(event_pct);
-      stop_events[position].probe_busy  = chance(event_pct);
+      stop_events[position].probe_slot = chance(event_pct);
+      stop_events[position].probe_busy = chance(event_pct);
       stop_events[position].notice_busy = chance(event_pct);
-      stop_events[position].block_slot  = chance(event_pct);
-      stop_events[position].block_busy  = chance(event_pct);
+      stop_events[position].block_slot = chance(event_pct);
+      stop_events[position].block_busy = chance(event_pct);
+      // Only a node's stop goes into bypass, and then its node is silent
+      stop_events[position].unmatched_block = 1'b0;
+      if (int'(stop_at_position(
+              Cfg, position
+          )) < NumNodes && !node_events[int'(stop_at_position(
+              Cfg, position
+          ))].unmatched_block)
+        stop_events[position].unmatched_block = chance(error_pct);
     end
     ring_events.probe_slot = chance(event_pct);
     ring_events.probe_busy = chance(event_pct);

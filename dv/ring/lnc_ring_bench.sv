@@ -126,6 +126,7 @@ module lnc_ring_bench #(
   longint       ring_ready_rise;
   longint       first_view               [Stops];
   int           bypass_sightings         [Stops];
+  int           bypass_reply_events      [Stops];
   int           count_probe_slot;
   int           count_block_slot;
   int           count_probe_busy;
@@ -263,6 +264,13 @@ module lnc_ring_bench #(
     if (ring_ready !== (cycle >= 2 * Loop)) fail("ring_ready_o out of step with the second loop");
   endfunction
 
+  // A DataReply for a stop in bypass, which the stop removes or marks
+  function automatic bit reply_for_bypass(int p, slot_hdr_t hdr);
+    return hdr.valid && hdr.ring_ready && hdr_parity_ok(hdr) && hdr.kind == SlotBlock &&
+        hdr.msg == MsgDataReply && hdr.dest == geometry.id_at[p] &&
+        !(hdr.update_home && !hdr.home_taken && hdr.requester_taken);
+  endfunction
+
   // Rules seen at each stop's own ports
   function automatic void check_stop_ports();
     for (int p = 0; p < Stops; p++) begin
@@ -273,7 +281,7 @@ module lnc_ring_bench #(
       bit        foreign;
       entering = stage1_before[p];
       leaving  = stop_out[p].hdr;
-      if (!active_before[p] && leaving != entering)
+      if (!active_before[p] && leaving != entering && !reply_for_bypass(p, entering))
         fail($sformatf("position %0d changed a slot in bypass", p));
       foreign = entering.reserved && entering.reserved_for != geometry.id_at[p];
       acted   = active_before[p] && entering.ring_ready && hdr_parity_ok(entering);
@@ -445,6 +453,14 @@ module lnc_ring_bench #(
         end
         if (bypass_before[p] && view[p].valid) bypass_sightings[p]++;
         bypass_before[p] = bypass[p];
+        if (!model.active[p] && reply_for_bypass(p, view[p].hdr)) begin
+          ring_msg m;
+          m = board.lookup(view[p].hdr);
+          if (m != null) begin
+            board.bypass_reply(m, p, cycle, !view[p].hdr.update_home || view[p].hdr.home_taken);
+          end
+        end
+        if (stop_events[p].unmatched_block) bypass_reply_events[p]++;
       end
       for (int p = 0; p < Stops; p++) begin
         stop_cmd_t  c;
@@ -1075,6 +1091,70 @@ module lnc_ring_bench #(
     for (int p = 0; p < Stops; p++) agents[p].fixed_respond = 0;
   endtask
 
+  // Replies that reach their requester's stop in bypass. A plain reply is
+  // removed there, and one that the home still needs is marked and removed by
+  // the home, so neither comes round again and the other stops' blocks keep
+  // finding slots.
+  task automatic test_bypass_reply();
+    int      off;
+    int      home;
+    int      other;
+    ring_msg plain [2];
+    ring_msg dirty;
+    ring_msg after;
+    apply_reset(2);
+    wait_ready();
+    home = geometry.pos_of[HomeStopBase];
+    off = first_node(0);
+    other = first_node(off);
+    bypass[off] = 1'b1;
+    agents[off].bypassed = 1;
+    agents[off].bypass_since = cycle;
+    next_cycle(2);
+
+    foreach (plain[i]) begin
+      plain[i] = board.make_block(home, MsgDataReply, off, 0, 0);
+      agents[home].queue(plain[i], cycle);
+    end
+    dirty = board.make_block(other, MsgDataReply, off, 1, 0);
+    agents[other].queue(dirty, cycle);
+    drain(6);
+
+    foreach (plain[i]) begin
+      if (!plain[i].removed || plain[i].remover != off) begin
+        fail($sformatf(
+             "reply %0d for the stop in bypass removed by %0d (removed %0b)",
+             plain[i].serial,
+             plain[i].remover,
+             plain[i].removed
+             ));
+      end else if (plain[i].remove_cycle != plain[i].insert_cycle + geometry.distance(
+              home, off
+          )) begin
+        fail($sformatf(
+             "reply %0d removed at %0d, not on its first pass",
+             plain[i].serial,
+             plain[i].remove_cycle
+             ));
+      end
+    end
+    if (!dirty.removed || !dirty.home_took || !dirty.bypass_taken)
+      fail("reply with a home copy not left to its home by the stop in bypass");
+    if (bypass_reply_events[off] != 3)
+      fail($sformatf("stop in bypass counted %0d replies, sent 3", bypass_reply_events[off]));
+
+    // Back on the ring, the stop takes its replies again
+    bypass[off] = 1'b0;
+    agents[off].bypassed = 0;
+    next_cycle(2);
+    after = board.make_block(home, MsgDataReply, off, 0, 0);
+    agents[home].queue(after, cycle);
+    drain(4);
+    if (!after.requester_took || after.remover != off || after.bypass_taken)
+      fail("stop back from bypass did not take its reply");
+    if (bypass_reply_events[off] != 3) fail("reply counted as dropped after the stop came back");
+  endtask
+
   task automatic test_parity();
     frame_t  expect_frames[$];
     frame_t  frame;
@@ -1389,7 +1469,10 @@ module lnc_ring_bench #(
     traffic_on = 0;
     traffic_percent = 20;
     clear_monitor();
-    for (int p = 0; p < Stops; p++) bypass_sightings[p] = 0;
+    for (int p = 0; p < Stops; p++) begin
+      bypass_sightings[p] = 0;
+      bypass_reply_events[p] = 0;
+    end
     reserved_loops = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     $display("ring test %s: %0d stops, %0d frames, %0d padding stages", test, Stops, Frames,
@@ -1402,6 +1485,7 @@ module lnc_ring_bench #(
       "refill": test_refill();
       "delivery": test_delivery();
       "bypass": test_bypass();
+      "bypass_reply": test_bypass_reply();
       "parity": test_parity();
       "grant": test_grant();
       "block_grant": test_block_grant();

@@ -144,6 +144,7 @@ package lnc_ring_tb_pkg;
     probe_resp_t resp_got;
     bit          requester_took;
     bit          home_took;
+    bit          bypass_taken;
     int          passes;
   endclass
 
@@ -158,6 +159,7 @@ package lnc_ring_tb_pkg;
     int           probes_done;
     int           notices_done;
     int           blocks_done;
+    int           bypass_replies;
     int           responses;
     int           refills;
     int           takes;
@@ -349,7 +351,7 @@ package lnc_ring_tb_pkg;
         notices_done++;
       end else begin
         if (m.hdr.msg == MsgDataReply && m.hdr.update_home) begin
-          if (!(m.requester_took || m.home_took)) begin
+          if (!(m.requester_took || m.bypass_taken || m.home_took)) begin
             fail($sformatf("dirty reply %0d removed before the first taker", m.serial));
           end
         end
@@ -359,6 +361,17 @@ package lnc_ring_tb_pkg;
       m.removed = 1;
       m.remover = pos;
       m.remove_cycle = cycle;
+    endfunction
+
+    // A reply that reached its requester's stop in bypass, which removes it
+    // or marks it for the home
+    function void bypass_reply(ring_msg m, int pos, longint cycle, bit drop);
+      if (geometry.id_at[pos] != m.hdr.dest)
+        fail($sformatf("reply %0d dropped in bypass by %0d", m.serial, pos));
+      if (m.bypass_taken) fail($sformatf("reply %0d met its stop in bypass twice", m.serial));
+      m.bypass_taken = 1;
+      bypass_replies++;
+      if (drop) removed(m, pos, cycle);
     endfunction
 
     // A block taken by its requester or its home
@@ -525,7 +538,7 @@ package lnc_ring_tb_pkg;
                m.removed
                ));
         end else if (m.hdr.msg == MsgDataReply && m.hdr.update_home &&
-                     !(m.requester_took && m.home_took)) begin
+                     !((m.requester_took || m.bypass_taken) && m.home_took)) begin
           fail($sformatf("dirty reply %0d removed before both takers had it", s));
         end
       end
@@ -659,6 +672,7 @@ package lnc_ring_tb_pkg;
       bit        act;
       bit        inserting;
       bit        resting;
+      bit        dropped;
       int        s1;
       s1 = geometry.stage1(pos);
       h = hdr[s1];
@@ -701,6 +715,19 @@ package lnc_ring_tb_pkg;
         end
         if (c.resp_write && is_probe_slot(h.kind)) out.resp = c.resp;
       end
+      // A stop in bypass removes a DataReply for itself, or marks it when the
+      // home has not taken its copy yet
+      dropped = 0;
+      if (!active[pos] && h.ring_ready && ok && h.valid && h.kind == SlotBlock &&
+          h.msg == MsgDataReply && h.dest == id) begin
+        if (!h.update_home || h.home_taken) begin
+          out.valid = 0;
+          dropped   = 1;
+        end else if (!h.requester_taken) begin
+          out.requester_taken = 1;
+          dropped = 1;
+        end
+      end
       if (active[pos] && c.starving) out.starving[id] = 1'b1;
       if (active[pos] && c.block_starving && !resting) out.block_starving[id] = 1'b1;
       // Two loops of rest after a block insert into a reserved slot or while asking
@@ -711,6 +738,7 @@ package lnc_ring_tb_pkg;
       stop_events_d[pos] = '0;
       stop_events_d[pos].probe_slot = h.ring_ready && is_probe_slot(h.kind);
       stop_events_d[pos].block_slot = h.ring_ready && h.kind == SlotBlock;
+      stop_events_d[pos].unmatched_block = dropped;
       if (h.ring_ready && ok && out.valid) begin
         stop_events_d[pos].probe_busy  = is_probe_slot(h.kind) && out.msg != MsgEvictNotice;
         stop_events_d[pos].notice_busy = is_probe_slot(h.kind) && out.msg == MsgEvictNotice;

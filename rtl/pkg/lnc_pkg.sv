@@ -584,6 +584,7 @@ package lnc_pkg;
     logic notice_busy;
     logic block_slot;
     logic block_busy;
+    logic unmatched_block;
   } stop_events_t;
 
   typedef struct packed {

@@ -251,6 +251,9 @@ module lnc_regs #(
       error_set[ErrorHomeWriteLsb+home] = home_events_q[home].write_error;
     end
     error_set[ErrorUnmatchedBlockBit] |= bridge_events_q.unmatched_block;
+    for (int unsigned position = 0; position < NumStops; position++) begin
+      error_set[ErrorUnmatchedBlockBit] |= stop_events_q[position].unmatched_block;
+    end
     error_set[ErrorDmaDecodeBit] = bridge_events_q.decode_error;
     error_set[ErrorDmaSlaveBit]  = bridge_events_q.slave_error;
   end

@@ -36,6 +36,17 @@ module lnc_regs_counters #(
   assign unused_fields = ^{ring_events_i.parity_frame, bridge_events_i.decode_error,
                            bridge_events_i.slave_error};
 
+  // Unmatched blocks of a node or of its stop in bypass, which never come in
+  // one cycle
+  logic [Cfg.num_nodes-1:0] node_unmatched;
+
+  for (genvar node = 0; node < Cfg.num_nodes; node++) begin : g_node_unmatched
+    localparam int unsigned Position = node_position(Cfg, node);
+
+    assign node_unmatched[node] = node_events_i[node].unmatched_block ||
+        stop_events_i[Position].unmatched_block;
+  end
+
   // Increment of each counting slot
   step_t [NumSlots-1:0] step;
 
@@ -46,7 +57,7 @@ module lnc_regs_counters #(
     for (int unsigned node = 0; node < Cfg.num_nodes; node++) begin
       step[FillTimeoutsSlot] += step_t'(node_events_i[node].fill_timeout);
       step[BadResponsesSlot] += step_t'(node_events_i[node].bad_response);
-      step[UnmatchedBlocksSlot] += step_t'(node_events_i[node].unmatched_block);
+      step[UnmatchedBlocksSlot] += step_t'(node_unmatched[node]);
     end
     for (int unsigned home = 0; home < Cfg.num_homes; home++) begin
       step[UnmatchedBlocksSlot] += step_t'(home_events_i[home].unmatched_block);

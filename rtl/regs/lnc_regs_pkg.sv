@@ -269,6 +269,15 @@ package lnc_regs_pkg;
     return 0;
   endfunction
 
+  function automatic int unsigned node_position(lnc_pkg::cfg_t cfg, int unsigned node);
+    for (int unsigned position = 0; position < lnc_pkg::num_stops(cfg); position++) begin
+      if (lnc_pkg::stop_at_position(cfg, position) == lnc_pkg::stop_id_t'(node)) begin
+        return position;
+      end
+    end
+    return 0;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // Byte-lane write merge

@@ -4,10 +4,11 @@
 // look at the incoming link and answer from a register of its own one cycle
 // later, when the slot has reached the first register. The link view keeps
 // the agent's decision off the stop's path. In bypass the same registers
-// carry every slot unchanged and the agent is ignored. After the stop sends
-// a block into a slot reserved for it, or while asking for the block grant,
-// it keeps its block-starvation bit down for two loops, so the master sees a
-// whole window without it and passes the block grant on.
+// carry every slot and the agent is ignored, except that a DataReply for
+// this stop is removed, or marked when the home still needs its copy. After
+// the stop sends a block into a slot reserved for it, or while asking for
+// the block grant, it keeps its block-starvation bit down for two loops, so
+// the master sees a whole window without it and passes the block grant on.
 module lnc_ring_stop #(
     parameter lnc_pkg::cfg_t     Cfg    = lnc_pkg::DefaultCfg,
     parameter lnc_pkg::stop_id_t StopId = lnc_pkg::stop_id_t'(0)
@@ -172,13 +173,26 @@ module lnc_ring_stop #(
   assign room = !hdr1_q.valid || (is_block && cmd_i.remove);
   assign reserved_mine = hdr1_q.reserved && (hdr1_q.reserved_for == StopId);
 
+  // Late replies to a stop in bypass
+  // The stop does the requester's part for an unmatched reply, as the node
+  // would, because a reply that outlived its fill timeout can still arrive
+  // after the node has been taken off the ring.
+  logic bypass_reply;
+  logic bypass_drop;
+  logic bypass_mark;
+
+  assign bypass_reply = !active_q && hdr1_q.ring_ready && parity_ok_q && hdr1_q.valid && is_block &&
+      hdr1_q.msg == MsgDataReply && hdr1_q.dest == StopId;
+  assign bypass_drop = bypass_reply && (!hdr1_q.update_home || hdr1_q.home_taken);
+  assign bypass_mark = bypass_reply && !bypass_drop && !hdr1_q.requester_taken;
+
   assign remove_go = act && cmd_i.remove;
   assign insert_go = act && cmd_i.insert && insert_fits && !reserved_other && room;
   assign take_go = act && take_i && hdr1_q.valid && is_block && !cmd_i.remove;
   assign resp_go = act && cmd_i.resp_write && is_probe;
   assign starve_go = active_q && cmd_i.starving;
   assign block_starve_go = active_q && cmd_i.block_starving && !block_rest;
-  assign valid_out = (hdr1_q.valid && !remove_go) || insert_go;
+  assign valid_out = (hdr1_q.valid && !remove_go && !bypass_drop) || insert_go;
 
   // Outgoing parity
   // Parity is updated from the bits that change, so a header that arrived
@@ -198,6 +212,7 @@ module lnc_ring_stop #(
       ^ (valid_out ^ hdr1_q.valid)
       ^ (insert_go && (old_message_parity ^ new_message_parity))
       ^ (take_go && !taken_before)
+      ^ bypass_mark
       ^ (resp_go && ((^hdr1_q.resp) ^ (^cmd_i.resp)))
       ^ (starve_go && !hdr1_q.starving[StopIndex])
       ^ (block_starve_go && !hdr1_q.block_starving[StopIndex]);
@@ -219,6 +234,9 @@ module lnc_ring_stop #(
       end else begin
         kept_d.requester_taken = 1'b1;
       end
+    end
+    if (bypass_mark) begin
+      kept_d.requester_taken = 1'b1;
     end
     if (resp_go) begin
       kept_d.resp = cmd_i.resp;
@@ -305,12 +323,15 @@ module lnc_ring_stop #(
   // leaves with bad parity, so the delayed flag of the first stage stands for
   // the leaving header too.
   logic counted_q;
+  logic bypass_reply_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counted_q <= 1'b0;
+      counted_q      <= 1'b0;
+      bypass_reply_q <= 1'b0;
     end else begin
-      counted_q <= hdr1_q.ring_ready && parity_ok_q;
+      counted_q      <= hdr1_q.ring_ready && parity_ok_q;
+      bypass_reply_q <= bypass_drop || bypass_mark;
     end
   end
 
@@ -321,12 +342,13 @@ module lnc_ring_stop #(
   assign leaving_busy = counted_q && hdr2_q.valid;
 
   always_comb begin
-    events_o             = '0;
-    events_o.probe_slot  = hdr2_q.ring_ready && leaving_probe_slot;
-    events_o.block_slot  = hdr2_q.ring_ready && hdr2_q.kind == SlotBlock;
-    events_o.probe_busy  = leaving_busy && leaving_probe_slot && hdr_out.msg != MsgEvictNotice;
-    events_o.notice_busy = leaving_busy && leaving_probe_slot && hdr_out.msg == MsgEvictNotice;
-    events_o.block_busy  = leaving_busy && hdr2_q.kind == SlotBlock;
+    events_o                 = '0;
+    events_o.probe_slot      = hdr2_q.ring_ready && leaving_probe_slot;
+    events_o.block_slot      = hdr2_q.ring_ready && hdr2_q.kind == SlotBlock;
+    events_o.probe_busy      = leaving_busy && leaving_probe_slot && hdr_out.msg != MsgEvictNotice;
+    events_o.notice_busy     = leaving_busy && leaving_probe_slot && hdr_out.msg == MsgEvictNotice;
+    events_o.block_busy      = leaving_busy && hdr2_q.kind == SlotBlock;
+    events_o.unmatched_block = bypass_reply_q;
   end
 
 `ifndef SYNTHESIS
@@ -414,13 +436,19 @@ module lnc_ring_stop #(
                    hdr2_d.ring_ready == hdr1_q.ring_ready && hdr2_d.reserved == hdr1_q.reserved &&
                    hdr2_d.reserved_for == hdr1_q.reserved_for);
 
-  // Bypass and a silent agent leave the header as it came
+  // Bypass and a silent agent leave the header as it came, but for a reply to the stop
   stop_bypass :
-  assert property (!active_q |-> hdr2_d == hdr1_q && !insert_go);
+  assert property (!active_q && !bypass_drop && !bypass_mark |-> hdr2_d == hdr1_q && !insert_go);
+
+  stop_bypass_reply :
+  assert property (bypass_drop || bypass_mark |->
+                   !insert_go && hdr2_d.valid == !bypass_drop &&
+                   (bypass_drop || hdr2_d.requester_taken) && hdr2_d.resp == hdr1_q.resp);
 
   stop_silent_agent :
   assert property (!cmd_i.remove && !cmd_i.insert && !cmd_i.resp_write && !cmd_i.starving &&
-                   !cmd_i.block_starving && !take_i |-> hdr2_d == hdr1_q);
+                   !cmd_i.block_starving && !take_i && !bypass_drop && !bypass_mark |->
+                   hdr2_d == hdr1_q);
 
   // A removed message leaves the stop in an empty slot unless a block is refilled
   stop_remove_empties :
@@ -440,7 +468,8 @@ module lnc_ring_stop #(
   // A message that is neither removed nor replaced moves on unchanged, apart
   // from the stop's own delivery bit
   stop_message_kept :
-  assert property (hdr1_q.valid && !remove_go && !insert_go && !take_go |->
+  assert property (hdr1_q.valid && !remove_go && !insert_go && !take_go && !bypass_drop &&
+                   !bypass_mark |->
                    hdr2_d.valid && next_message == held_message);
 
   stop_empty_kept :
