@@ -10,8 +10,9 @@ A from the review of the changed architecture (the core-side L2 pipeline,
 snoop-side flow control and the block-slot grant), E from a review of the
 landed design and its tests, P from the protocol model after those
 changes, F from requests that the top-level tests saw reissued past the
-bound or left waiting, and B from the review of the reissue
-bound, same-core requests to one line and the throughput figure.
+bound or left waiting, B from the review of the reissue
+bound, same-core requests to one line and the throughput figure, and C
+from cases run at the cluster's ports on the laid-out design.
 
 .. list-table::
    :header-rows: 1
@@ -723,4 +724,32 @@ bound, same-core requests to one line and the throughput figure.
        reservation, so the master now leaves the frame's block slot
        unreserved on that pass. Utilization rose from 70.1% to 70.9%.
      - ``throughput`` (counts by cause), ``ring/ring_block_grant_formal``,
+       ring proofs (``make formal``)
+   * - C4
+     - A node powering down (or reset by software) acks a ``ReadUnique`` as
+       owner during its flush. The reply waits for the L1 recall, and once
+       its data is in the node's staged block register, ``drained``,
+       ``flushed`` and ``windows_closed`` all read high, because the staged
+       block was not in the drain condition and such a reply holds no
+       transfer window. The stop goes into bypass with the reply unsent, the
+       requester is never answered and the core's stores are lost.
+     - high
+     - ``drained`` and ``flushed`` stay low while the staged block or
+       notice registers are full, a source offers a message, or the snoop
+       unit has decided a reply that it has not yet offered. Every busy
+       MSHR already keeps ``drained`` low.
+     - ``node/node_power_reply``, ``node/node_power_reply_slow``
+   * - C5
+     - A ``DataReply`` that outlives its requester's fill timeout arrives
+       after the node has powered down. A stop in bypass acted on nothing
+       and the master removes no block, so the reply went round for as long
+       as the node stayed off, taking a block slot every loop. With four
+       such replies on ``FormalCfg`` no block slot was ever free and the
+       other nodes' requests ended in fill timeouts.
+     - high
+     - A stop in bypass removes a ``DataReply`` addressed to it, or sets
+       ``requester_taken`` when the home still needs its copy, and counts it
+       in ``UNMATCHED_BLOCKS``. The block grant's bound is proved with nodes
+       going into bypass.
+     - ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
        ring proofs (``make formal``)

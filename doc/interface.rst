@@ -532,7 +532,7 @@ bits  field                reset  set by
 0     ``PARITY``           0      a header parity error found by the ring master
 1     ``FILL_TIMEOUT``     0      an acked fill missing past the fill timeout, at any node
 2     ``BAD_RESPONSE``     0      a probe returning with neither or both of ack and nack
-3     ``UNMATCHED_BLOCK``  0      a block for a stop with no matching request (node, home or bridge)
+3     ``UNMATCHED_BLOCK``  0      a block for a stop with no matching request (node, home, bridge, or a node's stop in bypass)
 5:4   ``HOME_READ``        0      bit 4 + *h*: an AXI read error at home *h*
 7:6   ``HOME_WRITE``       0      bit 6 + *h*: an AXI write error at home *h*
 8     ``DMA_DECODE``       0      a DMA access answered with DECERR
@@ -666,7 +666,7 @@ offset              register                 counts (event field)
 ``0x080``           ``PARITY_ERRORS``        ring ``parity_error``
 ``0x084``           ``FILL_TIMEOUTS``        ``fill_timeout`` of every node
 ``0x088``           ``BAD_RESPONSES``        ``bad_response`` of every node
-``0x08C``           ``UNMATCHED_BLOCKS``     ``unmatched_block`` of every node, home and the bridge
+``0x08C``           ``UNMATCHED_BLOCKS``     ``unmatched_block`` of every node, home, the bridge and every node's stop in bypass
 ``0x0C0``           ``PROBE_SLOTS``          ring ``probe_slot``: probe slots passing the master
 ``0x0C4``           ``PROBE_BUSY``           ring ``probe_busy``: of those, holding a probe
 ``0x0C8``           ``NOTICE_BUSY``          ring ``notice_busy``: of those, holding a notice

@@ -577,10 +577,12 @@ its ``clear_i``, the snoop unit's dual tags and filter.
 ``power_o`` field   high when
 ==================  ==========================================================
 ``drained``         ``drain`` is high, no core request is in the L2, every MSHR
-                    is idle and the send queue and its staging registers are
-                    empty
-``flushed``         ``flush`` is high, the walk has passed every way and the
-                    send queue is empty
+                    is idle, the send queue and its staging registers are
+                    empty and the snoop unit has no reply that it has decided
+                    and not yet offered
+``flushed``         ``flush`` is high, the walk has passed every way, and the
+                    send queue, its staging registers and the snoop unit's
+                    replies are empty as for ``drained``
 ``windows_closed``  the snoop unit has no transfer window open
 ``cold_done``       ``cold_init`` is high and both tag walks have finished
 ==================  ==========================================================

@@ -52,9 +52,11 @@ empties its send queue, and reports ``drained``. ``flush`` starts the L1
 recall and the L2 walk, which writes back every M line and sends a notice
 for every E line while the node keeps answering probes. Each write-back or
 notice opens a transfer window, so ``windows_closed`` falls while the walk
-runs and rises again one loop after the last message passed the node.
-Once the three are high together no message of the node is owed on the
-ring, and the stop can be put in bypass.
+runs and rises again one loop after the last message passed the node. An
+owner's reply to a ``ReadUnique`` opens no window, so the node keeps
+``drained`` and ``flushed`` low itself until such a reply has left its
+staging register. Once the three are high together no message of the node
+is owed on the ring, and the stop can be put in bypass.
 
 Note that the three inputs are levels, and the sequencer takes the first
 sample in which all three are high. The node must therefore never show
@@ -67,7 +69,10 @@ The stop takes ``bypass`` into a register, so it stops acting one edge
 after the sequencer raises it. Until then it keeps answering probes for
 the node. A node that held the probe or block escalation grant has no
 waiting request once it is drained, and a stop in bypass sets no
-starvation bit, so the master ends the grant after one loop.
+starvation bit, so the master ends the grant after one loop. A reply that
+reaches the node after it has gone off, for a request that ended with the
+fill timeout, is removed by its stop (Ring document, Bypass), so the rest
+of the cluster keeps its block slots.
 
 Wake
 ----

@@ -811,11 +811,17 @@ Corner cases
    and dropping S lines. It keeps snooping throughout: it answers as owner
    for lines it has not written back yet, nacks under rule 4 for lines it
    has, and takes its own fills. It enters bypass only when it holds no
-   line, no MSHR, no queued block or notice, none of its messages is still
-   on the ring, every window has closed (rule 9) and no probe is waiting
-   for its commit. A stop in bypass passes every slot
-   unchanged. A ``DataReply`` that the node already took may still be
-   circulating for the home and passes the bypassed stop.
+   line, no MSHR, no queued block or notice, no owner reply it has acked
+   and not yet sent, none of its messages is still on the ring, every
+   window has closed (rule 9) and no probe is waiting for its commit. An
+   owner's reply to a ``ReadUnique`` holds no window, so the queue alone
+   keeps the node on until that reply has left. A stop in bypass passes
+   every slot unchanged but a ``DataReply`` addressed to its node, which
+   can only be a late reply for a request that ended with the fill
+   timeout. The stop removes it, or sets ``requester_taken`` when the home
+   has still to take its copy, as the node would for an unmatched reply. A
+   ``DataReply`` that the node already took may still be circulating for
+   the home and passes the bypassed stop.
 
 Errors and timeouts
 -------------------
@@ -836,7 +842,8 @@ frees it. The message is lost, and the protocol recovers as follows:
   with an error. If the grant was E or M, it sends an ``EvictNotice`` with
   ``error`` set, so that the home owns the line again with the last data
   written to memory. A block that arrives after the timeout matches no
-  request and is removed and counted.
+  request and is removed and counted, by the requester's stop in bypass
+  if the node has been powered down meanwhile.
 - A lost ``DataReply`` with ``update_home``, ``WriteBack`` or
   ``EvictNotice`` leaves ``dirty`` set with no owner. Every later probe to
   the line comes back without a response and is counted as a protocol
@@ -857,9 +864,11 @@ a fully initialized ring.
 
 A node-local reset is used only by the power manager and only while the
 node's stop is in bypass, after the drain described in corner case 5. At
-that point the node holds no line, no request and no window, and nothing
-on the ring is addressed to it, so the reset has no effect on the
-protocol. On wake the node comes out of reset with cold tags and an empty
+that point the node holds no line, no request and no window. The only
+messages on the ring that can still be addressed to it are late
+``DataReply`` blocks of requests that ended with the fill timeout, and its
+stop removes those in bypass (corner case 5), so the reset has no effect
+on the protocol. On wake the node comes out of reset with cold tags and an empty
 presence filter, the stop leaves bypass, and the node ignores response
 fields for probes it did not see, which is at most one frame of them. No
 other node-local reset exists. The power manager asserts it only after the
@@ -927,7 +936,9 @@ write, and the model checks:
   holds S, and no node owner is ever asked to answer an ``Upgrade``;
 - every awaited fill and every probe in flight is on its way, so no
   request waits for a message that no longer exists;
-- nothing is addressed to a node in bypass;
+- nothing is addressed to a node in bypass (the model has no fill
+  timeout, so no late reply arises in it and the stop's removal of late
+  replies is not modelled);
 - a node still holds the line E or M when its core takes the fill or
   grant;
 - a reservation lives only on a line that its node holds E or M, and an

@@ -171,10 +171,18 @@ Bypass
 slot in the first stage one cycle after ``bypass_i`` rises, and ends one
 cycle after it falls. While the stop is in bypass, its view is not valid,
 every command and ``take_i`` are ignored, and slots pass through the same
-two registers unchanged, with the same data-enable rule. The agent may be
-held in reset or have its clock stopped during bypass. The stop leaves
-reset in bypass and joins the ring one cycle after reset when ``bypass_i``
-is low.
+two registers unchanged, with the same data-enable rule. The one exception
+is a ``DataReply`` addressed to the stop, with ``ring_ready`` and good
+parity. Such a reply can reach a node in bypass when its request ended
+with the fill timeout before the node was powered down, and without an
+agent it would go round for as long as the node stays off, taking a block
+slot every loop. The stop therefore does the requester's part itself. It
+removes the reply, or sets ``requester_taken`` when ``update_home`` is set
+and ``home_taken`` is clear, so that the home takes its copy and removes
+it. Each such reply sets ``unmatched_block`` in the stop's events. The
+agent may be held in reset or have its clock stopped during bypass. The
+stop leaves reset in bypass and joins the ring one cycle after reset when
+``bypass_i`` is low.
 
 Timing
 ~~~~~~
@@ -427,16 +435,18 @@ register. Counting these over
 all stops gives the probe-slot utilization of the whole ring, and the
 events of a home's stop give the occupancy of the link leaving that home.
 
-=================  ==========================================================
-field              set when the leaving slot
-=================  ==========================================================
-``probe_slot``     is a probe slot with ``ring_ready``
-``probe_busy``     is a probe slot and holds a probe (any message but
-                   ``EvictNotice``)
-``notice_busy``    is a probe slot and holds an ``EvictNotice``
-``block_slot``     is a block slot with ``ring_ready``
-``block_busy``     is a block slot and holds a block
-=================  ==========================================================
+===================  ==========================================================
+field                set when the leaving slot
+===================  ==========================================================
+``probe_slot``       is a probe slot with ``ring_ready``
+``probe_busy``       is a probe slot and holds a probe (any message but
+                     ``EvictNotice``)
+``notice_busy``      is a probe slot and holds an ``EvictNotice``
+``block_slot``       is a block slot with ``ring_ready``
+``block_busy``       is a block slot and holds a block
+``unmatched_block``  held a ``DataReply`` for this stop in bypass, which the
+                     stop removed or marked
+===================  ==========================================================
 
 A slot whose header failed parity counts as a slot but not as busy, as at
 the master.
@@ -455,8 +465,9 @@ port                   direction  type                        description
 ``rst_ni``             in         ``logic``                   cluster reset, active low
 ``slot_i``             in         ``slot_t``                  link from the previous stage
 ``slot_o``             out        ``slot_t``                  second stage, link to the next
-``bypass_i``           in         ``logic``                   pass slots unchanged, ignore
-                                                              the agent
+``bypass_i``           in         ``logic``                   ignore the agent, pass slots
+                                                              unchanged but replies to
+                                                              this stop
 ``view_o``             out        ``stop_view_t``             first stage for a late agent
 ``view_data_o``        out        ``line_data_t``             first-stage data register
 ``link_view_o``        out        ``stop_view_t``             incoming link for an early
@@ -526,6 +537,9 @@ test                what it covers
                     loop
 ``bypass``          a stop in bypass with its agent driving random commands,
                     traffic passing it, and its return
+``bypass_reply``    replies to a stop in bypass, removed on their first pass
+                    or marked for the home and counted, and a reply taken by
+                    the stop's agent once it is back
 ``parity``          flipped bits in an empty slot, a probe, a block, a probe
                     whose trailing slot holds an answer, and a starvation bit
 ``grant``           four starving stops served in stop-id order, reserved

@@ -1070,7 +1070,10 @@ begin
   endfor;
 end;
 
--- A stop in bypass passes every slot unchanged; nothing may be addressed to it
+-- A stop in bypass passes every slot unchanged, and nothing may be addressed
+-- to it. The product's stop removes a late reply to a node in bypass, but the
+-- model has no fill timeout, so a reply here means the drain let the node go
+-- while a request still waited.
 procedure Bypass(n: NodeId; s: SlotId);
 begin
   if ring[s].valid then
