@@ -401,7 +401,9 @@ back, because the master then reserves the slot behind it as well, so the
 wait grows by one loop for every block that a full home leaves in the
 slots the reservation meets. The block-bound proof keeps to agents that
 remove every block on its first pass, and proves that no reservation is
-passed on there. The
+passed on there. Nodes go into bypass in that proof once they have no
+block waiting, and a block sent to a node is a reply that its stop removes
+in bypass, so a node that is off holds no block slot. The
 fill timeout (``FILL_TIMEOUT``, reset value ``Cfg.fill_timeout_reset``, 4,096
 cycles in the product and 512 in ``FormalCfg``) is set well above the bound.
 

@@ -135,11 +135,26 @@ module lnc_ring_formal #(
         ((hdr.reserved && hdr.reserved_for == id) || cmd.block_starving);
   endfunction
 
+  // A stop in bypass removes a DataReply for itself, or marks it when the
+  // home has yet to take its copy
+  function automatic logic bypass_reply(slot_hdr_t hdr, logic bypassed, stop_id_t id);
+    return bypassed && hdr.ring_ready && hdr_parity_ok(hdr) && hdr.valid && hdr.kind == SlotBlock &&
+        hdr.msg == MsgDataReply && hdr.dest == id;
+  endfunction
+
+  function automatic logic bypass_drop(slot_hdr_t hdr, logic bypassed, stop_id_t id);
+    return bypass_reply(hdr, bypassed, id) && (!hdr.update_home || hdr.home_taken);
+  endfunction
+
   function automatic slot_hdr_t stop_next(slot_hdr_t hdr, stop_cmd_t cmd, logic take,
                                           logic bypassed, logic active, logic resting,
                                           stop_id_t id);
     slot_hdr_t next;
     next = hdr;
+    if (bypass_reply(hdr, bypassed, id)) begin
+      if (bypass_drop(hdr, bypassed, id)) next.valid = 1'b0;
+      else next.requester_taken = 1'b1;
+    end
     if (!bypassed && cmd.starving) next.starving[id] = 1'b1;
     if (!bypassed && cmd.block_starving && !resting) next.block_starving[id] = 1'b1;
     if (active) begin
@@ -270,6 +285,8 @@ module lnc_ring_formal #(
   logic      [Stops-1:0] insert_ok;
   logic      [Stops-1:0] remove_ok;
   logic      [Stops-1:0] take_ok;
+  logic      [Stops-1:0] dropped;
+  logic      [Stops-1:0] marked;
   logic      [Stops-1:0] reserved_other;
   logic      [Stops-1:0] resting;
   logic      [Stops-1:0] resting_start;
@@ -288,6 +305,8 @@ module lnc_ring_formal #(
     assign insert_ok[p] = active[p] && insert_allowed(view[p].hdr, cmd_i[p], Id);
     assign remove_ok[p] = active[p] && cmd_i[p].remove;
     assign take_ok[p] = active[p] && take_allowed(view[p].hdr, cmd_i[p], take_i[p]);
+    assign dropped[p] = bypass_drop(view[p].hdr, in_bypass[p], Id);
+    assign marked[p] = bypass_reply(view[p].hdr, in_bypass[p], Id) && !dropped[p];
     assign reserved_other[p] = active[p] && view[p].hdr.reserved && view[p].hdr.reserved_for != Id;
     assign resting_start[p] = rest_start(view[p].hdr, cmd_i[p], active[p], Id);
     assign expected_out[p] = stop_next(
@@ -439,11 +458,12 @@ module lnc_ring_formal #(
       watch_position <= watch_next;
       for (int unsigned p = 0; p < Stops; p++) begin
         if (watch_position == first_stage(p)) begin
-          if (remove_ok[p]) watch_live <= 1'b0;
+          if (remove_ok[p] || dropped[p]) watch_live <= 1'b0;
           if (take_ok[p]) begin
             if (is_home(stop_at_position(Cfg, p))) watch_message.home_taken <= 1'b1;
             else watch_message.requester_taken <= 1'b1;
           end
+          if (marked[p]) watch_message.requester_taken <= 1'b1;
         end
       end
     end
@@ -528,7 +548,8 @@ module lnc_ring_formal #(
   // document: it asks once its block has waited a loop, keeps asking until
   // the block is inserted and never asks without a block, sends the block as
   // its own into the first block slot it may use, and removes every block
-  // sent to it. No stop is bypassed, and the data is left out.
+  // sent to it. Only nodes go into bypass, and only once drained, and a block
+  // for a node is a reply that the stop removes in bypass. The data is left out.
   localparam int unsigned BlockBound = (6 + 5 * (Stops - 1)) * Loop;
   localparam int unsigned AgeWidth = $clog2(BlockBound + 2);
 
@@ -571,8 +592,19 @@ module lnc_ring_formal #(
   for (genvar p = 0; p < Stops; p++) begin : g_block_contract
     localparam stop_id_t Id = stop_at_position(Cfg, p);
 
-    bound_no_bypass :
-    assume property (@(posedge clk_i) !rst_ni || !bypass_i[p]);
+    bound_bypass_node :
+    assume property (@(posedge clk_i) !rst_ni || Id < stop_id_t'(Cfg.num_nodes) || !bypass_i[p]);
+
+    bound_bypass_drained :
+    assume property (@(posedge clk_i) !rst_ni || !bypass_i[p] ||
+                     (!block_waiting[p] && !block_arrive_i[p]));
+
+    bound_node_reply :
+    assume property (@(posedge clk_i) !rst_ni || !active[p] || !cmd_i[p].insert ||
+                     !is_block_msg(cmd_i[p].insert_hdr.msg) ||
+                     cmd_i[p].insert_hdr.dest >= stop_id_t'(Cfg.num_nodes) ||
+                     (cmd_i[p].insert_hdr.msg == MsgDataReply &&
+                      (!cmd_i[p].insert_hdr.update_home || cmd_i[p].insert_hdr.home_taken)));
 
     bound_ask :
     assume property (@(posedge clk_i) !rst_ni ||
@@ -744,6 +776,9 @@ module lnc_ring_formal #(
     localparam int unsigned BaseAge = SeenAge + Loop + (TenureMax + 1) * (OthersMax - 1);
 
     // Waiting, asking and resting
+    bound_bypass_idle :
+    assert property (@(posedge clk_i) !rst_ni || !in_bypass[p] || !block_waiting[p]);
+
     bound_idle :
     assert property (@(posedge clk_i) !rst_ni || block_waiting[p] ||
                      (block_age[p] == '0 && !block_asked[p]));
@@ -885,6 +920,12 @@ module lnc_ring_formal #(
   // block that the master stamped for another stop never comes round to it
   // again, and no reservation is passed on
   for (genvar j = 0; j < Loop; j++) begin : g_block_round
+    // A block for a node is one that the node's stop removes in bypass
+    bound_block_node_reply :
+    assert property (@(posedge clk_i) !rst_ni || !ring[j].valid || ring[j].kind != SlotBlock ||
+                     ring[j].dest >= stop_id_t'(Cfg.num_nodes) ||
+                     (ring[j].msg == MsgDataReply && (!ring[j].update_home || ring[j].home_taken)));
+
     bound_block_dest :
     assert property (@(posedge clk_i) !rst_ni || !ring[j].valid || ring[j].kind != SlotBlock ||
                      StopsPresent[ring[j].dest]);

@@ -226,7 +226,7 @@
 
     sequence_message_pass :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !insert_ok[p] && !remove_ok[p] && !take_ok[p] |=>
+                     !insert_ok[p] && !remove_ok[p] && !take_ok[p] && !dropped[p] && !marked[p] |=>
                      stop_out[p].hdr.valid == $past(view[p].hdr.valid) &&
                      message_of(stop_out[p].hdr) == $past(message_of(view[p].hdr)));
 
@@ -237,6 +237,17 @@
                      stop_out[p].hdr.home_taken == ($past(view[p].hdr.home_taken) || is_home(Id)) &&
                      stop_out[p].hdr.requester_taken ==
                      ($past(view[p].hdr.requester_taken) || !is_home(Id)));
+
+    sequence_message_bypass_drop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) dropped[p] |=>
+                     !stop_out[p].hdr.valid &&
+                     message_of(stop_out[p].hdr) == $past(message_of(view[p].hdr)));
+
+    sequence_message_bypass_mark :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) marked[p] |=>
+                     stop_out[p].hdr.valid && stop_out[p].hdr.requester_taken &&
+                     message_core(stop_out[p].hdr) == $past(message_core(view[p].hdr)) &&
+                     stop_out[p].hdr.home_taken == $past(view[p].hdr.home_taken));
 
     sequence_message_watched :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -190,6 +190,7 @@ module lnc_ring_formal_tb;
   int unsigned both_grants;
   int unsigned reserved_block_inserts;
   int unsigned bypassed_cycles;
+  int unsigned bypass_replies;
 
   function automatic int unsigned count_of(logic [Stops-1:0] hits);
     return $countones(hits);
@@ -225,6 +226,7 @@ module lnc_ring_formal_tb;
       refills <= refills + count_of(hit_refill);
       reserved_passed <= reserved_passed + count_of(hit_reserved);
       bypassed_cycles <= bypassed_cycles + count_of(hit_bypass);
+      bypass_replies <= bypass_replies + count_of(u_harness.dropped | u_harness.marked);
       watched_returns  <= watched_returns + 32'(u_harness.watch_live &&
                                                 u_harness.watch_position == u_harness.watch_origin);
       grants <= grants + 32'(u_harness.grant_valid);
@@ -258,10 +260,11 @@ module lnc_ring_formal_tb;
     $display(
         "block grant cycles %0d, both grants held by different stops %0d, reserved block inserts %0d",
         block_grants, both_grants, reserved_block_inserts);
+    $display("replies removed or marked in bypass %0d", bypass_replies);
     if (inserts < cycles / 10 || removes < cycles / 20 || takes == 0 || resp_writes == 0 ||
         refills == 0 || reserved_passed == 0 || watched_returns == 0 || grants == 0 ||
         block_grants == 0 || both_grants == 0 || reserved_block_inserts == 0 ||
-        bypassed_cycles == 0)
+        bypassed_cycles == 0 || bypass_replies == 0)
       $error("the run did not reach every behaviour that the properties cover");
     else $display("TEST PASSED");
     $finish;

@@ -18,17 +18,20 @@ module lnc_ring_bound_tb;
   end
 
   // Test settings: percent chances per cycle of a new block, of asking
-  // before the block has waited a loop, and of probe traffic
+  // before the block has waited a loop and of probe traffic, and per mille
+  // chance of a node without a waiting block going into or out of bypass
   int unsigned cycles;
   int unsigned arrive_percent;
   int unsigned early_percent;
   int unsigned probe_percent;
+  int unsigned bypass_permille;
 
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("arrive=%d", arrive_percent)) arrive_percent = 30;
     if (!$value$plusargs("early=%d", early_percent)) early_percent = 10;
     if (!$value$plusargs("probe=%d", probe_percent)) probe_percent = 30;
+    if (!$value$plusargs("bypass=%d", bypass_permille)) bypass_permille = 5;
   end
 
   function automatic logic percent(int unsigned chance);
@@ -58,6 +61,21 @@ module lnc_ring_bound_tb;
     end
   end
 
+  // Nodes go into bypass only with no block waiting, and get none there
+  logic [Stops-1:0] bypass;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < Stops; p++) begin
+      if (!rst_n || stop_at_position(Cfg, p) >= stop_id_t'(Cfg.num_nodes)) begin
+        bypass[p] <= 1'b0;
+      end else if ($urandom_range(
+              0, 999
+          ) < bypass_permille && (bypass[p] || !u_harness.block_waiting[p])) begin
+        bypass[p] <= !bypass[p];
+      end
+    end
+  end
+
   // Harness
   wire stop_cmd_t [Stops-1:0] cmd;
   wire            [Stops-1:0] arrive;
@@ -70,7 +88,7 @@ module lnc_ring_bound_tb;
       .cmd_i         (cmd),
       .insert_data_i ('0),
       .take_i        ('0),
-      .bypass_i      ('0),
+      .bypass_i      (bypass),
       .watch_i       (1'b0),
       .watch_stop_i  ('0),
       .block_arrive_i(arrive)
@@ -94,7 +112,7 @@ module lnc_ring_bound_tb;
     assign own_block = view.hdr.kind == SlotBlock && view.hdr.valid && view.hdr.dest == Id;
     assign must_ask = u_harness.block_asked[p] || int'(u_harness.block_age[p]) >= Loop;
     assign cmd[p] = agent_cmd;
-    assign arrive[p] = draw_arrive[p];
+    assign arrive[p] = draw_arrive[p] && !bypass[p];
 
     always_comb begin
       agent_cmd = StopCmdIdle;
@@ -108,6 +126,7 @@ module lnc_ring_bound_tb;
           agent_cmd.insert = waiting && u_harness.block_usable[p];
           agent_cmd.insert_hdr.msg = draw_block_msg[p];
           agent_cmd.insert_hdr.dest = draw_dest[p];
+          if (draw_dest[p] < stop_id_t'(Cfg.num_nodes)) agent_cmd.insert_hdr.msg = MsgDataReply;
         end else begin
           agent_cmd.remove = view.hdr.valid && draw_remove[p];
           agent_cmd.insert = !view.hdr.valid && draw_probe[p] &&
@@ -124,6 +143,7 @@ module lnc_ring_bound_tb;
   int unsigned blocks = 0;
   int unsigned reserved_inserts = 0;
   int unsigned grant_changes = 0;
+  int unsigned bypass_drops = 0;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -135,6 +155,7 @@ module lnc_ring_bound_tb;
         end
       end
       if (u_harness.grant_change && u_harness.block_seen != '0) grant_changes <= grant_changes + 1;
+      bypass_drops <= bypass_drops + $countones(u_harness.dropped);
     end
   end
 
@@ -144,12 +165,12 @@ module lnc_ring_bound_tb;
     rst_n = 1'b1;
     repeat (cycles) @(negedge clk);
 
-    $display("blocks %0d, inserts into reserved slots %0d, block grants %0d", blocks,
-             reserved_inserts, grant_changes);
+    $display("blocks %0d, inserts into reserved slots %0d, block grants %0d, dropped in bypass %0d",
+             blocks, reserved_inserts, grant_changes, bypass_drops);
     for (int p = 0; p < Stops; p++)
     $display("position %0d: longest wait %0d cycles, bound %0d", p, longest[p], BlockBound);
-    if (blocks < cycles / 20 || reserved_inserts == 0 || grant_changes == 0)
-      $error("the run did not reach the block grant");
+    if (blocks < cycles / 20 || reserved_inserts == 0 || grant_changes == 0 || bypass_drops == 0)
+      $error("the run did not reach the block grant or a reply to a node in bypass");
     else $display("TEST PASSED");
     $finish;
   end

@@ -272,7 +272,8 @@ mask and the block reservation included, in SymbiYosys on the proof size,
 unbounded by k-induction at depth 16. It also proves the block grant's
 bound, that a staged block waits at most the Ring document's (6 + 5R) x L
 cycles for a block slot (312 at the proof size), unbounded by k-induction
-at depth 4 under the agent rules that the Ring document states, and a
+at depth 4 under the agent rules that the Ring document states, with nodes
+going into bypass and back whenever they have no block waiting, and a
 45-step cover shows the grant still reachable under those rules.
 `dv/formal/ring/README.rst` gives the tasks, their helper invariants and
 times.
