@@ -82,7 +82,9 @@ has one member except while a DMA write, an AMO or an SC is in flight,
 because those are ordered somewhere between acceptance and response, and
 the set then holds every state that applying them in any order can give.
 A load is checked against every value the set held between its acceptance
-and its completion. A Read-Write grant, an AMO old value, an SC result and
+and its completion, so a read accepted after a core's store was performed
+must return that store or a later one. A load that fails is reported with
+the last write performed before its acceptance. A Read-Write grant, an AMO old value, an SC result and
 the final memory image remove the states they rule out.
 
 An AMO is a read and a store at one place of the line's store order,
@@ -106,16 +108,16 @@ is why ``amo_add_counter`` runs its mixed operations four at a time.
 
 An AMO, LR or SC that is misaligned, outside memory or in a home's state
 region must end in ``Error``, and the model opens no write for it. Any
-other ``Error`` is a violation unless the test injects memory errors. A
-request that ends in ``Error`` read and wrote nothing, and the line is
-checked on as before. An error that follows a memory read error leaves the
-line as it was, because only a home that owns the line reads it from
-memory, and memory then holds its value. After any other error, a fill
-timeout, the line may also go back to the value memory last took, because
-the requester hands an E or M grant back to the home with an
-``EvictNotice`` and the home serves what memory holds (Protocol document,
-Errors and timeouts). The memory models tell the reference model of each
-line read they answer with an error.
+other ``Error`` is a violation unless the test allows it. A request that
+ends in ``Error`` read and wrote nothing, and the line keeps its value and
+is checked on as before. After a memory read error that is plain, because
+only a home that owns the line reads it from memory, and memory then holds
+its value. A fill timeout in these tests comes from latency alone, since
+no test loses a message on the ring, and the cluster must stay coherent
+whatever the latencies are (Interface document, Environment limits). So
+when the timed-out fill carried an owner's stores, those stores are still
+the line's value, and a later load that returns what memory held before
+them is a violation.
 A successful atomic must be answered with ``Done`` and state I.
 
 A cluster reset in the middle of a test drops every request in flight in
@@ -652,6 +654,39 @@ before nodes 0 to 3.
        ``Upgrade`` saw no ``RecallInvalidate`` of its line at the core port
        meanwhile, because the victim recall of a waiting ``Upgrade`` turns
        it into a ``ReadUnique`` and an ``Upgrade`` in an MSHR keeps its way
+   * - ``dir_c7_error_fill_drops_shared_copy_formal``
+     - nodes 0 and 1 hold a line S, core 0 gives its copy back and sends
+       ``ReadUnique``, whose memory read the home's memory answers with
+       SLVERR; core 2 then reads, stores and writes the line back into its
+       L2, and core 0 reads it again. Line ``0xa7`` and two fresh lines
+     - core 0's ``ReadUnique`` ends in ``Error``; core 0's last read returns
+       core 2's store
+   * - ``dir_c6_second_read_after_write``
+     - cores 1 and 2 share a fresh home-0 line and core 5 holds another
+       line S; core 0 writes that line and core 5 holds its recall back
+       (at most 400 cycles), so node 5's fills wait. Core 5 reads the first
+       line, core 1 stores to it 0 to 44 cycles later (step 4), and core 5
+       reads it again 0 to 9 cycles (step 3) after core 1's store was
+       performed
+     - a second read accepted after the store returns the stored value (the
+       reference model checks every load against the values its line held
+       from its acceptance on); a second read was accepted while the first
+       was still open
+   * - ``dir_c9_state_pressure_dma_limit1``,
+       ``dir_c9_state_pressure_dma_limit31``
+     - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
+       writes; for 30,000 cycles the three cores keep up to 10 loads,
+       stores, evictions, cleans and flushes open on 16 lines, two in each
+       of the 8 state entries, and a DMA burst starts in 6% of the cycles
+       (80% writes, up to 171 beats, INCR inside its 4 KiB page). One
+       burst in 20 is aimed at the state region, which the bridge answers
+       with DECERR, and one in five starts within 8 lines below it
+     - no core request stays open past the wait bound that the reference
+       model holds it to, and no DMA line past twice that bound, timed
+       like the reference model from its burst's address handshake. A
+       watchdog of the test checks it every 64 cycles, prints the late
+       requests and home 0's state-cache and busy-nack counters, and ends
+       the test, because a hung cluster never drains
 
 Protocol model counterexamples M1 to M5 have the tests above. M6, the
 reissue bound with eight nodes, is checked by ``tts_lock`` and
