@@ -36,8 +36,7 @@ module lnc_regs_counters #(
   assign unused_fields = ^{ring_events_i.parity_frame, bridge_events_i.decode_error,
                            bridge_events_i.slave_error};
 
-  // Unmatched blocks of a node or of its stop in bypass, which never come in
-  // one cycle
+  // Unmatched blocks of a node or of its stop in bypass
   logic [Cfg.num_nodes-1:0] node_unmatched;
 
   for (genvar node = 0; node < Cfg.num_nodes; node++) begin : g_node_unmatched
@@ -217,6 +216,15 @@ module lnc_regs_counters #(
     end
   end
   // verilog_format: on
+
+  // A node and its stop in bypass never report an unmatched block together
+  for (genvar node = 0; node < Cfg.num_nodes; node++) begin : gen_unmatched_check
+    localparam int unsigned Position = node_position(Cfg, node);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(node_events_i[node].unmatched_block &&
+                       stop_events_i[Position].unmatched_block));
+  end
 `endif
 
 endmodule
