@@ -14,6 +14,7 @@ bound or left waiting, B from the review of the reissue
 bound, same-core requests to one line and the throughput figure, and C
 from cases run at the cluster's ports and on single units after the units
 were laid out.
+from cases run at the cluster's ports on the laid-out design.
 
 .. list-table::
    :header-rows: 1
@@ -826,3 +827,32 @@ were laid out.
        probes, which is right whether or not a node owns the line.
      - ``dir_c2_state_entry_read_error_formal``,
        ``home/state_read_errors``, ``home_state/small_fill_errors``
+   * - C4
+     - A node powering down (or reset by software) acks a ``ReadUnique`` as
+       owner during its flush. The reply waits for the L1 recall, and once
+       its data is in the node's staged block register, ``drained``,
+       ``flushed`` and ``windows_closed`` all read high, because the staged
+       block was not in the drain condition and such a reply holds no
+       transfer window. The stop goes into bypass with the reply unsent, the
+       requester is never answered and the core's stores are lost.
+     - high
+     - ``drained`` and ``flushed`` stay low while the staged block or
+       notice registers are full, a source offers a message, or the snoop
+       unit has decided a reply that it has not yet offered. Every busy
+       MSHR already keeps ``drained`` low.
+     - ``node/node_power_reply``, ``node/node_power_reply_slow``
+   * - C5
+     - A ``DataReply`` that outlives its requester's fill timeout arrives
+       after the node has powered down. A stop in bypass acted on nothing
+       and the master removes no block, so the reply went round for as long
+       as the node stayed off, taking a block slot every loop. With four
+       such replies on ``FormalCfg`` no block slot was ever free and the
+       other nodes' requests ended in fill timeouts.
+     - high
+     - A stop in bypass removes a ``DataReply`` addressed to it, or sets
+       ``requester_taken`` when the home still needs its copy, and counts it
+       in ``UNMATCHED_BLOCKS``. The block grant's bound is proved with nodes
+       going into bypass.
+     - ``dir_c5_late_blocks_for_bypassed_stop_formal``,
+       ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
+       ring proofs (``make formal``)

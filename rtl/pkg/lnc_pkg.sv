@@ -584,6 +584,7 @@ package lnc_pkg;
     logic notice_busy;
     logic block_slot;
     logic block_busy;
+    logic unmatched_block;
   } stop_events_t;
 
   typedef struct packed {
@@ -625,7 +626,8 @@ package lnc_pkg;
   } node_power_ctrl_t;
 
   // drained: no core request in the node, every MSHR idle and the send queue
-  // empty; flushed: the walk has left no E or M line in the L2
+  // empty; flushed: the walk has left no E or M line in the L2 and the send
+  // queue is empty
   typedef struct packed {
     logic drained;
     logic flushed;
