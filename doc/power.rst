@@ -70,8 +70,8 @@ after the sequencer raises it. Until then it keeps answering probes for
 the node. A node that held the probe or block escalation grant has no
 waiting request once it is drained, and a stop in bypass sets no
 starvation bit, so the master ends the grant after one loop. A reply that
-reaches the node after it has gone off, for a request that ended with the
-fill timeout, is removed by its stop (Ring document, Bypass), so the rest
+reaches the node after it has gone off, for an S grant that ended with
+the fill timeout, is removed by its stop (Ring document, Bypass), so the rest
 of the cluster keeps its block slots.
 
 Wake

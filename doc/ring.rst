@@ -173,8 +173,9 @@ cycle after it falls. While the stop is in bypass, its view is not valid,
 every command and ``take_i`` are ignored, and slots pass through the same
 two registers unchanged, with the same data-enable rule. The one exception
 is a ``DataReply`` addressed to the stop, with ``ring_ready`` and good
-parity. Such a reply can reach a node in bypass when its request ended
-with the fill timeout before the node was powered down, and without an
+parity. Such a reply can reach a node in bypass when its S grant ended
+with the fill timeout before the node was powered down (an E or M grant
+keeps its MSHR, and so the node, until the reply comes), and without an
 agent it would go round for as long as the node stays off, taking a block
 slot every loop. The stop therefore does the requester's part itself. It
 removes the reply, or sets ``requester_taken`` when ``update_home`` is set
