@@ -714,9 +714,10 @@ before nodes 0 to 3.
        holds four lines M in its L1 and answers recalls 8 cycles after
        taking them. An unhindered power-down first gives the time at which
        the flush recalls the line that it reaches last. Then software sets
-       the node's ``DOWN`` bit, or its ``NODE_RESET`` bit, and the node
-       upstream stores to that line 50 to 15 cycles before that time, one
-       cycle apart, 72 trials. A wake serves one trial of every node
+       the node's ``NODE_RESET`` bit, or its ``DOWN`` bit, and the node
+       upstream stores to that line 60 to 15 cycles before that time, in
+       steps of 5, every node at every time, 120 trials. A wake serves one
+       trial of every node
      - the store is answered within 20,000 cycles and the storing core
        then reads the flushed node's store; the node goes off, or comes
        back on after the reset

@@ -36,8 +36,9 @@ package lnc_fault_sweeps_pkg;
     localparam int unsigned HangCycles = 20000;
     // Request times swept, in cycles before the unhindered flush recalls
     // the line that it reaches last
-    localparam longint FlushEarliest = 50;
+    localparam longint FlushEarliest = 60;
     localparam longint FlushLatest = 15;
+    localparam longint FlushStep = 5;
     localparam int unsigned SlowRead = 240;
     localparam int unsigned IdleLoops = 40;
     localparam int unsigned ShortTimeout = 150;
@@ -389,16 +390,14 @@ package lnc_fault_sweeps_pkg;
       env.write_reg(lnc_reg_map::PowerRequest, down_mask);
       foreach (owners[k]) wait_node_back(test, owners[k], "dir_c4");
 
+      // Every owner at every request time, a reset and a power-down each
       round = 1;
       trials = 0;
-      for (int reset = 0; reset < 2; reset++) begin
-        longint offset;
-        offset = latest - FlushEarliest;
-        while (offset <= latest - FlushLatest) begin
+      for (longint offset = latest - FlushEarliest; offset <= latest - FlushLatest;
+           offset += FlushStep) begin
+        for (int reset = 1; reset >= 0; reset--) begin
           foreach (owners[k]) begin
-            if (offset > latest - FlushLatest) break;
             flush_trial(test, bases, owners[k], last, reset != 0, offset, round, down_mask);
-            offset++;
             trials++;
           end
           down_mask = 0;
