@@ -11,7 +11,8 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 
 # Data ports only: the reset is synchronized inside the block and its tree
-# is not buffered before placement
+# is not buffered before placement. The units' layouts give the cluster's
+# ports the same 600 ps.
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_ni]]
 
