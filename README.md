@@ -104,7 +104,7 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | with port budgets that add up to one cycle across every link between units, six units routed with no DRC violation, every net routed, setup slack at least +34.8 ps at WC (the home) and hold slack at least +14.3 ps at BC, each proved equal to its RTL (the power manager with the checker's clock and reset rule off); the node meets the clock by +115.0 ps at WC with 600 ps on every port and has not been laid out with the budgets: met for six units, open for the node |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | with port budgets that add up to one cycle across every link between units, all seven units routed with no DRC violation, every net routed, setup slack at least +34.8 ps at WC (the home) and hold slack at least +8.8 ps at BC (the node), each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
 | the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
@@ -504,9 +504,8 @@ Known weaknesses:
   another unit's slack by over 100 ps between runs: on runs of this tree's
   earlier RTL the L2 met the clock by only 0.2 ps, and on another the
   atomics unit's adder missed by 134 ps. Only the unit layouts of
-  `make pnr` sign timing off, and there the node meets the clock by 115 ps
-  at WC, in a layout with 600 ps on every port that predates the port
-  budgets.
+  `make pnr` sign timing off, and there the node meets the clock by
+  127.1 ps at WC with the port budgets.
 - The unit layouts' port budgets start at the ideal clock edge, while each
   layout builds its own clock tree, so a link into a unit with a longer
   tree than the sender's (a stop's link view into a node) is credited with
