@@ -163,7 +163,7 @@ LR/SC reservation                              an SC succeeds only after an LR o
 nothing lost or applied twice                  every memory write is a value the line held, and the final image equals the
                                                end of the store order
 every request completes                        each core request within the escalation bound below, each DMA line
-                                               operation within twice that bound
+                                               operation within the DMA line limit below
 reissues stay bounded                          each request's nacks, counted on the ring, at most the bound below
 escalation holds the request                   no unescalated reissue after more nacks than the retry limit
 nacked Upgrade becomes ReadUnique              no Upgrade reissued as Upgrade
@@ -694,7 +694,7 @@ before nodes 0 to 3.
        burst in 20 is aimed at the state region, which the bridge answers
        with DECERR, and one in five starts within 8 lines below it
      - no core request stays open past the wait bound that the reference
-       model holds it to, and no DMA line past twice that bound, timed
+       model holds it to, and no DMA line past its DMA line limit, timed
        like the reference model from its burst's address handshake. A
        watchdog of the test checks it every 64 cycles, prints the late
        requests and home 0's state-cache and busy-nack counters, and ends
@@ -844,9 +844,19 @@ bridge starts while
 one of its nacked
 operations waits
 request or DMA         ``(L + 1)((L + 2)P + 3) + 2P + hAT`` plus    689,582 cycles for the
-operation              ``FILL_TIMEOUT`` and 1,000 cycles, from      bridge
+operation ``W``        ``FILL_TIMEOUT`` and 1,000 cycles, from      bridge
                        handshake to response
+DMA line               ``(floor(Q / B) + 1) W`` from its burst's    ``W`` for up to 15 lines
+                       address handshake                            ahead
 =====================  ===========================================  =========================
+
+A DMA line also waits for a slot behind the ``Q`` line operations that
+were still open when its burst's address was accepted, its own burst's
+earlier lines included. Every slot finishes its operation within ``W``, so
+after ``floor(Q / B)`` rounds of ``W`` the line has a slot, and it then
+needs one more ``W``. In the proof configuration (``B`` = 2) at ``L`` = 1,
+``W`` is 13,230 cycles, so a line with 196 lines ahead of it is allowed
+99 times that.
 
 A turn starts when the master grants the stop. The reserved slot reaches
 it within two loops, and a starving notice of a parity may go out ahead of

@@ -297,7 +297,7 @@ package lnc_port_fault_tests_pkg;
       return env.ref_model.cycle - first_seen[ticket.what];
     endfunction
 
-    // Requests and DMA lines open past the bound (DMA lines twice that),
+    // Requests open past the bound and DMA lines past their own limit,
     // oldest first in the report
     function int unsigned late_requests(longint limit, bit show, string test);
       longint seen[string];
@@ -316,7 +316,7 @@ package lnc_port_fault_tests_pkg;
       foreach (env.ref_model.open_dma[key]) begin
         longint age;
         age = age_of(env.ref_model.open_dma[key], seen);
-        if (age <= 2 * limit) continue;
+        if (age <= env.ref_model.dma_line_limit(env.ref_model.open_dma[key])) continue;
         late++;
         if (show && shown++ < 12)
           $display("%s: open for %0d cycles: %s", test, age, env.ref_model.open_dma[key].what);
@@ -348,7 +348,7 @@ package lnc_port_fault_tests_pkg;
                  lnc_ring_stats::escalated[s], lnc_ring_stats::acks[s], lnc_ring_stats::nacks[s]);
       end
       env.fail($sformatf(
-               "%s: %0d requests and DMA lines open past the wait bound of %0d cycles (DMA lines twice that) at cycle %0d",
+               "%s: %0d requests and DMA lines open past the wait bound of %0d cycles (DMA lines by their place in the bridge's queue) at cycle %0d",
                test,
                late,
                limit,

@@ -181,6 +181,7 @@ package lnc_ref_model_pkg;
     int agent;
     string what;
     longint start;
+    int unsigned ahead;
     line_addr_t line;
     int slot;
     lnc_ref_observer observer;
@@ -1007,6 +1008,7 @@ package lnc_ref_model_pkg;
       ticket.agent = DmaAgent;
       ticket.what = $sformatf("%s line 0x%010h (issued cycle %0d)", what, addr_of(line), cycle);
       ticket.start = cycle;
+      ticket.ahead = open_dma.size();
       ticket.line = line;
       ticket.observer = null;
       ticket.has_request = 1'b0;
@@ -1044,6 +1046,7 @@ package lnc_ref_model_pkg;
       ticket.agent = DmaAgent;
       ticket.what = $sformatf("%s line 0x%010h (issued cycle %0d)", what, addr_of(line), cycle);
       ticket.start = cycle;
+      ticket.ahead = open_dma.size();
       ticket.line = line;
       ticket.slot = -1;
       ticket.has_request = 1'b0;
@@ -1129,15 +1132,24 @@ package lnc_ref_model_pkg;
         end
       end
       foreach (open_dma[key]) begin
-        // A DMA line waits behind the bridge's other lines, so its watchdog
-        // is twice the bound of one request
-        if (cycle - open_dma[key].start > 2 * request_timeout) begin
+        if (cycle - open_dma[key].start > dma_line_limit(open_dma[key])) begin
           violation($sformatf(
-                    "%s has not completed after %0d cycles", open_dma[key].what, 2 * request_timeout
+                    "%s has not completed after %0d cycles",
+                    open_dma[key].what,
+                    dma_line_limit(
+                        open_dma[key]
+                    )
                     ));
           open_dma[key].start = cycle;
         end
       end
+    endfunction
+
+    // A DMA line waits for a slot behind the lines that were open when its
+    // burst was accepted, and the bridge's slots each finish one operation
+    // within the request bound
+    function longint dma_line_limit(lnc_ref_ticket ticket);
+      return longint'(ticket.ahead / cfg.bridge_inflight + 1) * request_timeout;
     endfunction
 
     // End of test
