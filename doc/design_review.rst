@@ -853,6 +853,5 @@ from cases run at the cluster's ports on the laid-out design.
        ``requester_taken`` when the home still needs its copy, and counts it
        in ``UNMATCHED_BLOCKS``. The block grant's bound is proved with nodes
        going into bypass.
-     - ``dir_c5_late_blocks_for_bypassed_stop_formal``,
-       ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
+     - ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
        ring proofs (``make formal``)

@@ -58,19 +58,22 @@ starvation escalation, DMA coherence and node power-down.
 
 This tree is the candidate for release 1.0, and its figures were
 measured on commit `178de5b` unless a figure names another commit. Later
-commits change the home's block buffers and state cache, and the figures
-have not been measured again on them. Every unit is built
+commits change the node, the home, the ring stop and the register block
+(lost data, hangs and protocol errors at the ports, and the unit port
+budgets), and the synthesis, netlist test and layout figures have not been
+measured again on them. Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
 Every test that CI runs passes in the simulator and in Verilator. The
 tests listed under Known issues fail and stay out of CI: `tb/throughput`
 measures a target that the design misses, and the others show a node's
-starving notices asking for the probe grant during its rest, home 0's reads
-waiting behind DMA writes at its memory port past the fill timeout, an
-error response from random register state in Verilator at a retry limit of
-20, and a counter read in Verilator that the documents leave unsettled.
-No data corruption is known.
+starving notices asking for the probe grant during its rest, requests that
+outlive the proof configuration's 512-cycle fill timeout under DMA and
+state-cache pressure, an error response from random register state in
+Verilator at a retry limit of 20, a counter read in Verilator that the
+documents leave unsettled, and two tests whose stimulus no longer reaches
+the case they were written for. No data corruption and no hang is known.
 
 | unit | module | state |
 |---|---|---|
@@ -111,7 +114,7 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | with port budgets that add up to one cycle across every link between units, all seven units routed with no DRC violation, every net routed, setup slack at least +34.8 ps at WC (the home) and hold slack at least +8.8 ps at BC (the node), each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of commit `ce84f26`, which lacks the later fixes of the node, home, ring stop and register block: with port budgets that add up to one cycle across every link between units, all seven units routed with no DRC violation, every net routed, setup slack at least +34.8 ps at WC (the home) and hold slack at least +8.8 ps at BC (the node), each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
 | the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
@@ -319,7 +322,9 @@ other test.
 | `tb/throughput` | probe-slot utilization misses the target (below) |
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
-| `tb/home_pins_dma_31_formal` | home 0's reply reads wait behind block writes at its memory port, which the DMA writes keep busy, so acked reads end in fill timeouts; not fixed |
+| `tb/dir_c9_state_pressure_dma_limit31` | at a retry limit of 31, with DMA bursts and state-cache pressure on home 0, four core requests and two DMA reads wait longer than the proof configuration's 512-cycle fill timeout and end in `Error`; no stale data and no broken reissue bound was seen; whether the test should set `FILL_TIMEOUT` above its wait bound is not settled |
+| `tb/dir_c4_probe_meets_power_down_flush` | the test's sweep can pick as requester a node that it keeps powered down, whose store is never accepted; the test is at fault, and row C4's unit tests `node/node_power_reply` and `node/node_power_reply_slow` pass |
+| `tb/dir_c5_late_blocks_for_bypassed_stop_formal` | the test's slow reads are granted E, and a timed-out E grant keeps its MSHR until its reply comes, so the collision the test was written for is no longer reached; the ring tests of row C5 pass |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Missed targets:
@@ -368,6 +373,43 @@ Not built or not run:
   their timing follows the seed were not soaked.
 
 Known weaknesses:
+
+- The proof configuration's fill timeout reset value of 512 cycles is below
+  waits that the reissue bound allows, so requests can end in `Error`
+  without a fault, as in `tb/dir_c9_state_pressure_dma_limit31` at a retry
+  limit of 31. A timed-out E or M grant keeps its line until the reply
+  comes, so no data is lost. Other seeds of that test also ended in
+  `Error`, and one seed of the retry-limit-1 form failed the cluster
+  assertion `sequence_progress_response` for node 2; these runs were not
+  traced and their seeds are not in the lists.
+- A reply lost after an E or M grant keeps the requester's MSHR busy for
+  good, so the line stays unusable and the node can never drain for
+  power-down. A later miss of such a line blocks the node's later misses
+  behind it. The late write-back of a timed-out grant is always dirty.
+- A state-entry read that keeps failing leaves the requests to its lines
+  nacked for as long as the memory fails, rather than ending them.
+- While a locally answered fill of M or grant waits for the core, escalated
+  probes to the line are nacked too, and the reissue bound has no term for
+  that wait beyond the core's fill acceptance limit. The protocol models
+  do not model such owed lines. The test of row C1 failed on the old RTL
+  only with holds of 64 and 151 cycles.
+- The home's eviction of a pinned state-cache entry when its block buffers
+  are stuck is not counted in the reissue bound, and its longer victim path
+  has not been through synthesis.
+- The drain condition of row C4 leaves out a probe in the node's snoop
+  pipeline before its decision, which we argue cannot owe a message, but
+  this was not proved. The fix-removal row C4 takes out only the staged
+  block part.
+- The block grant's bound is proved under assumptions on nodes in bypass
+  and on replies, and whether each is needed was not shown.
+- The Interface document says an I/O bridge operation that has waited past
+  the retry limit holds its probe slot, while the RTL only raises its
+  starving request. At high retry limits the bridge's later queued slots may
+  starve, which we found by reasoning only.
+- The unit port budgets are taken from the ideal clock edge, the wires
+  between units are not placed, the ring stop's layout is that of a node's
+  stop, every agent's command port shares one budget and hold is not
+  budgeted.
 
 - `tb/snoop_filter` measures one layout of start lines per seed, with
   two pairs of streams walking the same sets in step, and was run on four
