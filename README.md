@@ -58,10 +58,9 @@ starvation escalation, DMA coherence and node power-down.
 
 This tree is the candidate for release 1.0, and its figures were
 measured on commit `178de5b` unless a figure names another commit. Later
-commits change the node, the home, the ring stop and the register block
-(lost data, hangs and protocol errors at the ports, and the unit port
-budgets), and the synthesis, netlist test and layout figures have not been
-measured again on them. Every unit is built
+commits change the node, the home, the ring stop and the register block.
+The layouts were made again on that RTL, but synthesis of the full-size
+design and the netlist test were not. Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
@@ -114,7 +113,7 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of commit `ce84f26`, which lacks the later fixes of the node, home, ring stop and register block: with port budgets that add up to one cycle across every link between units, all seven units routed with no DRC violation, every net routed, setup slack at least +34.8 ps at WC (the home) and hold slack at least +8.8 ps at BC (the node), each proved equal to its RTL (the power manager with the checker's clock and reset rule off): met |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `bf410e7`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), hold slack at least +12.8 ps at BC (the node), setup slack at least +43.2 ps at WC in six units, and -5.0 ps at WC in the home: missed by 5.0 ps in the home |
 | the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
@@ -328,6 +327,12 @@ other test.
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Missed targets:
+
+- The home misses 450 MHz after layout by 5.0 ps at WC (`make pnr-home`,
+  RTL of commit `bf410e7`); the other six units meet it. The home's RTL
+  gained the block buffers' turns at the state-cache lookup and the held
+  and pinned entries after its last layout that met the clock (+34.8 ps
+  on commit `ce84f26`).
 
 - Probe-slot utilization is 71.3% against 80% (`make test-known`,
   `tb/throughput`). The block slots leaving both homes are about 91%
