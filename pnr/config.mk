@@ -76,8 +76,9 @@ export PLACE_PINS_ARGS  = $($(UNIT)_PINS_ARGS)
 export PLACE_DENSITY    ?= 0.60
 export HOLD_SLACK_MARGIN ?= 20
 
-# The node's repair aims for 50 ps of setup slack, because its core inputs
+# The node's and the home's repair aims for 50 ps of setup slack, because its core inputs
 # carry long chains of hold buffers whose wires the global route estimate
 # underrates (an input into the L2's write data lost 29 ps to detailed routing).
 node_SETUP_MARGIN = 50
+home_SETUP_MARGIN = 50
 export SETUP_SLACK_MARGIN ?= $(or $($(UNIT)_SETUP_MARGIN),20)

@@ -59,8 +59,8 @@ starvation escalation, DMA coherence and node power-down.
 This tree is the candidate for release 1.0, and its figures were
 measured on commit `178de5b` unless a figure names another commit. Later
 commits change the node, the home, the ring stop and the register block.
-The layouts were made again on that RTL, but synthesis of the full-size
-design and the netlist test were not. Every unit is built
+The layouts and the netlist test were made again on that RTL, but
+synthesis of the full-size design was not. Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
@@ -113,8 +113,8 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
 | 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `bf410e7`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), hold slack at least +12.8 ps at BC (the node), setup slack at least +43.2 ps at WC in six units, and -5.0 ps at WC in the home: missed by 5.0 ps in the home |
-| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist, every control output known after reset: met |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `bf410e7`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), hold slack at least +12.8 ps at BC (the node), setup slack at least +43.2 ps at WC in six units, and -0.9 ps at WC in the home: missed by 0.9 ps in the home |
+| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `bf410e7`, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -175,16 +175,10 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 13 minutes (802 s) as `bash .ci/run` on a clean clone of
-commit `debab6f` with an empty home folder, on an 8-core machine with no
-other job of the project running. In that run 356 simulator tests, 198
-Verilator unit tests and 74 top-level and cluster harness tests in
-Verilator passed, 28 mutants were killed and three waived or proved
-equivalent, the ring proofs passed (the longest task, `prove`, took 6
-minutes), coverage came to 98.9% of lines and 97.6% of branches with all
-31 cover points hit, and CI ended with `634 passed, 0 failed`. An earlier
-run of the same steps beside a unit layout and four other simulation and
-proof jobs took 23 minutes.
+`make ci` took 14 minutes as `bash .ci/run` on a clean clone of commit
+`c32f0e1` with an empty home folder, on an 8-core machine that was also
+running a layout. It ended with `683 passed, 0 failed`, the ring proofs'
+longest task taking 13 minutes, and coverage passed its gate.
 
 ## Documents
 
@@ -328,8 +322,10 @@ other test.
 
 Missed targets:
 
-- The home misses 450 MHz after layout by 5.0 ps at WC (`make pnr-home`,
-  RTL of commit `bf410e7`); the other six units meet it. The home's RTL
+- The home misses 450 MHz after layout by 0.9 ps at WC (`make pnr-home`,
+  RTL of commit `bf410e7`, with the home's repair aiming at 50 ps of setup
+  slack; with the default 20 ps it missed by 5.0 ps). The other six units
+  meet it. The home's RTL
   gained the block buffers' turns at the state-cache lookup and the held
   and pinned entries after its last layout that met the clock (+34.8 ps
   on commit `ce84f26`).
