@@ -1278,7 +1278,7 @@ module tb_lnc_l2;
                  dut.u_recall.fill_clear_o);
         if (dut.u_recall.count_up || dut.u_recall.count_down)
           $display(
-              "      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b adopt %b probe %b",
+              "      count up %b down %b/%b cur %b line %0d mark %b unmark %b answer %b cancel %b park %b join %b again %b",
               dut.u_recall.count_up,
               dut.u_recall.count_down,
               dut.u_recall.down_epoch,
@@ -1289,8 +1289,8 @@ module tb_lnc_l2;
               dut.answer_valid,
               dut.recall_cancel,
               dut.reply_park,
-              dut.u_recall.adopt,
-              dut.u_recall.answer_entry_probe
+              dut.u_recall.join_entry,
+              dut.u_recall.again
           );
         if (dut.c_valid_q) begin
           string ways;

@@ -6,6 +6,9 @@
 // without data follows the write-back before the answer. With +shared_entry
 // there is no crossing: a FlushLine's recall is out when an owner fetch and
 // an owner give-up of the line arrive, and both replies ride on its entry.
+// With +own_share, the core's own ReadShared has its RecallShare out when an
+// invalidation without data (a WriteFull acked as owner) takes the line, and
+// with +evict_first as well the core evicts the line before it answers.
 module tb_lnc_l2_crossing;
 
   import lnc_pkg::*;
@@ -14,6 +17,7 @@ module tb_lnc_l2_crossing;
   `include "tb_lnc_l2_bench.svh"
 
   localparam line_addr_t Line = 34'h15;
+  localparam line_addr_t OtherLine = 34'h16;
   localparam int unsigned Timeout = 400;
 
   function automatic line_data_t pattern(int version);
@@ -67,10 +71,13 @@ module tb_lnc_l2_crossing;
   way_t line_way;
 
   core_response_t responses[$];
+  core_response_t other_responses[$];
 
   always @(posedge clk) begin
     if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready && core_rsp.rsp.id == core_id_t'(5))
       responses.push_back(core_rsp.rsp);
+    if (rst_n && core_rsp.rsp_valid && core_req.rsp_ready && core_rsp.rsp.id == core_id_t'(6))
+      other_responses.push_back(core_rsp.rsp);
     if (rst_n && core_rsp.rcl_valid && core_req.rcl_ready) recalls.push_back(core_rsp.rcl);
     if (rst_n && snoop_data_valid && snoop_data_ready) replies.push_back(snoop_data);
     if (rst_n && dir_valid && dir_ready && dir.line == Line && dir.op == DirFill)
@@ -81,13 +88,13 @@ module tb_lnc_l2_crossing;
 
   // One snoop command, offered for one cycle; invalidating probes are
   // announced at their commit, with the command
-  task automatic snoop(snoop_action_e action, bit need_data = 1'b1);
+  task automatic snoop(snoop_action_e action, bit need_data = 1'b1, msg_e msg = MsgReadUnique);
     @(negedge clk);
     if (!reply_room) fail("no reply room for an owner probe");
     snoop_cmd_valid = 1'b1;
     snoop_cmd = '{action: action, line: Line, way: line_way, need_data: need_data};
     probe_seen_valid = action inside {SnoopInvalidate, SnoopGiveUp};
-    probe_seen = '{line: Line, msg: MsgReadUnique, source: stop_id_t'(5), nacked: 1'b0};
+    probe_seen = '{line: Line, msg: msg, source: stop_id_t'(5), nacked: 1'b0};
     @(posedge clk);
     if (!snoop_cmd_ready) fail("snoop command not taken in the cycle it was offered");
     @(negedge clk);
@@ -332,6 +339,159 @@ module tb_lnc_l2_crossing;
       fail("read after the give-up not answered with the L1's data");
   endtask
 
+  // The core's ReadShared finds its L1 holding the line modified and sends
+  // a RecallShare, which the core takes. A WriteFull is then acked as owner
+  // (an invalidation without data), and the core answers the recall with
+  // its stores and keeps S. That copy is older than the WriteFull, so a
+  // RecallInvalidate must follow, and neither the read nor a fill of another
+  // line that arrives meanwhile may reach the core before the L1 has given
+  // the copy up. With +evict_first the core evicts the line before it
+  // answers, and the answer then settles the invalidation.
+  task automatic own_share_then_invalidate();
+    longint unsigned start;
+    longint unsigned acked_at;
+    line_data_t written_value;
+    line_data_t other_value;
+    bit evict_first;
+    evict_first = $test$plusargs("evict_first");
+    written_value = pattern(3);
+    other_value = pattern(4);
+    core_req.rcl_ready = 1'b0;
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = CoreReadShared;
+    core_req.req.id = core_id_t'(5);
+    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+    start = cycle;
+    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+    if (!core_rsp.rcl_valid) begin
+      fail("no recall for the read");
+      return;
+    end
+    if (core_rsp.rcl.kind != RecallShare || core_rsp.rcl.line != Line)
+      fail($sformatf(
+           "read's recall is kind %0d of line %h, expected a share of %h",
+           core_rsp.rcl.kind,
+           core_rsp.rcl.line,
+           Line
+           ));
+    @(negedge clk);
+    core_req.rcl_ready = 1'b1;
+    wait_for(HandshakeRecall);
+
+    // The read misses once the line is gone, and the home's fill brings
+    // the written data. The fill is offered whenever the miss leaves.
+    fork
+      forever begin
+        @(posedge clk);
+        if (miss_valid && miss_ready && miss.line == Line) begin
+          if (miss.msg != MsgReadShared) fail($sformatf("miss %0d after the write", miss.msg));
+          @(negedge clk);
+          while (fill_valid) @(negedge clk);
+          fill_valid = 1'b1;
+          fill = '{
+              mshr: mshr_index_t'(1),
+              line: Line,
+              state: LineS,
+              grant: 1'b0,
+              error: 1'b0,
+              data: written_value
+          };
+          wait_for(HandshakeFill);
+          @(negedge clk);
+          fill_valid = 1'b0;
+        end
+      end
+    join_none
+
+    // The WriteFull passes, and the core answers about ten cycles later
+    snoop(SnoopInvalidate, 1'b0, MsgWriteFull);
+    repeat (4) @(posedge clk);
+    if (evict_first) release_line(ReleaseWriteBack, stored_value);
+    repeat (4) @(posedge clk);
+    release_line(evict_first ? ReleaseAck : ReleaseData, evict_first ? '0 : stored_value);
+
+    // The copy the L1 kept is recalled. A read of another line misses
+    // meanwhile, and its fill waits for the recall's answer too.
+    if (!evict_first) begin
+      start = cycle;
+      while (recalls.size() < 2 && cycle - start < Timeout) @(posedge clk);
+      if (recalls.size() < 2) begin
+        fail("no recall of the copy the L1 kept after the write");
+        disable fork;
+        return;
+      end
+      if (recalls[1].kind != RecallInvalidate || recalls[1].line != Line)
+        fail($sformatf(
+             "second recall is kind %0d of line %h, expected an invalidation of %h",
+             recalls[1].kind,
+             recalls[1].line,
+             Line
+             ));
+      @(negedge clk);
+      core_req.req_valid = 1'b1;
+      core_req.req = '0;
+      core_req.req.op = CoreReadShared;
+      core_req.req.id = core_id_t'(6);
+      core_req.req.addr = addr_t'(OtherLine) << LineOffsetWidth;
+      wait_for(HandshakeRequest);
+      @(negedge clk);
+      core_req.req_valid = 1'b0;
+      wait_for(HandshakeMiss);
+      if (miss.line != OtherLine || miss.msg != MsgReadShared)
+        fail("read of the other line sent as another request");
+      fork
+        begin
+          @(negedge clk);
+          fill_valid = 1'b1;
+          fill = '{
+              mshr: mshr_index_t'(2),
+              line: OtherLine,
+              state: LineS,
+              grant: 1'b0,
+              error: 1'b0,
+              data: other_value
+          };
+          wait_for(HandshakeFill);
+          @(negedge clk);
+          fill_valid = 1'b0;
+        end
+      join_none
+      repeat (20) @(posedge clk);
+      if (responses.size() != 0 || other_responses.size() != 0)
+        fail("fill answered before the L1 gave up its old copy");
+      release_line(ReleaseAck, '0);
+    end
+    acked_at = cycle;
+
+    // Then the read is answered with the written data
+    start = cycle;
+    while ((responses.size() == 0 || !idle || fill_valid ||
+            (!evict_first && other_responses.size() == 0)) && cycle - start < Timeout)
+      @(posedge clk);
+    disable fork;
+    if (responses.size() != 1) begin
+      fail($sformatf("%0d responses to the read, expected 1", responses.size()));
+    end else if (responses[0].kind != RspFill || responses[0].state != LineS ||
+                 responses[0].data != written_value) begin
+      fail("read not answered with a fill of S and the written data");
+    end
+    if (!evict_first) begin
+      if (other_responses.size() != 1 || other_responses[0].kind != RspFill ||
+          other_responses[0].data != other_value)
+        fail("read of the other line not answered with its fill");
+    end
+    if (recalls.size() != (evict_first ? 1 : 2))
+      fail($sformatf("%0d recalls, expected %0d", recalls.size(), evict_first ? 1 : 2));
+    if (replies.size() != 0) fail($sformatf("%0d owner replies, expected none", replies.size()));
+    if (!idle) fail("recall entries, reply slots or requests still busy");
+    $display("last recall answered at %0d", acked_at);
+  endtask
+
   initial begin
     late_giveup  = $test$plusargs("late_giveup");
     shared_entry = $test$plusargs("shared_entry");
@@ -377,6 +537,10 @@ module tb_lnc_l2_crossing;
     end
     if (shared_entry) begin
       two_replies_on_entry();
+      finish_test();
+    end
+    if ($test$plusargs("own_share")) begin
+      own_share_then_invalidate();
       finish_test();
     end
 

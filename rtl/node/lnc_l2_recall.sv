@@ -296,21 +296,31 @@ module lnc_l2_recall #(
   end
 
   // A mark or a waiting reply on a line that already has a recall entry
-  // shares that entry's recall rather than sending a second one
+  // shares that entry's recall rather than sending a second one. A waiting
+  // reply rides only on an entry whose answer leaves the L1 without the line.
   logic line_has_entry;
   logic [RecallEntries-1:0] adoptable;
-  logic adopt;
+  logic [RecallEntries-1:0] join_entry;
 
   for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_adoptable
     assign adoptable[entry] = answer_entry[entry] &&
         (!sent_q[entry] || kind_q[entry] == RecallInvalidate || crossed_q[entry]);
+    assign join_entry[entry] = (mark_valid_i && answer_entry[entry]) ||
+        (reply_alloc_i && reply_park_i && adoptable[entry]);
   end
 
-  // An entry already sent with another kind leaves the L1's copy in place,
-  // so a mark on its line waits for the scan instead. An L1 eviction that
-  // crossed it has taken that copy, so its answer settles the mark too.
   assign line_has_entry = |answer_entry;
-  assign adopt = adoptable != '0 && (mark_valid_i || (reply_alloc_i && reply_park_i));
+
+  // An entry sent with another kind counts a mark only once one has joined
+  // it. Its answer leaves the L1 a copy, so the entry then goes out again as
+  // a RecallInvalidate and keeps the mark's count. An L1 eviction that
+  // crossed the entry has taken that copy, and its answer settles the mark.
+  logic [RecallEntries-1:0] again;
+
+  for (genvar entry = 0; entry < RecallEntries; entry++) begin : g_again
+    assign again[entry] = sent_q[entry] && probe_q[entry] && !crossed_q[entry] &&
+        kind_q[entry] != RecallInvalidate;
+  end
 
   // Owner-reply places
   logic [$clog2(ReplyEntries+1)-1:0] slot_count;
@@ -482,17 +492,15 @@ module lnc_l2_recall #(
       // An L1 eviction that crosses a sent recall
       if (cross_i) crossed_q <= crossed_q | (answer_entry & sent_q);
       for (int entry = 0; entry < RecallEntries; entry++) begin
-        if ((answer_valid_i && answer_sent_entry[entry]) ||
-            (unmark_valid_i && !sent_q[entry] && answer_entry[entry])) begin
+        if (answer_valid_i && answer_sent_entry[entry] && again[entry]) begin
+          sent_q[entry] <= 1'b0;
+        end else if ((answer_valid_i && answer_sent_entry[entry]) ||
+                     (unmark_valid_i && !sent_q[entry] && answer_entry[entry])) begin
           valid_q[entry] <= 1'b0;
         end
-      end
-      if (adopt) begin
-        for (int entry = 0; entry < RecallEntries; entry++) begin
-          if (adoptable[entry] && !probe_q[entry]) begin
-            probe_q[entry] <= 1'b1;
-            epoch_q[entry] <= up_epoch;
-          end
+        if (join_entry[entry] && !probe_q[entry]) begin
+          probe_q[entry] <= 1'b1;
+          epoch_q[entry] <= up_epoch;
         end
       end
       if (entry_alloc) begin
@@ -506,9 +514,10 @@ module lnc_l2_recall #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (adopt) begin
-      for (int entry = 0; entry < RecallEntries; entry++) begin
-        if (adoptable[entry] && !sent_q[entry]) kind_q[entry] <= RecallInvalidate;
+    for (int entry = 0; entry < RecallEntries; entry++) begin
+      if ((join_entry[entry] && !sent_q[entry]) ||
+          (answer_valid_i && answer_sent_entry[entry] && again[entry])) begin
+        kind_q[entry] <= RecallInvalidate;
       end
     end
     if (entry_alloc) begin
@@ -644,13 +653,11 @@ module lnc_l2_recall #(
 
   // Epoch counts
   logic count_up;
-  logic answer_entry_probe;
-
-  assign answer_entry_probe = |(adoptable & probe_q);
   logic count_down;
   logic down_epoch;
 
-  assign count_up = (mark_valid_i || (reply_alloc_i && reply_park_i)) && !answer_entry_probe;
+  assign count_up = (mark_valid_i && (answer_entry & probe_q) == '0) ||
+      (reply_alloc_i && reply_park_i && (adoptable & probe_q) == '0);
   always_comb begin
     count_down = 1'b0;
     down_epoch = unmark_epoch_i;
@@ -661,7 +668,7 @@ module lnc_l2_recall #(
       end
     end else if (answer_valid_i) begin
       for (int entry = 0; entry < RecallEntries; entry++) begin
-        if (answer_sent_entry[entry] && probe_q[entry]) begin
+        if (answer_sent_entry[entry] && probe_q[entry] && !again[entry]) begin
           count_down = 1'b1;
           down_epoch = epoch_q[entry];
         end
@@ -701,7 +708,7 @@ module lnc_l2_recall #(
   ) u_scan (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .owe_valid_i (mark_valid_i && adoptable == '0 && (!free_any || line_has_entry)),
+      .owe_valid_i (mark_valid_i && !line_has_entry && !free_any),
       .owe_set_i   (mark_line_i[SetWidth-1:0]),
       .room_i      (free_any),
       .scan_valid_o(scan_valid_o),
@@ -751,6 +758,12 @@ module lnc_l2_recall #(
       snoop_data_o
   ))
   else $error("lnc_l2_recall: snoop data dropped or changed before it was taken");
+
+  // A mark joins the entries of its line, so none of them may leave with
+  // the answer in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mark_valid_i && answer_valid_i |-> answer_sent_entry == '0)
+  else $error("lnc_l2_recall: mark of line %h joins an entry that its answer frees", mark_line_i);
 
   // One allocation per cycle, and only into room
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
