@@ -542,6 +542,20 @@ the ``ReleaseAck`` still finds its way. A reply slot's ``RecallShare`` or ``Reca
 eviction instead, because an invalidation of a line whose reply waits is
 kept in the slot.
 
+A mark on a line that already has a recall entry joins that entry rather
+than taking one of its own, and is counted in the fill barrier with it. An
+entry not yet sent becomes a ``RecallInvalidate``. An entry already sent
+as a ``RecallShare`` leaves the L1 its copy, so after its answer it is
+sent again as a ``RecallInvalidate``, and the mark stays counted until
+that second answer. A crossed entry is not sent again, because its answer
+clears the bit. For example, a core sends a ``ReadUnique`` and then a
+``ReadShared`` of one line, takes the fill of the first and stores. The
+``ReadShared`` recalls the line with ``RecallShare``, and a ``WriteFull``
+is acked as owner after the core has taken that recall. The core answers
+with its stores and keeps S, the entry then recalls that copy, and the
+``ReadShared`` misses and gets the written data once the L1 has given the
+copy up.
+
 Two replies of one line can ride on one recall entry, for example an I/O
 stop's ``ReadOnce`` and another node's ``ReadUnique`` of a line whose L1
 copy already waits in an entry. An answer hands data to one reply only,
