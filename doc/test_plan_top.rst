@@ -709,6 +709,47 @@ before nodes 0 to 3.
        watchdog of the test checks it every 64 cycles, prints the late
        requests and home 0's state-cache and busy-nack counters, and ends
        the test, because a hung cluster never drains
+   * - ``dir_own_recall_meets_dma_write_formal``
+     - proof configuration. Node 2's L2 holds line ``0x325`` M and its L1
+       nothing. Core 2 sends ``ReadUnique`` of the line and, one cycle
+       later, ``ReadShared``, and stores once the first fill arrives. The
+       DMA port writes the whole line from 6 cycles before the
+       ``ReadUnique`` to 24 cycles after it, and core 2 answers recalls 0,
+       6, 12 or 20 cycles after taking them, 124 trials
+     - both requests and the DMA write end within the wait bound of the
+       reference model; two loops after they end, core 2 holds no copy of
+       the line that is not one of its latest values, so a copy that the
+       write made stale has been recalled; cores 2 and 1 then read the line
+       (reference model); a recall of the line was taken while the DMA
+       write and a request of core 2 were open
+   * - ``dir_own_recall_pairs_formal``,
+       ``dir_own_recall_pairs_formal_seed3``
+     - proof configuration, 200 random trials. A random core holds a
+       random line M in its L2 only, M in its L1, or S beside another
+       node, then sends two requests to it, each ``ReadShared``,
+       ``ReadUnique``, ``Upgrade``, ``CleanLine`` or ``FlushLine``, 0 to 3
+       cycles apart, and answers recalls 0, 6, 12 or 20 cycles after
+       taking them. The DMA port writes the whole line from 6 cycles
+       before the first request to 24 cycles after it
+     - as ``dir_own_recall_meets_dma_write_formal``
+   * - ``dir_state_entry_always_fails_formal``
+     - proof configuration. The memory answers SLVERR to every read of
+       the state entry that covers line ``0x80``, and core 0 sends
+       ``ReadShared`` of the line. Then the entry reads again, and core 1
+       reads the line
+     - core 0's request ends, with a fill or ``Error``, within the wait
+       bound; ``ERROR_STATUS.HOME_READ`` is set, ``HOME_ERROR_ADDR``
+       records a read of the entry and the interrupt is high; core 1's
+       read ends without ``Error``; no probe comes back without exactly one
+       answer
+   * - ``dir_failing_entries_spare_other_fills_formal``
+     - proof configuration. Every read of home 0's state entries 1 to 4
+       fails, and the cores send one ``ReadShared`` to a line of each. 300
+       cycles later core 2 reads line ``0x325`` of entry 6, which reads
+       well and is not in the state cache
+     - core 2's read ends without ``Error`` and the four requests end,
+       ``Error`` allowed, all within the wait bound; status, record and
+       interrupt as in ``dir_state_entry_always_fails_formal``
    * - ``dir_c1_dma_write_during_local_grant``
      - node 2's L2 holds a fresh line E with the L1 S (the store goes out
        as ``Upgrade``), E with the L1 empty, or M with the L1 empty (both

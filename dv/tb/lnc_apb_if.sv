@@ -8,6 +8,9 @@ interface lnc_apb_if (
   apb_req_t req;
   apb_rsp_t rsp;
 
+  // The block's interrupt, so that tests can check it against the status
+  logic irq;
+
   // The block synchronizes rst_ni and leaves reset two edges after it
   // rises; block_ready mirrors that, high from the first cycle after the
   // internal reset ends

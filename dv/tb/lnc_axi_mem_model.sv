@@ -13,6 +13,7 @@ package lnc_axi_mem_model_pkg;
     bit write;
     logic [1:0] resp;
     int count;
+    int unsigned answered;
   endclass
 
   class lnc_axi_slow_rule;
@@ -167,7 +168,8 @@ package lnc_axi_mem_model_pkg;
       return keep_limits && burst.ax.len <= 1 && outstanding() <= cfg.mem_outstanding + 1;
     endfunction
 
-    // Answer the next count bursts that touch [low, high] with resp
+    // Answer the next count bursts that touch [low, high] with resp, or
+    // every such burst while count is negative
     function void inject_error(addr_t low, addr_t high, bit write, logic [1:0] resp, int count = 1);
       lnc_axi_error_rule rule;
       rule = new();
@@ -176,6 +178,7 @@ package lnc_axi_mem_model_pkg;
       rule.write = write;
       rule.resp = resp;
       rule.count = count;
+      rule.answered = 0;
       rules.push_back(rule);
     endfunction
 
@@ -239,6 +242,7 @@ package lnc_axi_mem_model_pkg;
         if (rules[i].write == write && rules[i].count != 0 && ax.addr <= rules[i].high &&
             last >= rules[i].low) begin
           if (rules[i].count > 0) rules[i].count--;
+          rules[i].answered++;
           return rules[i].resp;
         end
       end

@@ -5,6 +5,7 @@ package lnc_port_fault_tests_pkg;
   import lnc_pkg::*;
   import lnc_tb_pkg::*;
   import lnc_ref_model_pkg::*;
+  import lnc_axi_mem_model_pkg::*;
   import lnc_dma_master_pkg::*;
   import lnc_core_model_pkg::*;
   import lnc_cluster_env_pkg::*;
@@ -414,12 +415,415 @@ package lnc_port_fault_tests_pkg;
       $display("%s: every request completed", test);
     endtask
 
+    // A core's own recall against a whole-line DMA write
+
+    localparam line_addr_t OwnRecallLine = line_addr_t'('h325);
+    localparam int OwnRecallCore = 2;
+    localparam int OwnRecallEarliest = -6;
+    localparam int OwnRecallLatest = 24;
+    localparam int unsigned OwnRecallKinds = 5;
+
+    // How the line is held before the two requests
+    localparam int SetupL2Modified = 0;
+    localparam int SetupL1Modified = 1;
+    localparam int SetupShared = 2;
+
+    int unsigned recall_delays[4] = '{0, 6, 12, 20};
+
+    function void give_up(string text);
+      env.fail(text);
+      $fatal(1, "%s", text);
+    endfunction
+
+    function longint last_recall(int core, line_addr_t line);
+      return env.cores[core].recall_taken.exists(line) ? env.cores[core].recall_taken[line] : -1;
+    endfunction
+
+    function string open_text(lnc_core_op op, string what);
+      if (op.done) return "";
+      return $sformatf(" %s%s", what, op.accepted < 0 ? " (not accepted)" :
+                       $sformatf(" (accepted at cycle %0d)", op.accepted));
+    endfunction
+
+    // Every L1 gives the line back, then the core's line is set up. The
+    // core sends its two requests gap cycles apart, and the DMA port writes
+    // the whole line offset cycles after the first of them (before it when
+    // negative). Counts in reached the trials in which the core took a
+    // recall of the line while the DMA write and one of its requests were
+    // open.
+    task own_recall_trial(string where, int core, addr_t addr, int setup, core_op_e first_kind,
+                          core_op_e second_kind, int unsigned gap, int offset, int unsigned delay,
+                          logic [63:0] tag, inout int unsigned reached);
+      line_addr_t line;
+      lnc_core_op op;
+      lnc_core_op first;
+      lnc_core_op second;
+      lnc_axi_txn txn;
+      int unsigned first_at;
+      int unsigned dma_at;
+      int unsigned last_at;
+      longint seen;
+      longint limit;
+      longint waited;
+      bit met;
+      line = line_of(addr);
+
+      // Starting state
+      for (int n = 0; n < int'(nodes); n++) run_op(n, make_op(OpEvict, addr));
+      case (setup)
+        SetupL2Modified: begin
+          store(core, addr, tag);
+          run_op(core, make_op(OpEvict, addr));
+        end
+        SetupL1Modified: store(core, addr, tag);
+        default: begin
+          store(other_core(core, 0), addr, tag);
+          load(core, addr, op);
+        end
+      endcase
+      env.cycles(loop_cycles());
+
+      env.cores[core].set_answer_delay(delay, delay);
+      first = request_op(first_kind, addr + 40'd8, tag | 64'h1);
+      second = request_op(second_kind, addr + 40'd16, tag | 64'h2);
+      txn = env.dma.make(1'b1, 4'd3, addr, 1, 5, AxiBurstIncr);
+      env.dma.expect_bridge(txn);
+      first_at = offset < 0 ? -offset : 0;
+      dma_at = offset < 0 ? 0 : offset;
+      last_at = first_at + gap > dma_at ? first_at + gap : dma_at;
+      seen = last_recall(core, line);
+      met = 1'b0;
+      for (int unsigned t = 0; t <= last_at; t++) begin
+        if (t == dma_at) env.dma.submit(txn);
+        if (t == first_at) env.cores[core].push(first);
+        if (t == first_at + gap) env.cores[core].push(second);
+        env.cycles(1);
+      end
+
+      limit = env.ref_model.request_timeout;
+      waited = 0;
+      while (!(first.done && second.done && txn.done) && waited < limit) begin
+        env.cycles(1);
+        waited++;
+        if (last_recall(core, line) != seen) begin
+          seen = last_recall(core, line);
+          if (txn.aw_sent && !txn.done && (!first.done || !second.done)) met = 1'b1;
+        end
+      end
+      if (!(first.done && second.done && txn.done))
+        give_up($sformatf(
+                "%s: still open %0d cycles after the last of the three started:%s%s%s; core%0d holds the line %s, last recall of it taken at cycle %0d",
+                where,
+                limit,
+                open_text(first, core_op_name(first.sent)),
+                open_text(second, core_op_name(second.sent)),
+                txn.done ? "" : " the DMA write",
+                core,
+                env.cores[core].holds(line) ? state_name(env.cores[core].l1[line].state) : "I",
+                seen
+                ));
+      note(first);
+      note(second);
+      if (met) reached++;
+
+      // Any recall the write owes the L1 has been taken by now
+      env.cycles(2 * loop_cycles() + 2 * (delay + 1) + 20);
+      if (env.cores[core].holds(line) &&
+          !env.ref_model.lines[line].has_value(env.cores[core].l1[line].data))
+        env.fail($sformatf(
+                 "%s: core%0d still holds the line %s, with a value that is not the line's latest, %0d cycles after the DMA write's B response",
+                 where,
+                 core,
+                 state_name(env.cores[core].l1[line].state),
+                 env.dma.cycle - txn.finished
+                 ));
+      load(core, addr + 40'd8, op);
+      load(other_core(core, 1), addr + 40'd16, op);
+    endtask
+
+    // Node 2's L2 holds the line M and its L1 nothing. Core 2 sends
+    // ReadUnique and at once ReadShared of the line, and stores after the
+    // first fill, while the DMA port writes the whole line.
+    task dir_own_recall_meets_dma_write();
+      string test;
+      int unsigned reached;
+      int unsigned trials;
+      test = "dir_own_recall_meets_dma_write";
+      env.cores[OwnRecallCore].same_line_limit = 2;
+      reached = 0;
+      trials = 0;
+      foreach (recall_delays[d]) begin
+        for (int offset = OwnRecallEarliest; offset <= OwnRecallLatest; offset++) begin
+          own_recall_trial($sformatf(
+                           "%s: line 0x%010h, recalls answered after %0d cycles, DMA write at %0d cycles from the ReadUnique",
+                           test, addr_of(OwnRecallLine), recall_delays[d], offset),
+                           OwnRecallCore, addr_of(OwnRecallLine), SetupL2Modified, CoreReadUnique,
+                           CoreReadShared, 0, offset, recall_delays[d],
+                           {16'h0a10, 16'(d), 32'((offset - OwnRecallEarliest) * 256)}, reached);
+          trials++;
+        end
+      end
+      $display("%s: %0d trials, in %0d of them core%0d took a recall of the line while the DMA write and one of its requests were open",
+               test, trials, reached, OwnRecallCore);
+      require(reached != 0, "no recall of the line was taken while the DMA write was open");
+      env.cores[OwnRecallCore].same_line_limit = 1;
+      env.cores[OwnRecallCore].set_answer_delay(1, 6);
+    endtask
+
+    // Random pairs of requests of one core to one line, each beside a
+    // whole-line DMA write
+    task dir_own_recall_pairs(int unsigned trials);
+      string test;
+      lnc_random draw;
+      core_op_e kinds[OwnRecallKinds];
+      int unsigned reached;
+      test = "dir_own_recall_pairs";
+      kinds = '{CoreReadShared, CoreReadUnique, CoreUpgrade, CoreCleanLine, CoreFlushLine};
+      draw = new(lnc_random::derive(env.stimulus_seed, 99, 12));
+      set_same_line(2);
+      reached = 0;
+      for (int unsigned trial = 0; trial < trials; trial++) begin
+        int core;
+        int setup;
+        core_op_e first_kind;
+        core_op_e second_kind;
+        int unsigned gap;
+        int offset;
+        int unsigned delay;
+        addr_t addr;
+        core = int'(draw.below(nodes));
+        setup = int'(draw.below(3));
+        first_kind = kinds[draw.below(OwnRecallKinds)];
+        second_kind = kinds[draw.below(OwnRecallKinds)];
+        gap = draw.below(4);
+        offset = int'(draw.pick(0, OwnRecallLatest - OwnRecallEarliest)) + OwnRecallEarliest;
+        delay = recall_delays[draw.below(4)];
+        addr = case_line(0, int'(draw.below(2)));
+        own_recall_trial($sformatf(
+                         "%s: trial %0d, line 0x%010h, core%0d from setup %0d sends %s and %s %0d cycles later, recalls answered after %0d cycles, DMA write at %0d cycles from the first",
+                         test, trial, addr, core, setup, core_op_name(first_kind),
+                         core_op_name(second_kind), gap, delay, offset),
+                         core, addr, setup, first_kind, second_kind, gap, offset, delay,
+                         {16'h0a11, 16'(trial), 32'h0}, reached);
+      end
+      $display("%s: %0d trials, in %0d of them the core took a recall of the line while the DMA write and one of its requests were open",
+               test, trials, reached);
+      require(reached != 0, "no recall of the line was taken while the DMA write was open");
+      set_same_line(1);
+      for (int n = 0; n < int'(nodes); n++) env.cores[n].set_answer_delay(1, 6);
+    endtask
+
+    // State entries whose reads always fail
+
+    localparam int HomeReadBit = 4;
+    localparam int HomeErrorAddrLow = 'h030;
+    localparam int HomeErrorAddrHigh = 'h034;
+    localparam int HomeNacksStateMiss = 'h218;
+    localparam int EntryLines = 128;
+    localparam int unsigned OtherEntryDelay = 300;
+
+    // Line index of an entry of one home, and the entry's address, as the
+    // Home state cache document lays out the region
+    function line_addr_t entry_line(int home, int unsigned entry, int unsigned index);
+      line_addr_t number;
+      number = line_addr_t'(entry * EntryLines + index);
+      if (cfg.num_homes == 1) return number;
+      return ((number >> 1) << 2) | (line_addr_t'(home) << 1) | (number & 1);
+    endfunction
+
+    function addr_t entry_addr(line_addr_t line);
+      addr_t number;
+      addr_t region;
+      region = state_region_base(cfg);
+      if (cfg.num_homes == 1) return region + (addr_t'(line / EntryLines) << 5);
+      number = addr_t'({line[LineAddrWidth-1:2], line[0]} / EntryLines);
+      return region + ((number >> 2) << 8) + (addr_t'(line_home(cfg, line)) << 7) +
+          ((number & 3) << 5);
+    endfunction
+
+    function lnc_axi_error_rule fail_entry(line_addr_t line);
+      lnc_axi_mem_model memory;
+      addr_t entry;
+      memory = env.memories[line_home(cfg, line)];
+      entry = entry_addr(line);
+      memory.inject_error(entry, entry + 40'd31, 1'b0, AxiRespSlverr, -1);
+      return memory.rules[memory.rules.size()-1];
+    endfunction
+
+    task wait_until(lnc_core_op ops[$], longint start, longint limit, output bit all_done);
+      forever begin
+        all_done = 1'b1;
+        foreach (ops[i]) if (!ops[i].done) all_done = 1'b0;
+        if (all_done || env.ref_model.cycle - start >= limit) return;
+        env.cycles(1);
+      end
+    endtask
+
+    task report_entry_hang(string what, int core, int home, lnc_axi_error_rule failing[$]);
+      logic [31:0] reissues;
+      logic [31:0] nacks;
+      int unsigned answered;
+      answered = 0;
+      foreach (failing[i]) answered += failing[i].answered;
+      env.read_reg(lnc_reg_map::node_counter(core, lnc_reg_map::NodeReissues), reissues);
+      env.read_reg(HomeNacksStateMiss + 64 * home, nacks);
+      give_up($sformatf(
+              "%s was not answered in %0d cycles; NODE_REISSUES of node %0d reads %0d, HOME_NACKS_STATE_MISS of home %0d reads %0d, and the memory has answered %0d reads of the failing entries with SLVERR",
+              what, env.ref_model.request_timeout, core, reissues, home, nacks, answered));
+    endtask
+
+    // The failed reads set HOME_READ of the home, record the address of one
+    // of the entries as a read error, and raise the interrupt, which the
+    // test enabled for home errors
+    task check_entry_error(string test, int home, addr_t entries[$]);
+      logic [31:0] status;
+      logic [31:0] low;
+      logic [31:0] high;
+      addr_t recorded;
+      bit known;
+      env.read_reg(lnc_reg_map::ErrorStatus, status);
+      env.read_reg(HomeErrorAddrLow + 8 * home, low);
+      env.read_reg(HomeErrorAddrHigh + 8 * home, high);
+      recorded = {high[7:0], low};
+      known = 1'b0;
+      foreach (entries[i]) if (entries[i] == recorded) known = 1'b1;
+      if (!status[HomeReadBit+home])
+        env.fail($sformatf("%s: ERROR_STATUS reads 0x%08h, HOME_READ of home %0d clear", test,
+                           status, home));
+      if (!known || high[16])
+        env.fail($sformatf(
+                 "%s: HOME_ERROR_ADDR of home %0d records a %s error at 0x%010h, not a read of a failing entry",
+                 test, home, high[16] ? "write" : "read", recorded));
+      if (env.apb.vif.irq !== 1'b1)
+        env.fail($sformatf("%s: the interrupt is low with ERROR_STATUS 0x%08h", test, status));
+    endtask
+
+    // Every read of the entry of line 0x80 fails, and core 0 reads the
+    // line; once reads succeed again core 1 reads it
+    task dir_state_entry_always_fails();
+      string test;
+      line_addr_t line;
+      lnc_axi_error_rule failing[$];
+      addr_t entries[$];
+      lnc_core_op ops[$];
+      lnc_core_op later;
+      longint start;
+      bit done;
+      int home;
+      test = "dir_state_entry_always_fails";
+      line = line_addr_t'('h80);
+      home = line_home(cfg, line);
+      env.ref_model.allow_error_responses = 1'b1;
+      failing.push_back(fail_entry(line));
+      entries.push_back(entry_addr(line));
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+
+      ops.push_back(request_op(CoreReadShared, addr_of(line), 0));
+      start = env.ref_model.cycle;
+      env.cores[0].push(ops[0]);
+      wait_until(ops, start, env.ref_model.request_timeout, done);
+      if (!done) report_entry_hang($sformatf("%s: core0's ReadShared of line 0x%0h", test, line), 0, home, failing);
+      note(ops[0]);
+      $display("%s: core0's ReadShared of line 0x%0h ended with %s %0d cycles after it was accepted, after %0d failed reads of entry 0x%010h",
+               test, line, ops[0].error ? "Error" : $sformatf("a fill %s", state_name(ops[0].fill_state)),
+               ops[0].finished - ops[0].accepted, failing[0].answered, entries[0]);
+      check_entry_error(test, home, entries);
+
+      // Reads of the entry succeed again
+      failing[0].count = 0;
+      env.write_reg(lnc_reg_map::ErrorStatus, 32'(1) << (HomeReadBit + home));
+      ops.delete();
+      later = make_op(OpLoad, addr_of(line) + 40'd8);
+      ops.push_back(later);
+      start = env.ref_model.cycle;
+      env.cores[1].push(later);
+      wait_until(ops, start, env.ref_model.request_timeout, done);
+      if (!done) report_entry_hang($sformatf("%s: core1's read of line 0x%0h once the entry reads again", test, line), 1, home, failing);
+      note(later);
+      if (later.error)
+        env.fail($sformatf("%s: core1's read of line 0x%0h ended in Error once the entry read again", test, line));
+      lnc_ring_stats::measuring = 1'b0;
+      check_answered(test);
+    endtask
+
+    // Four entries of home 0 fail every read, a core reads a line of each,
+    // and 300 cycles later a line of an entry that reads well and is not
+    // in the state cache
+    task dir_failing_entries_spare_other_fills();
+      string test;
+      int unsigned bad_entries[4] = '{1, 2, 3, 4};
+      int unsigned good_entry;
+      int cores[4] = '{0, 1, 2, 0};
+      lnc_axi_error_rule failing[$];
+      addr_t entries[$];
+      lnc_core_op ops[$];
+      lnc_core_op other[$];
+      line_addr_t line;
+      longint start;
+      bit done;
+      test = "dir_failing_entries_spare_other_fills";
+      good_entry = 6;
+      line = entry_line(0, good_entry, 'h25);
+      if (!in_memory(cfg, addr_of(line)) || in_state_region(cfg, addr_of(line)))
+        give_up($sformatf("%s: the memory has no line 0x%0h outside the state region", test, line));
+      env.ref_model.allow_error_responses = 1'b1;
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+
+      foreach (bad_entries[i]) begin
+        line_addr_t bad;
+        bad = entry_line(0, bad_entries[i], 'h10 + i);
+        failing.push_back(fail_entry(bad));
+        entries.push_back(entry_addr(bad));
+        ops.push_back(request_op(CoreReadShared, addr_of(bad), 0));
+      end
+      start = env.ref_model.cycle;
+      foreach (ops[i]) env.cores[cores[i]].push(ops[i]);
+      env.cycles(OtherEntryDelay);
+
+      other.push_back(request_op(CoreReadShared, addr_of(line), 0));
+      env.cores[2].push(other[0]);
+      wait_until(other, env.ref_model.cycle, env.ref_model.request_timeout, done);
+      if (!done)
+        report_entry_hang($sformatf("%s: core2's ReadShared of line 0x%0h (its entry reads well)", test, line),
+                          2, 0, failing);
+      note(other[0]);
+      if (other[0].error)
+        env.fail($sformatf("%s: core2's ReadShared of line 0x%0h, whose entry reads well, ended in Error",
+                           test, line));
+
+      wait_until(ops, start, env.ref_model.request_timeout, done);
+      foreach (ops[i])
+        if (!ops[i].done)
+          report_entry_hang($sformatf("%s: core%0d's ReadShared of 0x%010h (its entry fails)", test,
+                                      cores[i], ops[i].addr), cores[i], 0, failing);
+      foreach (ops[i]) begin
+        note(ops[i]);
+        $display("%s: core%0d's ReadShared of 0x%010h ended with %s after %0d cycles", test,
+                 cores[i], ops[i].addr, ops[i].error ? "Error" : "a fill",
+                 ops[i].finished - ops[i].accepted);
+      end
+      $display("%s: core2's ReadShared of line 0x%0h was answered %0d cycles after it was accepted",
+               test, line, other[0].finished - other[0].accepted);
+      check_entry_error(test, 0, entries);
+
+      foreach (failing[i]) failing[i].count = 0;
+      lnc_ring_stats::measuring = 1'b0;
+      check_answered(test);
+    endtask
+
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
         "dir_c6_second_read_after_write": dir_c6_second_read_after_write();
         "dir_c7_error_fill_drops_shared_copy": dir_c7_error_fill_drops_shared_copy();
         "dir_c9_state_pressure_dma": dir_c9_state_pressure_dma(size);
+        "dir_own_recall_meets_dma_write": dir_own_recall_meets_dma_write();
+        "dir_own_recall_pairs": dir_own_recall_pairs(size);
+        "dir_state_entry_always_fails": dir_state_entry_always_fails();
+        "dir_failing_entries_spare_other_fills": dir_failing_entries_spare_other_fills();
         default: super.run_named(name, size, found);
       endcase
     endtask

@@ -118,6 +118,7 @@ module tb_cluster #(
   );
   assign apb_req = u_apb_if.req;
   assign u_apb_if.rsp = apb_rsp;
+  assign u_apb_if.irq = irq;
 
   // Cover points of the test plan, seen at the ports
   logic [Nodes-1:0] fill_modified;
