@@ -695,6 +695,7 @@ before nodes 0 to 3.
        from its acceptance on); a second read was accepted while the first
        was still open
    * - ``dir_c9_state_pressure_dma_limit1``,
+       ``dir_c9_state_pressure_dma_limit1_seed76``,
        ``dir_c9_state_pressure_dma_limit31``
      - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
        writes; for 60,000 cycles the three cores keep up to 10 loads,
@@ -702,7 +703,9 @@ before nodes 0 to 3.
        of the 8 state entries, and a DMA burst starts in 6% of the cycles
        (80% writes, up to 171 beats, INCR inside its 4 KiB page). One burst
        in 20 is aimed at the state region, which the bridge answers with
-       DECERR, and one in five starts within 8 lines below it
+       DECERR, and one in five starts within 8 lines below it. Stimulus
+       seed 76 has a read of node 1 that waits 6,384 cycles for its MSHR
+       and its node's escalation turns
      - no core request stays open past the wait bound that the reference
        model holds it to, and no DMA line past its DMA line limit, timed
        like the reference model from its burst's address handshake. A

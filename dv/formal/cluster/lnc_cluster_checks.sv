@@ -22,7 +22,8 @@ module lnc_cluster_checks #(
     parameter int unsigned Outstanding = 1 << lnc_pkg::CoreIdWidth,
     // DMA writes of one AXI id in flight at most
     parameter int unsigned DmaDepth = 16,
-    // Cycles a core request may stay unanswered, from the retry escalation bound
+    // Cycles a core request may stay unanswered, from the retry escalation
+    // bound; zero leaves the wait unchecked
     parameter int unsigned ResponseBound = response_bound(Cfg, Outstanding),
     // Reissues of one request, from the reissue bound of the Protocol document
     // at the environment's limits; zero leaves the count unchecked
@@ -1027,7 +1028,7 @@ module lnc_cluster_checks #(
   for (genvar n = 0; n < Nodes; n++) begin : g_progress
     for (genvar i = 0; i < Ids; i++) begin : g_id
       progress_response :
-      assert property (@(posedge clk_i) !rst_ni || !id_busy[n][i] ||
+      assert property (@(posedge clk_i) !rst_ni || ResponseBound == 0 || !id_busy[n][i] ||
                        id_age[n][i] <= age_t'(ResponseBound));
     end
   end

@@ -119,7 +119,8 @@
     for (genvar i = 0; i < Ids; i++) begin : g_id
       sequence_progress_response :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       id_busy[n][i] && id_age[n][i] == age_t'(ResponseBound) |=>
+                       ResponseBound != 0 && id_busy[n][i] &&
+                       id_age[n][i] == age_t'(ResponseBound) |=>
                        !id_busy[n][i] || id_age[n][i] == '0);
     end
   end

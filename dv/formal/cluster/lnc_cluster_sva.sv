@@ -87,8 +87,13 @@ module lnc_cluster_sva #(
       watch_stop <= $bits(watch_stop)'($urandom % Stops);
     end
 
+    // The response bound belongs to the proof harness's cores and memory.
+    // The testbench's cores keep up to 16 requests open against slower
+    // memory and DMA traffic, so the testbench holds every request to its
+    // own wait bound instead, as it does for the reissue count.
     lnc_cluster_checks #(
-        .Cfg(Cfg)
+        .Cfg          (Cfg),
+        .ResponseBound(0)
     ) u_checks (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
