@@ -69,6 +69,7 @@ module tb_lnc_home_bench #(
     line_data_t data;
     bit         exclusive;
     bit         error;
+    bit         unknown;
   } expected_t;
 
   // Clock and reset
@@ -141,6 +142,7 @@ module tb_lnc_home_bench #(
   int num_resets;
   int escalate_after;
   int read_errors;
+  int dead_count;
   int state_errors;
   int write_errors;
   int watchdog;
@@ -214,6 +216,13 @@ module tb_lnc_home_bench #(
   int count_crossing_writeback, count_crossing_notice, count_reply_home_last;
   int count_reply_home_first, count_first_after_init, count_completed;
 
+  // Lines whose state entry fails every read, and how requests ended
+  localparam int DeadLimit = 4000;
+  bit dead_line[MaxLines];
+  bit done_error[Agents];
+  int count_dead_acks, count_dead_nacks;
+  int dead_acks_by_msg[string];
+
   // Every failed check is counted, so the verdict cannot miss one
   int error_count;
 
@@ -246,6 +255,36 @@ module tb_lnc_home_bench #(
       if (outgoing[agent][k].ownership && outgoing[agent][k].hdr.line == lines[index]) return 1;
     end
     return 0;
+  endfunction
+
+  // State entry of a line of home 0 of two, from the State cache document's mapping
+  function automatic addr_t state_entry_of(line_addr_t line);
+    longint unsigned local_line;
+    longint unsigned entry;
+    longint unsigned base;
+    local_line = ((longint'(line) >> 2) << 1) | (longint'(line) & 1);
+    entry = local_line >> 7;
+    base = (64'(1) << Cfg.mem_bytes_log2) - (64'(1) << (Cfg.mem_bytes_log2 - 8));
+    return addr_t'(base + ((entry >> 2) << 8) + ((entry & 3) << 5));
+  endfunction
+
+  function automatic void start_read(int agent, int index);
+    request[agent] = '{
+        active: 1,
+        phase: Queued,
+        msg: MsgReadShared,
+        index: index,
+        inserted_at: 0,
+        retries: 0,
+        stale: 0,
+        escalate: 0,
+        mask: '0,
+        data: '0,
+        filled: 0,
+        fill_exclusive: 0,
+        fill_error: 0,
+        fill_data: '0
+    };
   endfunction
 
   function automatic line_data_t random_line();
@@ -600,6 +639,19 @@ module tb_lnc_home_bench #(
                         request[agent].fill_data);
         end
       end
+      MsgCleanLine, MsgFlushLine: begin
+        if (resp.data_follows) begin
+          request[agent].phase = WaitData;
+          if (request[agent].filled) begin
+            complete_fill(agent, request[agent].fill_exclusive, request[agent].fill_error,
+                          request[agent].fill_data);
+          end
+        end else begin
+          if (request[agent].retries > max_retries) max_retries = request[agent].retries;
+          request[agent].active = 1'b0;
+          count_completed++;
+        end
+      end
       MsgWriteFull, MsgWritePartial: begin
         queue_block(agent, MsgDmaWrite, index, HomeId, '0, 1'b0, 1'b1, 1'b0, request[agent].data,
                     request[agent].mask, 1'b1);
@@ -620,12 +672,13 @@ module tb_lnc_home_bench #(
     index = request[agent].index;
     request[agent].active = 1'b0;
     count_completed++;
+    done_error[agent] = error;
     if (request[agent].retries > max_retries) max_retries = request[agent].retries;
     if (agent == Bridge) return;
 
     // An E or M grant whose data failed is handed back to the home
     if (error) begin
-      if (exclusive || request[agent].msg != MsgReadShared) begin
+      if (exclusive || request[agent].msg inside {MsgReadUnique, MsgUpgrade}) begin
         queue_block(agent, MsgEvictNotice, index, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
         outgoing[agent][$].hdr.error = 1'b1;
         count_error_notice++;
@@ -653,6 +706,9 @@ module tb_lnc_home_bench #(
     request[agent].escalate = 1'b0;
     if (agent == Bridge) begin
       request[agent].msg = pick < 40 ? MsgReadOnce : (pick < 70 ? MsgWriteFull : MsgWritePartial);
+      // The home nacks a DMA write to a line it cannot read, and the bridge
+      // has no way to end a write line in error
+      if (dead_line[index]) request[agent].msg = MsgReadOnce;
       request[agent].data = random_line();
       request[agent].mask = request[agent].msg == MsgWriteFull ? '1 :
           line_mask_t'({$urandom, $urandom});
@@ -749,6 +805,10 @@ module tb_lnc_home_bench #(
           report($sformatf("home overwrote an answer for line %h", probe.hdr.line));
       end else if (!cmd.resp_write) begin
         count_silent++;
+        if (dead_line[probe.index]) begin
+          report($sformatf("home silent on line %h, whose state entry it cannot read",
+                           probe.hdr.line));
+        end
         // A block taken after the probe passed makes the home owner as well
         if (!ref_dirty[probe.index]) begin
           report($sformatf("home silent on line %h whose dirty bit is clear", probe.hdr.line));
@@ -757,6 +817,10 @@ module tb_lnc_home_bench #(
         report($sformatf("home wrote response %b", cmd.resp));
       end else if (cmd.resp.nack) begin
         count_nack++;
+        if (dead_line[probe.index]) count_dead_nacks++;
+      end else if (dead_line[probe.index]) begin
+        count_ack++;
+        apply_unknown_ack(probe);
       end else begin
         count_ack++;
         apply_ack(probe);
@@ -827,7 +891,7 @@ module tb_lnc_home_bench #(
     if (cmd.resp.data_follows) begin
       expected.push_back('{dest: probe.hdr.source, tag: probe.hdr.tag, line: probe.hdr.line,
                          data: ref_memory[index], exclusive: cmd.resp.exclusive,
-                         error: u_mem.read_poison.exists(probe.hdr.line)});
+                         error: u_mem.read_poison.exists(probe.hdr.line), unknown: 1'b0});
     end
     case (probe.hdr.msg)
       MsgReadShared: if (!probe.cached) ref_dirty[index] = 1'b1;
@@ -838,6 +902,31 @@ module tb_lnc_home_bench #(
       MsgFlushLine: ref_cached[index] = 1'b0;
       default: ;
     endcase
+  endfunction
+
+  // An ack for a line that the home cannot know hands out nothing: it must
+  // bring a DataReply with error and zero data, grant no E, change no bits and
+  // never let a DMA write through
+  function automatic void apply_unknown_ack(home_seen_t probe);
+    count_dead_acks++;
+    dead_acks_by_msg[probe.hdr.msg.name()]++;
+    if (probe.hdr.msg inside {MsgWriteFull, MsgWritePartial}) begin
+      report($sformatf("home acked %s of line %h, whose state entry it cannot read",
+                       probe.hdr.msg.name(), probe.hdr.line));
+    end
+    if (cmd.resp.exclusive || !cmd.resp.data_follows) begin
+      report($sformatf(
+             "home answered %s of unreadable line %h with exclusive %b data_follows %b",
+             probe.hdr.msg.name(),
+             probe.hdr.line,
+             cmd.resp.exclusive,
+             cmd.resp.data_follows
+             ));
+    end
+    if (cmd.resp.data_follows) begin
+      expected.push_back('{dest: probe.hdr.source, tag: probe.hdr.tag, line: probe.hdr.line,
+                         data: '0, exclusive: 1'b0, error: 1'b1, unknown: 1'b1});
+    end
   endfunction
 
   function automatic void take_block(int index, slot_hdr_t hdr, line_data_t data);
@@ -884,6 +973,9 @@ module tb_lnc_home_bench #(
         end
         if (!hdr.error && data != expected[k].data) begin
           report($sformatf("home reply for line %h carries wrong data", hdr.line));
+        end
+        if (expected[k].unknown && data != '0) begin
+          report($sformatf("error reply for unreadable line %h carries data", hdr.line));
         end
         expected.delete(k);
         return;
@@ -1164,6 +1256,7 @@ module tb_lnc_home_bench #(
     if (!$value$plusargs("escalate=%d", escalate_after)) escalate_after = 0;
     if (!$value$plusargs("read_errors=%d", read_errors)) read_errors = 0;
     if (!$value$plusargs("state_errors=%d", state_errors)) state_errors = 0;
+    if (!$value$plusargs("dead=%d", dead_count)) dead_count = 0;
     if (!$value$plusargs("write_errors=%d", write_errors)) write_errors = 0;
     if (!$value$plusargs("ready=%d", u_mem.ready_percent)) u_mem.ready_percent = 80;
     if (!$value$plusargs("latency=%d", u_mem.latency)) u_mem.latency = 10;
@@ -1174,17 +1267,31 @@ module tb_lnc_home_bench #(
     // Lines of home 0 below the state region, spread over many state-cache entries
     for (int l = 0; l < num_lines; l++) begin
       line_addr_t line;
+      bit shared;
       do begin
         line = line_addr_t'($urandom_range((1 << (Cfg.mem_bytes_log2 - 6)) - 1 - 64));
         line[1] = 1'b0;
+        // Lines 0 to dead + 1 each get a state entry of their own
+        shared = 0;
+        if (l <= dead_count + 1 && dead_count > 0) begin
+          for (int k = 0; k < l; k++) begin
+            if (state_entry_of(lines[k]) == state_entry_of(line)) shared = 1;
+          end
+        end
       end while (index_of.exists(
           line
-      ));
+      ) || shared);
       lines[l] = line;
       index_of[line] = l;
       if (trace_line >= 0) $display("line %0d = %h", l, line);
       if (l >= 1 && l <= read_errors) u_mem.read_poison[line] = 1'b1;
       if (l >= num_lines - write_errors) u_mem.write_poison[line] = 1'b1;
+    end
+
+    // The entries of lines 1 to dead fail every read, and so do all lines sharing them
+    for (int k = 1; k <= dead_count; k++) u_mem.dead_entry[state_entry_of(lines[k])] = 1'b1;
+    for (int l = 0; l < num_lines; l++) begin
+      dead_line[l] = u_mem.dead_entry.exists(state_entry_of(lines[l]));
     end
 
     generate_ops = 0;
@@ -1219,6 +1326,42 @@ module tb_lnc_home_bench #(
       report($sformatf("first access after initialization was not granted E"));
     end else begin
       count_first_after_init++;
+    end
+
+    // A read of a line of each entry that fails every read, and 300 cycles
+    // later a read of a line of one more entry, which is not in the state cache.
+    // Each must end within the time limit, the first ones in Error.
+    if (dead_count > 0) begin
+      int start;
+      bit busy;
+      for (int k = 1; k <= dead_count; k++) start_read(k, k);
+      repeat (300) @(negedge clk);
+      start_read(dead_count + 1, dead_count + 1);
+      start = cycle;
+      do begin
+        @(negedge clk);
+        busy = 0;
+        for (int k = 1; k <= dead_count + 1; k++) if (request[k].active) busy = 1;
+      end while (busy && cycle - start < DeadLimit);
+      for (int k = 1; k <= dead_count; k++) begin
+        if (request[k].active) begin
+          report($sformatf("agent %0d: read of unreadable line %h open after %0d reissues", k,
+                           lines[k], request[k].retries));
+        end else if (!done_error[k]) begin
+          report($sformatf("agent %0d: read of unreadable line %h ended without error", k,
+                           lines[k]));
+        end
+      end
+      if (request[dead_count+1].active) begin
+        report($sformatf("agent %0d: read of line %h of a readable entry open after %0d cycles",
+                         dead_count + 1, lines[dead_count+1], DeadLimit));
+      end else if (done_error[dead_count+1] || state[dead_count+1][dead_count+1] != LineE) begin
+        report($sformatf("agent %0d: read of line %h of a readable entry was not granted E",
+                         dead_count + 1, lines[dead_count+1]));
+      end
+      $display("directed reads done in %0d cycles, %0d reads of failing entries", cycle - start,
+               u_mem.dead_reads);
+      wait_quiet(5000);
     end
 
     for (int r = 0; r <= num_resets; r++) begin
@@ -1282,6 +1425,7 @@ module tb_lnc_home_bench #(
              ));
     end
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
+    if (dead_count > 0 && count_dead_acks == 0) report("no request to an unreadable line was acked");
     check_home_events();
     if (filler_loops > 0) begin
       if (count_grant_home == 0)
@@ -1309,6 +1453,11 @@ module tb_lnc_home_bench #(
              seen_write_errors, count_first_after_init);
     $display("most reissues %0d home grants %0d error notices %0d", max_retries, count_grant_home,
              count_error_notice);
+    $display("unreadable lines: acks %0d nacks %0d, failed state reads %0d", count_dead_acks,
+             count_dead_nacks, u_mem.dead_reads);
+    foreach (dead_acks_by_msg[name]) begin
+      $display("  %s acked with error: %0d", name, dead_acks_by_msg[name]);
+    end
     if (error_count == 0) begin
       $display("TEST PASSED");
     end else begin

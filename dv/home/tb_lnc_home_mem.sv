@@ -32,6 +32,9 @@ module tb_lnc_home_mem #(
   // Reads of state entries still to answer SLVERR, and those answered so far
   int state_read_errors = 0;
   int state_errors_done = 0;
+  // State entries, by address, whose every read answers SLVERR
+  bit dead_entry[addr_t];
+  int dead_reads = 0;
 
   beat_t beats[logic [AddrWidth-1:0]];
 
@@ -136,6 +139,10 @@ module tb_lnc_home_mem #(
           p.error = 1'b1;
           state_read_errors--;
           state_errors_done++;
+        end
+        if (dead_entry.exists(axi_req_i.ar.addr)) begin
+          p.error = 1'b1;
+          dead_reads++;
         end
         r_queue.push_back(p);
         if (!in_state_region(Cfg, axi_req_i.ar.addr)) data_reads++;

@@ -17,6 +17,9 @@ module tb_lnc_home_state_env #(
   localparam int unsigned NumEntries = 1 << (Cfg.mem_bytes_log2 - 6 - HomeBits - 7);
   localparam int unsigned CacheEntries = Cfg.state_cache_entries;
   localparam int unsigned MissLimit = 40;
+  // Reads of an entry before the fill installs it with every line unknown
+  // (both bits set), from the Home state cache document
+  localparam int unsigned ReadAttempts = 4;
 
   typedef logic [255:0] row_t;
 
@@ -113,6 +116,8 @@ module tb_lnc_home_state_env #(
   bit last_pinned;
   int unsigned phase_cycles;
   int unsigned sweep_lines;
+  int unsigned dead_count;
+  bit dead_case_done;
 
   // Address mapping of the specification
   function automatic line_addr_t line_of(int unsigned entry, int unsigned offset);
@@ -174,6 +179,11 @@ module tb_lnc_home_state_env #(
   bit [1:0] ref_bits[longint unsigned];
   bit unknown_line[longint unsigned];
   bit reread_owed[int unsigned];
+  // Failed reads of the fill under way, entries given up after the last
+  // attempt, and entries whose every read fails
+  int unsigned failed_run[int unsigned];
+  bit given_up[int unsigned];
+  bit dead[int unsigned];
   int unsigned reads_of[int unsigned];
   longint unsigned urgent_cycle[int unsigned];
 
@@ -221,6 +231,7 @@ module tb_lnc_home_state_env #(
     line_addr_t line;
     bit [1:0] expected;
     bit unknown;
+    bit given_up;
     bit during_init;
     bit must_miss;
   } issued_t;
@@ -273,6 +284,8 @@ module tb_lnc_home_state_env #(
   longint unsigned write_errors;
   longint unsigned rereads;
   longint unsigned pinned_evictions;
+  longint unsigned give_ups;
+  longint unsigned unknown_hits;
   longint unsigned checked_bits;
   longint unsigned init_lookups;
   int unsigned resets_done;
@@ -310,6 +323,8 @@ module tb_lnc_home_state_env #(
     ref_bits.delete();
     unknown_line.delete();
     reread_owed.delete();
+    failed_run.delete();
+    given_up.delete();
     reads_of.delete();
     urgent_cycle.delete();
     memory.delete();
@@ -366,7 +381,17 @@ module tb_lnc_home_state_env #(
         fail($sformatf("hit for line %h looked up during initialization", lookup.line));
       if (lookup.must_miss)
         fail($sformatf("hit for line %h in the first cycle after initialization", lookup.line));
-      if (!lookup.unknown) begin
+      if (lookup.given_up) begin
+        unknown_hits++;
+        if ({result_dirty, result_cached} !== 2'b11) begin
+          fail($sformatf(
+               "line %h of an entry given up shows dirty %b cached %b, not both set",
+               lookup.line,
+               result_dirty,
+               result_cached
+               ));
+        end
+      end else if (!lookup.unknown) begin
         checked_bits++;
         if ({result_dirty, result_cached} !== lookup.expected) begin
           fail($sformatf(
@@ -406,7 +431,8 @@ module tb_lnc_home_state_env #(
       miss_run[longint'(entry_of_line(lookup.line))] = 0;
     end else if (result_hit === 1'b0) begin
       if (result_dirty !== 1'b0 || result_cached !== 1'b0) fail("bits shown with a miss");
-      if (hot_phase && !lookup.during_init && cycle > phase_start + 400) begin
+      if (hot_phase && !lookup.during_init && cycle > phase_start + 400 &&
+          !dead.exists(entry_of_line(lookup.line))) begin
         longint unsigned key;
         key = longint'(entry_of_line(lookup.line));
         if (!miss_run.exists(key)) miss_run[key] = 0;
@@ -460,6 +486,9 @@ module tb_lnc_home_state_env #(
           init_writes++;
         end else if (mem_cmd.write) begin
           writebacks++;
+          if (given_up.exists(entry)) begin
+            fail($sformatf("write-back of entry %0d, which was never read", entry));
+          end
           if (mem_cmd.mask[31:0] !== '1)
             fail($sformatf("write-back of entry %0d without byte enables", entry));
           for (int unsigned offset = 0; offset < 128; offset++) begin
@@ -530,7 +559,8 @@ module tb_lnc_home_state_env #(
         pick = due[$urandom_range(0, due.size()-1)];
         item = pending[pick];
         pending.delete(pick);
-        error = ($urandom_range(0, 999) < error_permille);
+        error = ($urandom_range(0, 999) < error_permille) ||
+            (!item.write && dead.exists(item.entry));
         mem_done_valid = 1'b1;
         mem_done.write = item.write;
         mem_done.tag = item.tag;
@@ -554,7 +584,17 @@ module tb_lnc_home_state_env #(
             read_errors++;
             reread_owed[item.entry] = 1'b1;
             expected_report = '{valid: 1'b1, fill: 1'b1, address: entry_address(item.entry)};
+            if (!failed_run.exists(item.entry)) failed_run[item.entry] = 0;
+            failed_run[item.entry]++;
+            if (failed_run[item.entry] == ReadAttempts) begin
+              give_ups++;
+              failed_run.delete(item.entry);
+              reread_owed.delete(item.entry);
+              given_up[item.entry] = 1'b1;
+            end
           end else begin
+            failed_run.delete(item.entry);
+            given_up.delete(item.entry);
             // Lines whose state memory lost read back as memory holds them
             for (int unsigned offset = 0; offset < 128; offset++) begin
               line_addr_t line;
@@ -617,10 +657,10 @@ module tb_lnc_home_state_env #(
       line_addr_t line;
       choice = shown_hits[$urandom_range(0, shown_hits.size()-1)];
       line   = line_of(choice.entry, $urandom_range(0, 127));
-      if (line_usable(line)) begin
+      if (line_usable(line) && !given_up.exists(choice.entry)) begin
         update_valid = 1'b1;
         update_line = line;
-        {update_dirty, update_cached} = 2'($urandom);
+        {update_dirty, update_cached} = 2'($urandom_range(0, 2));
         ref_bits[longint'(line)] = {update_dirty, update_cached};
         unknown_line.delete(longint'(line));
         updates_issued++;
@@ -662,7 +702,8 @@ module tb_lnc_home_state_env #(
       if (lookup_urgent) note_urgent(lookup_line);
     end
     issued.push_back('{valid: lookup_valid, line: lookup_line, expected: ref_of(lookup_line),
-                     unknown: is_unknown(lookup_line), during_init: !init_done,
+                     unknown: is_unknown(lookup_line),
+                     given_up: given_up.exists(entry_of_line(lookup_line)), during_init: !init_done,
                      must_miss: first_after_init});
     if (lookup_valid && !init_done) init_lookups++;
     first_after_reset = 1'b0;
@@ -776,6 +817,7 @@ module tb_lnc_home_state_env #(
             line: line,
             expected: ref_of(line),
             unknown: is_unknown(line),
+            given_up: given_up.exists(entry_of_line(line)),
             during_init: 1'b0,
             must_miss: 1'b0
         };
@@ -803,6 +845,7 @@ module tb_lnc_home_state_env #(
         line: line,
         expected: ref_of(line),
         unknown: is_unknown(line),
+        given_up: given_up.exists(entry_of_line(line)),
         during_init: 1'b0,
         must_miss: 1'b0
     };
@@ -914,6 +957,71 @@ module tb_lnc_home_state_env #(
     stuck_set_done = 1'b1;
   endtask
 
+  // Look a line up until it hits, for at most the given number of cycles
+  task automatic hit_within(line_addr_t line, longint unsigned limit, string what);
+    longint unsigned start;
+    bit hit;
+    start = cycle;
+    forever begin
+      look_up(line, 1'b0, hit);
+      if (hit) return;
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: line %h did not hit within %0d cycles", what, line, limit));
+        return;
+      end
+    end
+  endtask
+
+  // An entry that has not been read since reset is not in the cache
+  function automatic int unsigned unread_entry(int unsigned avoid[$]);
+    int unsigned entry;
+    bit taken;
+    do begin
+      entry = $urandom_range(0, NumEntries - 1);
+      taken = 0;
+      foreach (avoid[i]) if (avoid[i] == entry) taken = 1;
+    end while (taken || reads_of.exists(entry) || !line_usable(line_of(entry, 127)));
+    return entry;
+  endfunction
+
+  // Entries whose every read fails hold every fill slot for their first
+  // reads. One more entry must still fill once they give up, each of them
+  // must then hit with every line unknown after exactly ReadAttempts reads,
+  // and none may be written back.
+  task automatic dead_entries_case();
+    int unsigned picked[$];
+    int unsigned other;
+    longint unsigned limit;
+    bit hit;
+    traffic_on = 1'b0;
+    for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+    for (int k = 0; k < Holds; k++) holds[k].valid = 1'b0;
+    drive_pins();
+    repeat (max_latency * 4 + 50) step();
+    limit = longint'(ReadAttempts) * longint'(max_latency + 100 / ready_percent + 20) + 100;
+
+    while (picked.size() < dead_count) picked.push_back(unread_entry(picked));
+    other = unread_entry(picked);
+    foreach (picked[i]) dead[picked[i]] = 1'b1;
+    foreach (picked[i]) begin
+      look_up(line_of(picked[i], i), 1'b0, hit);
+      if (hit) fail($sformatf("dead entries: entry %0d hit before it was read", picked[i]));
+    end
+    hit_within(line_of(other, 5), limit, "dead entries: entry beyond the fill slots");
+    foreach (picked[i]) begin
+      hit_within(line_of(picked[i], 9), limit, "dead entries: entry whose reads all fail");
+      if (!reads_of.exists(picked[i]) || reads_of[picked[i]] != ReadAttempts) begin
+        fail($sformatf(
+             "dead entries: entry %0d was read %0d times before it hit, expected %0d",
+             picked[i],
+             reads_of.exists(picked[i]) ? reads_of[picked[i]] : 0,
+             ReadAttempts
+             ));
+      end
+    end
+    dead_case_done = 1'b1;
+  endtask
+
   initial begin
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
     if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
@@ -929,6 +1037,8 @@ module tb_lnc_home_state_env #(
     stuck_set_done = 1'b0;
     if (!$value$plusargs("phase=%d", phase_cycles)) phase_cycles = 3000;
     if (!$value$plusargs("sweep=%d", sweep_lines)) sweep_lines = 300;
+    if (!$value$plusargs("dead=%d", dead_count)) dead_count = 0;
+    dead_case_done = 1'b0;
 
     clear_inputs();
     reset_model();
@@ -949,6 +1059,10 @@ module tb_lnc_home_state_env #(
     wait_init();
     if (stuck_set) begin
       stuck_set_case();
+      traffic_on = 1'b1;
+    end
+    if (dead_count > 0) begin
+      dead_entries_case();
       traffic_on = 1'b1;
     end
 
@@ -988,8 +1102,11 @@ module tb_lnc_home_state_env #(
     $display(
         "entries read again after a failed read %0d, pinned entries evicted by urgent lookups %0d",
         rereads, pinned_evictions);
+    $display("entries given up %0d, hits of unknown lines %0d", give_ups, unknown_hits);
     if (read_errors > 0 && rereads == 0) fail("no entry was read again after a failed read");
     if (stuck_set && !stuck_set_done) fail("the stuck-set case did not run");
+    if (dead_count > 0 && !dead_case_done) fail("the dead-entry case did not run");
+    if (dead_count > 0 && unknown_hits == 0) fail("no line of a given-up entry hit");
     if (checked_bits == 0 || fills == 0) fail("the test checked nothing");
     if (num_resets > 0 && resets_done == 0) fail("no reset was applied");
     if (traffic_cycles >= 10000 && writebacks == 0) fail("no write-back took place");

@@ -75,6 +75,7 @@ module lnc_home #(
     logic        answer;
     probe_resp_t resp;
     logic        allocate;
+    logic        error;
     logic        update;
     logic        dirty;
     logic        cached;
@@ -286,7 +287,13 @@ module lnc_home #(
   logic pending_allocate;
   logic needs_tracker;
   logic tracker_ok;
+  logic unknown;
   decision_t decide;
+
+  // Lines of an entry that could not be read show both bits set. Anyone may
+  // own them, so we ack with an error reply and leave the bits alone. DMA
+  // writes are nacked instead, because the bridge cannot fail a write line.
+  assign unknown = result_dirty && result_cached;
 
   assign pending_allocate = decide3_q.valid && decide3_q.allocate;
   assign tracker_room = free_count - count_t'(pending_allocate);
@@ -315,14 +322,22 @@ module lnc_home #(
       end else begin
         decide.cause = NackBusy;
       end
-    end else if (result_dirty) begin
+    end else if (result_dirty && !result_cached) begin
       decide.answer = 1'b0;
     end else if (record_other2_q) begin
       decide.resp.nack = 1'b1;
       decide.cause = NackBusy;
-    end else if (needs_tracker && !tracker_ok) begin
+    end else if (unknown && probe2_q.msg inside {MsgWriteFull, MsgWritePartial}) begin
+      decide.resp.nack = 1'b1;
+      decide.cause = NackStateMiss;
+    end else if ((needs_tracker || unknown) && !tracker_ok) begin
       decide.resp.nack = 1'b1;
       decide.cause = NackFull;
+    end else if (unknown) begin
+      decide.resp.ack = 1'b1;
+      decide.resp.data_follows = 1'b1;
+      decide.allocate = 1'b1;
+      decide.error = 1'b1;
     end else begin
       decide.resp.ack = 1'b1;
       decide.allocate = needs_tracker;
@@ -472,8 +487,21 @@ module lnc_home #(
       .write_error_addr_o(block_error_addr)
   );
 
-  // Bit updates: probe commits and buffer updates fall in different slot kinds
-  assign state_update_valid  = (acked && decide3_q.update) || block_update_valid;
+  // Bit updates: probe commits and buffer updates fall in different slot kinds.
+  // A buffer whose line is unknown has written memory and leaves without one,
+  // because an update would mark the entry for a write-back.
+  logic result_unknown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_unknown_q <= 1'b0;
+    end else begin
+      result_unknown_q <= result_valid && result_hit && unknown;
+    end
+  end
+
+  assign state_update_valid  = (acked && decide3_q.update) ||
+      (block_update_valid && !result_unknown_q);
   assign state_update_line   = block_update_valid ? block_update_line : decide3_q.line;
   assign state_update_dirty  = block_update_valid ? 1'b0 : decide3_q.dirty;
   assign state_update_cached = block_update_valid ? block_update_cached : decide3_q.cached;
@@ -506,6 +534,7 @@ module lnc_home #(
       .alloc_source_i   (decide3_q.source),
       .alloc_tag_i      (decide3_q.tag),
       .alloc_exclusive_i(decide3_q.resp.exclusive),
+      .alloc_error_i    (decide3_q.error),
       .free_count_o     (free_count),
       .compare_line_i   (probe1_q.line),
       .compare_busy_o   (tracker_busy),
@@ -655,8 +684,8 @@ module lnc_home #(
       events_o.write_back <= block_alloc && block_here && hdr.msg == MsgWriteBack;
       events_o.notice <= notice_take;
       events_o.dma_write <= block_alloc && block_here && hdr.msg == MsgDmaWrite;
-      events_o.state_hit <= probe2_q.valid && init_done && result_hit;
-      events_o.state_miss <= probe2_q.valid && init_done && !result_hit;
+      events_o.state_hit <= probe2_q.valid && init_done && result_hit && !unknown;
+      events_o.state_miss <= probe2_q.valid && init_done && (!result_hit || unknown);
       events_o.nack_state_miss <= commit && decide3_q.cause == NackStateMiss;
       events_o.nack_busy <= commit && decide3_q.cause == NackBusy;
       events_o.nack_full <= commit && decide3_q.cause == NackFull;
@@ -679,10 +708,17 @@ module lnc_home #(
     else $fatal(1, "lnc_home: bad home index or tag split");
   end
 
-  // No ack without a hit that showed the line clean and the home owner
+  // No ack without a hit that showed the line clean and the home owner, or
+  // unknown, and then only with an error reply and no change of the bits
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   decide.resp.ack |-> init_done && result_valid && result_hit && !result_dirty
-                   && !busy2_q && !late_take && !window2_q);
+                   decide.resp.ack |-> init_done && result_valid && result_hit &&
+                   (!result_dirty || unknown) && !busy2_q && !late_take && !window2_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide.resp.ack && unknown |-> decide.error && decide.allocate &&
+                   decide.resp.data_follows && !decide.resp.exclusive && !decide.update &&
+                   !decide.window && !(probe2_q.msg inside {MsgWriteFull, MsgWritePartial}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   decide.error |-> unknown && decide.resp.ack);
   // One answer per probe, written only into an empty field of the same parity
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide3_q.valid && view_i.valid |-> probe_slot);

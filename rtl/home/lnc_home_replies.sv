@@ -2,7 +2,9 @@
 // until its DataReply leaves in a block slot. Trackers queue for a reply
 // buffer in the order they were acked, each buffer reads its line from memory
 // under its own tag, and filled buffers move in completion order into one
-// staging register that drives the stop's insert header and data.
+// staging register that drives the stop's insert header and data. A tracker
+// allocated with an error still reads its line, and its reply carries error
+// and zero data.
 module lnc_home_replies #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -25,6 +27,7 @@ module lnc_home_replies #(
     input  lnc_pkg::stop_id_t                    alloc_source_i,
     input  lnc_pkg::tag_t                        alloc_tag_i,
     input  logic                                 alloc_exclusive_i,
+    input  logic                                 alloc_error_i,
     output logic                [CountWidth-1:0] free_count_o,
     // Ordering table lookup
     input  lnc_pkg::line_addr_t                  compare_line_i,
@@ -58,6 +61,7 @@ module lnc_home_replies #(
     stop_id_t   source;
     tag_t       tag;
     logic       exclusive;
+    logic       error;
   } tracker_t;
 
   // Trackers
@@ -170,7 +174,8 @@ module lnc_home_replies #(
             line: alloc_line_i,
             source: alloc_source_i,
             tag: alloc_tag_i,
-            exclusive: alloc_exclusive_i
+            exclusive: alloc_exclusive_i,
+            error: alloc_error_i
         };
       end
     end
@@ -220,6 +225,7 @@ module lnc_home_replies #(
   logic [ReplyBuffers-1:0] buffer_valid_q;
   logic [ReplyBuffers-1:0] buffer_filled_q;
   logic [ReplyBuffers-1:0] buffer_error_q;
+  logic [ReplyBuffers-1:0] buffer_forced_q;
   tracker_index_t buffer_tracker_q[ReplyBuffers];
   line_data_t buffer_data_q[ReplyBuffers];
   buffer_index_t buffer_free_index;
@@ -263,14 +269,16 @@ module lnc_home_replies #(
       buffer_valid_q  <= '0;
       buffer_filled_q <= '0;
       buffer_error_q  <= '0;
+      buffer_forced_q <= '0;
     end else begin
       if (read_issue) begin
         buffer_valid_q[buffer_free_index]  <= 1'b1;
         buffer_filled_q[buffer_free_index] <= 1'b0;
+        buffer_forced_q[buffer_free_index] <= tracker_q[tracker_slot(waiting_index)].error;
       end
       if (done_mine) begin
         buffer_filled_q[done_buffer] <= 1'b1;
-        buffer_error_q[done_buffer]  <= mem_done_i.error;
+        buffer_error_q[done_buffer]  <= mem_done_i.error || buffer_forced_q[done_buffer];
       end
       if (buffer_release) begin
         buffer_valid_q[release_buffer] <= 1'b0;
@@ -282,8 +290,10 @@ module lnc_home_replies #(
     if (read_issue) begin
       buffer_tracker_q[buffer_free_index] <= waiting_index;
     end
-    if (done_mine) begin
-      buffer_data_q[done_buffer] <= mem_done_i.data;
+    for (int i = 0; i < ReplyBuffers; i++) begin
+      if (done_mine && done_buffer == buffer_index_t'(i)) begin
+        buffer_data_q[i] <= buffer_forced_q[i] ? '0 : mem_done_i.data;
+      end
     end
   end
 
@@ -328,7 +338,10 @@ module lnc_home_replies #(
   slot_hdr_t staged_hdr_q;
   line_data_t staged_data_q;
   tracker_index_t staged_tracker_q;
+  // The error bit was taken into the buffer at the read
+  // verilator lint_off UNUSEDSIGNAL
   tracker_t ready_tracker;
+  // verilator lint_on UNUSEDSIGNAL
   slot_hdr_t ready_hdr;
 
   assign ready_pop = ready_valid && !staged_q;

@@ -5,7 +5,9 @@
 // evicts its victim at once and hands the fill to lnc_home_state_fill. Updates
 // wait in a short queue until their row is not being read, and lookups see
 // queued updates through a bypass. Pinned and held entries are kept, except
-// that a pin gives way to a lookup that the home marks as urgent.
+// that a pin gives way to a lookup that the home marks as urgent. An entry
+// whose reads keep failing is installed with both bits of every line set,
+// which the caller takes as unknown and never updates.
 module lnc_home_state #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -610,6 +612,11 @@ module lnc_home_state #(
         Cfg, pin_line_i[k]
     ) == HomeIndex && (64'(pin_line_i[k]) >> MemLineWidth) == 0);
   end
+
+  // Both bits set is kept for lines of an entry that could not be read
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   update_valid_i |-> !(update_dirty_i && update_cached_i))
+  else $error("lnc_home_state: update of line %h sets both bits", update_line_i);
 
   // No update to a missing entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)

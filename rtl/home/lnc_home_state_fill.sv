@@ -2,8 +2,10 @@
 // of the state region with one write per entry, then run fill slots: each
 // slot first writes back its victim, if it has one, then reads the new entry
 // and hands it to the cache for install. A read that fails is issued again,
-// and the entry stays pending until one succeeds. Commands leave through a
-// one-entry stage that holds its payload until the memory port takes it.
+// up to ReadAttempts reads in all. After the last failure the slot
+// installs the entry with both bits of every line set, which the home reads
+// as unknown, so a failing entry never keeps its slot. Commands leave through
+// a one-entry stage that holds its payload until the memory port takes it.
 module lnc_home_state_fill #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -11,6 +13,9 @@ module lnc_home_state_fill #(
     parameter int unsigned HomeIndex = 0,
     parameter int unsigned NumFills = 4,
     parameter int unsigned TagBase = 0,
+    // Four reads ride out an error that clears after a few attempts and keep
+    // the state-cache term of the reissue bound at four read latencies
+    parameter int unsigned ReadAttempts = 4,
     localparam int unsigned EntryWidth = lnc_home_state_pkg::entry_width(Cfg),
     localparam int unsigned SetWidth = lnc_home_state_pkg::set_width(Cfg),
     localparam int unsigned RowWidth = lnc_home_state_pkg::EntryRowWidth,
@@ -54,6 +59,7 @@ module lnc_home_state_fill #(
 
   localparam int unsigned SlotWidth = (NumFills > 1) ? $clog2(NumFills) : 1;
   localparam int unsigned NumTags = 1 << lnc_pkg::TagWidth;
+  localparam int unsigned AttemptWidth = (ReadAttempts > 1) ? $clog2(ReadAttempts) : 1;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [RowWidth-1:0] row_t;
@@ -74,6 +80,8 @@ module lnc_home_state_fill #(
   slot_mask_t writeback_outstanding_q;
   entry_t fill_entry_q[NumFills];
   logic [NumFills-1:0] fill_way_q;
+  logic [AttemptWidth-1:0] failed_reads_q[NumFills];
+  slot_mask_t last_attempt;
   entry_t writeback_entry_q[NumFills];
   row_t buffer_q[NumFills];
 
@@ -229,6 +237,13 @@ module lnc_home_state_fill #(
   assign done_slot_write = mem_done_valid_i && !init_active_q && mem_done_i.write;
   assign done_slot_read = mem_done_valid_i && !init_active_q && !mem_done_i.write;
 
+  // A failed read that leaves no attempt lands the slot as unknown
+  always_comb begin
+    for (int i = 0; i < NumFills; i++) begin
+      last_attempt[i] = failed_reads_q[i] == AttemptWidth'(ReadAttempts - 1);
+    end
+  end
+
   // Initialization sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,6 +288,9 @@ module lnc_home_state_fill #(
       writeback_request_q <= '0;
       writeback_outstanding_q <= '0;
       fill_way_q <= '0;
+      for (int i = 0; i < NumFills; i++) begin
+        failed_reads_q[i] <= '0;
+      end
     end else begin
       for (int i = 0; i < NumFills; i++) begin
         if (alloc_pick[i]) begin
@@ -306,12 +324,15 @@ module lnc_home_state_fill #(
 
         // After a failed read nobody knows who owns the entry's lines, so
         // the entry stays pending, its lookups miss and the home nacks them.
+        // The last attempt lands the slot all the same, with unknown bits.
         if (done_slot_read && done_slot == slot_t'(i)) begin
           read_outstanding_q[i] <= 1'b0;
-          if (mem_done_i.error) begin
+          if (mem_done_i.error && !last_attempt[i]) begin
             read_request_q[i] <= 1'b1;
+            failed_reads_q[i] <= failed_reads_q[i] + 1'b1;
           end else begin
             landed_q[i] <= 1'b1;
+            failed_reads_q[i] <= '0;
           end
         end
 
@@ -331,8 +352,12 @@ module lnc_home_state_fill #(
         fill_entry_q[i] <= alloc_entry_i;
         writeback_entry_q[i] <= alloc_victim_entry_i;
         buffer_q[i] <= alloc_victim_row_i;
-      end else if (done_slot_read && done_slot == slot_t'(i) && !mem_done_i.error) begin
-        buffer_q[i] <= mem_done_i.data[RowWidth-1:0];
+      end else if (done_slot_read && done_slot == slot_t'(i)) begin
+        if (!mem_done_i.error) begin
+          buffer_q[i] <= mem_done_i.data[RowWidth-1:0];
+        end else if (last_attempt[i]) begin
+          buffer_q[i] <= '1;
+        end
       end
     end
   end
@@ -368,7 +393,7 @@ module lnc_home_state_fill #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert (NumFills >= 1 && TagBase + NumFills <= NumTags)
+    assert (NumFills >= 1 && TagBase + NumFills <= NumTags && ReadAttempts >= 1)
     else $fatal(1, "lnc_home_state_fill: fill tags must fit the tag field");
   end
 
@@ -432,10 +457,18 @@ module lnc_home_state_fill #(
       else $error("lnc_home_state_fill: slot %0d fills an entry that slot %0d writes back", i, j);
     end
 
-    // A failed read is asked again and never installed
+    // A failed read is asked again and never installed, except the last,
+    // which lands every line unknown
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) |=>
-                     read_request_q[i] && !landed_q[i]);
+                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) &&
+                     !last_attempt[i] |=> read_request_q[i] && !landed_q[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) &&
+                     last_attempt[i] |=> landed_q[i] && !read_request_q[i] && buffer_q[i] == '1);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(failed_reads_q[i]) < ReadAttempts);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !fill_active_q[i] |-> failed_reads_q[i] == '0);
 
     // Write-back goes out before the slot's fill read
     assert property (@(posedge clk_i) disable iff (!rst_ni)
