@@ -822,11 +822,17 @@ from cases run at the cluster's ports on the laid-out design.
        leaves every probe to them with neither ack nor nack, and their
        requests are never answered.
      - high
-     - The fill read is issued again until it succeeds. Until then the
+     - The fill read is issued again, four reads in all. Until then the
        entry counts as a fill in flight, so the home nacks its lines'
-       probes, which is right whether or not a node owns the line.
+       probes, which is right whether or not a node owns the line. After a
+       fourth failure the home takes the lines as unknown and acks every
+       probe but a DMA write with an error reply, changing no bits, so a
+       memory that keeps failing holds neither the requests nor the fill
+       slot.
      - ``dir_c2_state_entry_read_error_formal``,
-       ``home/state_read_errors``, ``home_state/small_fill_errors``
+       ``home/state_read_errors``, ``home_state/small_fill_errors``,
+       ``home/state_entry_dead``, ``home/state_entries_dead``,
+       ``home_state/small_dead_entries``
    * - C4
      - A node powering down (or reset by software) acks a ``ReadUnique`` as
        owner during its flush. The reply waits for the L1 recall, and once

@@ -75,13 +75,15 @@ The decision follows the rules of the ring protocol in this order:
    ordering table, a block or notice for the line was taken in cycle
    ``t+1`` or ``t+2``, the state cache missed, or our own window on the line
    is open.
-2. Stay silent if ``dirty`` is set.
-3. Nack if a live escalation record names another source, or if the probe
-   needs a tracker and none is left after holding one back for each live
-   record.
-4. Otherwise ack, with ``exclusive`` for a ``ReadShared`` that finds
-   ``cached`` clear and with ``data_follows`` for ``ReadShared``,
-   ``ReadUnique`` and ``ReadOnce``.
+2. Stay silent if ``dirty`` is set and ``cached`` is clear.
+3. Nack if a live escalation record names another source, if the line is
+   unknown (both bits set, see `Errors`_) and the probe is a DMA write, or
+   if the probe needs a tracker and none is left after holding one back for
+   each live record. Every probe for an unknown line needs one.
+4. Otherwise ack. For an unknown line the ack carries ``data_follows`` and
+   the reply carries ``error``. Otherwise it carries ``exclusive`` for a
+   ``ReadShared`` that finds ``cached`` clear and ``data_follows`` for
+   ``ReadShared``, ``ReadUnique`` and ``ReadOnce``.
 
 An ack writes the bits through the state cache's update port in the commit
 cycle, as the protocol's table of bit changes gives, and opens a window
@@ -239,18 +241,45 @@ AXI read error on a reply      the ``DataReply`` carries ``error``, ``read_error
                                line address
 AXI write error on a block     ``write_error`` with the line address, memory holds what the
                                controller kept
-error on a state-cache fill    the read is issued again until one succeeds, ``read_error``
-                               for each failure, and until then every probe to the entry's
-                               lines misses and is nacked
+error on a state-cache fill    the read is issued again, up to four reads in all, with
+                               ``read_error`` for each failure. Meanwhile every probe to the
+                               entry's lines misses and is nacked. After the fourth failure
+                               the entry's lines are unknown
 error on a state-cache write   ``write_error`` with the entry's address
 ``DataReply`` for our stop     removed, ``unmatched_block``
 =============================  ============================================================
 
 A failed state-cache read leaves the entry's bits unknown, and a node may
 own any of its lines. If we stayed silent for such a line and no node owned
-it, nobody would answer, and if we answered and a node did own it, two agents
-would. A nack is right in both cases. If the memory keeps failing the read,
-requests to those lines are nacked for as long as it fails.
+it, nobody would answer, and if we answered as owner and a node did own it,
+two agents would. While the fill reads again, a nack is right in both cases.
+
+The fill gives up after four reads, so that a memory that keeps failing
+holds neither the requests nor the fill slot. Four reads ride out an error
+that clears within a few attempts, and each costs at most one memory read
+latency, which the state-cache term of the Ring protocol document's reissue
+bound counts. The fill then installs the entry with both bits set on every
+line, a combination that no bit change of the protocol produces, and we call
+such a line unknown. The entry is clean, so it is never written back, and
+it leaves the cache like any other. The next miss reads it again.
+
+For an unknown line we hand out neither data nor ownership. Every probe
+except a DMA write is acked with ``data_follows`` and without ``exclusive``,
+and its tracker's ``DataReply`` carries ``error`` and zero data, whatever
+memory returns. The requester ends the request with ``Error``, as after a
+failed read of the line's data, and a ``ReadUnique`` or ``Upgrade``
+requester hands the line back with an ``EvictNotice`` with ``error``. A node
+that owns the line finds our answer in the field and keeps its copy, and no
+bits change. For example, node 2 sends ``CleanLine`` of a line that node 5
+holds M, and H0, which is upstream of node 5 and cannot read the entry,
+acks first. Node 2 gets ``Error``, and node 5 still holds M, with the home's
+bits still saying so in memory. A DMA write is nacked (``nack_state_miss``)
+instead, because the bridge cannot end a write line in error and an ack
+would make it owner. It waits until a read of the entry succeeds.
+
+A block or notice for an unknown line writes memory as usual, and its buffer
+then leaves without writing the bits, because an update would mark the
+entry for a write-back, and an entry we never read must not be written back.
 
 When a read error and a write error are reported in the same cycle,
 ``error_addr`` holds the reply's address first, then the block's, then the
@@ -274,10 +303,12 @@ field                  pulse
 ``notice``             an ``EvictNotice`` was taken and removed
 ``dma_write``          a ``DmaWrite`` was taken and removed
 ``state_hit``          a probe for one of our lines found its entry in the state cache
-                       (stage ``t+2``, after initialization)
-``state_miss``         such a probe missed the state cache
+                       (stage ``t+2``, after initialization), and the line is not
+                       unknown
+``state_miss``         such a probe missed the state cache or found the line unknown
 ``nack_sent``          a nack was written
-``nack_state_miss``    the nack was for a state-cache miss
+``nack_state_miss``    the nack was for a state-cache miss, or for a DMA write to an
+                       unknown line
 ``nack_busy``          the nack was for a busy line: a tracker or block buffer holds it,
                        a block for it was taken after the lookup, its transfer window is
                        open, or an escalation record of another requester covers it
@@ -313,6 +344,17 @@ and the agents check fills, Upgrade grants and reissue counts. The verdict
 counts every failed check and prints ``TEST PASSED`` only when there is
 none.
 
+For lines whose entry fails every read the reference expects the answers of
+`Errors`_: never silence, no ack of a DMA write, and every ack with
+``data_follows``, no ``exclusive`` and a reply with ``error`` and zero data,
+with no change of the reference bits. The bench's bridge sends no DMA write
+to such a line, and its nodes hand a line back with an error notice only
+after an E or M grant, as the node does. Both tests set a retry limit of 4
+and check the escalation bound. A copy of the home whose fill reads again
+without limit fails both, with the first read still open after 91 reissues
+and, in ``state_entries_dead``, the read of the fifth entry still open after
+4,000 cycles.
+
 The events are checked against the stop port in every test. Each
 ``read_line`` must match an ack with ``data_follows`` written by the home,
 each ``write_back``, ``dma_write`` and ``notice`` a message of that kind
@@ -322,26 +364,32 @@ pipeline gives. The nack causes must add up to the nacks written, and there
 can be no more state-miss nacks than state misses. An action cut off by a
 reset is dropped with its event.
 
-=====================  ==============================================================
-test                   what it covers
-=====================  ==============================================================
-``hot_lines``          two lines, every agent contending
-``state_misses``       48 lines over a four-entry state cache
-``full_buffers``       slow memory (5% ready, latency 60), full trackers and buffers
-``axi_errors``         read and write errors on poisoned lines
-``state_read_errors``  the first three reads of state entries answer ``SLVERR``
-``escalation``         retry limit of 4, escalated probes in reserved slots, at most
-                       the limit plus 11 reissues
-``reset_mid_traffic``  three resets under traffic, a probe right after each
-``block_grant``        a stream from the bridge fills every block slot that reaches the
-                       home for 10 of every 16 loops, so replies leave only through the
-                       block grant
-``write_hold``         the default trackers, 64 lines, write-backs and DMA writes
-                       at every agent, and the AXI write channel held four times for
-                       12 loops each
-``full_random``        the default 80 trackers, 32 lines
-``full_hot_slow``      the default trackers, three lines, slow memory
-=====================  ==============================================================
+======================  ==============================================================
+test                    what it covers
+======================  ==============================================================
+``hot_lines``           two lines, every agent contending
+``state_misses``        48 lines over a four-entry state cache
+``full_buffers``        slow memory (5% ready, latency 60), full trackers and buffers
+``axi_errors``          read and write errors on poisoned lines
+``state_read_errors``   the first three reads of state entries answer ``SLVERR``
+``state_entry_dead``    the entry of one line fails every read. A ``ReadShared`` of the
+                        line must end in ``Error`` within 4,000 cycles, then random
+                        traffic
+``state_entries_dead``  four entries fail every read. A ``ReadShared`` of a line of each,
+                        and 300 cycles later one of a line of a fifth entry that is not
+                        in the state cache, which must be granted E, then random traffic
+``escalation``          retry limit of 4, escalated probes in reserved slots, at most
+                        the limit plus 11 reissues
+``reset_mid_traffic``   three resets under traffic, a probe right after each
+``block_grant``         a stream from the bridge fills every block slot that reaches the
+                        home for 10 of every 16 loops, so replies leave only through the
+                        block grant
+``write_hold``          the default trackers, 64 lines, write-backs and DMA writes
+                        at every agent, and the AXI write channel held four times for
+                        12 loops each
+``full_random``         the default 80 trackers, 32 lines
+``full_hot_slow``       the default trackers, three lines, slow memory
+======================  ==============================================================
 
 The bench's master grants the block slot of frame 0 to the home whenever
 the home asked in the last window, because no other agent asks. No staged

@@ -66,7 +66,8 @@ port                        dir    description
                                    every way it could have taken
 ``update_valid_i``          in     write the bits of ``update_line_i``
 ``update_line_i``           in     line address
-``update_dirty_i``          in     new dirty bit
+``update_dirty_i``          in     new dirty bit, never set together with
+                                   ``update_cached_i``
 ``update_cached_i``         in     new cached bit
 ``pin_valid_i[MaxPins]``    in     pin slot in use
 ``pin_line_i[MaxPins]``     in     any line of the entry to keep
@@ -179,11 +180,12 @@ row, captured from the lookup read, goes into the fill slot. A victim that
 was updated since its fill is written back, and a clean one is dropped.
 
 Each fill slot issues the victim's write-back first and then the read of the
-new entry. The read data lands in the slot and is installed in the next cycle
-that the way's write port is free. A new fill of an entry waits until any
-write-back of that entry has completed, so the unit does not rely on the
-memory port's read-after-write check. An entry installed in cycle i hits for
-lookups made in cycle i+1 or later.
+new entry. The read data lands in the slot and is installed in the next
+cycle that the way's write port is free. A read that fails is issued again,
+up to four reads in all, as described under errors below. A new fill of an
+entry waits until any write-back of that entry has completed, so the unit
+does not rely on the memory port's read-after-write check. An entry
+installed in cycle i hits for lookups made in cycle i+1 or later.
 
 Pins and holds
 --------------
@@ -244,13 +246,22 @@ not allowed. The cache starts empty, with every valid bit clear.
 Errors
 ------
 
-A fill read that returns an error installs nothing. The slot issues the
+A fill read that returns an error installs no bits. The slot issues the
 read again, and until a read succeeds the entry counts as a fill in flight,
-so every lookup of its lines misses and the home nacks the probe. We cannot
-install anything after a failure, because any line of the entry may be owned
-by a node or by nobody, and the bits would be wrong for one of the two. The
-slot keeps its reserved way and its memory tag while it retries, and a
-read that fails every time holds them for good.
+so every lookup of its lines misses and the home nacks the probe. Any line
+of the entry may be owned by a node or by nobody, and bits of our own
+choosing would be wrong for one of the two.
+
+After the fourth failed read the slot gives up. It lands a row with both
+bits of every line set and installs it like a read, which frees the slot,
+its memory tag and its reserved way for other entries. The home never
+writes that combination (an update with both bits set is a caller error,
+which an assertion reports), and it reads such a line as unknown and never
+updates it. The entry is therefore never marked modified, so it is dropped
+when evicted and memory keeps the bits it holds. A later miss reads the
+entry again with four new attempts. For example, with the four default fill
+slots and four entries whose reads all fail, a fifth entry waits at most for
+the first of the four slots to finish its fourth read.
 
 A write that returns an error, whether a write-back or a zeroing write, is
 only reported. The entry then holds whatever memory kept, and the next fill
@@ -286,24 +297,34 @@ after a random latency, injects read and write errors, and applies writes
 only at completion, so any ordering the unit relies on must be its own. The
 reference is an array of every line's two bits written from the rules above.
 
-Every hit is checked against the reference. Every write-back is checked
-line by line, and every clean fill must read back the reference. The model
-also checks that initialization writes each entry exactly once with zeros
-and reads nothing, that no command overlaps an outstanding one for the same
+Every hit is checked against the reference. Every write-back is checked line
+by line, and every clean fill must read back the reference. The model also
+checks that initialization writes each entry exactly once with zeros and
+reads nothing, that no command overlaps an outstanding one for the same
 entry, that a held entry seen present is never filled again, that a pinned
 one is filled again only after an urgent lookup of its set, that an entry
-whose read failed is read again before any of its lines hits, that the
-error pulses carry the right address, and that no entry of the small working
-set misses more than 40 times in a row. Resets are applied at random points,
-some during initialization, and a lookup is made in the first cycle after
-reset and in the first cycle after initialization. A final sweep looks up
-random lines until each hits.
+whose read failed is read again before any of its lines hits, unless four
+reads in a row failed, and that its lines then hit with both bits set, that
+such an entry is never written back, that the error pulses carry the right
+address, and that no entry of the small working set misses more than 40
+times in a row. Updates never set both bits. Resets are applied at random
+points, some during initialization, and a lookup is made in the first cycle
+after reset and in the first cycle after initialization. A final sweep looks
+up random lines until each hits.
 
 The stuck-set case pins two entries of one set, and then 40 plain lookups of
 a third entry of that set must neither hit nor read it, while urgent lookups
 of it must hit, and afterwards the two pinned entries must not both hit. It
 then holds that third entry and fills two other entries of the set, and the
 held entry must still hit without being read again.
+
+The dead-entry case makes as many entries fail every read as there are fill
+slots, and looks up a line of each, so that their reads hold every slot.
+A line of one more entry must then hit within four read times plus margin,
+and each failing entry must hit with both bits set after exactly four
+reads. The failing entries keep failing in the traffic that follows. A copy
+of the unit whose slots retry without limit fails both dead-entry tests,
+with the extra entry never hitting.
 
 ==========================  ======================================================
 test                        configuration and stimulus
@@ -320,11 +341,15 @@ test                        configuration and stimulus
                             queue depth 1, tag base 5
 ``one_home_errors_resets``  as above, 3% errors, 4 resets
 ``one_home_stuck_set``      the stuck-set case, holds, 20% of lookups urgent, 2% errors
+``small_dead_entries``      the dead-entry case with four entries, then traffic with pins
+                            and 1% errors
+``one_home_dead_entries``   the dead-entry case with two entries, then traffic with pins,
+                            holds and urgent lookups
 ``large_random``            512 entries, 16 MiB memory (1,024 entries per home)
 ``large_fast_memory``       as above, memory always ready, latency up to 2
 ``default_init_reset``      default configuration, two full initializations
 ==========================  ======================================================
 
-All thirteen tests pass in the simulator. The simulator runs the
+All fifteen tests pass in the simulator. The simulator runs the
 list in a few seconds. Verilator spends most of its time building the four
 test tops.

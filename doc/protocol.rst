@@ -232,7 +232,8 @@ checks.
 8. **The home nacks when it does not know.** A state-cache miss, a line
    busy in the home's ordering table or an uninitialized state region is a
    nack, subject to rule 1. A node owner downstream of such a home then
-   stays silent.
+   stays silent. A line whose state entry the home could not read at all
+   gets an error answer instead (see `Errors and timeouts`_).
 
 9. **The transfer window includes the loop's end.** The window is one
    loop plus one cycle long (25 cycles in the product). A counter is loaded
@@ -666,7 +667,7 @@ other starving stops ahead in the probe grant's   0, because a held request is n
 rotation                                          stays frozen until its grant
 a transfer of the line under way when the         ``n(H + G + 2P + K(Tr + P) + Tf)`` with
 escalation record was set                         ``H = max(Tw + 2Tm + P, Tr + P)``
-the home's state-cache miss (rule 8)              ``n(Tw + Tm + P)``
+the home's state-cache miss (rule 8)              ``n(Tw + 4Tm + P)``
 an owner with no free reply place                 ``n(G + Tr + 2P)``
 an owner whose replies wait behind a notice       ``n((L + 6)P)``
 pending ``Upgrade`` requests (rule 6)             ``N - 1``
@@ -690,21 +691,23 @@ them.
 
 The home pins the line's state-cache entry for a live record, so a
 state-cache miss costs only the first pass: the write of a dirty victim
-entry and one read. A home whose block buffers are all stuck behind pins
-evicts a pinned entry and costs that again, and the term does not count
-those evictions. An owner whose reply places are all taken nacks until
-the escalated reply place is free, which happens when the reply in it
-leaves, within the block grant's bound and, where the L1 holds the line
-modified, one recall round trip. A notice waits at most ``L`` loops for a
-free probe slot before its stop asks for the probe grant, then up to
-three loops for the grant and two for its reserved slot. Every other node
-can hold one ``Upgrade`` that nacks one pass, because sharers downstream
-of that nack keep their copies, and the ``Upgrade`` then returns as
-``ReadUnique`` and loses to the record. The old owner's window lasts one
-loop and one cycle after its ownership message last passed. A
-``WriteBack`` that a full home leaves on the ring comes round once a loop
-until a block buffer frees, which takes one memory write once the home's
-earlier writes have been taken, so we count ``2Tw`` and two loops.
+entry and up to four reads, of which the first three may fail. After a
+fourth failed read the next pass gets its error answer. A home whose
+block buffers are all stuck behind pins evicts a pinned entry and costs
+that again, and the term does not count those evictions. An owner whose
+reply places are all taken nacks until the escalated reply place is
+free, which happens when the reply in it leaves, within the block
+grant's bound and, where the L1 holds the line modified, one recall
+round trip. A notice waits at most ``L`` loops for a free probe slot
+before its stop asks for the probe grant, then up to three loops for the
+grant and two for its reserved slot. Every other node can hold one
+``Upgrade`` that nacks one pass, because sharers downstream of that nack
+keep their copies, and the ``Upgrade`` then returns as ``ReadUnique``
+and loses to the record. The old owner's window lasts one loop and one
+cycle after its ownership message last passed. A ``WriteBack`` that a
+full home leaves on the ring comes round once a loop until a block
+buffer frees, which takes one memory write once the home's earlier
+writes have been taken, so we count ``2Tw`` and two loops.
 
 A reservation window never nacks an escalated probe (see `LR, SC and
 AMOs`_), and the escalation record lives three loops (`Escalation`_), so
@@ -719,13 +722,13 @@ term                                     product    FormalCfg
 ``G``                                    1,344      312
 ``K``                                    128        2
 transfer under way                       281        55
-state-cache miss                         12         22
+state-cache miss                         28         54
 reply place                              31         17
 notice                                   7          5
 pending ``Upgrade`` requests             7          2
 old owner's window                       12         23
-``E``                                    350        124
-``R`` (``L`` = 6 and 2)                  357        127
+``E``                                    366        156
+``R`` (``L`` = 6 and 2)                  373        159
 =======================================  =========  ===========
 
 The recall rounds dominate the product's figure. With the L1 that the
@@ -880,6 +883,13 @@ frees it. The message is lost, and the protocol recovers as follows:
   requester completes with an error and does not keep the line. After an
   E grant it returns the line with an ``EvictNotice`` with ``error`` set,
   as below.
+- A home reads a state entry up to four times. If every read fails, the
+  bits of the entry's lines are unknown. The home then acks every probe to
+  them other than a DMA write, with ``data_follows`` and no ``exclusive``,
+  and sends a ``DataReply`` with ``error``, so the request ends as after an
+  AXI read error. The home changes no bits, and a node owner downstream
+  keeps its line under rule 1. A DMA write is nacked until a later read of
+  the entry succeeds, because the bridge cannot end a write line in error.
 
 A requester that returns a line this way is the old owner of rule 4. Its
 MSHR stays allocated and keeps nacking probes to the line while the
