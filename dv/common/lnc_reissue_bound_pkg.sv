@@ -54,7 +54,8 @@ package lnc_reissue_bound_pkg;
         passes_within(home_read + grant + 2 * loop + recalls * recall_trip + fill_accept, loop);
 
     // State-cache miss at the home: a dirty victim entry out, the new one in
-    state_cache = passes_within(longint'(mem_write) + mem_read + loop, loop);
+    // after up to four reads
+    state_cache = passes_within(longint'(mem_write) + 4 * longint'(mem_read) + loop, loop);
 
     // Owner with every reply place full
     reply_place = passes_within(grant + recall_trip + loop, loop);

@@ -429,7 +429,7 @@ Known weaknesses:
   defines as the measure, and the test does not count probes or bank
   reads independently.
 - The reissue bound of the Ring protocol document is loose. At the
-  Interface document's limits it is 357 reissues for the product (127 at
+  Interface document's limits it is 373 reissues for the product (159 at
   the proof size), mostly because a fill may wait for a recall of every
   line the L1 holds, so the check in every test is weak against the
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
