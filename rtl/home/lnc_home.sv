@@ -141,33 +141,28 @@ module lnc_home #(
   logic record_mine2_q;
 
   // Transfer windows and escalation records
-  logic record_seen;
   logic window_open;
   logic [EscalationRecords-1:0] record_live;
   line_addr_t [EscalationRecords-1:0] record_line;
   logic [$clog2(EscalationRecords+1)-1:0] record_count;
 
-  assign record_seen = probe_here && hdr.escalated;
-
   lnc_home_records #(
       .Cfg              (Cfg),
       .EscalationRecords(EscalationRecords)
   ) u_records (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .seen_escalated_i(record_seen),
-      .seen_line_i     (hdr.line),
-      .seen_source_i   (hdr.source),
-      .check_line_i    (probe1_q.line),
-      .check_source_i  (probe1_q.source),
-      .window_hit_o    (window_hit),
-      .record_other_o  (record_other),
-      .record_mine_o   (record_mine),
-      .window_open_i   (window_open),
-      .window_line_i   (decide3_q.line),
-      .record_live_o   (record_live),
-      .record_line_o   (record_line),
-      .record_count_o  (record_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .probe_escalated_i(probe1_q.valid && probe1_q.escalated),
+      .probe_line_i     (probe1_q.line),
+      .probe_source_i   (probe1_q.source),
+      .window_hit_o     (window_hit),
+      .record_other_o   (record_other),
+      .record_mine_o    (record_mine),
+      .window_open_i    (window_open),
+      .window_line_i    (decide3_q.line),
+      .record_live_o    (record_live),
+      .record_line_o    (record_line),
+      .record_count_o   (record_count)
   );
 
   // Probe stage 2 registers
@@ -671,7 +666,17 @@ module lnc_home #(
     end
   end
 
-  assign init_done_o = init_done;
+  // Readiness port. Its register has no reset, because the set-reset flop's
+  // slower clock-to-output does not fit the port's budget. It rises a cycle
+  // after the state cache is ready and clears at the first edge in reset,
+  // since init_done is low throughout reset.
+  logic init_done_port_q;
+
+  always_ff @(posedge clk_i) begin
+    init_done_port_q <= init_done;
+  end
+
+  assign init_done_o = init_done_port_q;
 
   // Checks
   initial begin

@@ -2,7 +2,9 @@
 // ownership away from the home opens a window on its line for one loop and a
 // cycle, and an escalated probe creates or refreshes a record of its line and
 // source for three loops. A probe in stage 1 is compared against both, one
-// comparator per entry.
+// comparator per entry. Records are written from stage 1, because the stop's
+// view arrives too late for them, and the outputs show a record from stage 1
+// on, as if it had been written when the probe passed the stop.
 module lnc_home_records #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter int unsigned EscalationRecords = 4,
@@ -13,13 +15,10 @@ module lnc_home_records #(
     // verilator lint_off SYNCASYNCNET
     input  logic                                        rst_ni,
     // verilator lint_on SYNCASYNCNET
-    // Escalated probe for one of our lines at the stop
-    input  logic                                        seen_escalated_i,
-    input  lnc_pkg::line_addr_t                         seen_line_i,
-    input  lnc_pkg::stop_id_t                           seen_source_i,
     // Probe in stage 1
-    input  lnc_pkg::line_addr_t                         check_line_i,
-    input  lnc_pkg::stop_id_t                           check_source_i,
+    input  logic                                        probe_escalated_i,
+    input  lnc_pkg::line_addr_t                         probe_line_i,
+    input  lnc_pkg::stop_id_t                           probe_source_i,
     output logic                                        window_hit_o,
     output logic                                        record_other_o,
     output logic                                        record_mine_o,
@@ -56,7 +55,7 @@ module lnc_home_records #(
     window_hit_o = 1'b0;
     for (int i = 0; i < WindowEntries; i++) begin
       window_live[i] = window_timer_q[i] != '0;
-      if (window_live[i] && window_line_q[i] == check_line_i) begin
+      if (window_live[i] && window_line_q[i] == probe_line_i) begin
         window_hit_o = 1'b1;
       end
     end
@@ -95,45 +94,66 @@ module lnc_home_records #(
     end
   end
 
-  // Escalation records
-  logic [EscalationRecords-1:0] record_live;
+  // Escalation records. The timers run one cycle behind: a timer holds what
+  // it would have held a cycle ago had the probe been recorded at the stop.
+  // So a timer above zero is a record that the probe in stage 1 can refresh,
+  // and a record is live now if that probe records it or its timer is above
+  // one.
+  logic [EscalationRecords-1:0] record_held;
+  logic [EscalationRecords-1:0] record_lasting;
   line_addr_t [EscalationRecords-1:0] record_line_q;
   stop_id_t record_source_q[EscalationRecords];
   timer_t record_timer_q[EscalationRecords];
-  logic record_match;
+  logic [EscalationRecords-1:0] record_line_match;
+  logic [EscalationRecords-1:0] record_source_match;
   logic [EscalationRecords-1:0] record_refresh;
+  logic record_match;
   logic record_free_found;
   logic record_create;
   logic [EscalationRecords-1:0] record_claim;
+  logic [EscalationRecords-1:0] record_written;
+  logic [EscalationRecords-1:0] record_live;
 
   always_comb begin
     record_match = 1'b0;
     record_free_found = 1'b0;
+    for (int i = 0; i < EscalationRecords; i++) begin
+      record_held[i] = record_timer_q[i] != '0;
+      record_lasting[i] = record_timer_q[i] > timer_t'(1);
+      record_line_match[i] = record_line_q[i] == probe_line_i;
+      record_source_match[i] = record_source_q[i] == probe_source_i;
+      record_refresh[i] = record_held[i] && record_line_match[i] && record_source_match[i];
+      record_match = record_match || record_refresh[i];
+    end
+    // Lowest free record, one-hot
+    for (int i = 0; i < EscalationRecords; i++) begin
+      record_claim[i]   = !record_held[i] && !record_free_found;
+      record_free_found = record_free_found || !record_held[i];
+    end
+  end
+
+  assign record_create = probe_escalated_i && !record_match && record_free_found;
+  assign record_written = (probe_escalated_i ? record_refresh : '0) |
+                          (record_create ? record_claim : '0);
+  assign record_live = record_lasting | record_written;
+
+  // Compare with the probe. A record that the probe writes is its own, and
+  // every other live record is one that lasts.
+  always_comb begin
     record_count_o = '0;
     record_other_o = 1'b0;
-    record_mine_o = 1'b0;
+    record_mine_o = record_written != '0;
     for (int i = 0; i < EscalationRecords; i++) begin
-      record_live[i] = record_timer_q[i] != '0;
-      record_refresh[i] = record_live[i] && record_line_q[i] == seen_line_i &&
-          record_source_q[i] == seen_source_i;
-      record_match = record_match || record_refresh[i];
       record_count_o = record_count_o + record_live[i];
-      if (record_live[i] && record_line_q[i] == check_line_i) begin
-        if (record_source_q[i] == check_source_i) begin
+      if (record_lasting[i] && record_line_match[i]) begin
+        if (record_source_match[i]) begin
           record_mine_o = 1'b1;
         end else begin
           record_other_o = 1'b1;
         end
       end
     end
-    // Lowest free record, one-hot
-    for (int i = 0; i < EscalationRecords; i++) begin
-      record_claim[i]   = !record_live[i] && !record_free_found;
-      record_free_found = record_free_found || !record_live[i];
-    end
   end
-
-  assign record_create = seen_escalated_i && !record_match && record_free_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,13 +162,10 @@ module lnc_home_records #(
       end
     end else begin
       for (int i = 0; i < EscalationRecords; i++) begin
-        if (seen_escalated_i && record_refresh[i]) begin
+        if (record_written[i]) begin
           record_timer_q[i] <= timer_t'(RecordLength);
-        end else if (record_live[i]) begin
+        end else if (record_held[i]) begin
           record_timer_q[i] <= record_timer_q[i] - 1'b1;
-        end
-        if (record_create && record_claim[i]) begin
-          record_timer_q[i] <= timer_t'(RecordLength);
         end
       end
     end
@@ -157,14 +174,17 @@ module lnc_home_records #(
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < EscalationRecords; i++) begin
       if (record_create && record_claim[i]) begin
-        record_line_q[i]   <= seen_line_i;
-        record_source_q[i] <= seen_source_i;
+        record_line_q[i]   <= probe_line_i;
+        record_source_q[i] <= probe_source_i;
       end
     end
   end
 
   assign record_live_o = record_live;
-  assign record_line_o = record_line_q;
+
+  for (genvar i = 0; i < EscalationRecords; i++) begin : g_record_lines
+    assign record_line_o[i] = (record_create && record_claim[i]) ? probe_line_i : record_line_q[i];
+  end
 
   // Checks
 
