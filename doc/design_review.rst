@@ -14,7 +14,6 @@ bound or left waiting, B from the review of the reissue
 bound, same-core requests to one line and the throughput figure, and C
 from cases run at the cluster's ports and on single units after the units
 were laid out.
-from cases run at the cluster's ports on the laid-out design.
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +831,9 @@ from cases run at the cluster's ports on the laid-out design.
      - ``dir_c2_state_entry_read_error_formal``,
        ``home/state_read_errors``, ``home_state/small_fill_errors``,
        ``home/state_entry_dead``, ``home/state_entries_dead``,
-       ``home_state/small_dead_entries``
+       ``home_state/small_dead_entries``,
+       ``dir_state_entry_always_fails_formal``,
+       ``dir_failing_entries_spare_other_fills_formal``
    * - C4
      - A node powering down (or reset by software) acks a ``ReadUnique`` as
        owner during its flush. The reply waits for the L1 recall, and once
@@ -861,3 +862,21 @@ from cases run at the cluster's ports on the laid-out design.
        going into bypass.
      - ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
        ring proofs (``make formal``)
+   * - C11
+     - Core 2 sends ``ReadUnique`` and then ``ReadShared`` of a line that
+       node 2's L2 holds M, takes the fill of the first and stores. The
+       ``ReadShared`` recalls the line with ``RecallShare``, and the
+       bridge's ``WriteFull`` is acked by node 2 as owner after the core
+       has taken that recall. The L2 line goes to I with a mark for the
+       L1's copy, but the mark did not join the recall entry already sent
+       as ``RecallShare``, and the set scan skipped the busy way. The core
+       keeps its S copy with the data from before the DMA write, and the
+       mark's count in the fill barrier holds the ``ReadShared`` for good.
+     - high
+     - A mark joins every recall entry of its line. An entry already sent
+       as ``RecallShare`` goes out again as ``RecallInvalidate`` after its
+       answer, and the mark stays counted until that second answer.
+     - ``dir_own_recall_meets_dma_write_formal``,
+       ``dir_own_recall_pairs_formal``, ``dir_own_recall_pairs_formal_seed3``,
+       ``l2/l2_own_share_recall_then_write_full``,
+       ``l2/l2_own_share_recall_then_write_full_evicted``
