@@ -737,13 +737,20 @@ before nodes 0 to 3.
      - as ``dir_own_recall_meets_dma_write_formal``
    * - ``dir_state_entry_always_fails_formal``
      - proof configuration. The memory answers SLVERR to every read of
-       the state entry that covers line ``0x80``, and core 0 sends
-       ``ReadShared`` of the line. Then the entry reads again, and core 1
-       reads the line
-     - core 0's request ends, with a fill or ``Error``, within the wait
-       bound; ``ERROR_STATUS.HOME_READ`` is set, ``HOME_ERROR_ADDR``
-       records a read of the entry and the interrupt is high; core 1's
-       read ends without ``Error``; no probe comes back without exactly one
+       home 0's state entry 1 (lines ``0x80`` to ``0xFF``), and core 0
+       sends ``ReadShared`` of line ``0x80``. Then the entry reads well
+       again. Core 1 reads line ``0xC3`` and the DMA port reads line
+       ``0xA1`` while the given-up entry is cached. Core 0 then reads a
+       line of entries 3 and 5, which share its state-cache set, and core 2
+       reads line ``0xFE``
+     - core 0's request ends in ``Error`` within the wait bound after
+       exactly four reads of the entry; ``ERROR_STATUS.HOME_READ`` is set,
+       ``HOME_ERROR_ADDR`` records a read of the entry and the interrupt is
+       high; core 1's read ends in ``Error`` and the DMA read gets SLVERR
+       with zero data on both beats, with no read of the entry in between;
+       the reads of entries 3 and 5 end without ``Error``; core 2's read
+       ends with a fill checked by the reference model after exactly one
+       more read of the entry; no probe comes back without exactly one
        answer
    * - ``dir_failing_entries_spare_other_fills_formal``
      - proof configuration. Every read of home 0's state entries 1 to 4

@@ -621,6 +621,8 @@ package lnc_port_fault_tests_pkg;
     localparam int HomeNacksStateMiss = 'h218;
     localparam int EntryLines = 128;
     localparam int unsigned OtherEntryDelay = 300;
+    localparam int unsigned StateWays = 2;
+    localparam int unsigned FillReads = 4;
 
     // Line index of an entry of one home, and the entry's address, as the
     // Home state cache document lays out the region
@@ -698,51 +700,145 @@ package lnc_port_fault_tests_pkg;
         env.fail($sformatf("%s: the interrupt is low with ERROR_STATUS 0x%08h", test, status));
     endtask
 
-    // Every read of the entry of line 0x80 fails, and core 0 reads the
-    // line; once reads succeed again core 1 reads it
+    // A second rule answers the entry's reads with OKAY once the failing
+    // rule is spent, so the two rules together count every read of it
+    function lnc_axi_error_rule count_entry_reads(line_addr_t line);
+      lnc_axi_mem_model memory;
+      addr_t entry;
+      memory = env.memories[line_home(cfg, line)];
+      entry = entry_addr(line);
+      memory.inject_error(entry, entry + 40'd31, 1'b0, AxiRespOkay, -1);
+      return memory.rules[memory.rules.size()-1];
+    endfunction
+
+    task finish_op(string what, int core, lnc_core_op op, int home, lnc_axi_error_rule failing[$]);
+      lnc_core_op ops[$];
+      bit done;
+      ops.push_back(op);
+      env.cores[core].push(op);
+      wait_until(ops, env.ref_model.cycle, env.ref_model.request_timeout, done);
+      if (!done) report_entry_hang(what, core, home, failing);
+      note(op);
+    endtask
+
+    function string outcome(lnc_core_op op);
+      if (op.error) return "Error";
+      return $sformatf("a fill %s", state_name(op.fill_state));
+    endfunction
+
+    // Every read of entry 1 of home 0 fails and core 0 reads a line of it.
+    // Memory then reads well, but core 1 and a DMA read still get errors for
+    // other lines of the entry while the given-up entry is cached. Lines of
+    // the other entries of its state-cache set push it out, and core 2 then
+    // reads a line of it.
     task dir_state_entry_always_fails();
       string test;
-      line_addr_t line;
-      lnc_axi_error_rule failing[$];
-      addr_t entries[$];
-      lnc_core_op ops[$];
-      lnc_core_op later;
-      longint start;
-      bit done;
       int home;
+      int unsigned entry;
+      int unsigned sets;
+      line_addr_t line;
+      line_addr_t second;
+      line_addr_t dma_line;
+      line_addr_t last;
+      line_addr_t others[$];
+      lnc_axi_error_rule failing[$];
+      lnc_axi_error_rule counter;
+      addr_t entries[$];
+      lnc_core_op op;
+      lnc_axi_txn txn;
+      longint start;
+      int unsigned reads;
+      int unsigned checked;
       test = "dir_state_entry_always_fails";
-      line = line_addr_t'('h80);
-      home = line_home(cfg, line);
+      home = 0;
+      entry = 1;
+      sets = cfg.state_cache_entries / StateWays;
+      line = entry_line(home, entry, 0);
+      second = entry_line(home, entry, 'h43);
+      dma_line = entry_line(home, entry, 'h21);
+      last = entry_line(home, entry, 'h7e);
+      for (int way = 1; way <= StateWays; way++) begin
+        line_addr_t other;
+        other = entry_line(home, entry + way * sets, 'h10 + way);
+        if (!in_memory(cfg, addr_of(other)) || in_state_region(cfg, addr_of(other)))
+          give_up($sformatf("%s: entry %0d of home %0d has no line 0x%0h outside the state region",
+                            test, entry + way * sets, home, other));
+        others.push_back(other);
+      end
       env.ref_model.allow_error_responses = 1'b1;
       failing.push_back(fail_entry(line));
+      counter = count_entry_reads(line);
       entries.push_back(entry_addr(line));
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
 
-      ops.push_back(request_op(CoreReadShared, addr_of(line), 0));
-      start = env.ref_model.cycle;
-      env.cores[0].push(ops[0]);
-      wait_until(ops, start, env.ref_model.request_timeout, done);
-      if (!done) report_entry_hang($sformatf("%s: core0's ReadShared of line 0x%0h", test, line), 0, home, failing);
-      note(ops[0]);
+      // Four failed reads, then the entry is given up
+      op = request_op(CoreReadShared, addr_of(line), 0);
+      finish_op($sformatf("%s: core0's ReadShared of line 0x%0h", test, line), 0, op, home, failing);
       $display("%s: core0's ReadShared of line 0x%0h ended with %s %0d cycles after it was accepted, after %0d failed reads of entry 0x%010h",
-               test, line, ops[0].error ? "Error" : $sformatf("a fill %s", state_name(ops[0].fill_state)),
-               ops[0].finished - ops[0].accepted, failing[0].answered, entries[0]);
+               test, line, outcome(op), op.finished - op.accepted, failing[0].answered, entries[0]);
+      if (!op.error)
+        env.fail($sformatf("%s: core0's ReadShared of line 0x%0h ended with %s although every read of its entry failed",
+                           test, line, outcome(op)));
+      if (failing[0].answered != FillReads)
+        env.fail($sformatf("%s: the home read entry 0x%010h %0d times before core0's read ended, not %0d",
+                           test, entries[0], failing[0].answered, FillReads));
       check_entry_error(test, home, entries);
 
-      // Reads of the entry succeed again
+      // Memory reads well, but the given-up entry is still cached
       failing[0].count = 0;
       env.write_reg(lnc_reg_map::ErrorStatus, 32'(1) << (HomeReadBit + home));
-      ops.delete();
-      later = make_op(OpLoad, addr_of(line) + 40'd8);
-      ops.push_back(later);
+      reads = failing[0].answered + counter.answered;
+      op = make_op(OpLoad, addr_of(second) + 40'd8);
+      finish_op($sformatf("%s: core1's read of line 0x%0h while the entry is cached", test, second),
+                1, op, home, failing);
+      $display("%s: core1's read of line 0x%0h while the given-up entry is cached ended with %s", test,
+               second, outcome(op));
+      if (!op.error)
+        env.fail($sformatf("%s: core1's read of line 0x%0h ended with %s while its given-up entry was cached",
+                           test, second, outcome(op)));
+
+      txn = env.dma.make(1'b0, 4'd3, addr_of(dma_line), 1, 5, AxiBurstIncr);
+      txn.expect_resp = AxiRespSlverr;
+      env.dma.submit(txn);
       start = env.ref_model.cycle;
-      env.cores[1].push(later);
-      wait_until(ops, start, env.ref_model.request_timeout, done);
-      if (!done) report_entry_hang($sformatf("%s: core1's read of line 0x%0h once the entry reads again", test, line), 1, home, failing);
-      note(later);
-      if (later.error)
-        env.fail($sformatf("%s: core1's read of line 0x%0h ended in Error once the entry read again", test, line));
+      while (!txn.done && env.ref_model.cycle - start < env.ref_model.request_timeout) env.cycles(1);
+      if (!txn.done)
+        give_up($sformatf("%s: the DMA read of line 0x%0h was not answered in %0d cycles", test,
+                          dma_line, env.ref_model.request_timeout));
+      if (!txn.read_data.exists(dma_line))
+        give_up($sformatf("%s: the DMA master kept no data of line 0x%0h", test, dma_line));
+      if (txn.r_beats != 2 || txn.resp != AxiRespSlverr || txn.read_mask[dma_line] != '1 ||
+          txn.read_data[dma_line] != '0)
+        env.fail($sformatf("%s: the DMA read of line 0x%0h ended with %0d beats, response %0d and data %0h while its given-up entry was cached",
+                           test, dma_line, txn.r_beats, txn.resp, txn.read_data[dma_line]));
+      if (failing[0].answered + counter.answered != reads)
+        env.fail($sformatf("%s: the home read entry 0x%010h %0d more times while it was cached", test,
+                           entries[0], failing[0].answered + counter.answered - reads));
+
+      // Other entries of the set push it out of the state cache
+      foreach (others[i]) begin
+        op = make_op(OpLoad, addr_of(others[i]));
+        finish_op($sformatf("%s: core0's read of line 0x%0h", test, others[i]), 0, op, home, failing);
+        if (op.error)
+          env.fail($sformatf("%s: core0's read of line 0x%0h, whose entry reads well, ended in Error",
+                             test, others[i]));
+      end
+
+      checked = env.ref_model.loads_checked;
+      op = make_op(OpLoad, addr_of(last) + 40'd16);
+      finish_op($sformatf("%s: core2's read of line 0x%0h after the entry left the state cache", test,
+                          last), 2, op, home, failing);
+      $display("%s: core2's read of line 0x%0h after the entry left the state cache ended with %s after %0d more reads of the entry",
+               test, last, outcome(op), failing[0].answered + counter.answered - reads);
+      if (op.error || op.answer != RspFill)
+        env.fail($sformatf("%s: core2's read of line 0x%0h ended with %s, not a fill, after its entry left the state cache",
+                           test, last, outcome(op)));
+      if (env.ref_model.loads_checked == checked)
+        env.fail($sformatf("%s: the reference model checked no data of core2's read", test));
+      if (failing[0].answered + counter.answered != reads + 1)
+        env.fail($sformatf("%s: the home read entry 0x%010h %0d times after it was given up, not once",
+                           test, entries[0], failing[0].answered + counter.answered - reads));
       lnc_ring_stats::measuring = 1'b0;
       check_answered(test);
     endtask
