@@ -696,6 +696,7 @@ before nodes 0 to 3.
        was still open
    * - ``dir_c9_state_pressure_dma_limit1``,
        ``dir_c9_state_pressure_dma_limit1_seed76``,
+       ``dir_c9_state_pressure_dma_limit1_seed87``,
        ``dir_c9_state_pressure_dma_limit31``
      - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
        writes; for 60,000 cycles the three cores keep up to 10 loads,
@@ -705,7 +706,9 @@ before nodes 0 to 3.
        in 20 is aimed at the state region, which the bridge answers with
        DECERR, and one in five starts within 8 lines below it. Stimulus
        seed 76 has a read of node 1 that waits 6,384 cycles for its MSHR
-       and its node's escalation turns
+       and its node's escalation turns, and seed 87 a first write burst of
+       52 lines whose B response comes after its 52 operations have shared
+       the bridge's two slots with later read bursts
      - no core request stays open past the wait bound that the reference
        model holds it to, and no DMA line past its DMA line limit, timed
        like the reference model from its burst's address handshake. A
@@ -901,17 +904,27 @@ operations waits
 request or DMA         ``(L + 1)((L + 2)P + 3) + 2P + hAT`` plus    689,582 cycles for the
 operation ``W``        ``FILL_TIMEOUT`` and 1,000 cycles, from      bridge
                        handshake to response
-DMA line               ``(floor(Q / B) + 1) W`` from its burst's    ``W`` for up to 15 lines
-                       address handshake                            ahead
+DMA line               ``(floor((Q + k) / B) + k + 1) W`` from its  ``W`` for the first line
+                       burst's address handshake                    of a read burst with up
+                                                                    to 15 lines ahead
 =====================  ===========================================  =========================
 
 A DMA line also waits for a slot behind the ``Q`` line operations that
-were still open when its burst's address was accepted, its own burst's
-earlier lines included. Every slot finishes its operation within ``W``, so
-after ``floor(Q / B)`` rounds of ``W`` the line has a slot, and it then
-needs one more ``W``. In the proof configuration (``B`` = 2) at ``L`` = 1,
-``W`` is 13,230 cycles, so a line with 196 lines ahead of it is allowed
-99 times that.
+were still open when its burst's address was accepted, and behind the
+``k`` earlier lines of its own burst. Before each of those ``k`` lines,
+every slot can also go to a line of a later burst of the other kind:
+reads and writes take turns on a contested slot, and reads take the slots
+that free while a write gathers the beats of its next line. Every slot
+finishes its operation within ``W``, so after ``floor((Q + k + kB) / B)``
+rounds of ``W`` the line has a slot, and it then needs one more ``W``. The
+testbench sees a write line complete only at its burst's B response,
+which follows the burst's last line, so every line of a write burst of
+``n`` lines is held to ``k = n - 1``. In the proof configuration (``B`` =
+2) at ``L`` = 1, ``W`` is 13,230 cycles. With stimulus seed 87 of
+``dir_c9_state_pressure_dma`` at that limit, the first DMA burst writes 52
+lines. Its B response comes 14,469 cycles after its address handshake,
+once its 52 operations and 46 lines of three read bursts accepted after it
+have passed the two slots, and its first line is allowed 77 times ``W``.
 
 A turn starts when the master grants the stop. The reserved slot reaches
 it within two loops, and a starving notice of a parity may go out ahead of

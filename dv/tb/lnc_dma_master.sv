@@ -258,12 +258,29 @@ package lnc_dma_master_pkg;
     // Reference model hooks
 
     function void open_tickets(lnc_axi_txn txn);
+      line_addr_t order[$];
+      int unsigned queued;
+      int unsigned ahead[line_addr_t];
       for (int n = 0; n <= int'(txn.ax.len); n++) begin
         addr_t base;
         base = axi_lane_base(txn.ax, n);
         txn.last_beat[line_of(base)] = n;
       end
       if (ref_model == null) return;
+
+      // Line operations each line may wait behind. Before each earlier line
+      // of the burst, every slot of the bridge can also go to a line of a
+      // later burst of the other kind (reads and writes take turns on a
+      // contested slot, and reads take the slots that free while a write
+      // gathers its next line). A write line is seen to complete only at the
+      // burst's B response, so it waits as long as the burst's last line.
+      foreach (txn.last_beat[line]) order.push_back(line);
+      order.sort() with (txn.last_beat[item]);
+      queued = ref_model.open_dma.size();
+      foreach (order[place]) begin
+        ahead[order[place]] = queued + (cfg.bridge_inflight + 1) *
+            (txn.write ? order.size() - 1 : place);
+      end
       if (txn.write) begin
         line_data_t data[line_addr_t];
         line_mask_t mask[line_addr_t];
@@ -290,13 +307,14 @@ package lnc_dma_master_pkg;
         foreach (data[line]) begin
           if (mask[line] != 0 && in_memory(cfg, addr_of(line))) begin
             txn.tickets[line] =
-                ref_model.dma_write_begin(txn.describe(), line, data[line], mask[line]);
+                ref_model.dma_write_begin(txn.describe(), line, data[line], mask[line],
+                                          ahead[line]);
           end
         end
       end else begin
         foreach (txn.last_beat[line]) begin
           if (in_memory(cfg, addr_of(line))) begin
-            txn.tickets[line] = ref_model.dma_read_begin(txn.describe(), line);
+            txn.tickets[line] = ref_model.dma_read_begin(txn.describe(), line, ahead[line]);
             txn.read_data[line] = '0;
             txn.read_mask[line] = '0;
             txn.read_error[line] = 1'b0;

@@ -998,7 +998,7 @@ package lnc_ref_model_pkg;
     // DMA line operations
 
     function lnc_ref_ticket dma_write_begin(string what, line_addr_t line, line_data_t data,
-                                            line_mask_t mask);
+                                            line_mask_t mask, int unsigned ahead = 0);
       lnc_ref_ticket ticket;
       lnc_ref_line entry;
       lnc_ref_pending op;
@@ -1008,7 +1008,7 @@ package lnc_ref_model_pkg;
       ticket.agent = DmaAgent;
       ticket.what = $sformatf("%s line 0x%010h (issued cycle %0d)", what, addr_of(line), cycle);
       ticket.start = cycle;
-      ticket.ahead = open_dma.size();
+      ticket.ahead = ahead;
       ticket.line = line;
       ticket.observer = null;
       ticket.has_request = 1'b0;
@@ -1037,7 +1037,8 @@ package lnc_ref_model_pkg;
       if (performed) stores_ordered++;
     endfunction
 
-    function lnc_ref_ticket dma_read_begin(string what, line_addr_t line);
+    function lnc_ref_ticket dma_read_begin(string what, line_addr_t line,
+                                           int unsigned ahead = 0);
       lnc_ref_ticket ticket;
       lnc_ref_line   entry;
       entry = get_line(line);
@@ -1046,7 +1047,7 @@ package lnc_ref_model_pkg;
       ticket.agent = DmaAgent;
       ticket.what = $sformatf("%s line 0x%010h (issued cycle %0d)", what, addr_of(line), cycle);
       ticket.start = cycle;
-      ticket.ahead = open_dma.size();
+      ticket.ahead = ahead;
       ticket.line = line;
       ticket.slot = -1;
       ticket.has_request = 1'b0;
@@ -1145,9 +1146,9 @@ package lnc_ref_model_pkg;
       end
     endfunction
 
-    // A DMA line waits for a slot behind the lines that were open when its
-    // burst was accepted, and the bridge's slots each finish one operation
-    // within the request bound
+    // A DMA line waits for a slot behind the line operations that the DMA
+    // master counted ahead of it, and the bridge's slots each finish one
+    // operation within the request bound
     function longint dma_line_limit(lnc_ref_ticket ticket);
       return longint'(ticket.ahead / cfg.bridge_inflight + 1) * request_timeout;
     endfunction
