@@ -221,6 +221,7 @@ module tb_lnc_home_bench #(
   bit dead_line[MaxLines];
   bit done_error[Agents];
   int count_dead_acks, count_dead_nacks;
+  int count_dma_write_errors;
   int dead_acks_by_msg[string];
 
   // Every failed check is counted, so the verdict cannot miss one
@@ -280,6 +281,25 @@ module tb_lnc_home_bench #(
         escalate: 0,
         mask: '0,
         data: '0,
+        filled: 0,
+        fill_exclusive: 0,
+        fill_error: 0,
+        fill_data: '0
+    };
+  endfunction
+
+  function automatic void start_dma_write(int index, msg_e msg);
+    request[Bridge] = '{
+        active: 1,
+        phase: Queued,
+        msg: msg,
+        index: index,
+        inserted_at: 0,
+        retries: 0,
+        stale: 0,
+        escalate: 0,
+        mask: msg == MsgWriteFull ? '1 : line_mask_t'({$urandom, $urandom} | 1),
+        data: random_line(),
         filled: 0,
         fill_exclusive: 0,
         fill_error: 0,
@@ -653,11 +673,20 @@ module tb_lnc_home_bench #(
         end
       end
       MsgWriteFull, MsgWritePartial: begin
-        queue_block(agent, MsgDmaWrite, index, HomeId, '0, 1'b0, 1'b1, 1'b0, request[agent].data,
-                    request[agent].mask, 1'b1);
-        if (request[agent].retries > max_retries) max_retries = request[agent].retries;
-        request[agent].active = 1'b0;
-        count_completed++;
+        if (resp.data_follows) begin
+          request[agent].phase = WaitData;
+          if (request[agent].filled) begin
+            complete_fill(agent, request[agent].fill_exclusive, request[agent].fill_error,
+                          request[agent].fill_data);
+          end
+        end else begin
+          queue_block(agent, MsgDmaWrite, index, HomeId, '0, 1'b0, 1'b1, 1'b0,
+                      request[agent].data, request[agent].mask, 1'b1);
+          if (request[agent].retries > max_retries) max_retries = request[agent].retries;
+          request[agent].active = 1'b0;
+          done_error[agent] = 1'b0;
+          count_completed++;
+        end
       end
       default: begin
         if (request[agent].retries > max_retries) max_retries = request[agent].retries;
@@ -674,7 +703,14 @@ module tb_lnc_home_bench #(
     count_completed++;
     done_error[agent] = error;
     if (request[agent].retries > max_retries) max_retries = request[agent].retries;
-    if (agent == Bridge) return;
+    if (agent == Bridge) begin
+      if (request[agent].msg inside {MsgWriteFull, MsgWritePartial}) begin
+        count_dma_write_errors++;
+        if (!error) report($sformatf("DMA write of line %h got a reply without error",
+                                     lines[index]));
+      end
+      return;
+    end
 
     // An E or M grant whose data failed is handed back to the home
     if (error) begin
@@ -706,9 +742,6 @@ module tb_lnc_home_bench #(
     request[agent].escalate = 1'b0;
     if (agent == Bridge) begin
       request[agent].msg = pick < 40 ? MsgReadOnce : (pick < 70 ? MsgWriteFull : MsgWritePartial);
-      // The home nacks a DMA write to a line it cannot read, and the bridge
-      // has no way to end a write line in error
-      if (dead_line[index]) request[agent].msg = MsgReadOnce;
       request[agent].data = random_line();
       request[agent].mask = request[agent].msg == MsgWriteFull ? '1 :
           line_mask_t'({$urandom, $urandom});
@@ -905,15 +938,11 @@ module tb_lnc_home_bench #(
   endfunction
 
   // An ack for a line that the home cannot know hands out nothing: it must
-  // bring a DataReply with error and zero data, grant no E, change no bits and
-  // never let a DMA write through
+  // bring a DataReply with error and zero data, grant no E and change no bits.
+  // A DMA write acked this way ends in error and sends no DmaWrite.
   function automatic void apply_unknown_ack(home_seen_t probe);
     count_dead_acks++;
     dead_acks_by_msg[probe.hdr.msg.name()]++;
-    if (probe.hdr.msg inside {MsgWriteFull, MsgWritePartial}) begin
-      report($sformatf("home acked %s of line %h, whose state entry it cannot read",
-                       probe.hdr.msg.name(), probe.hdr.line));
-    end
     if (cmd.resp.exclusive || !cmd.resp.data_follows) begin
       report($sformatf(
              "home answered %s of unreadable line %h with exclusive %b data_follows %b",
@@ -1334,6 +1363,7 @@ module tb_lnc_home_bench #(
     if (dead_count > 0) begin
       int start;
       bit busy;
+      msg_e dma_msgs[2] = '{MsgWriteFull, MsgWritePartial};
       for (int k = 1; k <= dead_count; k++) start_read(k, k);
       repeat (300) @(negedge clk);
       start_read(dead_count + 1, dead_count + 1);
@@ -1361,6 +1391,30 @@ module tb_lnc_home_bench #(
       end
       $display("directed reads done in %0d cycles, %0d reads of failing entries", cycle - start,
                u_mem.dead_reads);
+
+      // A whole and a partial DMA write to an unreadable line must end in
+      // error within the limit and leave its memory as it was
+      foreach (dma_msgs[m]) begin
+        line_data_t memory_before;
+        memory_before = u_mem.read_line(lines[1]);
+        start_dma_write(1, dma_msgs[m]);
+        start = cycle;
+        while (request[Bridge].active && cycle - start < DeadLimit) @(negedge clk);
+        if (request[Bridge].active) begin
+          report($sformatf("%s of unreadable line %h open after %0d reissues",
+                           dma_msgs[m].name(), lines[1], request[Bridge].retries));
+          break;
+        end else if (!done_error[Bridge]) begin
+          report($sformatf("%s of unreadable line %h ended without error", dma_msgs[m].name(),
+                           lines[1]));
+        end
+        wait_quiet(2000);
+        if (u_mem.read_line(lines[1]) != memory_before || ref_memory[1] != memory_before) begin
+          report($sformatf("%s of unreadable line %h changed its memory", dma_msgs[m].name(),
+                           lines[1]));
+        end
+        $display("directed %s ended in %0d cycles", dma_msgs[m].name(), cycle - start);
+      end
       wait_quiet(5000);
     end
 
@@ -1455,6 +1509,7 @@ module tb_lnc_home_bench #(
              count_error_notice);
     $display("unreadable lines: acks %0d nacks %0d, failed state reads %0d", count_dead_acks,
              count_dead_nacks, u_mem.dead_reads);
+    $display("DMA writes ended in error %0d", count_dma_write_errors);
     foreach (dead_acks_by_msg[name]) begin
       $display("  %s acked with error: %0d", name, dead_acks_by_msg[name]);
     end

@@ -133,6 +133,7 @@ module tb_lnc_io_bridge #(
   int unsigned leave_percent = 0;
   int unsigned node_read_percent = 0;
   int unsigned poison_percent = 0;
+  int unsigned unknown_percent = 0;
   int unsigned stray_percent = 0;
   int unsigned resets = 0;
   int unsigned ids = 4;
@@ -167,6 +168,7 @@ module tb_lnc_io_bridge #(
   line_data_t owner_data[longint unsigned];
   longint unsigned node_window[int][longint unsigned];
   bit poisoned[longint unsigned];
+  bit unknown[longint unsigned];
   longint unsigned dma_on_ring[longint unsigned];
   longint unsigned home_window[longint unsigned];
   bit wb_on_ring[longint unsigned];
@@ -197,7 +199,8 @@ module tb_lnc_io_bridge #(
       home_mem[line] = value;
       dirty[line] = 0;
       owner[line] = -1;
-      if (!poisoned.exists(line) && $urandom_range(99) < owned_percent) begin
+      if (!poisoned.exists(line) && !unknown.exists(line) &&
+          $urandom_range(99) < owned_percent) begin
         owner[line] = $urandom_range(TbCfg.num_nodes - 1);
         owner_data[line] = value;
         home_mem[line] = ~value;
@@ -292,6 +295,16 @@ module tb_lnc_io_bridge #(
         return;
       end
       resp.ack = 1'b1;
+      // A line whose state the home cannot read: every probe gets an error
+      // reply and nothing changes
+      if (unknown.exists(line)) begin
+        block_t reply;
+        resp.data_follows = 1'b1;
+        reply.hdr = reply_hdr(id, probe, 1'b1);
+        reply.data = '0;
+        block_queue[k].push_back(reply);
+        return;
+      end
       if (is_read) begin
         block_t reply;
         reply.hdr  = reply_hdr(id, probe, probe.source == IoId && poisoned.exists(line));
@@ -428,7 +441,12 @@ module tb_lnc_io_bridge #(
           if (id >= stop_id_t'(HomeStopBase) && id < IoId && line_home(
                   TbCfg, line_addr_t'(line)
               ) == int'(id - stop_id_t'(HomeStopBase))) begin
-            if (v.hdr.msg == MsgDmaWrite) begin
+            if (v.hdr.msg == MsgDmaWrite && unknown.exists(line)) begin
+              $display("ERROR: DmaWrite to line %0h, whose state the home cannot read", line);
+              errors++;
+              tb_cmd[k].remove = 1'b1;
+              removed = 1;
+            end else if (v.hdr.msg == MsgDmaWrite) begin
               if ($urandom_range(99) < leave_percent) begin
                 dma_left++;
               end else begin
@@ -676,7 +694,8 @@ module tb_lnc_io_bridge #(
       end
       foreach (bridge_returned[l]) begin
         if (cycle == bridge_returned[l] + 3) begin
-          if (v.hdr.resp.ack && bridge_msg[l] inside {MsgWriteFull, MsgWritePartial}) begin
+          if (v.hdr.resp.ack && !v.hdr.resp.data_follows &&
+              bridge_msg[l] inside {MsgWriteFull, MsgWritePartial}) begin
             bridge_owner_from[l] = cycle + 1;
           end
           bridge_returned.delete(l);
@@ -741,6 +760,7 @@ module tb_lnc_io_bridge #(
     byte unsigned data[];
     bit strobe[];
     bit [1:0] resp[];
+    bit [1:0] write_resp;
     bit known[];
     int beats_done;
   } burst_t;
@@ -759,6 +779,7 @@ module tb_lnc_io_bridge #(
   int completed = 0;
   int read_beats = 0;
   int slverr_beats = 0;
+  int slverr_writes = 0;
 
   function automatic bit burst_allowed(bit write, int unsigned id, longint unsigned first,
                                        longint unsigned last);
@@ -786,6 +807,7 @@ module tb_lnc_io_bridge #(
     b.strobe = new[(b.len + 1) * BeatBytes];
     b.resp   = new[b.len + 1];
     b.known  = new[(b.len + 1) * BeatBytes];
+    b.write_resp = AxiRespOkay;
     for (longint unsigned l = first_line; l <= last_line; l++) begin
       if (b.write) begin
         line_writes[l]   = (line_writes.exists(l) ? line_writes[l] : 0) + 1;
@@ -799,7 +821,10 @@ module tb_lnc_io_bridge #(
       if (b.write) begin
         b.data[i]   = 8'($urandom);
         b.strobe[i] = $urandom_range(99) >= partial_percent || $urandom_range(1) == 1;
-        if (b.strobe[i]) begin
+        // A write to an unknown line ends in error and leaves memory alone
+        if (b.strobe[i] && unknown.exists(a >> LineOffsetWidth)) begin
+          b.write_resp = AxiRespSlverr;
+        end else if (b.strobe[i]) begin
           ref_mem[a] = b.data[i];
           ref_unknown.delete(a);
         end
@@ -810,7 +835,8 @@ module tb_lnc_io_bridge #(
     end
     for (int beat = 0; beat <= b.len; beat++) begin
       longint unsigned l = (b.addr + beat * BeatBytes) >> LineOffsetWidth;
-      b.resp[beat] = (!b.write && poisoned.exists(l)) ? AxiRespSlverr : AxiRespOkay;
+      b.resp[beat] = (!b.write && (poisoned.exists(l) || unknown.exists(l))) ? AxiRespSlverr :
+          AxiRespOkay;
     end
     if (b.write) aw_queue.push_back(b);
     else ar_queue.push_back(b);
@@ -907,10 +933,12 @@ module tb_lnc_io_bridge #(
         errors++;
       end else begin
         burst_t b = write_wait[id].pop_front();
-        if (b_seen.resp != AxiRespOkay) begin
-          $display("ERROR: B ID %0d addr %0h resp %0d", id, b.addr, b_seen.resp);
+        if (b_seen.resp != b.write_resp) begin
+          $display("ERROR: B ID %0d addr %0h resp %0d, expected %0d", id, b.addr, b_seen.resp,
+                   b.write_resp);
           errors++;
         end
+        if (b_seen.resp == AxiRespSlverr) slverr_writes++;
         release_lines(b);
         completed++;
       end
@@ -1051,6 +1079,7 @@ module tb_lnc_io_bridge #(
     void'($value$plusargs("leave_percent=%d", leave_percent));
     void'($value$plusargs("node_read_percent=%d", node_read_percent));
     void'($value$plusargs("poison_percent=%d", poison_percent));
+    void'($value$plusargs("unknown_percent=%d", unknown_percent));
     void'($value$plusargs("stray_permille=%d", stray_percent));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("ids=%d", ids));
@@ -1073,6 +1102,8 @@ module tb_lnc_io_bridge #(
     dma_req = '0;
     for (int unsigned i = 0; i < pool_lines; i++) begin
       if ($urandom_range(99) < poison_percent) poisoned[pool_line(i)] = 1;
+      else if (unknown_percent > 0 && $urandom_range(99) < unknown_percent)
+        unknown[pool_line(i)] = 1;
     end
     for (int r = 0; r < resets; r++) reset_at.push_back((r + 1) * bursts / (resets + 1));
     world_init();
@@ -1169,6 +1200,10 @@ module tb_lnc_io_bridge #(
       $display("ERROR: no SLVERR beat for the poisoned lines");
       errors++;
     end
+    if (unknown_percent > 0 && slverr_writes == 0) begin
+      $display("ERROR: no write ended with SLVERR on the unknown lines");
+      errors++;
+    end
     $display("bursts %0d, read beats %0d, bridge probes %0d (escalated %0d), node probes %0d",
              issued, read_beats, bridge_probes, bridge_escalated, node_probes);
     $display("escalated passes repeated %0d, with a lower slot of the parity held %0d",
@@ -1177,8 +1212,8 @@ module tb_lnc_io_bridge #(
              held_waits, held_passed, held_most_ahead);
     $display("nacks: node probes %0d, bridge owner %0d, bridge window %0d, partial owner %0d",
              node_nacked, owner_nacks, window_nacks, partial_owner_nacks);
-    $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d", dma_left, strays_sent,
-             slverr_beats);
+    $display("DmaWrites left on the ring %0d, strays %0d, SLVERR beats %0d, SLVERR writes %0d",
+             dma_left, strays_sent, slverr_beats, slverr_writes);
     if (errors == 0) $display("TEST PASSED");
     else $display("ERROR: %0d errors", errors);
     $finish;

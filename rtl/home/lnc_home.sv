@@ -291,8 +291,9 @@ module lnc_home #(
   decision_t decide;
 
   // Lines of an entry that could not be read show both bits set. Anyone may
-  // own them, so we ack with an error reply and leave the bits alone. DMA
-  // writes are nacked instead, because the bridge cannot fail a write line.
+  // own them, so we ack every probe, DMA writes included, with an error reply
+  // and leave the bits alone. The bridge then ends a write line in error and
+  // sends no DmaWrite.
   assign unknown = result_dirty && result_cached;
 
   assign pending_allocate = decide3_q.valid && decide3_q.allocate;
@@ -327,9 +328,6 @@ module lnc_home #(
     end else if (record_other2_q) begin
       decide.resp.nack = 1'b1;
       decide.cause = NackBusy;
-    end else if (unknown && probe2_q.msg inside {MsgWriteFull, MsgWritePartial}) begin
-      decide.resp.nack = 1'b1;
-      decide.cause = NackStateMiss;
     end else if ((needs_tracker || unknown) && !tracker_ok) begin
       decide.resp.nack = 1'b1;
       decide.cause = NackFull;
@@ -716,7 +714,7 @@ module lnc_home #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.resp.ack && unknown |-> decide.error && decide.allocate &&
                    decide.resp.data_follows && !decide.resp.exclusive && !decide.update &&
-                   !decide.window && !(probe2_q.msg inside {MsgWriteFull, MsgWritePartial}));
+                   !decide.window);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.error |-> unknown && decide.resp.ack);
   // One answer per probe, written only into an empty field of the same parity

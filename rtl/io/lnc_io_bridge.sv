@@ -4,6 +4,9 @@
 // acked. A read then waits for its DataReply. An acked write makes the bridge
 // owner of the line until its DmaWrite is inserted, and its transfer window
 // keeps nacking probes to the line until the DmaWrite has been gone a loop.
+// A write acked with data_follows comes from a home that cannot read the
+// line's state. The bridge then owns nothing, waits for the home's error reply
+// like a read and ends the line in error without a DmaWrite.
 module lnc_io_bridge #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type axi_req_t = lnc_pkg::axi_req_t,
@@ -318,7 +321,7 @@ module lnc_io_bridge #(
   assign block_last_taker = !view_i.hdr.update_home || view_i.hdr.home_taken;
   assign block_index = index_t'(view_i.hdr.tag);
   assign block_line_match = {1'b0, view_i.hdr.tag} < (TagWidth + 1)'(NumSlots) &&
-      msg_q[block_index] == MsgReadOnce && line_q[block_index] == view_i.hdr.line;
+      line_q[block_index] == view_i.hdr.line;
   assign block_match = block_line_match && state_q[block_index] == StWaitData;
   assign block_early = block_line_match && state_q[block_index] inside {StInFlight, StResponse};
   assign block_accept = block_for_us && !block_seen_before && block_match;
@@ -443,7 +446,7 @@ module lnc_io_bridge #(
       done_valid_q <= block_accept || block_fire || finish_fire;
       if (block_accept) begin
         done_slot_q  <= slot_index_t'(block_index);
-        done_error_q <= view_i.hdr.error;
+        done_error_q <= view_i.hdr.error || msg_q[block_index] != MsgReadOnce;
       end else if (block_fire) begin
         done_slot_q  <= staging_slot;
         done_error_q <= 1'b0;
@@ -613,7 +616,7 @@ module lnc_io_bridge #(
           if (resp_ack) begin
             acked_q[i] <= 1'b1;
             timer_q[i] <= '0;
-            state_q[i] <= msg_q[i] == MsgReadOnce ? StWaitData : StOwner;
+            state_q[i] <= (msg_q[i] == MsgReadOnce || resp.data_follows) ? StWaitData : StOwner;
           end else begin
             retries_q[i] <= resp_retries;
             if (resp_hold) begin
@@ -745,6 +748,12 @@ module lnc_io_bridge #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     block_accept || block_fire |-> acked_q[block_accept ? block_index : staging_index])
   else $error("lnc_io_bridge: completion without an ack");
+
+  // A write line takes a reply only as its error answer
+  bridge_write_reply_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    block_accept && msg_q[block_index] != MsgReadOnce |-> view_i.hdr.error)
+  else $error("lnc_io_bridge: reply without error for write line %h", view_i.hdr.line);
 
   bridge_finish_reason :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
