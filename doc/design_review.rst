@@ -826,13 +826,14 @@ from cases run at the cluster's ports on the laid-out design.
        entry counts as a fill in flight, so the home nacks its lines'
        probes, which is right whether or not a node owns the line. After a
        fourth failure the home takes the lines as unknown and acks every
-       probe but a DMA write with an error reply, changing no bits, so a
-       memory that keeps failing holds neither the requests nor the fill
-       slot.
+       probe with an error reply, changing no bits, so a memory that keeps
+       failing holds neither the requests nor the fill slot. The bridge
+       ends a DMA write acked this way with SLVERR and no ``DmaWrite``.
      - ``dir_c2_state_entry_read_error_formal``,
        ``home/state_read_errors``, ``home_state/small_fill_errors``,
        ``home/state_entry_dead``, ``home/state_entries_dead``,
-       ``home_state/small_dead_entries``
+       ``home_state/small_dead_entries``, ``io_bridge/unknown_lines``,
+       ``io_bridge/small_unknown_lines``
    * - C4
      - A node powering down (or reset by software) acks a ``ReadUnique`` as
        owner during its flush. The reply waits for the L1 recall, and once

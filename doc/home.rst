@@ -76,10 +76,10 @@ The decision follows the rules of the ring protocol in this order:
    ``t+1`` or ``t+2``, the state cache missed, or our own window on the line
    is open.
 2. Stay silent if ``dirty`` is set and ``cached`` is clear.
-3. Nack if a live escalation record names another source, if the line is
-   unknown (both bits set, see `Errors`_) and the probe is a DMA write, or
-   if the probe needs a tracker and none is left after holding one back for
-   each live record. Every probe for an unknown line needs one.
+3. Nack if a live escalation record names another source, or if the probe
+   needs a tracker and none is left after holding one back for each live
+   record. Every probe for an unknown line (both bits set, see `Errors`_)
+   needs one.
 4. Otherwise ack. For an unknown line the ack carries ``data_follows`` and
    the reply carries ``error``. Otherwise it carries ``exclusive`` for a
    ``ReadShared`` that finds ``cached`` clear and ``data_follows`` for
@@ -263,19 +263,25 @@ line, a combination that no bit change of the protocol produces, and we call
 such a line unknown. The entry is clean, so it is never written back, and
 it leaves the cache like any other. The next miss reads it again.
 
-For an unknown line we hand out neither data nor ownership. Every probe
-except a DMA write is acked with ``data_follows`` and without ``exclusive``,
-and its tracker's ``DataReply`` carries ``error`` and zero data, whatever
-memory returns. The requester ends the request with ``Error``, as after a
+For an unknown line we hand out neither data nor ownership. Every probe is
+acked with ``data_follows`` and without ``exclusive``, and its tracker's
+``DataReply`` carries ``error`` and zero data, whatever memory returns. The requester ends the request with ``Error``, as after a
 failed read of the line's data, and a ``ReadUnique`` or ``Upgrade``
 requester hands the line back with an ``EvictNotice`` with ``error``. A node
 that owns the line finds our answer in the field and keeps its copy, and no
 bits change. For example, node 2 sends ``CleanLine`` of a line that node 5
 holds M, and H0, which is upstream of node 5 and cannot read the entry,
 acks first. Node 2 gets ``Error``, and node 5 still holds M, with the home's
-bits still saying so in memory. A DMA write is nacked (``nack_state_miss``)
-instead, because the bridge cannot end a write line in error and an ack
-would make it owner. It waits until a read of the entry succeeds.
+bits still saying so in memory.
+
+DMA writes are answered the same way. An ack with ``data_follows`` tells the
+bridge that it has not become owner, and it ends the write line with
+``error`` when our reply arrives, sending no ``DmaWrite``, so the AXI write
+gets SLVERR and memory keeps its data. This matters when a node owns the
+line. Had we acked the write without ``data_follows``, the bridge would have
+become owner and written memory while node 5 kept its M copy, leaving two
+different values of the line. With the error answer node 5 keeps M and
+memory is untouched, so nothing is stale.
 
 A block or notice for an unknown line writes memory as usual, and its buffer
 then leaves without writing the bits, because an update would mark the
@@ -307,8 +313,7 @@ field                  pulse
                        unknown
 ``state_miss``         such a probe missed the state cache or found the line unknown
 ``nack_sent``          a nack was written
-``nack_state_miss``    the nack was for a state-cache miss, or for a DMA write to an
-                       unknown line
+``nack_state_miss``    the nack was for a state-cache miss
 ``nack_busy``          the nack was for a busy line: a tracker or block buffer holds it,
                        a block for it was taken after the lookup, its transfer window is
                        open, or an escalation record of another requester covers it
@@ -345,15 +350,18 @@ counts every failed check and prints ``TEST PASSED`` only when there is
 none.
 
 For lines whose entry fails every read the reference expects the answers of
-`Errors`_: never silence, no ack of a DMA write, and every ack with
-``data_follows``, no ``exclusive`` and a reply with ``error`` and zero data,
-with no change of the reference bits. The bench's bridge sends no DMA write
-to such a line, and its nodes hand a line back with an error notice only
+`Errors`_: never silence, and every ack with ``data_follows``, no
+``exclusive`` and a reply with ``error`` and zero data, with no change of
+the reference bits. The bench's bridge writes such lines too, and a write
+acked with ``data_follows`` waits for its reply, sends no ``DmaWrite`` and
+must end in error. Its nodes hand a line back with an error notice only
 after an E or M grant, as the node does. Both tests set a retry limit of 4
 and check the escalation bound. A copy of the home whose fill reads again
 without limit fails both, with the first read still open after 91 reissues
 and, in ``state_entries_dead``, the read of the fifth entry still open after
-4,000 cycles.
+4,000 cycles. A copy of the home and the bridge that nacked DMA writes to
+unknown lines fails both as well, with the ``WriteFull`` still open after 85
+reissues.
 
 The events are checked against the stop port in every test. Each
 ``read_line`` must match an ack with ``data_follows`` written by the home,
@@ -373,11 +381,13 @@ test                    what it covers
 ``axi_errors``          read and write errors on poisoned lines
 ``state_read_errors``   the first three reads of state entries answer ``SLVERR``
 ``state_entry_dead``    the entry of one line fails every read. A ``ReadShared`` of the
-                        line must end in ``Error`` within 4,000 cycles, then random
-                        traffic
+                        line must end in ``Error`` within 4,000 cycles, and so must a
+                        ``WriteFull`` and a ``WritePartial`` of it from the bridge,
+                        each leaving its memory unchanged. Then random traffic
 ``state_entries_dead``  four entries fail every read. A ``ReadShared`` of a line of each,
                         and 300 cycles later one of a line of a fifth entry that is not
-                        in the state cache, which must be granted E, then random traffic
+                        in the state cache, which must be granted E. Then the two DMA
+                        writes of ``state_entry_dead`` and random traffic
 ``escalation``          retry limit of 4, escalated probes in reserved slots, at most
                         the limit plus 11 reissues
 ``reset_mid_traffic``   three resets under traffic, a probe right after each

@@ -600,11 +600,11 @@ like any other, with the address of the 32-byte entry. The home reads the
 entry up to four times, and requests to the 128 lines it covers are nacked
 and reissued meanwhile. If all four reads fail, the home cannot tell who
 owns those lines, and it answers every request to them as for a failed read
-of the line's data. A core gets ``Error``, and a DMA read gets ``SLVERR`` on
-the beats of the line. A DMA write to such a line waits, nacked, because the
-I/O bridge has no way to end a write line in error. This lasts until the
-home reads the entry again, which it does for the first request to one of
-its lines after the entry has left the home's state cache.
+of the line's data. A core gets ``Error``, a DMA read gets ``SLVERR`` on
+the beats of the line, and a DMA write gets ``SLVERR`` in its B response
+and does not change the line's memory. This lasts until the home reads the
+entry again, which it does for the first request to one of its lines after
+the entry has left the home's state cache.
 
 Power control
 ~~~~~~~~~~~~~
@@ -744,8 +744,7 @@ offset                   register                     counts (event field)
 ``0x210`` + 64 *h*       ``HOME_STATE_HITS``          ``state_hit``: state-cache hits
 ``0x214`` + 64 *h*       ``HOME_STATE_MISSES``        ``state_miss``: state-cache misses and lookups of lines
                                                       whose entry could not be read
-``0x218`` + 64 *h*       ``HOME_NACKS_STATE_MISS``    ``nack_state_miss``: nacks for a state-cache miss or a
-                                                      DMA write to a line whose entry could not be read
+``0x218`` + 64 *h*       ``HOME_NACKS_STATE_MISS``    ``nack_state_miss``: nacks for a state-cache miss
 ``0x21C`` + 64 *h*       ``HOME_NACKS_BUSY``          ``nack_busy``: nacks for a line busy in the home
 ``0x220`` + 64 *h*       ``HOME_NACKS_FULL``          ``nack_full``: nacks for a full tracker
 ``0x224`` + 64 *h*       ``HOME_NACKS_INIT``          ``nack_init``: nacks before initialization ended

@@ -108,9 +108,9 @@ exclusive access (``AxLOCK`` set)                     served as a normal access,
                                                       succeeds, never EXOKAY
 read line completed with ``error`` set                SLVERR on the beats in that line, the other
                                                       beats as usual
-write line completed with ``error`` set, which no      SLVERR in the burst's B response
-error of the ring side does, because a write line
-completes once its ``DmaWrite`` is inserted
+write line completed with ``error`` set, which the     SLVERR in the burst's B response, the other
+ring side does when the home cannot read the line's   lines of the burst written as usual
+state entry and the line is left unwritten
 ====================================================  ============================================
 
 SLVERR for a malformed burst takes precedence over DECERR. Every R beat
@@ -263,6 +263,17 @@ the line. The bridge then reads the write data from the buffer, stages a
 ``DmaWrite`` is inserted, because from then on nobody can read the line
 before the home has merged it.
 
+A write can also be acked with ``data_follows``. Only a home that cannot
+read the line's state entry answers a write that way, and it follows the ack
+with a ``DataReply`` that carries ``error`` (Ring protocol, section Errors
+and timeouts). The bridge does not become owner then. The operation waits
+for the reply like a read and completes with ``error`` when the reply is
+taken, so the line gets no ``DmaWrite``, memory keeps its data and the
+burst's B response is SLVERR. No window is opened, so the bridge does not
+nack probes to the line. A node that owns such a line and sits downstream of
+the home finds the home's ack in the field and keeps its copy, which is
+still current because memory did not change.
+
 While the bridge owns a line it nacks every probe to it (rule 5 of the
 protocol). Its transfer window (rules 4 and 9) starts with the insertion of
 the ``DmaWrite`` and is restarted by each pass of that ``DmaWrite``, which
@@ -316,10 +327,13 @@ and real stops (``TbCfg``: three nodes, two homes, five frames), with
 scripted homes and nodes that follow the owner table of the protocol. The
 scripted homes answer from their ``dirty`` bits and keep their transfer
 window after acking a write, the scripted nodes own lines, answer reads,
-write back on a ``WritePartial`` and issue reads of their own, and a home may
-leave a ``DmaWrite`` on the ring. A random AXI master drives the DMA port,
-and a byte-level reference memory built from the AXI rules checks every R
-beat and the memory at the end.
+write back on a ``WritePartial`` and issue reads of their own, and a home
+may leave a ``DmaWrite`` on the ring. A home can also treat some lines as
+unknown, as a home does whose state entry for them cannot be read. It acks
+every probe to them with ``data_follows`` and an error reply, and a
+``DmaWrite`` for one of them is an error. A random AXI master drives the DMA
+port, and a byte-level reference memory built from the AXI rules checks
+every R beat and the memory at the end.
 
 Every nack of the bridge is judged by the ownership and window rules. The
 testbench tracks when the bridge reads the ack of each write, when it
@@ -355,11 +369,15 @@ test                     what it covers
                          ``DmaWrite`` on the ring, owner and window nacks
 ``per_id_order``         two IDs on twelve lines, same-ID write order
 ``read_error``           poisoned lines, ``error`` in the reply
+``unknown_lines``        about a quarter of the lines unknown at the home, so their
+                         reads get SLVERR beats and every write burst that strobes a
+                         byte of one gets SLVERR in B with that line's memory unchanged
 ``unmatched_block``      stray replies addressed to the bridge
 ``reset_mid_burst``      three resets under traffic
 ``mixed``                every kind of traffic and fault at once
 ``small_table``          four slots, node reads and owners
 ``small_reset``          four slots, two resets
+``small_unknown_lines``  four slots, 40% of the lines unknown, home nacks and two resets
 =======================  ==============================================================
 
 The testbench follows the bridge's escalated probes of each parity from
@@ -376,7 +394,11 @@ operation that has not reached the retry limit is an error as well. A copy
 of the bridge that sent the lowest held slot first failed
 ``escalation_rotation`` and ``escalation_order`` on this check.
 
-All sixteen tests pass in the simulator and in the Verilator build.
+A copy of the bridge that took every acked write as owner fails both
+unknown-line tests, because it sends a ``DmaWrite`` for the unknown line
+and returns OKAY in B.
+
+All eighteen tests pass in the simulator and in the Verilator build.
 
 Structure and timing
 --------------------

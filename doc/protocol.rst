@@ -885,11 +885,14 @@ frees it. The message is lost, and the protocol recovers as follows:
   as below.
 - A home reads a state entry up to four times. If every read fails, the
   bits of the entry's lines are unknown. The home then acks every probe to
-  them other than a DMA write, with ``data_follows`` and no ``exclusive``,
-  and sends a ``DataReply`` with ``error``, so the request ends as after an
-  AXI read error. The home changes no bits, and a node owner downstream
-  keeps its line under rule 1. A DMA write is nacked until a later read of
-  the entry succeeds, because the bridge cannot end a write line in error.
+  them with ``data_follows`` and no ``exclusive`` and sends a ``DataReply``
+  with ``error``, so the request ends as after an AXI read error. The home
+  changes no bits and opens no window, and a node owner downstream keeps
+  its line under rule 1. A ``WriteFull`` or ``WritePartial`` acked this
+  way does not make the bridge owner. The bridge ends the write with an
+  error when the reply arrives and sends no ``DmaWrite``, so memory stays
+  as it was and an M copy downstream stays current. Sharers still drop
+  their S copies under rule 2, which loses nothing.
 
 A requester that returns a line this way is the old owner of rule 4. Its
 MSHR stays allocated and keeps nacking probes to the line while the
