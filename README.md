@@ -393,8 +393,16 @@ Known weaknesses:
   good, so the line stays unusable and the node can never drain for
   power-down. A later miss of such a line blocks the node's later misses
   behind it. The late write-back of a timed-out grant is always dirty.
-- A state-entry read that keeps failing leaves the requests to its lines
-  nacked for as long as the memory fails, rather than ending them.
+- After four failed reads of a state entry the home takes its lines as
+  unknown and keeps the entry in its state cache, never written back, until
+  it is evicted. It drops bit updates for those lines meanwhile. If a later
+  read of the entry succeeds, a line written back in the meantime still
+  reads as owned, and the home then leaves its probes unanswered as it
+  would for an owner. An error notice of a request answered with an error
+  that arrives after such a read can clear the dirty bit of a line that a
+  node still owns. No test puts a node owner on an unknown line, so the
+  argument that an owner downstream of the home keeps a correct copy rests
+  on reasoning.
 - While a locally answered fill of M or grant waits for the core, escalated
   probes to the line are nacked too, and the reissue bound has no term for
   that wait beyond the core's fill acceptance limit. The protocol models
