@@ -595,7 +595,18 @@ stepped at once.
 A fill installs its line and sends the waiting requests back to the
 pipeline, where they hit. Those requests stay bound to the fill's MSHR, so
 ``fill done`` pulses only once the core has taken each of their responses,
-and the installed line is not chosen as a victim until then. A fill that is
+and the installed line is not chosen as a victim until then. An E or M fill
+and an ``Upgrade`` grant keep the line meanwhile, because the MSHR nacks
+every probe of it until ``fill done`` (Ring protocol, rule 5). An S fill has
+no such cover. An invalidating probe from another stop may pass in the
+install cycle itself, too late for the stale mark, or at any later time
+before a waiting read passes the pipeline again. The read is ordered ahead
+of that probe (rule 7), so it must still be answered once from the fill.
+An S fill therefore stays in the request engine after its install until
+every waiting request has passed the pipeline. A read that still finds the
+line is answered as a hit and the L1 keeps the line, to be recalled by a
+later probe. A read that no longer finds it is answered from the fill's
+data with state I, and never waits for an MSHR again. A fill that is
 not kept (state I, which includes the grant of a ``CleanLine`` or
 ``FlushLine``, a stale Read-Only fill, an error, or a grant for a line that
 is not held) stays in the request engine while its waiting requests

@@ -695,6 +695,7 @@ before nodes 0 to 3.
        from its acceptance on); a second read was accepted while the first
        was still open
    * - ``dir_c9_state_pressure_dma_limit1``,
+       ``dir_c9_state_pressure_dma_limit1_seed44``,
        ``dir_c9_state_pressure_dma_limit1_seed76``,
        ``dir_c9_state_pressure_dma_limit31``
      - proof configuration, retry limit 1 or 31, 40-cycle memory reads and
@@ -705,7 +706,9 @@ before nodes 0 to 3.
        in 20 is aimed at the state region, which the bridge answers with
        DECERR, and one in five starts within 8 lines below it. Stimulus
        seed 76 has a read of node 1 that waits 6,384 cycles for its MSHR
-       and its node's escalation turns
+       and its node's escalation turns. In stimulus seed 44 another node's
+       escalated ``ReadUnique`` passes node 1 in the cycle that an S fill is
+       installed for a waiting read
      - no core request stays open past the wait bound that the reference
        model holds it to, and no DMA line past its DMA line limit, timed
        like the reference model from its burst's address handshake. A

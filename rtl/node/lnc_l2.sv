@@ -182,6 +182,7 @@ module lnc_l2 #(
   logic wake_q;
   logic fill_mark_valid;
   logic fill_mark_answer;
+  logic fill_take;
   logic answer_left;
   logic fill_taken_valid;
   logic rsp_pop;
@@ -219,6 +220,7 @@ module lnc_l2 #(
       .fill_mark_line_i  (fill_i.line),
       .fill_mark_mshr_i  (fill_i.mshr),
       .fill_mark_answer_i(fill_mark_answer),
+      .fill_mark_install_i(fill_take),
       .answer_left_o     (answer_left),
       .hold_valid_i      (fill_answering_q),
       .hold_line_i       (fill_i.line),
@@ -536,7 +538,6 @@ module lnc_l2 #(
 
   // Compare stage
   logic c_core;
-  logic fill_take;
   logic fill_sleep;
   logic data_valid;
   logic data_write;
@@ -776,7 +777,7 @@ module lnc_l2 #(
       (c_core && c_answer_q) || (d_valid_q && d_late_q.answer && d_late_q.data_sel == DataFill) ||
       (r_valid_q && r_late_q.answer && r_late_q.data_sel == DataFill);
 
-  assign fill_ready_o = fill_take ||
+  assign fill_ready_o = (fill_take && !fill_mark_answer) ||
       (fill_answering_q && !answer_left && !answer_inflight && !fill_mark_valid);
   assign fill_taken_valid = fill_ready_o;
 

@@ -201,6 +201,12 @@ module lnc_l2_decide #(
   // that crossed it, is answered with data
   assign upgrade_lost_o = c_lost_i || !result_hit_i || !hit_l1;
 
+  // A read held by an installed fill that still finds its line is answered
+  // as a hit, so that the L1 keeps the line until a probe recalls it
+  logic answer_reread;
+
+  assign answer_reread = c_req_i.op == CoreReadShared && !fill_i.error;
+
   // State a fill installs
   assign fill_state = fill_i.grant ? LineM : fill_i.state;
 
@@ -411,7 +417,7 @@ module lnc_l2_decide #(
         OpCore: begin
           c_late_o.rsp.kind  = RspError;
           c_late_o.rsp.state = LineI;
-          if (c_answer_i) begin
+          if (c_answer_i && !(answer_reread && result_hit_i)) begin
             c_late_o.data_sel = DataFill;
             outcome_o = OutcomeRespond;
             if (fill_i.error) begin

@@ -475,8 +475,12 @@ module lnc_l2_decide_line #(
           end else begin
             fill_sleep_o = 1'b1;
           end
+          // A probe may invalidate an S line before its waiting reads pass
+          // the pipeline again. The fill is therefore held, and a read that
+          // no longer finds the line is answered from the fill's data once.
           if (fill_take_o) begin
-            fill_mark_valid_o = 1'b1;
+            fill_mark_valid_o  = 1'b1;
+            fill_mark_answer_o = fill_state_i == LineS;
           end
         end
 

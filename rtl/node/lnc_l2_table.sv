@@ -38,6 +38,7 @@ module lnc_l2_table #(
     input  lnc_pkg::line_addr_t                     fill_mark_line_i,
     input  lnc_node_pkg::mshr_index_t               fill_mark_mshr_i,
     input  logic                                    fill_mark_answer_i,
+    input  logic                                    fill_mark_install_i,
     output logic                                    answer_left_o,
     input  logic                                    hold_valid_i,
     input  lnc_pkg::line_addr_t                     hold_line_i,
@@ -427,7 +428,7 @@ module lnc_l2_table #(
         if (miss_fire && miss_select_q[entry]) phase_q[entry] <= PhaseWaitFill;
 
         // Misses not yet offered look again once their line is filled
-        if (fill_mark_valid_i && !fill_mark_answer_i && valid_q[entry] &&
+        if (fill_mark_valid_i && (!fill_mark_answer_i || fill_mark_install_i) && valid_q[entry] &&
             phase_q[entry] == PhaseNeedMiss && mark_match[entry] &&
             !(miss_valid_q && miss_select_q[entry])) begin
           phase_q[entry] <= PhaseReady;
@@ -630,6 +631,13 @@ module lnc_l2_table #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    outcome_valid_i |-> valid_q[outcome_id_i] && phase_q[outcome_id_i] == PhaseBusy)
   else $error("lnc_l2_table: outcome for entry %0d that is not in the pipeline", outcome_id_i);
+
+  // A read bound to the fill installed for it is answered from that fill or
+  // the line, and never waits for an MSHR again
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   outcome_valid_i && outcome_i == OutcomeMiss |->
+                   !(bound_q[outcome_id_i] && req_q[outcome_id_i].op == CoreReadShared))
+  else $error("lnc_l2_table: read of entry %0d missed after its fill was installed", outcome_id_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pop_valid_i |-> valid_q[pop_id_i] && phase_q[pop_id_i] == PhaseRespond)

@@ -382,13 +382,6 @@ Known weaknesses:
   comes, so no data is lost. Other seeds of that test and of its
   retry-limit-1 form also end in `Error` this way, and their seeds are not
   in the lists.
-- A read whose fill was installed for it can lose the line to another
-  node's invalidating probe before it passes the L2 pipeline again. It then
-  misses, although the Node document says that such requests hit, and waits
-  for an MSHR once more behind the core's other misses. Nothing bounds how
-  often this can happen to one request. With stimulus seed 44 of
-  `dir_c9_state_pressure_dma` at a retry limit of 1, a read of node 1 waits
-  7,202 cycles, and no other request of the run more than 5,122.
 - A reply lost after an E or M grant keeps the requester's MSHR busy for
   good, so the line stays unusable and the node can never drain for
   power-down. A later miss of such a line blocks the node's later misses
