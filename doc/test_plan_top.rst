@@ -695,6 +695,7 @@ before nodes 0 to 3.
        from its acceptance on); a second read was accepted while the first
        was still open
    * - ``dir_c9_state_pressure_dma_limit1``,
+       ``dir_c9_state_pressure_dma_limit1_seed44``,
        ``dir_c9_state_pressure_dma_limit1_seed76``,
        ``dir_c9_state_pressure_dma_limit1_seed87``,
        ``dir_c9_state_pressure_dma_limit31``
@@ -706,7 +707,9 @@ before nodes 0 to 3.
        in 20 is aimed at the state region, which the bridge answers with
        DECERR, and one in five starts within 8 lines below it. Stimulus
        seed 76 has a read of node 1 that waits 6,384 cycles for its MSHR
-       and its node's escalation turns, and seed 87 a first write burst of
+       and its node's escalation turns. In stimulus seed 44 another node's
+       escalated ``ReadUnique`` passes node 1 in the cycle that an S fill is
+       installed for a waiting read, and seed 87 has a first write burst of
        52 lines whose B response comes after its 52 operations have shared
        the bridge's two slots with later read bursts
      - no core request stays open past the wait bound that the reference
