@@ -708,10 +708,12 @@ before nodes 0 to 3.
        and its node's escalation turns
      - no core request stays open past the wait bound that the reference
        model holds it to, and no DMA line past its DMA line limit, timed
-       like the reference model from its burst's address handshake. A
-       watchdog of the test checks it every 64 cycles, prints the late
-       requests and home 0's state-cache and busy-nack counters, and ends
-       the test, because a hung cluster never drains
+       like the reference model from its burst's address handshake. The
+       cluster assertion ``sequence_progress_response`` holds every core
+       request to the same wait bound at the core port. A watchdog of the
+       test checks it every 64 cycles, prints the late requests and home
+       0's state-cache and busy-nack counters, and ends the test, because a
+       hung cluster never drains
    * - ``dir_own_recall_meets_dma_write_formal``
      - proof configuration. Node 2's L2 holds line ``0x325`` M and its L1
        nothing. Core 2 sends ``ReadUnique`` of the line and, one cycle

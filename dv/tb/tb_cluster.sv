@@ -299,4 +299,15 @@ module tb_cluster #(
     $fatal(1, "tb_cluster: watchdog after %0d cycles", watchdog);
   end
 
+  // Wait bound of the reference model, for the cluster checks bound into
+  // the DUT. This block stays last, because a process declared before the
+  // others would shift their random seeds and so every test's stimulus.
+  logic [31:0] request_bound;
+
+  always @(posedge clk) begin
+    if (env == null) request_bound <= '1;
+    else if (env.ref_model.request_timeout > 64'(32'hffff_ffff)) request_bound <= '1;
+    else request_bound <= 32'(env.ref_model.request_timeout);
+  end
+
 endmodule

@@ -23,7 +23,7 @@ module lnc_cluster_checks #(
     // DMA writes of one AXI id in flight at most
     parameter int unsigned DmaDepth = 16,
     // Cycles a core request may stay unanswered, from the retry escalation
-    // bound; zero leaves the wait unchecked
+    // bound; zero takes the bound from response_bound_i at run time
     parameter int unsigned ResponseBound = response_bound(Cfg, Outstanding),
     // Reissues of one request, from the reissue bound of the Protocol document
     // at the environment's limits; zero leaves the count unchecked
@@ -55,7 +55,9 @@ module lnc_cluster_checks #(
     input lnc_pkg::line_addr_t  [              1:0]                    line_i,
     // Picks the ownership-carrying message that is followed around the ring
     input logic                                                        watch_i,
-    input logic                 [$clog2(Stops)-1:0]                    watch_stop_i
+    input logic                 [$clog2(Stops)-1:0]                    watch_stop_i,
+    // Run-time response bound, read only when ResponseBound is zero
+    input logic                 [             31:0]                    response_bound_i
 );
 
   import lnc_pkg::*;
@@ -68,7 +70,7 @@ module lnc_cluster_checks #(
   localparam int unsigned Ids = 1 << CoreIdWidth;
   localparam int unsigned SetWidth = $clog2(Cfg.l2_sets);
   localparam int unsigned EpochWidth = 3;
-  localparam int unsigned AgeWidth = $clog2(ResponseBound + 2);
+  localparam int unsigned AgeWidth = (ResponseBound != 0) ? $clog2(ResponseBound + 2) : 33;
 
   typedef logic [PositionWidth-1:0] position_t;
   typedef logic [EdgeWidth-1:0] edge_count_t;
@@ -259,6 +261,7 @@ module lnc_cluster_checks #(
   logic        [Nodes-1:0][Ids-1:0]      id_quiet;
   logic        [Nodes-1:0][Ids-1:0]      id_atomic;
   age_t        [Nodes-1:0][Ids-1:0]      id_age;
+  age_t                                  response_limit;
   line_state_e [Nodes-1:0][    1:0]      l1;
   value_t      [Nodes-1:0][    1:0]      l1_data;
   value_t      [      1:0]               value;
@@ -514,6 +517,12 @@ module lnc_cluster_checks #(
     end
   end
 
+  if (ResponseBound != 0) begin : g_static_limit
+    assign response_limit = age_t'(ResponseBound);
+  end else begin : g_run_time_limit
+    assign response_limit = age_t'(response_bound_i);
+  end
+
   for (genvar n = 0; n < Nodes; n++) begin : g_l1
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -522,7 +531,7 @@ module lnc_cluster_checks #(
         l1[n]      <= '{default: LineI};
       end else begin
         for (int unsigned i = 0; i < Ids; i++) begin
-          if (id_busy[n][i] && id_age[n][i] != age_t'(ResponseBound + 1)) begin
+          if (id_busy[n][i] && id_age[n][i] != response_limit + 1'b1) begin
             id_age[n][i] <= id_age[n][i] + 1'b1;
           end
         end
@@ -1028,8 +1037,8 @@ module lnc_cluster_checks #(
   for (genvar n = 0; n < Nodes; n++) begin : g_progress
     for (genvar i = 0; i < Ids; i++) begin : g_id
       progress_response :
-      assert property (@(posedge clk_i) !rst_ni || ResponseBound == 0 || !id_busy[n][i] ||
-                       id_age[n][i] <= age_t'(ResponseBound));
+      assert property (@(posedge clk_i) !rst_ni || !id_busy[n][i] ||
+                       id_age[n][i] <= response_limit);
     end
   end
 

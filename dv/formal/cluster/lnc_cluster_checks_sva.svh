@@ -119,9 +119,9 @@
     for (genvar i = 0; i < Ids; i++) begin : g_id
       sequence_progress_response :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-                       ResponseBound != 0 && id_busy[n][i] &&
-                       id_age[n][i] == age_t'(ResponseBound) |=>
-                       !id_busy[n][i] || id_age[n][i] == '0);
+                       id_busy[n][i] && id_age[n][i] <= response_limit |=>
+                       !id_busy[n][i] || id_age[n][i] == '0 ||
+                       id_age[n][i] <= response_limit);
     end
   end
 

@@ -87,34 +87,35 @@ module lnc_cluster_sva #(
       watch_stop <= $bits(watch_stop)'($urandom % Stops);
     end
 
-    // The response bound belongs to the proof harness's cores and memory.
-    // The testbench's cores keep up to 16 requests open against slower
-    // memory and DMA traffic, so the testbench holds every request to its
-    // own wait bound instead, as it does for the reissue count.
+    // The static response bound fits only the proof harness's cores and
+    // memory. We take the testbench's wait bound instead, which follows the
+    // retry limit and the latency limits in force, so the checks hold every
+    // request to the same bound as the reference model.
     lnc_cluster_checks #(
         .Cfg          (Cfg),
         .ResponseBound(0)
     ) u_checks (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .core_req_i  (core_req),
-        .core_rsp_i  (core_rsp),
-        .dma_req_i   (dma_req_i),
-        .dma_rsp_i   (dma_rsp_i),
-        .view_hdr_i  (view_hdr),
-        .view_valid_i(view_valid),
-        .cmd_i       (cmd),
-        .take_i      (take),
-        .out_hdr_i   (out_hdr),
-        .master_hdr_i(link_i[0].hdr),
-        .tag_write_i (tag_write_i & tag_ready_i),
-        .tag_line_i  (tag_line_i),
-        .tag_way_i   (tag_way_i),
-        .tag_state_i (tag_state_i),
-        .tag_clear_i (tag_clear_i),
-        .line_i      (lines),
-        .watch_i     (watch),
-        .watch_stop_i(watch_stop)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .core_req_i      (core_req),
+        .core_rsp_i      (core_rsp),
+        .dma_req_i       (dma_req_i),
+        .dma_rsp_i       (dma_rsp_i),
+        .view_hdr_i      (view_hdr),
+        .view_valid_i    (view_valid),
+        .cmd_i           (cmd),
+        .take_i          (take),
+        .out_hdr_i       (out_hdr),
+        .master_hdr_i    (link_i[0].hdr),
+        .tag_write_i     (tag_write_i & tag_ready_i),
+        .tag_line_i      (tag_line_i),
+        .tag_way_i       (tag_way_i),
+        .tag_state_i     (tag_state_i),
+        .tag_clear_i     (tag_clear_i),
+        .line_i          (lines),
+        .watch_i         (watch),
+        .watch_stop_i    (watch_stop),
+        .response_bound_i(tb_cluster.request_bound)
     );
   end
 
