@@ -210,7 +210,8 @@ module lnc_cluster_formal #(
       .tag_clear_i (tag_clear),
       .line_i      (lines),
       .watch_i     (watch_i),
-      .watch_stop_i(watch_stop_i)
+      .watch_stop_i(watch_stop_i),
+      .response_bound_i('0)
   );
 
   // Proof set-up: one reset in the first cycle
