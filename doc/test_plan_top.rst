@@ -729,16 +729,25 @@ before nodes 0 to 3.
        core 1's where its store completed; a fill of core 1 timed out
    * - ``dir_c4_probe_meets_power_down_flush``
      - each node with a node upstream of it (1, 2, 3, 5, 6 and 7) in turn
-       holds four lines M in its L1 and answers recalls 8 cycles after
-       taking them. An unhindered power-down first gives the time at which
-       the flush recalls the line that it reaches last. Then software sets
-       the node's ``NODE_RESET`` bit, or its ``DOWN`` bit, and the node
-       upstream stores to that line 60 to 15 cycles before that time, in
-       steps of 5, every node at every time, 120 trials. A wake serves one
-       trial of every node
-     - the store is answered within 20,000 cycles and the storing core
-       then reads the flushed node's store; the node goes off, or comes
-       back on after the reset
+       is the owner. Its core holds a fresh line M (the target) and a line
+       of the first L2 set S in its L1, and lines S in every other way of
+       the target's set, the last, so that the flush walk reaches the
+       target last and its reply is the node's only message. The core
+       answers recalls 8 cycles after taking them. An unhindered
+       power-down of each owner first gives the times at which the walk
+       recalls the two L1 lines. In each trial home 0's writes are held,
+       and DMA writes and write-backs of the nodes outside the trial fill
+       every block slot but one. Software then sets the owner's
+       ``NODE_RESET`` or ``DOWN`` bit, the node upstream stores to the
+       target halfway between the two recall times, and the owner's core
+       answers that recall 0 to one loop minus one cycle after the walk
+       would have reached the target. Every answer time is used with both
+       bits, 48 trials, and the owner is back on before the next trial
+     - the owner acks the store's probe after its walk has begun, and its
+       stop goes into bypass within two loops after the reply left and
+       never with the reply unsent (ring monitor); the store ends without
+       ``Error`` and the storing core then reads the owner's data and its
+       own store; the node goes off, or comes back on after the reset
    * - ``dir_c8_probe_after_fill_error``
      - core 1 reads a fresh home-0 line whose memory read the memory
        answers with SLVERR, and core 2 reads it 0 to 110 cycles later
@@ -747,13 +756,21 @@ before nodes 0 to 3.
        at least one trial
    * - ``dir_c5_late_blocks_for_bypassed_stop_formal``
      - proof configuration, ``FILL_TIMEOUT`` 150, memory reads of one
-       cycle except 240 for the lines of nodes 1 and 2. Nodes 1 and 2
-       read two lines each, and software powers both down while they
-       wait; then node 1 alone with one line
-     - the late reads end in ``Error`` and both nodes are off before the
-       memory answers them; node 0's four reads of other lines that follow
-       end without ``Error`` within 3,000 cycles; ``BLOCK_BUSY`` does not
-       rise over 40 loops of an idle ring while the nodes are off
+       cycle except 240 for the late lines. Node 0 reads each late line
+       first and the other of nodes 1 and 2 then reads it from node 0, so
+       that the home grants the late read S. Nodes 1 and 2 read two late
+       lines each, and software powers both down while they wait; then
+       node 1 alone with one line. Last, core 0 holds a line M and answers
+       its recall 600 cycles late while node 1 reads the line and powers
+       down, so that the owner's reply, which the home must also take,
+       reaches node 1's stop in bypass
+     - the late reads end in ``Error`` and the nodes are off before the
+       memory or core 0 answers them; node 0's four reads of other lines
+       that follow end without ``Error`` within 3,000 cycles;
+       ``BLOCK_BUSY`` does not rise over 40 loops of an idle ring while
+       the nodes are off, and ``UNMATCHED_BLOCKS`` then reads the number
+       of late replies; after the wake cores 2 and 1 read core 0's store
+       from the home
    * - ``dir_c2_state_entry_read_error_formal``
      - proof configuration. The memory answers SLVERR once to home 0's
        read of the state entry that covers line ``0x81``; core 0 reads

@@ -316,8 +316,6 @@ other test.
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
 | `tb/dir_c9_state_pressure_dma_limit31` | at a retry limit of 31, with DMA bursts and state-cache pressure on home 0, four core requests and two DMA reads wait longer than the proof configuration's 512-cycle fill timeout and end in `Error`; no stale data and no broken reissue bound was seen; whether the test should set `FILL_TIMEOUT` above its wait bound is not settled |
-| `tb/dir_c4_probe_meets_power_down_flush` | the test's sweep can pick as requester a node that it keeps powered down, whose store is never accepted; the test is at fault, and row C4's unit tests `node/node_power_reply` and `node/node_power_reply_slow` pass |
-| `tb/dir_c5_late_blocks_for_bypassed_stop_formal` | the test's slow reads are granted E, and a timed-out E grant keeps its MSHR until its reply comes, so the collision the test was written for is no longer reached; the ring tests of row C5 pass |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Missed targets:
