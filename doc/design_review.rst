@@ -848,7 +848,8 @@ were laid out.
        notice registers are full, a source offers a message, or the snoop
        unit has decided a reply that it has not yet offered. Every busy
        MSHR already keeps ``drained`` low.
-     - ``node/node_power_reply``, ``node/node_power_reply_slow``
+     - ``dir_c4_probe_meets_power_down_flush``, ``node/node_power_reply``,
+       ``node/node_power_reply_slow``
    * - C5
      - A ``DataReply`` that outlives its requester's fill timeout arrives
        after the node has powered down. A stop in bypass acted on nothing
@@ -861,7 +862,8 @@ were laid out.
        ``requester_taken`` when the home still needs its copy, and counts it
        in ``UNMATCHED_BLOCKS``. The block grant's bound is proved with nodes
        going into bypass.
-     - ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
+     - ``dir_c5_late_blocks_for_bypassed_stop_formal``,
+       ``ring/ring_bypass_reply_formal``, ``ring/ring_bypass_reply_full``,
        ring proofs (``make formal``)
    * - C11
      - Core 2 sends ``ReadUnique`` and then ``ReadShared`` of a line that
