@@ -883,3 +883,19 @@ were laid out.
        ``dir_own_recall_pairs_formal``, ``dir_own_recall_pairs_formal_seed3``,
        ``l2/l2_own_share_recall_then_write_full``,
        ``l2/l2_own_share_recall_then_write_full_evicted``
+   * - C12
+     - Node 1's ``ReadShared`` is acked S and its fill installs the line.
+       In that cycle node 2's escalated ``ReadUnique`` passes node 1 and
+       invalidates the line before the waiting read passes the L2 pipeline
+       again. The read misses, although the ``ReadShared`` is ordered ahead
+       of the ``ReadUnique``, and waits for an MSHR behind the core's other
+       misses once more, with nothing to bound how often that repeats.
+     - medium
+     - An S fill stays in the request engine after its install until its
+       waiting reads have passed the pipeline. A read that still finds the
+       line is answered as a hit, and one that no longer does is answered
+       once from the fill's data.
+     - ``dir_c9_state_pressure_dma_limit1_seed44``,
+       ``l2/l2_fill_lost_next_cycle``, ``l2/l2_fill_lost_under_lock``,
+       ``l2/l2_fill_lost_two_readers``, ``l2/l2_fill_lost_two_readers_lock``,
+       ``l2/l2_fill_lost_later``
