@@ -56,6 +56,28 @@ module lnc_l2_admit #(
   typedef logic [L2WayWidth-1:0] l2_way_t;
   typedef logic [SetWidth-1:0] set_t;
 
+  // Compare-stage operations, decoded a cycle early from the stage before.
+  // The L2's own decode of the stage is heavily loaded, and the request
+  // table's pick depends on these.
+  logic c_release_q;
+  logic c_fill_q;
+  logic c_scan_q;
+  logic c_walk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_release_q <= 1'b0;
+      c_fill_q <= 1'b0;
+      c_scan_q <= 1'b0;
+      c_walk_q <= 1'b0;
+    end else begin
+      c_release_q <= b_valid_i && b_op_i == OpRelease;
+      c_fill_q <= b_valid_i && b_op_i == OpFill;
+      c_scan_q <= b_valid_i && b_op_i == OpScan;
+      c_walk_q <= b_valid_i && b_op_i == OpWalk;
+    end
+  end
+
   // Flush walk
   logic walk_active_q;
   logic walk_done_q;
@@ -65,7 +87,7 @@ module lnc_l2_admit #(
 
   assign walk_valid = walk_active_q && handover_last_i[line_parity(
       line_addr_t'(walk_set_q)
-  )] && !(b_valid_i && b_op_i == OpWalk) && !(c_valid_i && c_op_i == OpWalk);
+  )] && !(b_valid_i && b_op_i == OpWalk) && !c_walk_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,8 +126,8 @@ module lnc_l2_admit #(
   logic release_inflight;
   logic fill_inflight;
 
-  assign release_inflight = (b_valid_i && b_op_i == OpRelease) || (c_valid_i && c_op_i == OpRelease);
-  assign fill_inflight = (b_valid_i && b_op_i == OpFill) || (c_valid_i && c_op_i == OpFill);
+  assign release_inflight = (b_valid_i && b_op_i == OpRelease) || c_release_q;
+  assign fill_inflight = (b_valid_i && b_op_i == OpFill) || c_fill_q;
 
   // Only snoop commands go in while an atomic result may need the data port
   // two cycles later, because the result is written through the compare
@@ -117,7 +139,7 @@ module lnc_l2_admit #(
   )] && !amo_hold_i;
   assign source_request[SourceCore] = pick_valid_i && !amo_hold_i;
   assign source_request[SourceScan] = scan_valid_i && !(b_valid_i && b_op_i == OpScan) &&
-      !(c_valid_i && c_op_i == OpScan) && !amo_hold_i;
+      !c_scan_q && !amo_hold_i;
   assign source_request[SourceWalk] = walk_valid && !amo_hold_i;
 
   lnc_rr_arbiter #(
@@ -166,5 +188,14 @@ module lnc_l2_admit #(
       end
     end
   end
+
+`ifndef SYNTHESIS
+  // The early decodes match the compare stage's operation
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   {c_release_q, c_fill_q, c_scan_q, c_walk_q} ==
+                   {c_valid_i && c_op_i == OpRelease, c_valid_i && c_op_i == OpFill,
+                    c_valid_i && c_op_i == OpScan, c_valid_i && c_op_i == OpWalk})
+  else $error("lnc_l2_admit: early decode differs from the compare stage's operation");
+`endif
 
 endmodule

@@ -185,16 +185,27 @@ module lnc_l2_tags #(
       (write_entry.state != LineI || write_entry.l1);
   assign write_hit = write_match && write_entry.state != LineI;
 
+  // The last write is compared beside the array, and its match is picked
+  // after the compare, which keeps the set compare off the tag compare
+  logic [Ways-1:0] last_here;
+  logic [Ways-1:0] ram_match;
+  logic [Ways-1:0] ram_hit;
+  logic last_match;
+  logic last_hit;
+
+  assign last_match = last_write_entry_q.tag == compare_tag &&
+      (last_write_entry_q.state != LineI || last_write_entry_q.l1);
+  assign last_hit = last_match && last_write_entry_q.state != LineI;
+
   for (genvar way = 0; way < Ways; way++) begin : g_compare
-    always_comb begin
-      base_entries[way] = ram_rdata[way];
-      if (last_write_q && last_write_set_q == compare_set && last_write_way_q == way_t'(way)) begin
-        base_entries[way] = last_write_entry_q;
-      end
-    end
-    assign base_match[way] = base_entries[way].tag == compare_tag &&
-        (base_entries[way].state != LineI || base_entries[way].l1);
-    assign base_hit[way] = base_match[way] && base_entries[way].state != LineI;
+    assign last_here[way] = last_write_q && last_write_set_q == compare_set &&
+        last_write_way_q == way_t'(way);
+    assign base_entries[way] = last_here[way] ? last_write_entry_q : ram_rdata[way];
+    assign ram_match[way] = ram_rdata[way].tag == compare_tag &&
+        (ram_rdata[way].state != LineI || ram_rdata[way].l1);
+    assign ram_hit[way] = ram_match[way] && ram_rdata[way].state != LineI;
+    assign base_match[way] = last_here[way] ? last_match : ram_match[way];
+    assign base_hit[way] = last_here[way] ? last_hit : ram_hit[way];
     assign write_here[way] = write_set == compare_set && write_way_i == way_t'(way);
     assign entries[way] = (write_fire && write_here[way]) ? write_entry : base_entries[way];
     assign match_ways[way] = (write_fire && write_here[way]) ? write_match : base_match[way];

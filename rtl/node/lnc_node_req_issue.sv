@@ -148,14 +148,20 @@ module lnc_node_req_issue #(
   assign insert_select_o = !use_held ? normal_select[view_parity] :
       locked ? NumMshrs'(1) << escalation_index_q[view_parity] : held_select[view_parity];
 
-  // A request that was just inserted goes behind every other of its parity
+  // A request that was just inserted goes behind every other of its parity.
+  // The pointers take the picks before the final select, because
+  // insert_index_o also drives the engine's header select and is slow.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       normal_pointer_q <= '0;
       held_pointer_q   <= '0;
     end else if (insert_fire_o) begin
-      if (use_held) held_pointer_q[view_parity] <= insert_index_o + 1'b1;
-      else normal_pointer_q[view_parity] <= insert_index_o + 1'b1;
+      if (use_held) begin
+        held_pointer_q[view_parity] <= (locked ? escalation_index_q[view_parity] :
+            held_index[view_parity]) + 1'b1;
+      end else begin
+        normal_pointer_q[view_parity] <= normal_index[view_parity] + 1'b1;
+      end
     end
   end
 
