@@ -283,6 +283,8 @@ module lnc_home #(
   logic needs_tracker;
   logic tracker_ok;
   logic unknown;
+  logic tracker_check;
+  decision_t decide_granted;
   decision_t decide;
 
   // Lines of an entry that could not be read show both bits set. Anyone may
@@ -299,62 +301,80 @@ module lnc_home #(
   assign tracker_ok = (probe2_q.escalated && record_mine2_q) ? tracker_room != '0 :
       tracker_room > count_t'(record_count);
 
+  // The record count depends on the probe in stage 1 and arrives last, so
+  // the chain below assumes a tracker and the full nack is muxed in after it.
   always_comb begin
-    decide = '0;
-    decide.valid = probe2_q.valid;
-    decide.line = probe2_q.line;
-    decide.source = probe2_q.source;
-    decide.tag = probe2_q.tag;
-    decide.answer = 1'b1;
-    decide.resp = RespNone;
+    decide_granted = '0;
+    decide_granted.valid = probe2_q.valid;
+    decide_granted.line = probe2_q.line;
+    decide_granted.source = probe2_q.source;
+    decide_granted.tag = probe2_q.tag;
+    decide_granted.answer = 1'b1;
+    decide_granted.resp = RespNone;
+    tracker_check = 1'b0;
     // An open window nacks even with dirty set, because the new owner may not
     // have read its ack yet when the probe passes it.
     if (!init_done || busy2_q || late_take || !result_hit || window2_q) begin
-      decide.resp.nack = 1'b1;
+      decide_granted.resp.nack = 1'b1;
       if (!init_done) begin
-        decide.cause = NackInit;
+        decide_granted.cause = NackInit;
       end else if (!result_hit) begin
-        decide.cause = NackStateMiss;
+        decide_granted.cause = NackStateMiss;
       end else begin
-        decide.cause = NackBusy;
+        decide_granted.cause = NackBusy;
       end
     end else if (result_dirty && !result_cached) begin
-      decide.answer = 1'b0;
+      decide_granted.answer = 1'b0;
     end else if (record_other2_q) begin
-      decide.resp.nack = 1'b1;
-      decide.cause = NackBusy;
-    end else if ((needs_tracker || unknown) && !tracker_ok) begin
-      decide.resp.nack = 1'b1;
-      decide.cause = NackFull;
+      decide_granted.resp.nack = 1'b1;
+      decide_granted.cause = NackBusy;
     end else if (unknown) begin
-      decide.resp.ack = 1'b1;
-      decide.resp.data_follows = 1'b1;
-      decide.allocate = 1'b1;
-      decide.error = 1'b1;
+      tracker_check = 1'b1;
+      decide_granted.resp.ack = 1'b1;
+      decide_granted.resp.data_follows = 1'b1;
+      decide_granted.allocate = 1'b1;
+      decide_granted.error = 1'b1;
     end else begin
-      decide.resp.ack = 1'b1;
-      decide.allocate = needs_tracker;
-      decide.resp.data_follows = needs_tracker;
-      decide.dirty = 1'b1;
-      decide.cached = 1'b0;
+      tracker_check = needs_tracker;
+      decide_granted.resp.ack = 1'b1;
+      decide_granted.allocate = needs_tracker;
+      decide_granted.resp.data_follows = needs_tracker;
+      decide_granted.dirty = 1'b1;
+      decide_granted.cached = 1'b0;
       unique case (probe2_q.msg)
         MsgReadShared: begin
-          decide.resp.exclusive = !result_cached;
-          decide.update = !result_cached;
-          decide.window = !result_cached;
+          decide_granted.resp.exclusive = !result_cached;
+          decide_granted.update = !result_cached;
+          decide_granted.window = !result_cached;
         end
         MsgReadUnique, MsgUpgrade, MsgWriteFull, MsgWritePartial: begin
-          decide.update = 1'b1;
-          decide.window = 1'b1;
+          decide_granted.update = 1'b1;
+          decide_granted.window = 1'b1;
         end
         MsgFlushLine: begin
-          decide.update = 1'b1;
-          decide.dirty  = 1'b0;
-          decide.window = 1'b1;
+          decide_granted.update = 1'b1;
+          decide_granted.dirty  = 1'b0;
+          decide_granted.window = 1'b1;
         end
         default: begin
         end
       endcase
+    end
+  end
+
+  // No tracker left
+  always_comb begin
+    decide = decide_granted;
+    if (tracker_check && !tracker_ok) begin
+      decide.resp      = RespNone;
+      decide.resp.nack = 1'b1;
+      decide.cause     = NackFull;
+      decide.allocate  = 1'b0;
+      decide.error     = 1'b0;
+      decide.update    = 1'b0;
+      decide.dirty     = 1'b0;
+      decide.cached    = 1'b0;
+      decide.window    = 1'b0;
     end
   end
 
