@@ -42,6 +42,7 @@ module lnc_home #(
   localparam int unsigned Loop = ring_stages(Cfg);
   localparam int unsigned Trackers = Cfg.home_trackers;
   localparam int unsigned CountWidth = $clog2(Trackers + 1);
+  localparam int unsigned RecordCountWidth = $clog2(EscalationRecords + 1);
   localparam int unsigned StateFills = Cfg.home_state_fills;
   localparam int unsigned WriteTags = 4;
   localparam int unsigned ReplyTagBase = 0;
@@ -145,7 +146,9 @@ module lnc_home #(
   logic window_open;
   logic [EscalationRecords-1:0] record_live;
   line_addr_t [EscalationRecords-1:0] record_line;
-  logic [$clog2(EscalationRecords+1)-1:0] record_count;
+  logic [RecordCountWidth-1:0] lasting_count;
+  logic [RecordCountWidth-1:0] added_count;
+  logic record_added;
 
   lnc_home_records #(
       .Cfg              (Cfg),
@@ -163,7 +166,8 @@ module lnc_home #(
       .window_line_i    (decide3_q.line),
       .record_live_o    (record_live),
       .record_line_o    (record_line),
-      .record_count_o   (record_count)
+      .lasting_count_o  (lasting_count),
+      .record_added_o   (record_added)
   );
 
   // Probe stage 2 registers
@@ -281,6 +285,8 @@ module lnc_home #(
   count_t tracker_room;
   logic pending_allocate;
   logic needs_tracker;
+  logic tracker_over_lasting;
+  logic tracker_over_added;
   logic tracker_ok;
   logic unknown;
   logic tracker_check;
@@ -297,11 +303,16 @@ module lnc_home #(
   assign tracker_room = free_count - count_t'(pending_allocate);
   assign needs_tracker = probe2_q.msg inside {MsgReadShared, MsgReadUnique, MsgReadOnce};
 
-  // Every live record holds one tracker back for its own requester
+  // Every live record holds one tracker back for its own requester. Both
+  // compares come from registers, and the record the probe in stage 1 adds
+  // only picks between them.
+  assign tracker_over_lasting = tracker_room > count_t'(lasting_count);
+  assign added_count = lasting_count + RecordCountWidth'(1);
+  assign tracker_over_added = tracker_room > count_t'(added_count);
   assign tracker_ok = (probe2_q.escalated && record_mine2_q) ? tracker_room != '0 :
-      tracker_room > count_t'(record_count);
+      record_added ? tracker_over_added : tracker_over_lasting;
 
-  // The record count depends on the probe in stage 1 and arrives last, so
+  // The added record bit depends on the probe in stage 1 and arrives last, so
   // the chain below assumes a tracker and the full nack is muxed in after it.
   always_comb begin
     decide_granted = '0;

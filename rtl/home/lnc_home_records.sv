@@ -28,7 +28,8 @@ module lnc_home_records #(
     // Live records, which pin their state-cache entries and hold back trackers
     output logic                [EscalationRecords-1:0] record_live_o,
     output lnc_pkg::line_addr_t [EscalationRecords-1:0] record_line_o,
-    output logic                [       CountWidth-1:0] record_count_o
+    output logic                [       CountWidth-1:0] lasting_count_o,
+    output logic                                        record_added_o
 );
 
   import lnc_pkg::*;
@@ -140,11 +141,9 @@ module lnc_home_records #(
   // Compare with the probe. A record that the probe writes is its own, and
   // every other live record is one that lasts.
   always_comb begin
-    record_count_o = '0;
     record_other_o = 1'b0;
     record_mine_o = record_written != '0;
     for (int i = 0; i < EscalationRecords; i++) begin
-      record_count_o = record_count_o + record_live[i];
       if (record_lasting[i] && record_line_match[i]) begin
         if (record_source_match[i]) begin
           record_mine_o = 1'b1;
@@ -154,6 +153,20 @@ module lnc_home_records #(
       end
     end
   end
+
+  // Live record count, split for the tracker check. The lasting records come
+  // from registers, and the probe in stage 1 adds at most one record (a new
+  // one, or a refresh of one in its last cycle). The home compares both counts
+  // early and picks with the added bit.
+  always_comb begin
+    lasting_count_o = '0;
+    for (int i = 0; i < EscalationRecords; i++) begin
+      lasting_count_o = lasting_count_o + record_lasting[i];
+    end
+  end
+
+  assign record_added_o = probe_escalated_i &&
+      ((record_refresh & ~record_lasting) != '0 || (record_free_found && !record_match));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -190,6 +203,12 @@ module lnc_home_records #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(window_next_q) < WindowEntries);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(record_claim));
+
+  // A probe creates a record only without a match, so a line and source is
+  // held at most once and the probe adds at most one live record
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(record_refresh));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   $countones(record_live) == int'(lasting_count_o) + int'(record_added_o));
 
   // At most two acks commit in a frame, so an entry has expired before reuse
   assert property (@(posedge clk_i) disable iff (!rst_ni)
