@@ -58,9 +58,10 @@ starvation escalation, DMA coherence and node power-down.
 
 This tree is the candidate for release 1.0, and its figures were
 measured on commit `178de5b` unless a figure names another commit. Later
-commits change the node, the home, the ring stop and the register block.
-The layouts and the netlist test were made again on that RTL, but
-synthesis of the full-size design was not. Every unit is built
+commits change the node, the home, the ring stop, the register block and
+the I/O bridge. Synthesis of the full-size design, the layouts and the
+netlist test were made again on the RTL of commit `35a89ac`, which is the
+RTL of this tree. Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
@@ -70,9 +71,9 @@ measures a target that the design misses, and the others show a node's
 starving notices asking for the probe grant during its rest, requests that
 outlive the proof configuration's 512-cycle fill timeout under DMA and
 state-cache pressure, an error response from random register state in
-Verilator at a retry limit of 20, a counter read in Verilator that the
-documents leave unsettled, and two tests whose stimulus no longer reaches
-the case they were written for. No data corruption and no hang is known.
+Verilator at a retry limit of 20, and a counter read in Verilator that
+the documents leave unsettled. No test shows lost data or a hang. The
+cases that we know of by reasoning are listed under Known weaknesses.
 
 | unit | module | state |
 |---|---|---|
@@ -112,9 +113,9 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-sim`, `tb/snoop_filter` | 9.8% to 17.9% of the probes passing each node on private streams that miss in the L2 (seed 22), and 9.9% to 23.7% on seeds 5, 77 and 1234 (commit `b60b9c8`): met |
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7, full size | `make synth` | 0 of 13 units miss in the netlist, worst slack +39.5 ps in the request engine, total negative slack 0 (commit `0263391`, same RTL): met in the netlist; synthesis' layout estimate is 84 ps short on the L2's tag compare |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `bf410e7`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), hold slack at least +12.8 ps at BC (the node), setup slack at least +43.2 ps at WC in six units, and -0.9 ps at WC in the home: missed by 0.9 ps in the home |
-| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `bf410e7`, every control output known after reset: met |
+| 450 MHz on ASAP7, full size | `make synth` | 1 of 13 units misses in the netlist, the L2 by 94.1 ps on its tag compare, total negative slack −2,162 ps, every other unit met (commit `35a89ac`, same RTL); synthesis' layout estimate is 187 ps short on the same compare: missed by 94.1 ps in the L2 |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `35a89ac`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), setup slack at least +36.9 ps at WC (the I/O bridge) and hold slack at least +13.0 ps at BC (the I/O bridge): met |
+| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `35a89ac`, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -175,10 +176,10 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 14 minutes as `bash .ci/run` on a clean clone of commit
-`c32f0e1` with an empty home folder, on an 8-core machine that was also
-running a layout. It ended with `683 passed, 0 failed`, the ring proofs'
-longest task taking 13 minutes, and coverage passed its gate.
+`make ci` took 15 minutes as `bash .ci/run` on a clean clone of commit
+`35a89ac` with an empty home folder, on an 8-core machine that was also
+running a layout and synthesis. It ended with `718 passed, 0 failed`, the
+ring proofs' longest task taking 14 minutes, and coverage passed its gate.
 
 ## Documents
 
@@ -230,13 +231,10 @@ while a waiting write asks for the probe grant.
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for rows F1 and C3, a patch, and runs its covering test there.
-On the RTL of this tree `make fix-removals` took 7 minutes with
-three jobs on commit `0263391`, and all 48 rows with a change failed their
-test, row F19 of this tree's ring master fix included. Rows C3, C6 and C8,
-and rows R2, R6, R9, A3, A5, F7, F8 and F10, whose lines the C fixes moved,
-were run on commit `b028484`, and each failed its test. Rows R7 and M6,
-whose tests changed after that commit, were run again on the tests of
-commit `178de5b`, and both failed their test. Rows D5, F3 and F8 had survived on earlier
+On the RTL of this tree all 62 rows with a change failed their test.
+`make fix-removals` with two jobs took 5 minutes on commit `75c93f5`,
+whose RTL differs from this tree's only in the home, and the ten rows in
+the home's files were run again on commit `35a89ac`. Rows D5, F3 and F8 had survived on earlier
 RTL of this tree, F3 and F8 because the fill swap of row F15 also ends the hang that
 their tests showed, and each now has a test that fails on its copy and
 passes on the design: `dir_d5_escalated_probe_state_cache_slow_fill` keeps
@@ -320,13 +318,14 @@ other test.
 
 Missed targets:
 
-- The home misses 450 MHz after layout by 0.9 ps at WC (`make pnr-home`,
-  RTL of commit `bf410e7`, with the home's repair aiming at 50 ps of setup
-  slack; with the default 20 ps it missed by 5.0 ps). The other six units
-  meet it. The home's RTL
-  gained the block buffers' turns at the state-cache lookup and the held
-  and pinned entries after its last layout that met the clock (+34.8 ps
-  on commit `ce84f26`).
+- The full-size design misses 450 MHz in the netlist by 94.1 ps in the L2
+  (`make synth`, commit `35a89ac`), on the tag compare into
+  `u_tags.result_hit_way_q`. The node's RTL is the same as on commit
+  `75c93f5`, where the L2 met the clock by 45.8 ps and the home missed it
+  by 85.3 ps, before the home's record count was split. In synthesis a
+  change in one unit can move the slack of another by over 100 ps. The
+  node's layout, with the L2 reduced to 16 KiB, holds this path and meets
+  the clock by 59.7 ps.
 
 - Probe-slot utilization is 71.3% against 80% (`make test-known`,
   `tb/throughput`). The block slots leaving both homes are about 91%
@@ -393,15 +392,28 @@ Known weaknesses:
   that arrives after such a read can clear the dirty bit of a line that a
   node still owns. No test puts a node owner on an unknown line, so the
   argument that an owner downstream of the home keeps a correct copy rests
-  on reasoning.
+  on reasoning. No test sends an `Upgrade` that is answered with an error,
+  or a write-back to a line whose entry is given up while the line is
+  owned.
+- An S fill holds the L2's fill channel until its waiting reads have passed
+  the pipeline again, so other fills wait a few cycles behind it.
+  `tb/throughput` was not run again since, and its figures predate this.
+- The random L2 and node benches never make a mark join a recall entry
+  already sent as `RecallShare`. Only the directed tests of row C11 reach
+  that path.
+- The testbench's limit for a DMA line rests on a model of the bridge's
+  slots taken in turn by the lines of every open burst, not on a proof. It
+  grows with the length of the line's burst, so for the product's bridge a
+  line of a long write burst may take far longer than one request before
+  the test fails, and a master that leaves gaps in its W beats is not
+  modelled.
 - While a locally answered fill of M or grant waits for the core, escalated
   probes to the line are nacked too, and the reissue bound has no term for
   that wait beyond the core's fill acceptance limit. The protocol models
   do not model such owed lines. The test of row C1 failed on the old RTL
   only with holds of 64 and 151 cycles.
 - The home's eviction of a pinned state-cache entry when its block buffers
-  are stuck is not counted in the reissue bound, and its longer victim path
-  has not been through synthesis.
+  are stuck is not counted in the reissue bound.
 - The drain condition of row C4 leaves out a probe in the node's snoop
   pipeline before its decision, which we argue cannot owe a message, but
   this was not proved. The fix-removal row C4 takes out only the staged
