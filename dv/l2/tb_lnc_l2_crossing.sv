@@ -65,6 +65,42 @@ module tb_lnc_l2_crossing;
     ));
   endtask
 
+  // One core request of the line, up to its handshake
+  task automatic send_request(core_op_e op, int id, line_addr_t line);
+    @(negedge clk);
+    core_req.req_valid = 1'b1;
+    core_req.req = '0;
+    core_req.req.op = op;
+    core_req.req.id = core_id_t'(id);
+    core_req.req.addr = addr_t'(line) << LineOffsetWidth;
+    wait_for(HandshakeRequest);
+    @(negedge clk);
+    core_req.req_valid = 1'b0;
+  endtask
+
+  // Wait for a recall of the line and check its kind. The messages name the
+  // recall as the caller does.
+  task automatic await_recall(recall_kind_e kind, string what, string subject, string expected,
+                              output bit seen);
+    longint unsigned start;
+    start = cycle;
+    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+    seen = core_rsp.rcl_valid;
+    if (!seen) begin
+      fail({"no recall", what});
+      return;
+    end
+    if (core_rsp.rcl.kind != kind || core_rsp.rcl.line != Line)
+      fail($sformatf(
+           "%s is kind %0d of line %h, expected %s of %h",
+           subject,
+           core_rsp.rcl.kind,
+           core_rsp.rcl.line,
+           expected,
+           Line
+           ));
+  endtask
+
   // Recalls and snoop data, as they come
   core_recall_t recalls[$];
   snoop_data_t replies[$];
@@ -106,15 +142,7 @@ module tb_lnc_l2_crossing;
   // core-side response
   task automatic miss_and_fill(core_op_e op, int id, msg_e msg, int mshr, line_state_e state,
                                line_data_t data, string wrong_miss);
-    @(negedge clk);
-    core_req.req_valid = 1'b1;
-    core_req.req = '0;
-    core_req.req.op = op;
-    core_req.req.id = core_id_t'(id);
-    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-    wait_for(HandshakeRequest);
-    @(negedge clk);
-    core_req.req_valid = 1'b0;
+    send_request(op, id, Line);
     wait_for(HandshakeMiss);
     if (miss.line != Line || miss.msg != msg) fail(wrong_miss);
     @(negedge clk);
@@ -157,21 +185,9 @@ module tb_lnc_l2_crossing;
   // Wait for the recall of the line, then write the line back and take the
   // recall in the same cycle, so that the answer follows the write-back
   task automatic write_back_crossing(recall_kind_e kind);
-    longint unsigned start;
-    start = cycle;
-    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
-    if (!core_rsp.rcl_valid) begin
-      fail("no recall");
-      return;
-    end
-    if (core_rsp.rcl.kind != kind || core_rsp.rcl.line != Line)
-      fail($sformatf(
-           "recall is kind %0d of line %h, expected kind %0d of %h",
-           core_rsp.rcl.kind,
-           core_rsp.rcl.line,
-           kind,
-           Line
-           ));
+    bit seen;
+    await_recall(kind, "", "recall", $sformatf("kind %0d", kind), seen);
+    if (!seen) return;
     @(negedge clk);
     core_req.rcl_ready = 1'b1;
     core_req.rel_valid = 1'b1;
@@ -189,15 +205,7 @@ module tb_lnc_l2_crossing;
     longint unsigned start;
     core_req.rcl_ready = 1'b0;
     if (cross_source == "clean") begin
-      @(negedge clk);
-      core_req.req_valid = 1'b1;
-      core_req.req = '0;
-      core_req.req.op = CoreCleanLine;
-      core_req.req.id = core_id_t'(5);
-      core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-      wait_for(HandshakeRequest);
-      @(negedge clk);
-      core_req.req_valid = 1'b0;
+      send_request(CoreCleanLine, 5, Line);
     end else begin
       snoop(cross_source == "share" ? SnoopShare : SnoopFetch);
     end
@@ -252,29 +260,11 @@ module tb_lnc_l2_crossing;
   // and the give-up sends a recall of its own, which the L1 acks.
   task automatic two_replies_on_entry();
     longint unsigned start;
+    bit seen;
     core_req.rcl_ready = 1'b0;
-    @(negedge clk);
-    core_req.req_valid = 1'b1;
-    core_req.req = '0;
-    core_req.req.op = CoreFlushLine;
-    core_req.req.id = core_id_t'(5);
-    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-    wait_for(HandshakeRequest);
-    @(negedge clk);
-    core_req.req_valid = 1'b0;
-    start = cycle;
-    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
-    if (!core_rsp.rcl_valid) begin
-      fail("no recall for the FlushLine");
-      return;
-    end
-    if (core_rsp.rcl.kind != RecallInvalidate || core_rsp.rcl.line != Line)
-      fail($sformatf(
-           "FlushLine's recall is kind %0d of line %h, expected an invalidation of %h",
-           core_rsp.rcl.kind,
-           core_rsp.rcl.line,
-           Line
-           ));
+    send_request(CoreFlushLine, 5, Line);
+    await_recall(RecallInvalidate, " for the FlushLine", "FlushLine's recall", "an invalidation", seen);
+    if (!seen) return;
 
     snoop(SnoopFetch);
     repeat (3) @(posedge clk);
@@ -349,6 +339,7 @@ module tb_lnc_l2_crossing;
   // answers, and the answer then settles the invalidation.
   task automatic own_share_then_invalidate();
     longint unsigned start;
+    bit seen;
     longint unsigned acked_at;
     line_data_t written_value;
     line_data_t other_value;
@@ -357,28 +348,9 @@ module tb_lnc_l2_crossing;
     written_value = pattern(3);
     other_value = pattern(4);
     core_req.rcl_ready = 1'b0;
-    @(negedge clk);
-    core_req.req_valid = 1'b1;
-    core_req.req = '0;
-    core_req.req.op = CoreReadShared;
-    core_req.req.id = core_id_t'(5);
-    core_req.req.addr = addr_t'(Line) << LineOffsetWidth;
-    wait_for(HandshakeRequest);
-    @(negedge clk);
-    core_req.req_valid = 1'b0;
-    start = cycle;
-    while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
-    if (!core_rsp.rcl_valid) begin
-      fail("no recall for the read");
-      return;
-    end
-    if (core_rsp.rcl.kind != RecallShare || core_rsp.rcl.line != Line)
-      fail($sformatf(
-           "read's recall is kind %0d of line %h, expected a share of %h",
-           core_rsp.rcl.kind,
-           core_rsp.rcl.line,
-           Line
-           ));
+    send_request(CoreReadShared, 5, Line);
+    await_recall(RecallShare, " for the read", "read's recall", "a share", seen);
+    if (!seen) return;
     @(negedge clk);
     core_req.rcl_ready = 1'b1;
     wait_for(HandshakeRecall);
@@ -432,15 +404,7 @@ module tb_lnc_l2_crossing;
              recalls[1].line,
              Line
              ));
-      @(negedge clk);
-      core_req.req_valid = 1'b1;
-      core_req.req = '0;
-      core_req.req.op = CoreReadShared;
-      core_req.req.id = core_id_t'(6);
-      core_req.req.addr = addr_t'(OtherLine) << LineOffsetWidth;
-      wait_for(HandshakeRequest);
-      @(negedge clk);
-      core_req.req_valid = 1'b0;
+      send_request(CoreReadShared, 6, OtherLine);
       wait_for(HandshakeMiss);
       if (miss.line != OtherLine || miss.msg != MsgReadShared)
         fail("read of the other line sent as another request");
@@ -558,18 +522,9 @@ module tb_lnc_l2_crossing;
     // the recall in the same cycle, so it answers it with ReleaseAck after
     // the write-back (Interface document, section Recalls)
     begin
-      longint unsigned start;
-      start = cycle;
-      while (!core_rsp.rcl_valid && cycle - start < Timeout) @(posedge clk);
+      bit seen;
+      await_recall(RecallFetch, " for the fetch", "first recall", "a fetch", seen);
     end
-    if (!core_rsp.rcl_valid) fail("no recall for the fetch");
-    else if (core_rsp.rcl.kind != RecallFetch || core_rsp.rcl.line != Line)
-      fail($sformatf(
-           "first recall is kind %0d of line %h, expected a fetch of %h",
-           core_rsp.rcl.kind,
-           core_rsp.rcl.line,
-           Line
-           ));
     @(negedge clk);
     core_req.rcl_ready = 1'b1;
     core_req.rel_valid = 1'b1;
