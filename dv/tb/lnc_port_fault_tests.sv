@@ -643,12 +643,16 @@ package lnc_port_fault_tests_pkg;
           ((number & 3) << 5);
     endfunction
 
-    function lnc_axi_error_rule fail_entry(line_addr_t line);
+    // A rule on every read of the line's state entry, with no limit. With
+    // SLVERR it fails the entry. With OKAY, added behind a failing rule, it
+    // answers once that rule is spent, so the two rules together count every
+    // read of the entry.
+    function lnc_axi_error_rule entry_rule(line_addr_t line, logic [1:0] resp);
       lnc_axi_mem_model memory;
       addr_t entry;
       memory = env.memories[line_home(cfg, line)];
       entry = entry_addr(line);
-      memory.inject_error(entry, entry + 40'd31, 1'b0, AxiRespSlverr, -1);
+      memory.inject_error(entry, entry + 40'd31, 1'b0, resp, -1);
       return memory.rules[memory.rules.size()-1];
     endfunction
 
@@ -699,17 +703,6 @@ package lnc_port_fault_tests_pkg;
       if (env.apb.vif.irq !== 1'b1)
         env.fail($sformatf("%s: the interrupt is low with ERROR_STATUS 0x%08h", test, status));
     endtask
-
-    // A second rule answers the entry's reads with OKAY once the failing
-    // rule is spent, so the two rules together count every read of it
-    function lnc_axi_error_rule count_entry_reads(line_addr_t line);
-      lnc_axi_mem_model memory;
-      addr_t entry;
-      memory = env.memories[line_home(cfg, line)];
-      entry = entry_addr(line);
-      memory.inject_error(entry, entry + 40'd31, 1'b0, AxiRespOkay, -1);
-      return memory.rules[memory.rules.size()-1];
-    endfunction
 
     task finish_op(string what, int core, lnc_core_op op, int home, lnc_axi_error_rule failing[$]);
       lnc_core_op ops[$];
@@ -766,8 +759,8 @@ package lnc_port_fault_tests_pkg;
         others.push_back(other);
       end
       env.ref_model.allow_error_responses = 1'b1;
-      failing.push_back(fail_entry(line));
-      counter = count_entry_reads(line);
+      failing.push_back(entry_rule(line, AxiRespSlverr));
+      counter = entry_rule(line, AxiRespOkay);
       entries.push_back(entry_addr(line));
       lnc_ring_stats::clear();
       lnc_ring_stats::measuring = 1'b1;
@@ -870,7 +863,7 @@ package lnc_port_fault_tests_pkg;
       foreach (bad_entries[i]) begin
         line_addr_t bad;
         bad = entry_line(0, bad_entries[i], 'h10 + i);
-        failing.push_back(fail_entry(bad));
+        failing.push_back(entry_rule(bad, AxiRespSlverr));
         entries.push_back(entry_addr(bad));
         ops.push_back(request_op(CoreReadShared, addr_of(bad), 0));
       end
