@@ -176,10 +176,9 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 15 minutes as `bash .ci/run` on a clean clone of commit
-`35a89ac` with an empty home folder, on an 8-core machine that was also
-running a layout and synthesis. It ended with `718 passed, 0 failed`, the
-ring proofs' longest task taking 14 minutes, and coverage passed its gate.
+`make ci` took 12 minutes as `bash .ci/run` on a clean clone of commit
+`33dde05` with an empty home folder, on an 8-core machine. It ended with
+`718 passed, 0 failed`, and coverage passed its gate.
 
 ## Documents
 
