@@ -899,3 +899,35 @@ were laid out.
        ``l2/l2_fill_lost_next_cycle``, ``l2/l2_fill_lost_under_lock``,
        ``l2/l2_fill_lost_two_readers``, ``l2/l2_fill_lost_two_readers_lock``,
        ``l2/l2_fill_lost_later``
+   * - C13
+     - Core 2 holds a line M, and the line's state entry is written back
+       dirty and then given up after four failed reads. Core 2 flushes the
+       line, and the home writes its data but drops the bit update,
+       because the line is unknown. The memory recovers, the entry leaves
+       the cache unwritten and is read again with the line dirty and no
+       owner. The home stays silent, nobody answers, and every later
+       request to the line is reissued for good. A ``CleanLine`` of an M
+       line, a ``FlushLine`` of an E line and an owner's ``DataReply``
+       with ``update_home`` hang the line in the same way.
+     - high
+     - A block or notice updates an unknown line as usual, which makes it
+       known. An updated entry that still holds unknown lines is read
+       again when it is evicted, up to four times, and merged before its
+       write-back. If every merge read fails, only the bytes that hold a
+       known line are written.
+     - ``dir_given_up_writeback_formal``, ``dir_given_up_clean_line_formal``,
+       ``dir_given_up_evict_notice_formal``,
+       ``dir_given_up_owner_reply_formal``,
+       ``dir_given_up_merge_fails_formal``
+   * - C14
+     - Node 0 owns a line M downstream of the home, whose entry for it is
+       given up. Core 2's ``ReadUnique`` of the line is acked with an error
+       reply, and the entry is read well again before the reply arrives.
+       Core 2 gets ``Error`` and returns the line with an ``EvictNotice``
+       with ``error``, which clears ``dirty``. Core 1's ``ReadShared`` is
+       then granted E with memory's stale data while node 0 still holds M.
+     - high
+     - The home's error reply for an unknown line carries ``keep_shared``,
+       and a requester that gets such a reply returns nothing.
+     - ``dir_given_up_late_notice_formal``,
+       ``dir_given_up_upgrade_error_formal``

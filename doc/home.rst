@@ -245,6 +245,8 @@ error on a state-cache fill    the read is issued again, up to four reads in all
                                ``read_error`` for each failure. Meanwhile every probe to the
                                entry's lines misses and is nacked. After the fourth failure
                                the entry's lines are unknown
+error on a merge read          the same, for the evicted entry. After the fourth failure the
+                               bytes of the row that hold a known line are written back
 error on a state-cache write   ``write_error`` with the entry's address
 ``DataReply`` for our stop     removed, ``unmatched_block``
 =============================  ============================================================
@@ -260,19 +262,24 @@ that clears within a few attempts, and each costs at most one memory read
 latency, which the state-cache term of the Ring protocol document's reissue
 bound counts. The fill then installs the entry with both bits set on every
 line, a combination that no bit change of the protocol produces, and we call
-such a line unknown. The entry is clean, so it is never written back, and
-it leaves the cache like any other. The next miss reads it again.
+such a line unknown. The entry is installed clean, and as long as nothing
+updates it, it leaves the cache without a write and the next miss reads it
+again.
 
 For an unknown line we hand out neither data nor ownership. Every probe is
 acked with ``data_follows`` and without ``exclusive``, and its tracker's
-``DataReply`` carries ``error`` and zero data, whatever memory returns. The requester ends the request with ``Error``, as after a
-failed read of the line's data, and a ``ReadUnique`` or ``Upgrade``
-requester hands the line back with an ``EvictNotice`` with ``error``. A node
-that owns the line finds our answer in the field and keeps its copy, and no
-bits change. For example, node 2 sends ``CleanLine`` of a line that node 5
-holds M, and H0, which is upstream of node 5 and cannot read the entry,
-acks first. Node 2 gets ``Error``, and node 5 still holds M, with the home's
-bits still saying so in memory.
+``DataReply`` carries ``error``, ``keep_shared`` and zero data, whatever
+memory returns. The requester ends the request with ``Error``, as after a
+failed read of the line's data. ``keep_shared`` tells it that we granted
+nothing, so even a ``ReadUnique`` or ``Upgrade`` requester sends no
+``EvictNotice`` afterwards. A node that owns the line finds our answer in
+the field and keeps its copy, and no bits change. For example, node 2
+sends ``CleanLine`` of a line that node 5 holds M, and H0, which is
+upstream of node 5 and cannot read the entry, acks first. Node 2 gets
+``Error``, and node 5 still holds M, with the home's bits still saying so
+in memory. Had node 2 sent a ``ReadUnique`` and then a notice, the notice
+could reach us after the entry has been read well again and clear
+``dirty`` of the line that node 5 owns.
 
 DMA writes are answered the same way. An ack with ``data_follows`` tells the
 bridge that it has not become owner, and it ends the write line with
@@ -283,9 +290,26 @@ become owner and written memory while node 5 kept its M copy, leaving two
 different values of the line. With the error answer node 5 keeps M and
 memory is untouched, so nothing is stale.
 
-A block or notice for an unknown line writes memory as usual, and its buffer
-then leaves without writing the bits, because an update would mark the
-entry for a write-back, and an entry we never read must not be written back.
+A block or notice for an unknown line writes memory as usual and updates
+the line's bits like any other. Every update a block or notice makes sets
+both bits to a fixed value (a ``WriteBack`` without ``keep_shared`` clears
+both, for example), so the line is known from then on. Dropping it instead
+would lose the hand-back. Memory still holds the bits from before the line
+was handed back, and once the entry was read well again the line would
+show ``dirty`` with no owner, so nobody would ever answer it.
+
+An updated entry that still holds unknown lines is partly known, and it is
+merged on its way out of the cache. The fill slot that evicts it reads it
+from memory again, up to four times. After a good read every line that is
+still unknown takes memory's bits and every other line keeps ours, and the
+merged row is written back. If all four reads fail, we write back only the
+bytes of the row that hold a known line. Each byte holds four lines, so the
+few unknown lines that share a byte with a known one stay unknown after the
+next read until a block or notice makes each one known, and the others keep
+memory's bits. For example, node 5 flushes a line
+of a given-up entry, its ``WriteBack`` clears the line's bits in the cache,
+and when the entry is evicted after the memory has recovered, the merge
+writes memory's bits for the other 127 lines and clear bits for this one.
 
 When a read error and a write error are reported in the same cycle,
 ``error_addr`` holds the reply's address first, then the block's, then the

@@ -178,9 +178,11 @@ then take a pinned way under the same conditions, the least recently used
 first. The victim is invalidated at once and its
 row, captured from the lookup read, goes into the fill slot. A victim that
 was updated since its fill is written back, and a clean one is dropped.
+Whether the victim holds a line with both bits set is found from each way's
+row in parallel with the tag compare and picked with the victim way.
 
-Each fill slot issues the victim's write-back first and then the read of the
-new entry. The read data lands in the slot and is installed in the next
+Each fill slot issues the victim's write-back first, merged as described
+under errors below where it needs it, and then the read of the new entry. The read data lands in the slot and is installed in the next
 cycle that the way's write port is free. A read that fails is issued again,
 up to four reads in all, as described under errors below. A new fill of an
 entry waits until any write-back of that entry has completed, so the unit
@@ -256,10 +258,26 @@ After the fourth failed read the slot gives up. It lands a row with both
 bits of every line set and installs it like a read, which frees the slot,
 its memory tag and its reserved way for other entries. The home never
 writes that combination (an update with both bits set is a caller error,
-which an assertion reports), and it reads such a line as unknown and never
-updates it. The entry is therefore never marked modified, so it is dropped
-when evicted and memory keeps the bits it holds. A later miss reads the
-entry again with four new attempts. For example, with the four default fill
+which an assertion reports), and it reads such a line as unknown. The
+entry is installed clean. If it leaves the cache still clean, it is
+dropped and memory keeps the bits it holds, which are still right for
+every line. A later miss reads the entry again with four new attempts.
+
+The home does update unknown lines, when a node hands such a line back,
+and each update gives the line known bits. An entry that is modified and
+still holds a line with both bits set is merged when it is evicted. The
+slot first reads the victim entry, with the same four attempts and error
+pulses as a fill read. A good read replaces every line of the captured row
+that still has both bits set with memory's bits, and leaves every other
+line as it was. The slot then writes the row back and reads the new entry
+as usual. If all four merge reads fail, the slot writes back only the
+bytes of the captured row that hold a known line. A byte holds four lines,
+so an unknown line whose byte holds no known line keeps memory's bits, and
+only the unknown lines that share a byte with a known one are written with
+both bits set and come back unknown from every later fill.
+The victim's lookups miss from the eviction until its write-back completes,
+as for any victim that is written back, so no update can reach the row
+while the slot merges it. For example, with the four default fill
 slots and four entries whose reads all fail, a fifth entry waits at most for
 the first of the four slots to finish its fourth read.
 

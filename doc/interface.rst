@@ -604,7 +604,14 @@ of the line's data. A core gets ``Error``, a DMA read gets ``SLVERR`` on
 the beats of the line, and a DMA write gets ``SLVERR`` in its B response
 and does not change the line's memory. This lasts until the home reads the
 entry again, which it does for the first request to one of its lines after
-the entry has left the home's state cache.
+the entry has left the home's state cache. A line whose owner hands it back
+meanwhile (a write-back, a flush, or the owner's reply to a read) is known
+again from then on and served as usual. When such an entry leaves the state
+cache the home reads it once more, up to four times, to keep what it learnt
+from those hand-backs. If those reads fail as well, up to three other lines
+for each line handed back (those whose bits share its byte of the entry)
+stay answered with errors after the next good read, until each is handed
+back by an owner or the cluster is reset.
 
 Power control
 ~~~~~~~~~~~~~

@@ -33,6 +33,10 @@ with ``error`` of an owner whose reply carried an error, or the
 ``WriteBack`` of an owner whose reply came after the fill timeout. Such an
 MSHR keeps nacking under rule 5 until its message has been inserted and
 one transfer window has passed, because it is the line's old owner. A
+reply with both ``error`` and ``keep_shared`` comes from a home that granted
+nothing (Ring protocol, Errors and timeouts). Its MSHR stops counting as
+owner when the reply is taken and frees after the fill, on time or late,
+with no line return. A
 miss of the line neither merges into an MSHR whose fill timed out nor
 takes a new one until that MSHR is free.
 

@@ -68,7 +68,9 @@ field                  slots       meaning in the protocol
 ``dest``               block       requester of a ``DataReply``
 ``update_home``        block       the home must also take this ``DataReply``
 ``dirty``              block       the data differs from memory
-``keep_shared``        block       a ``WriteBack`` whose sender keeps a Read-Only copy
+``keep_shared``        block       a ``WriteBack`` whose sender keeps a Read-Only copy; on a
+                                   home's ``DataReply`` with ``error``, the line is unknown at the
+                                   home and nothing was granted (see `Errors and timeouts`_)
 ``exclusive``          block       the ``DataReply`` grants E (copy of the response bit)
 ``requester_taken``,   block       delivery bits of a ``DataReply`` with ``update_home``
 ``home_taken``
@@ -667,7 +669,7 @@ other starving stops ahead in the probe grant's   0, because a held request is n
 rotation                                          stays frozen until its grant
 a transfer of the line under way when the         ``n(H + G + 2P + K(Tr + P) + Tf)`` with
 escalation record was set                         ``H = max(Tw + 2Tm + P, Tr + P)``
-the home's state-cache miss (rule 8)              ``n(Tw + 4Tm + P)``
+the home's state-cache miss (rule 8)              ``n(Tw + 8Tm + P)``
 an owner with no free reply place                 ``n(G + Tr + 2P)``
 an owner whose replies wait behind a notice       ``n((L + 6)P)``
 pending ``Upgrade`` requests (rule 6)             ``N - 1``
@@ -691,8 +693,11 @@ them.
 
 The home pins the line's state-cache entry for a live record, so a
 state-cache miss costs only the first pass: the write of a dirty victim
-entry and up to four reads, of which the first three may fail. After a
-fourth failed read the next pass gets its error answer. A home whose
+entry and up to four reads, of which the first three may fail. A victim
+that holds unknown lines and has been updated is first read again, up to
+four times, and merged before its write (`Errors and timeouts`_). After
+a fourth failed read of the new entry the next pass gets its error
+answer. A home whose
 block buffers are all stuck behind pins evicts a pinned entry and costs
 that again, and the term does not count those evictions. An owner whose
 reply places are all taken nacks until the escalated reply place is
@@ -722,13 +727,13 @@ term                                     product    FormalCfg
 ``G``                                    1,344      312
 ``K``                                    128        2
 transfer under way                       281        55
-state-cache miss                         28         54
+state-cache miss                         49         97
 reply place                              31         17
 notice                                   7          5
 pending ``Upgrade`` requests             7          2
 old owner's window                       12         23
-``E``                                    366        156
-``R`` (``L`` = 6 and 2)                  373        159
+``E``                                    387        199
+``R`` (``L`` = 6 and 2)                  394        202
 =======================================  =========  ===========
 
 The recall rounds dominate the product's figure. With the L1 that the
@@ -886,9 +891,14 @@ frees it. The message is lost, and the protocol recovers as follows:
 - A home reads a state entry up to four times. If every read fails, the
   bits of the entry's lines are unknown. The home then acks every probe to
   them with ``data_follows`` and no ``exclusive`` and sends a ``DataReply``
-  with ``error``, so the request ends as after an AXI read error. The home
-  changes no bits and opens no window, and a node owner downstream keeps
-  its line under rule 1. A ``WriteFull`` or ``WritePartial`` acked this
+  with ``error`` and ``keep_shared``, so the request ends as after an AXI
+  read error, but the requester has been granted nothing and returns
+  nothing. The home changes no bits on such an ack and opens no window,
+  and a node owner downstream keeps its line under rule 1. A block or
+  notice for an unknown line is taken as usual and sets the line's bits as
+  the table of bit changes says. Each of those changes gives both bits a
+  value that does not depend on the old ones, so the line is known from
+  then on. A ``WriteFull`` or ``WritePartial`` acked this
   way does not make the bridge owner. The bridge ends the write with an
   error when the reply arrives and sends no ``DmaWrite``, so memory stays
   as it was and an M copy downstream stays current. Sharers still drop
@@ -906,7 +916,12 @@ reissues once the notice has passed the home.
 A requester whose reply carried an error drops any copy of the line that
 it still holds, such as the S copy under a ``ReadUnique``. If the grant was
 E or M, it then sends an ``EvictNotice`` with ``error`` set, so that the
-home owns the line again with the last data written to memory. The notice
+home owns the line again with the last data written to memory. A reply with
+both ``error`` and ``keep_shared`` comes from a home that could not read
+the line's state entry and granted nothing, so the requester sends no
+notice, also after a ``ReadUnique`` or ``Upgrade``. Such a notice would
+otherwise reach the home after it has read the entry again and clear
+``dirty`` of a line that another node owns. The notice
 leaves only after the copy is dropped and the core has taken the error,
 because the home clears ``cached`` on it and may grant the line E to
 another node at once.

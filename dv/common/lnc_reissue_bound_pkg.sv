@@ -53,9 +53,10 @@ package lnc_reissue_bound_pkg;
     transfer =
         passes_within(home_read + grant + 2 * loop + recalls * recall_trip + fill_accept, loop);
 
-    // State-cache miss at the home: a dirty victim entry out, the new one in
-    // after up to four reads
-    state_cache = passes_within(longint'(mem_write) + 4 * longint'(mem_read) + loop, loop);
+    // State-cache miss at the home: a dirty victim entry out, after up to
+    // four merge reads if it holds unknown lines, and the new one in after up
+    // to four reads
+    state_cache = passes_within(longint'(mem_write) + 8 * longint'(mem_read) + loop, loop);
 
     // Owner with every reply place full
     reply_place = passes_within(grant + recall_trip + loop, loop);
