@@ -114,6 +114,7 @@ module lnc_node_req_tb;
     bit drop_reply;
     bit reply_error;
     bit reply_late;
+    bit unknown;
     int reply_delay;
   } line_world_t;
 
@@ -153,6 +154,8 @@ module lnc_node_req_tb;
     bit lost;
     bit arrived;
     bit error;
+    bit unknown;
+    int arrived_at;
     line_data_t value;
     tag_t tag;
     bit sent_msg;
@@ -309,6 +312,14 @@ module lnc_node_req_tb;
         block.hdr.update_home = 1'b1;
         block.hdr.dirty = 1'b1;
       end
+    end else if (lw.unknown && probe.msg inside {MsgReadShared, MsgReadUnique, MsgUpgrade}) begin
+      // A line whose state its home could not read: data_follows without
+      // exclusive, and a reply with error, keep_shared and zero data
+      block.hdr.source = home_id(line);
+      block.hdr.error = 1'b1;
+      block.hdr.keep_shared = 1'b1;
+      block.data = '0;
+      pending.resp.data_follows = 1'b1;
     end else begin
       block.hdr.source = home_id(line);
       if (probe.msg == MsgReadShared) begin
@@ -342,10 +353,13 @@ module lnc_node_req_tb;
         ret.late = 1'b1;
         ret.lost = world[line].drop_reply;
         ret.error = world[line].reply_error;
+        ret.unknown = world[line].unknown;
         ret.value = world[line].value;
         ret.tag = requests[line].tag;
         returns[line] = ret;
       end
+    end else if (world[line].unknown) begin
+      requests[line].notice_due = 1'b0;
     end else if (world[line].reply_error) begin
       requests[line].notice_due = requests[line].exclusive;
     end
@@ -385,6 +399,7 @@ module lnc_node_req_tb;
     lw.drop_reply = drop_reply;
     lw.reply_error = 1'b0;
     lw.reply_late = 1'b0;
+    lw.unknown = 1'b0;
     lw.reply_delay = reply_delay;
     world[line] = lw;
   endtask
@@ -511,6 +526,7 @@ module lnc_node_req_tb;
   bit notice_owed[line_addr_t];
 
   function automatic bit return_open(line_addr_t line);
+    if (returns[line].unknown) return !returns[line].arrived;
     return !returns[line].sent_msg || returns[line].held || cycle <= returns[line].cover_end;
   endfunction
 
@@ -540,7 +556,8 @@ module lnc_node_req_tb;
         ret.error = 1'b1;
         returns[line] = ret;
         schedule_sent(line);
-      end else if (returns.exists(line) && returns[line].arrived && !returns[line].sent_msg) begin
+      end else if (returns.exists(line) && returns[line].arrived && !returns[line].sent_msg &&
+                   !returns[line].unknown) begin
         if (returns[line].error) begin
           if (send.hdr.msg != MsgEvictNotice || !send.hdr.error)
             fail($sformatf("line %h late error reply returned without an error notice", line));
@@ -597,6 +614,13 @@ module lnc_node_req_tb;
       foreach (returns[line]) begin
         if (return_open(line) && !owner_view(line))
           fail($sformatf("a probe to line %h would pass unnacked while the line is returned", line));
+        if (returns[line].unknown && returns[line].arrived &&
+            cycle > returns[line].arrived_at + 4) begin
+          if (!requests.exists(line) && line_held(line))
+            fail($sformatf("MSHR of line %h not freed after a late reply that granted nothing",
+                           line));
+          done.push_back(line);
+        end
         if (returns[line].sent_msg && !return_open(line) && cycle > returns[line].cover_end + 4) begin
           if (!requests.exists(line) && line_held(line))
             fail($sformatf("MSHR of line %h not freed after its line return", line));
@@ -839,6 +863,43 @@ module lnc_node_req_tb;
     end
   endfunction
 
+  // Replies that granted nothing, by MSHR. From the second cycle after the
+  // reply is taken, which is before the snoop unit decides on any probe that
+  // passes behind it, the MSHR must not look like the line's owner, until
+  // it frees.
+  int voided_at[int];
+  line_addr_t voided_line[int];
+  int voided_seen;
+
+  function automatic void mark_voided(slot_hdr_t h);
+    int index;
+    index = int'(mshr_index_t'(h.tag));
+    voided_at[index] = cycle;
+    voided_line[index] = h.line;
+    voided_seen++;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int done[$];
+      done.delete();
+      foreach (voided_at[index]) begin
+        if (cycle > voided_at[index] &&
+            (!mshr_view[index].valid || mshr_view[index].line != voided_line[index])) begin
+          done.push_back(index);
+        end else if (cycle >= voided_at[index] + 2 && owner_view(voided_line[index])) begin
+          fail($sformatf("line %h still owned by MSHR %0d after a reply that granted nothing",
+                         voided_line[index], index));
+          done.push_back(index);
+        end
+      end
+      foreach (done[i]) begin
+        voided_at.delete(done[i]);
+        voided_line.delete(done[i]);
+      end
+    end
+  end
+
   function automatic void check_block(slot_hdr_t h);
     bit matched;
     // A late reply stays on the ring while its error fill is with the L2
@@ -848,10 +909,13 @@ module lnc_node_req_tb;
       if (returns[h.line].freed >= 0 && returns[h.line].freed < cycle) begin
         if (!cmd.remove || take) fail($sformatf("line %h late reply not taken", h.line));
         returns[h.line].arrived = 1'b1;
+        returns[h.line].arrived_at = cycle;
         if (h.error != returns[h.line].error) fail($sformatf("line %h late reply error", h.line));
+        if (returns[h.line].unknown) mark_voided(h);
         // The slow owner has answered, so later requests are served at once
         world[h.line].reply_late = 1'b0;
         world[h.line].reply_error = 1'b0;
+        world[h.line].unknown = 1'b0;
         world[h.line].reply_delay = 0;
       end else if (take || cmd.remove) begin
         fail($sformatf("line %h late reply taken before its error fill was done", h.line));
@@ -870,6 +934,7 @@ module lnc_node_req_tb;
       fail($sformatf("line %h reply not taken for the home", h.line));
     if (matched) begin
       if (h.error) requests[h.line].error = 1'b1;
+      if (h.error && h.keep_shared) mark_voided(h);
       if (h.source < stop_id_t'(HomeStopBase)) expect_c2c++;
     end else begin
       expect_unmatched++;
@@ -963,6 +1028,7 @@ module lnc_node_req_tb;
         ring_hdr[s].dirty = block_queue[i].hdr.dirty;
         ring_hdr[s].exclusive = block_queue[i].hdr.exclusive;
         ring_hdr[s].error = block_queue[i].hdr.error;
+        ring_hdr[s].keep_shared = block_queue[i].hdr.keep_shared;
         ring_hdr[s].requester_taken = 1'b0;
         ring_hdr[s].home_taken = 1'b0;
         ring_data[s] = block_queue[i].data;
@@ -1383,6 +1449,72 @@ module lnc_node_req_tb;
     queue_miss(MsgReadShared, c);
     expect_notices = 2;
     wait_idle();
+  endtask
+
+  // Replies for lines whose state the home could not read carry error and
+  // keep_shared and grant nothing. A ReadUnique and an Upgrade end with an
+  // error fill and no notice, and their MSHRs free. Once the home reads the
+  // lines well again, new requests to them go out on their own.
+  task automatic test_unknown_reply();
+    line_addr_t a = line_of(830, 0, 0);
+    line_addr_t b = line_of(831, 1, 1);
+    int allocations_before;
+    set_world(a);
+    set_world(b, 0, 1);
+    world[a].unknown = 1'b1;
+    world[b].unknown = 1'b1;
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgUpgrade, b);
+    wait_idle();
+    if (voided_seen != 2) fail($sformatf("%0d unknown-line replies taken, expected 2", voided_seen));
+    world[a].unknown = 1'b0;
+    world[b].unknown = 1'b0;
+    allocations_before = allocations;
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgReadShared, b);
+    wait_idle();
+    if (allocations != allocations_before + 2)
+      fail("requests after the unknown-line replies not sent on their own");
+  endtask
+
+  // The same replies after the fill timeout. The MSHR keeps nacking until
+  // the reply comes, then frees with no notice or write-back, and a read
+  // waiting for the line goes out.
+  task automatic test_unknown_late();
+    line_addr_t a = line_of(840, 0, 0);
+    line_addr_t b = line_of(841, 1, 1);
+    rt_cfg.fill_timeout = 16'd200;
+    set_world(a, 0, 0, 0, 0, 0, 400);
+    set_world(b, 0, 1, 0, 0, 0, 500);
+    foreach (world[line]) begin
+      world[line].reply_late = 1'b1;
+      world[line].reply_error = 1'b1;
+      world[line].unknown = 1'b1;
+    end
+    queue_miss(MsgReadUnique, a);
+    queue_miss(MsgUpgrade, b);
+    queue_miss(MsgReadShared, a, cycle + 300);
+    queue_miss(MsgReadUnique, b, cycle + 300);
+    expect_timeouts = 2;
+    wait_idle();
+    wait_returns();
+    wait_idle();
+    if (returns_done != 2) fail($sformatf("%0d late replies finished, expected 2", returns_done));
+    if (voided_seen != 2) fail($sformatf("%0d unknown-line replies taken, expected 2", voided_seen));
+  endtask
+
+  // An error reply without keep_shared after a ReadUnique still returns the
+  // line with exactly one error notice
+  task automatic test_unknown_control();
+    line_addr_t a = line_of(850, 0, 0);
+    set_world(a);
+    world[a].reply_error = 1'b1;
+    queue_miss(MsgReadUnique, a);
+    expect_notices = 1;
+    wait_idle();
+    wait_returns();
+    if (returns_done != 1) fail($sformatf("%0d line returns finished, expected 1", returns_done));
+    if (voided_seen != 0) fail("an error reply without keep_shared taken as granting nothing");
   endtask
 
   task automatic test_unmatched();
@@ -1835,6 +1967,7 @@ module lnc_node_req_tb;
     sent_delay_min = 1;
     sent_delay_max = 6;
     returns_done = 0;
+    voided_seen = 0;
     clear_ring();
     if (!$value$plusargs("test=%s", test_name)) test_name = "primary";
     repeat (3) @(posedge clk);
@@ -1875,6 +2008,9 @@ module lnc_node_req_tb;
       "late_reply": test_late_reply();
       "error_cover": test_error_cover();
       "stale_merge": test_stale_merge();
+      "unknown_reply": test_unknown_reply();
+      "unknown_late": test_unknown_late();
+      "unknown_control": test_unknown_control();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (10) @(posedge clk);

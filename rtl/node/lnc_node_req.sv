@@ -111,6 +111,7 @@ module lnc_node_req #(
   logic       [NumMshrs-1:0] stale_q;
   logic       [NumMshrs-1:0] acked_q;
   logic       [NumMshrs-1:0] error_q;
+  logic       [NumMshrs-1:0] unknown_q;
   logic       [NumMshrs-1:0] issued_q;
   logic       [NumMshrs-1:0] has_data_q;
   logic       [NumMshrs-1:0] late_q;
@@ -296,11 +297,16 @@ module lnc_node_req #(
   logic   block_early;
   logic   block_accept;
   logic   block_last_taker;
+  logic   block_unknown;
 
   assign block_for_us = view_block && view_i.hdr.msg == MsgDataReply && view_i.hdr.dest == StopId;
   assign block_seen_before = view_i.hdr.update_home && view_i.hdr.requester_taken;
   assign block_index = index_t'(view_i.hdr.tag);
   assign block_last_taker = !view_i.hdr.update_home || view_i.hdr.home_taken;
+
+  // The home answers for a line whose state it could not read with error
+  // and keep_shared, and grants nothing
+  assign block_unknown = view_i.hdr.error && view_i.hdr.keep_shared;
 
   always_comb begin
     block_match = 1'b0;
@@ -563,6 +569,7 @@ module lnc_node_req #(
       stale_q      <= '0;
       acked_q      <= '0;
       error_q      <= '0;
+      unknown_q    <= '0;
       issued_q     <= '0;
       has_data_q   <= '0;
       late_q       <= '0;
@@ -622,12 +629,26 @@ module lnc_node_req #(
           end
         end
 
-        // A late reply goes back to the home with its data
+        // A late reply goes back to the home with its data, unless it
+        // granted nothing
         if (block_accept && block_index == index_t'(i)) begin
           has_data_q[i] <= 1'b1;
           error_q[i]    <= view_i.hdr.error;
-          if (state_q[i] == StLate) state_q[i] <= StNotice;
+          unknown_q[i]  <= block_unknown;
+          if (state_q[i] == StLate) state_q[i] <= block_unknown ? StIdle : StNotice;
           else state_q[i] <= StReady;
+        end
+
+        // No ownership after an unknown-line reply
+        // We clear the owner bits a cycle after the reply is taken, which
+        // keeps them off the reply's decode. The snoop unit decides on a probe
+        // two cycles after it passes, so a probe behind the reply already
+        // finds the MSHR without ownership. The message turns into a
+        // ReadOnce, which the snoop unit never counts as an owner.
+        if (unknown_q[i]) begin
+          exclusive_q[i] <= 1'b0;
+          late_q[i]      <= 1'b0;
+          if (state_q[i] != StIdle) msg_q[i] <= MsgReadOnce;
         end
 
         // A timed-out owner still holds the line, and its reply may still
@@ -676,6 +697,7 @@ module lnc_node_req #(
           stale_q[i]      <= 1'b0;
           acked_q[i]      <= 1'b0;
           error_q[i]      <= 1'b0;
+          unknown_q[i]    <= 1'b0;
           issued_q[i]     <= 1'b0;
           has_data_q[i]   <= 1'b0;
           late_q[i]       <= 1'b0;
@@ -885,6 +907,17 @@ module lnc_node_req #(
     mshr_late_owner :
     assert property (@(posedge clk_i) disable iff (!rst_ni) late_q[g] |-> exclusive_q[g])
     else $error("lnc_node_req: MSHR %0d waits for a late reply without owning the line", g);
+
+    mshr_unknown_no_return :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unknown_q[g] |-> !(state_q[g] inside {StNotice, StCover}))
+    else $error("lnc_node_req: MSHR %0d returns a line that its reply did not grant", g);
+
+    mshr_unknown_no_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unknown_q[g] && state_q[g] != StIdle |=> !exclusive_q[g] && !late_q[g] &&
+        (state_q[g] == StIdle || msg_now[g] == MsgReadOnce))
+    else $error("lnc_node_req: MSHR %0d still owns a line that its reply did not grant", g);
 
     mshr_cover_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
