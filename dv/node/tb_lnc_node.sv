@@ -4,6 +4,7 @@
 // even notice must ask for the grant and leave while odd notices go out.
 // +owed_grant and +error_fill_copy run the cases of the Interface document's
 // core port rule on held grants and of an exclusive fill that fails.
+// +unknown_line runs requests to lines whose state the home cannot read.
 // With +power_reply the testbench plays the power manager around a remote
 // ReadUnique that meets the node's flush.
 module tb_lnc_node;
@@ -210,11 +211,13 @@ module tb_lnc_node;
   logic dirty[Lines];
   logic cached[Lines];
   logic read_error[Lines];
+  logic unknown[Lines];
   int unsigned window[Lines];
 
   typedef struct {
     logic        valid;
     logic        answer;
+    logic        unknown;
     probe_resp_t resp;
     msg_e        msg;
     line_addr_t  line;
@@ -229,6 +232,14 @@ module tb_lnc_node;
   int unsigned notices_taken;
   longint unsigned notice_cycle[Lines];
   int unsigned odd_notices;
+  int unsigned unknown_replies;
+  line_addr_t chase_line;
+  logic chase_go;
+  logic chase_silent;
+  int unsigned chase_nacked;
+  int unsigned chase_unanswered;
+  longint unsigned chase_started;
+  int unsigned unknown_upgrades;
 
   function automatic logic reply_pending(line_addr_t line);
     foreach (reply_queue[i]) if (reply_queue[i].line == line) return 1'b1;
@@ -248,6 +259,7 @@ module tb_lnc_node;
     decision = '{
         valid: 1'b0,
         answer: 1'b0,
+        unknown: 1'b0,
         resp: RespNone,
         msg: MsgReadShared,
         line: '0,
@@ -264,7 +276,22 @@ module tb_lnc_node;
       if (home_pipe[2].valid && home_pipe[2].answer && hdr.resp == RespNone) begin
         command.resp_write = 1'b1;
         command.resp = home_pipe[2].resp;
-        if (home_pipe[2].resp.ack) begin
+        if (home_pipe[2].resp.ack && home_pipe[2].unknown) begin
+          // No bit changes, and a reply with error, keep_shared and zero data
+          slot_hdr_t reply;
+          reply = '0;
+          reply.valid = 1'b1;
+          reply.msg = MsgDataReply;
+          reply.line = home_pipe[2].line;
+          reply.source = HomeId;
+          reply.tag = home_pipe[2].tag;
+          reply.dest = home_pipe[2].source;
+          reply.error = 1'b1;
+          reply.keep_shared = 1'b1;
+          reply_queue.push_back(reply);
+          unknown_replies++;
+          if (home_pipe[2].msg == MsgUpgrade) unknown_upgrades++;
+        end else if (home_pipe[2].resp.ack) begin
           int line;
           line = int'(home_pipe[2].line);
           unique case (home_pipe[2].msg)
@@ -311,6 +338,11 @@ module tb_lnc_node;
         if (window[line] != 0 || reply_pending(hdr.line)) begin
           decision.answer = 1'b1;
           decision.resp.nack = 1'b1;
+        end else if (unknown[line] && hdr.msg inside {MsgReadShared, MsgReadUnique, MsgUpgrade}) begin
+          decision.answer = 1'b1;
+          decision.unknown = 1'b1;
+          decision.resp.ack = 1'b1;
+          decision.resp.data_follows = 1'b1;
         end else if (!dirty[line]) begin
           decision.answer = 1'b1;
           decision.resp.ack = 1'b1;
@@ -350,7 +382,17 @@ module tb_lnc_node;
           !(hdr.reserved && hdr.reserved_for != HomeId)) begin
         command.insert = 1'b1;
         command.insert_hdr = reply_queue.pop_front();
-        data = memory[int'(command.insert_hdr.line)];
+        data = command.insert_hdr.keep_shared ? '0 : memory[int'(command.insert_hdr.line)];
+        // The remote node's ReadUnique follows the unknown-line reply. The
+        // home stays silent for its first pass, as for a line that a node
+        // owns, so that only the node can answer it.
+        if (command.insert_hdr.keep_shared && command.insert_hdr.line == chase_line) begin
+          unknown[int'(chase_line)] = 1'b0;
+          dirty[int'(chase_line)] = 1'b1;
+          cached[int'(chase_line)] = 1'b0;
+          chase_go = 1'b1;
+          chase_started = cycle;
+        end
       end
     end
     cmd[HomePosition] <= command;
@@ -391,12 +433,28 @@ module tb_lnc_node;
     hdr = view[RemotePosition].hdr;
     if (!rst_n) begin
       remote_phase = RemoteIdle;
+    end else if (chase_go) begin
+      chase_go = 1'b0;
+      remote_line = chase_line;
+      remote_msg = MsgReadUnique;
+      remote_nacks = 0;
+      remote_done = 1'b0;
+      remote_phase = RemoteSend;
+      chase_silent = 1'b1;
     end else if (view[RemotePosition].valid) begin
       if (remote_countdown != 0) begin
         remote_countdown--;
         if (remote_countdown == 0) begin
           command.resp_write = 1'b1;
           command.resp = RespNone;
+          // After the silent pass the home reads the line's state well
+          // again, with both bits clear
+          if (chase_silent) begin
+            if (hdr.resp == RespNone) chase_unanswered++;
+            if (hdr.resp.nack) chase_nacked++;
+            dirty[int'(remote_line)] = 1'b0;
+            chase_silent = 1'b0;
+          end
           if (hdr.resp.ack && !hdr.resp.nack && remote_msg == MsgWriteFull) begin
             int line;
             line = int'(remote_line);
@@ -835,6 +893,70 @@ module tb_lnc_node;
     core_access(CoreReadShared, LineY, 1'b0);
   endtask
 
+  // The home cannot read the state of U and V, so its replies carry error
+  // and keep_shared and grant nothing. The core writes U with a ReadUnique
+  // and V, which it holds S, with an Upgrade, and gets Error each time. No
+  // notice may reach the home. The remote node's ReadUnique of the line,
+  // sent right behind the reply, must find no owner in the node, so its
+  // first pass, which the home leaves alone, comes back unanswered rather
+  // than nacked. The home answers the next pass, and a read of the core
+  // then returns the remote's data.
+  task automatic unknown_line();
+    localparam line_addr_t LineU = 34'h138;
+    localparam line_addr_t LineV = 34'h13c;
+    line_addr_t lines[2];
+    core_request_t write;
+    int unsigned notices_before;
+    int index;
+
+    lines = '{LineU, LineV};
+    cached[int'(LineV)] = 1'b1;
+    core_access(CoreReadShared, LineV, 1'b0);
+    if (l1_state[int'(LineV)] != LineS) fail("read of a cached line not filled S");
+    notices_before = notices_taken;
+
+    foreach (lines[n]) begin
+      index = int'(lines[n]);
+      unknown[index] = 1'b1;
+      chase_line = lines[n];
+      write = '0;
+      write.op = n == 0 ? CoreReadUnique : CoreUpgrade;
+      write.id = next_id;
+      write.addr = addr_t'(lines[n]) << LineOffsetWidth;
+      next_id++;
+      core_send(write);
+      wait_answer(write.id, 2000);
+      if (!answers.exists(write.id)) begin
+        fail($sformatf("write of unknown line %h not answered", lines[n]));
+        return;
+      end
+      if (answers[write.id].kind != RspError)
+        fail($sformatf("write of unknown line %h answered kind %0d", lines[n],
+                       answers[write.id].kind));
+      l1_state[index] = LineI;
+      wait_remote();
+      chase_line = '1;
+      $display("line %h: remote ReadUnique sent at %0d, behind the unknown-line reply",
+               lines[n], chase_started);
+      if (chase_nacked != 0)
+        fail($sformatf("remote ReadUnique of line %h nacked after an unknown-line reply",
+                       lines[n]));
+      if (chase_unanswered != n + 1)
+        fail($sformatf("first pass of the remote ReadUnique of line %h was answered", lines[n]));
+      if (latest[index] != pattern(index, 200))
+        fail($sformatf("the remote node did not write line %h", lines[n]));
+      wait_cycles(4 * Loop);
+      core_access(CoreReadShared, lines[n], 1'b0);
+    end
+
+    if (unknown_replies != 2)
+      fail($sformatf("%0d unknown-line replies sent, expected 2", unknown_replies));
+    if (unknown_upgrades != 1) fail("the write of V did not reach the home as an Upgrade");
+    if (notices_taken != notices_before)
+      fail($sformatf("%0d notices reached the home after unknown-line replies",
+                     notices_taken - notices_before));
+  endtask
+
   // Lines of set 0 (even) and set 1 (odd)
   localparam line_addr_t LineA = 34'h100;
   localparam line_addr_t LineB = 34'h104;
@@ -1048,6 +1170,14 @@ module tb_lnc_node;
     writebacks_taken = 0;
     notices_taken = 0;
     odd_notices = 0;
+    unknown_replies = 0;
+    chase_line = '1;
+    chase_go = 1'b0;
+    chase_silent = 1'b0;
+    chase_nacked = 0;
+    chase_unanswered = 0;
+    chase_started = 0;
+    unknown_upgrades = 0;
     remote_done = 1'b0;
     remote_msg = MsgReadUnique;
     remote_nacks = 0;
@@ -1078,6 +1208,7 @@ module tb_lnc_node;
       dirty[line] = 1'b0;
       cached[line] = 1'b0;
       read_error[line] = 1'b0;
+      unknown[line] = 1'b0;
       window[line] = 0;
       l1_state[line] = LineI;
       l1_dirty[line] = 1'b0;
@@ -1094,6 +1225,7 @@ module tb_lnc_node;
     else if ($test$plusargs("owed_grant")) owed_grant();
     else if ($test$plusargs("error_fill_copy")) error_fill_copy();
     else if ($test$plusargs("power_reply")) power_reply();
+    else if ($test$plusargs("unknown_line")) unknown_line();
     else smoke();
 
     if (errors == 0) begin
