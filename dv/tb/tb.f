@@ -25,6 +25,7 @@ lnc_bound_tests.sv
 lnc_victim_tests.sv
 lnc_stress_tests.sv
 lnc_port_fault_tests.sv
+lnc_given_up_tests.sv
 lnc_ring_bind.sv
 tb_cluster.sv
 tb_cluster_formal.sv

@@ -24,6 +24,7 @@ module tb_cluster #(
   import lnc_victim_tests_pkg::*;
   import lnc_stress_tests_pkg::*;
   import lnc_port_fault_tests_pkg::*;
+  import lnc_given_up_tests_pkg::*;
 
   localparam int unsigned Nodes = Cfg.num_nodes;
   localparam int unsigned Homes = Cfg.num_homes;
@@ -229,7 +230,7 @@ module tb_cluster #(
   cover property (@(posedge clk) rst_n && irq);
 
   lnc_cluster_env env;
-  lnc_port_fault_tests workloads;
+  lnc_given_up_tests workloads;
   string test;
   int unsigned size;
   longint watchdog;

@@ -26,6 +26,7 @@
 ../tb/lnc_victim_tests.sv
 ../tb/lnc_stress_tests.sv
 ../tb/lnc_port_fault_tests.sv
+../tb/lnc_given_up_tests.sv
 ../tb/tb_cluster.sv
 ../tb/tb_cluster_formal.sv
 lnc_tb_ideal_cluster.sv

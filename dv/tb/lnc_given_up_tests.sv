@@ -1,0 +1,579 @@
+// Tests of lines whose state entry the home gave up
+// verilator lint_off DECLFILENAME
+// One package per testbench file, holding the file's classes.
+package lnc_given_up_tests_pkg;
+  import lnc_pkg::*;
+  import lnc_tb_pkg::*;
+  import lnc_ref_model_pkg::*;
+  import lnc_axi_mem_model_pkg::*;
+  import lnc_dma_master_pkg::*;
+  import lnc_core_model_pkg::*;
+  import lnc_cluster_env_pkg::*;
+  import lnc_ring_monitor_pkg::*;
+  import lnc_port_fault_tests_pkg::*;
+
+  class lnc_given_up_tests extends lnc_port_fault_tests;
+    localparam int GivenUpHome = 0;
+    localparam int unsigned GivenUpEntry = 1;
+    localparam int unsigned SettleLoops = 8;
+
+    // Line reads of the late-notice test, just inside the memory read
+    // latency of the Interface document
+    localparam int unsigned SlowLineRead = 240;
+
+    // The entry under test and the memory rules that count its traffic. The
+    // failing rule stays in place and is switched with its count.
+    addr_t given_entry;
+    lnc_axi_error_rule failing[$];
+    lnc_axi_error_rule good_reads;
+    lnc_axi_error_rule entry_writes;
+    int unsigned eviction_round;
+
+    function new(lnc_cluster_env env);
+      super.new(env);
+      eviction_round = 0;
+    endfunction
+
+    // Setup and memory rules
+
+    function void watch_entry(string test, line_addr_t line);
+      lnc_axi_mem_model memory;
+      if (!in_memory(cfg, addr_of(line)) || in_state_region(cfg, addr_of(line)))
+        give_up($sformatf("%s: line 0x%0h is not a line of memory outside the state region", test,
+                          line));
+      memory = env.memories[line_home(cfg, line)];
+      given_entry = entry_addr(line);
+      failing.delete();
+      failing.push_back(entry_rule(line, AxiRespSlverr));
+      failing[0].count = 0;
+      good_reads = entry_rule(line, AxiRespOkay);
+      memory.inject_error(given_entry, given_entry + 40'd31, 1'b1, AxiRespOkay, -1);
+      entry_writes = memory.rules[memory.rules.size()-1];
+      env.ref_model.allow_error_responses = 1'b1;
+      lnc_ring_stats::clear();
+      lnc_ring_stats::measuring = 1'b1;
+      $display("%s: line 0x%0h, entry 0x%010h, request bound %0d cycles", test, line, given_entry,
+               env.ref_model.request_timeout);
+    endfunction
+
+    function void fail_entry();
+      failing[0].count = -1;
+    endfunction
+
+    function void heal_entry();
+      failing[0].count = 0;
+    endfunction
+
+    function int unsigned entry_reads();
+      return failing[0].answered + good_reads.answered;
+    endfunction
+
+    function logic [63:0] memory_word(addr_t addr);
+      line_addr_t line;
+      line = line_of(addr);
+      return take_word(env.memories[line_home(cfg, line)].peek_line(line), offset_of(addr), 8);
+    endfunction
+
+    // Ring order
+
+    function int ring_position(stop_id_t stop);
+      for (int p = 0; p < int'(num_stops(cfg)); p++)
+        if (stop_at_position(cfg, p) == stop) return p;
+      return -1;
+    endfunction
+
+    function int unsigned ring_distance(stop_id_t from, stop_id_t to);
+      int stops;
+      stops = int'(num_stops(cfg));
+      return int'(((ring_position(to) - ring_position(from)) % stops + stops) % stops);
+    endfunction
+
+    // A probe of the source passes stop a before stop b
+    function bit passes_first(stop_id_t source, stop_id_t a, stop_id_t b);
+      return ring_distance(source, a) < ring_distance(source, b);
+    endfunction
+
+    // Requests
+
+    task expect_done(string what, int core, lnc_core_op op);
+      finish_op(what, core, op, GivenUpHome, failing);
+      if (op.error || op.answer != RspDone)
+        env.fail($sformatf("%s ended with %s, not Done", what, outcome(op)));
+    endtask
+
+    task expect_error(string what, int core, lnc_core_op op);
+      finish_op(what, core, op, GivenUpHome, failing);
+      if (!op.error) env.fail($sformatf("%s ended with %s, not Error", what, outcome(op)));
+    endtask
+
+    // A read must be a fill with the expected word, which the reference
+    // model checks as well
+    task expect_fill(string what, int core, addr_t addr, logic [63:0] value);
+      lnc_core_op op;
+      int unsigned checked;
+      longint start;
+      checked = env.ref_model.loads_checked;
+      start = env.ref_model.cycle;
+      op = make_op(OpLoad, addr);
+      finish_op(what, core, op, GivenUpHome, failing);
+      $display("%s ended with %s after %0d cycles, word %0h", what, outcome(op),
+               env.ref_model.cycle - start, op.result);
+      if (op.error || op.answer != RspFill)
+        env.fail($sformatf("%s ended with %s, not a fill", what, outcome(op)));
+      else if (op.result !== value)
+        env.fail($sformatf("%s read %0h at 0x%010h, not %0h", what, op.result, addr, value));
+      if (env.ref_model.loads_checked == checked)
+        env.fail($sformatf("%s: the reference model checked no data", what));
+    endtask
+
+    // CleanLines of lines that nobody holds, in two other entries of the
+    // set, push the entry out of the two-way state cache whatever the order
+    // of the set. A CleanLine changes no bits, so the other entries stay
+    // clean and are never written back.
+    function lnc_core_op eviction_op(int unsigned way);
+      int unsigned sets;
+      line_addr_t other;
+      sets  = cfg.state_cache_entries / StateWays;
+      other = entry_line(GivenUpHome, GivenUpEntry + way * sets, 'h10 + 4 * eviction_round + way);
+      if (!in_memory(cfg, addr_of(other)) || in_state_region(cfg, addr_of(other)))
+        give_up($sformatf("entry %0d has no line 0x%0h outside the state region",
+                          GivenUpEntry + way * sets, other));
+      return make_op(OpClean, addr_of(other));
+    endfunction
+
+    task evict_entry(string test, int core);
+      for (int unsigned way = 1; way <= StateWays; way++)
+        expect_done($sformatf("%s: core%0d's CleanLine of a line of another entry", test, core),
+                    core, eviction_op(way));
+      eviction_round++;
+    endtask
+
+    // The entry leaves the state cache with its own bits written back
+    task evict_written(string test, int core, string what);
+      int unsigned writes;
+      writes = entry_writes.answered;
+      evict_entry(test, core);
+      env.cycles(SettleLoops * loop_cycles());
+      require(entry_writes.answered == writes + 1, $sformatf(
+              "%s: entry 0x%010h was written %0d times when %s, not once", test, given_entry,
+              entry_writes.answered - writes, what));
+    endtask
+
+    // The hand-back was sent while every read of the entry fails, so the
+    // home can only take it once the fill has given the entry up
+    task wait_given_up(string test, int unsigned failed_before, string what);
+      longint start;
+      start = env.ref_model.cycle;
+      while (failing[0].answered - failed_before < FillReads &&
+             env.ref_model.cycle - start < env.ref_model.request_timeout)
+        env.cycles(1);
+      env.cycles(SettleLoops * loop_cycles());
+      $display("%s: entry 0x%010h given up after %0d failed reads, %0d cycles after %s", test,
+               given_entry, failing[0].answered - failed_before, env.ref_model.cycle - start,
+               what);
+      require(failing[0].answered - failed_before == FillReads, $sformatf(
+              "%s: the home read entry 0x%010h %0d times after %s, not %0d", test, given_entry,
+              failing[0].answered - failed_before, what, FillReads));
+    endtask
+
+    // The memory reads well again and the entry is pushed out. It is partly
+    // known now, so the slot reads it once, merges it and writes it back.
+    task evict_merged(string test, int core);
+      int unsigned reads;
+      int unsigned writes;
+      heal_entry();
+      reads  = entry_reads();
+      writes = entry_writes.answered;
+      evict_entry(test, core);
+      env.cycles(SettleLoops * loop_cycles());
+      $display("%s: eviction of the partly known entry read it %0d times and wrote it %0d times",
+               test, entry_reads() - reads, entry_writes.answered - writes);
+      if (entry_reads() != reads + 1 || entry_writes.answered != writes + 1)
+        env.fail($sformatf(
+                 "%s: the eviction of entry 0x%010h after a hand-back read it %0d times and wrote it %0d times, not once each",
+                 test, given_entry, entry_reads() - reads, entry_writes.answered - writes));
+    endtask
+
+    // No probe came back without exactly one answer, and no protocol error
+    // was raised or counted
+    task check_protocol(string test);
+      logic [31:0] status;
+      logic [31:0] count;
+      check_answered(test);
+      env.read_reg(lnc_reg_map::ErrorStatus, status);
+      if ((status & lnc_reg_map::ProtocolErrors) != 0)
+        env.fail($sformatf("%s: ERROR_STATUS 0x%08h reports a protocol error", test, status));
+      for (int i = 0; i < 4; i++) begin
+        env.read_reg(lnc_reg_map::ErrorCounters + 4 * i, count);
+        if (count != 0)
+          env.fail($sformatf("%s: error counter at 0x%03h reads %0d", test,
+                             lnc_reg_map::ErrorCounters + 4 * i, count));
+      end
+    endtask
+
+    // An owner's line whose entry is written back dirty and then fails
+    // every read
+
+    // Core owner takes the line M with value, and the entry goes back to
+    // memory with the line dirty
+    task own_and_write_back(string test, int owner, int other, addr_t addr, logic [63:0] value);
+      lnc_core_op op;
+      op = make_op(OpStore, addr, 8, value);
+      finish_op($sformatf("%s: core%0d's store", test, owner), owner, op, GivenUpHome, failing);
+      if (op.error || op.sent != CoreReadUnique)
+        give_up($sformatf("%s: core%0d's store was sent as %s and ended with %s", test, owner,
+                          core_op_name(op.sent), outcome(op)));
+      evict_written(test, other, $sformatf("core%0d owned its line", owner));
+    endtask
+
+    // Hand-back kinds of the first tests
+    localparam int HandWriteBack = 0;
+    localparam int HandClean = 1;
+    localparam int HandNotice = 2;
+    localparam int HandOwnerReply = 3;
+
+    // Core 2 owns the line (M, or E for the notice), the entry goes back to
+    // memory dirty and then fails every read, and the line comes back to the
+    // home in the way given. The memory then reads well, the entry is pushed
+    // out, and a core reads the line. With merge_fails the memory keeps
+    // failing while the entry is pushed out.
+    task given_up_hand_back(string test, int kind, bit merge_fails);
+      line_addr_t line;
+      addr_t addr;
+      logic [63:0] value;
+      logic [63:0] expected;
+      int owner;
+      int requester;
+      int reader;
+      int unsigned failed;
+      longint notices;
+      lnc_core_op op;
+      line  = entry_line(GivenUpHome, GivenUpEntry, 'h24 + kind);
+      addr  = addr_of(line) + 40'd16;
+      value = {32'h6e00_0000 | 32'(kind), 32'(line)};
+      owner = 2;
+      requester = 0;
+      reader = 1;
+      if (kind == HandOwnerReply) begin
+        bit found;
+        found = 1'b0;
+        for (int r = 0; r < int'(nodes) && !found; r++) begin
+          for (int o = 0; o < int'(nodes) && !found; o++) begin
+            if (o == r || !passes_first(stop_id_t'(r), stop_id_t'(o), home_stop_id(GivenUpHome)))
+              continue;
+            requester = r;
+            owner = o;
+            found = 1'b1;
+          end
+        end
+        if (!found) give_up($sformatf("%s: no node's probe passes another node before the home", test));
+        reader = 0;
+        while (reader == requester || reader == owner) reader++;
+        $display("%s: node %0d's probe passes owner node %0d before the home", test, requester,
+                 owner);
+      end
+      watch_entry(test, line);
+
+      // The owner's line, and its entry written back
+      if (kind == HandNotice) begin
+        op = make_op(OpLoad, addr);
+        finish_op($sformatf("%s: core%0d's read", test, owner), owner, op, GivenUpHome, failing);
+        if (op.error || op.fill_state == LineI)
+          give_up($sformatf("%s: core%0d's read ended with %s", test, owner, outcome(op)));
+        expected = initial_word(addr);
+        evict_written(test, reader, $sformatf("core%0d held its line E", owner));
+      end else begin
+        own_and_write_back(test, owner, reader, addr, value);
+        expected = value;
+      end
+
+      // The hand-back, while every read of the entry fails
+      fail_entry();
+      failed = failing[0].answered;
+      notices = lnc_ring_stats::notices[owner];
+      case (kind)
+        HandWriteBack: begin
+          run_op(owner, make_op(OpEvict, addr));
+          expect_done($sformatf("%s: core%0d's FlushLine", test, owner), owner,
+                      make_op(OpFlush, addr));
+        end
+        HandClean: begin
+          expect_done($sformatf("%s: core%0d's CleanLine", test, owner), owner,
+                      make_op(OpClean, addr));
+        end
+        HandNotice: begin
+          expect_done($sformatf("%s: core%0d's FlushLine", test, owner), owner,
+                      make_op(OpFlush, addr));
+        end
+        default: begin
+          op = make_op(OpLoad, addr);
+          finish_op($sformatf("%s: core%0d's read of core%0d's line", test, requester, owner),
+                    requester, op, GivenUpHome, failing);
+          if (op.error || op.result !== value)
+            env.fail($sformatf("%s: core%0d's read of core%0d's line ended with %s, word %0h, not %0h",
+                               test, requester, owner, outcome(op), op.result, value));
+        end
+      endcase
+      wait_given_up(test, failed, "the hand-back");
+      if (kind == HandNotice) begin
+        require(lnc_ring_stats::notices[owner] == notices + 1, $sformatf(
+                "%s: node %0d sent %0d EvictNotices for its flush, not one", test, owner,
+                lnc_ring_stats::notices[owner] - notices));
+      end else begin
+        require(memory_word(addr) === value, $sformatf(
+                "%s: memory holds %0h at 0x%010h, not the handed-back %0h", test,
+                memory_word(addr), addr, value));
+      end
+      $display("%s: the home took the hand-back of line 0x%0h while its entry was given up", test,
+               line);
+
+      // The entry leaves the state cache
+      if (merge_fails) begin
+        int unsigned reads;
+        int unsigned writes;
+        env.write_reg(lnc_reg_map::ErrorStatus, 32'(1) << (HomeReadBit + GivenUpHome));
+        reads  = failing[0].answered;
+        writes = entry_writes.answered;
+        evict_entry(test, reader);
+        env.cycles(SettleLoops * loop_cycles());
+        $display("%s: eviction of the partly known entry failed %0d reads and wrote it %0d times",
+                 test, failing[0].answered - reads, entry_writes.answered - writes);
+        if (failing[0].answered != reads + FillReads || entry_writes.answered != writes + 1)
+          env.fail($sformatf(
+                   "%s: the eviction of entry 0x%010h, whose reads fail, read it %0d times and wrote it %0d times, not %0d and once",
+                   test, given_entry, failing[0].answered - reads, entry_writes.answered - writes,
+                   FillReads));
+        begin
+          addr_t entries[$];
+          entries.push_back(given_entry);
+          check_entry_error(test, GivenUpHome, entries);
+        end
+        heal_entry();
+      end else begin
+        evict_merged(test, reader);
+      end
+
+      expect_fill($sformatf("%s: core%0d's read of line 0x%0h after its entry was read again",
+                            test, reader, line), reader, addr, expected);
+
+      // Lines of the entry that nobody handed back stay unknown in memory
+      if (merge_fails) begin
+        lnc_core_op store;
+        expect_error($sformatf("%s: core%0d's read of a line that stayed unknown", test, owner),
+                     owner, make_op(OpLoad, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h61))));
+        store = make_op(OpStore, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h73)), 8,
+                        64'h6e06_0000_0000_0073);
+        expect_error($sformatf("%s: core%0d's store to a line that stayed unknown", test, reader),
+                     reader, store);
+        expect_fill($sformatf("%s: core%0d's second read of line 0x%0h", test, owner, line), owner,
+                    addr, expected);
+      end
+      check_protocol(test);
+    endtask
+
+    // Node 0 owns the line M and the entry is given up. Node 2, whose probe
+    // reaches the home before node 0, sends ReadUnique and gets the home's
+    // error reply, which slow memory holds back while the entry is pushed
+    // out and read well again.
+    task dir_given_up_late_notice();
+      string test;
+      line_addr_t line;
+      line_addr_t other;
+      line_addr_t reread;
+      addr_t addr;
+      logic [63:0] first;
+      logic [63:0] second;
+      int owner;
+      int writer;
+      int reader;
+      int unsigned failed;
+      longint notices;
+      longint acks;
+      longint start;
+      lnc_core_op op;
+      lnc_core_op write;
+      lnc_core_op again;
+      lnc_core_op pushers[$];
+      bit done;
+      test = "dir_given_up_late_notice";
+      owner = 0;
+      writer = 2;
+      reader = 1;
+      line = entry_line(GivenUpHome, GivenUpEntry, 'h35);
+      other = entry_line(GivenUpHome, GivenUpEntry, 'h48);
+      reread = entry_line(GivenUpHome, GivenUpEntry, 'h5a);
+      addr = addr_of(line) + 40'd8;
+      first = 64'h6e05_0000_0000_0001;
+      second = 64'h6e05_0000_0000_0002;
+      if (!passes_first(stop_id_t'(writer), home_stop_id(GivenUpHome), stop_id_t'(owner)))
+        give_up($sformatf("%s: node %0d's probe does not reach the home before node %0d", test,
+                          writer, owner));
+      watch_entry(test, line);
+
+      own_and_write_back(test, owner, reader, addr, first);
+
+      // Core 1's read of another line of the entry gives it up
+      fail_entry();
+      failed = failing[0].answered;
+      expect_error($sformatf("%s: core%0d's read of line 0x%0h while the entry fails", test,
+                             reader, other), reader, make_op(OpLoad, addr_of(other)));
+      require(failing[0].answered - failed == FillReads, $sformatf(
+              "%s: the home read entry 0x%010h %0d times for core%0d's read, not %0d", test,
+              given_entry, failing[0].answered - failed, reader, FillReads));
+      heal_entry();
+      env.memories[line_home(cfg, line)].slow_reads(addr_of(line), addr_of(line) + 40'd63,
+                                                    SlowLineRead);
+
+      // The home acks core 2's ReadUnique and reads the line slowly
+      notices = lnc_ring_stats::notices[writer];
+      acks = lnc_ring_stats::acks[writer];
+      write = make_op(OpStore, addr, 8, 64'h0bad_0bad_0bad_0bad);
+      env.cores[writer].push(write);
+      start = env.ref_model.cycle;
+      while (lnc_ring_stats::acks[writer] == acks && !write.done &&
+             env.ref_model.cycle - start < env.ref_model.request_timeout)
+        env.cycles(1);
+
+      // The entry is pushed out and read well again meanwhile
+      pushers.push_back(eviction_op(1));
+      pushers.push_back(eviction_op(2));
+      eviction_round++;
+      env.cores[reader].push(pushers[0]);
+      env.cores[owner].push(pushers[1]);
+      wait_until(pushers, env.ref_model.cycle, env.ref_model.request_timeout, done);
+      if (!done)
+        report_entry_hang($sformatf("%s: the CleanLines of other entries", test), reader,
+                          GivenUpHome, failing);
+      again = make_op(OpClean, addr_of(reread));
+      expect_done($sformatf("%s: core%0d's CleanLine of line 0x%0h after the entry was pushed out",
+                            test, reader, reread), reader, again);
+
+      pushers.delete();
+      pushers.push_back(write);
+      wait_until(pushers, start, env.ref_model.request_timeout, done);
+      if (!done)
+        report_entry_hang($sformatf("%s: core%0d's ReadUnique", test, writer), writer,
+                          GivenUpHome, failing);
+      note(write);
+      env.memories[line_home(cfg, line)].clear_slow_reads();
+      $display("%s: core%0d's ReadUnique ended with %s at cycle %0d (its response first shown at %0d), the entry was read well again by cycle %0d",
+               test, writer, outcome(write), write.finished, write.first_data, again.finished);
+      if (!write.error)
+        env.fail($sformatf("%s: core%0d's ReadUnique of line 0x%0h ended with %s, not Error", test,
+                           writer, line, outcome(write)));
+      require(again.finished < write.first_data, $sformatf(
+              "%s: the entry was read well at cycle %0d, not before core%0d's response at %0d",
+              test, again.finished, writer, write.first_data));
+
+      // Node 2 was granted nothing and sends no notice. Node 0 still owns
+      // the line, and its core's store hits.
+      env.cycles(SettleLoops * loop_cycles());
+      if (lnc_ring_stats::notices[writer] != notices)
+        env.fail($sformatf("%s: node %0d sent %0d EvictNotices after the error answer to its ReadUnique",
+                           test, writer, lnc_ring_stats::notices[writer] - notices));
+      op = make_op(OpStore, addr, 8, second);
+      run_op(owner, op);
+      if (!op.hit)
+        env.fail($sformatf("%s: core%0d's store to its M line sent %s", test, owner,
+                           core_op_name(op.sent)));
+
+      expect_fill($sformatf("%s: core%0d's read of core%0d's line", test, reader, owner), reader,
+                  addr, second);
+      op = make_op(OpLoad, addr);
+      run_op(owner, op);
+      if (!op.hit || op.result !== second)
+        env.fail($sformatf("%s: core%0d's read of its line after core%0d's read %s with %0h", test,
+                           owner, reader, op.hit ? "hit" : "missed", op.result));
+      check_protocol(test);
+    endtask
+
+    // Nodes 0 and 1 share a line, its entry goes back to memory and is
+    // given up, and core 0 writes the line
+    task dir_given_up_upgrade_error();
+      string test;
+      line_addr_t line;
+      addr_t addr;
+      logic [63:0] value;
+      int writer;
+      int sharer;
+      int later;
+      int unsigned failed;
+      longint notices;
+      lnc_core_op op;
+      test = "dir_given_up_upgrade_error";
+      writer = 0;
+      sharer = 1;
+      later = 2;
+      line = entry_line(GivenUpHome, GivenUpEntry, 'h3c);
+      addr = addr_of(line) + 40'd24;
+      value = 64'h6e07_0000_0000_0007;
+      watch_entry(test, line);
+
+      load(sharer, addr, op);
+      load(writer, addr, op);
+      if (op.error || !env.cores[writer].holds(line) || env.cores[writer].l1[line].state != LineS)
+        give_up($sformatf("%s: core%0d's read ended with %s and left no S copy", test, writer,
+                          outcome(op)));
+      evict_written(test, later, "two nodes shared its line");
+
+      fail_entry();
+      failed = failing[0].answered;
+      notices = lnc_ring_stats::notices[writer];
+      op = make_op(OpStore, addr, 8, 64'h0bad_0bad_0bad_0bad);
+      expect_error($sformatf("%s: core%0d's store to its S line", test, writer), writer, op);
+      $display("%s: core%0d's store was sent as %s and ended with %s after %0d failed reads of the entry",
+               test, writer, core_op_name(op.sent), outcome(op), failing[0].answered - failed);
+      require(op.sent == CoreUpgrade && failing[0].answered - failed == FillReads, $sformatf(
+              "%s: core%0d's store was sent as %s, and the home read the entry %0d times", test,
+              writer, core_op_name(op.sent), failing[0].answered - failed));
+
+      env.cycles(SettleLoops * loop_cycles());
+      if (lnc_ring_stats::notices[writer] != notices)
+        env.fail($sformatf("%s: node %0d sent %0d EvictNotices after the error answer to its Upgrade",
+                           test, writer, lnc_ring_stats::notices[writer] - notices));
+      if (env.cores[writer].holds(line))
+        env.fail($sformatf("%s: core%0d still holds the line %s after its Upgrade ended in Error",
+                           test, writer, state_name(env.cores[writer].l1[line].state)));
+
+      heal_entry();
+      evict_entry(test, later);
+      env.cycles(SettleLoops * loop_cycles());
+
+      op = make_op(OpStore, addr, 8, value);
+      finish_op($sformatf("%s: core%0d's store after the entry was read again", test, later),
+                later, op, GivenUpHome, failing);
+      if (op.error)
+        env.fail($sformatf("%s: core%0d's store after the entry was read again ended with %s",
+                           test, later, outcome(op)));
+      expect_fill($sformatf("%s: core%0d's read after core%0d's store", test, sharer, later),
+                  sharer, addr, value);
+      expect_fill($sformatf("%s: core%0d's read after core%0d's store", test, writer, later),
+                  writer, addr, value);
+      op = make_op(OpStore, addr, 8, value + 1);
+      finish_op($sformatf("%s: core%0d's second store", test, writer), writer, op, GivenUpHome,
+                failing);
+      if (op.error)
+        env.fail($sformatf("%s: core%0d's second store ended with %s", test, writer, outcome(op)));
+      expect_fill($sformatf("%s: core%0d's read after core%0d's second store", test, later,
+                            writer), later, addr, value + 1);
+      check_protocol(test);
+    endtask
+
+    virtual task run_named(string name, int unsigned size, output bit found);
+      found = 1'b1;
+      case (name)
+        "dir_given_up_writeback": given_up_hand_back("dir_given_up_writeback", HandWriteBack, 1'b0);
+        "dir_given_up_clean_line": given_up_hand_back("dir_given_up_clean_line", HandClean, 1'b0);
+        "dir_given_up_evict_notice": given_up_hand_back("dir_given_up_evict_notice", HandNotice, 1'b0);
+        "dir_given_up_owner_reply":
+        given_up_hand_back("dir_given_up_owner_reply", HandOwnerReply, 1'b0);
+        "dir_given_up_late_notice": dir_given_up_late_notice();
+        "dir_given_up_merge_fails": given_up_hand_back("dir_given_up_merge_fails", HandWriteBack, 1'b1);
+        "dir_given_up_upgrade_error": dir_given_up_upgrade_error();
+        default: super.run_named(name, size, found);
+      endcase
+    endtask
+  endclass
+
+endpackage
+// verilator lint_on DECLFILENAME
