@@ -88,6 +88,12 @@ package lnc_ring_monitor_pkg;
     // Notices that a stop sent in a probe slot reserved for it
     static longint reserved_notices[NumStopIds];
 
+    // DataReplies with error that a home inserted, while measuring, and
+    // those of them with keep_shared, which marks the answer for a line
+    // whose state entry the home gave up
+    static longint error_replies[NumStopIds];
+    static longint kept_error_replies[NumStopIds];
+
     // The rest at the end of a turn (Ring document, Probe grant): once the
     // last open escalation of a stop has been acked, the stop sets no
     // starvation bit for two loops. RestMargin cycles at each end of the
@@ -265,6 +271,8 @@ package lnc_ring_monitor_pkg;
         nacked_served[s] = 0;
         most_passed_over[s] = 0;
         reserved_notices[s] = 0;
+        error_replies[s] = 0;
+        kept_error_replies[s] = 0;
         rests[s] = 0;
         rest_breaks[s] = 0;
       end
@@ -808,6 +816,14 @@ package lnc_ring_monitor_pkg;
           reply_acked[stop].delete(i);
           break;
         end
+      end
+      if (measuring && is_home(stop) && leaving.valid && leaving.ring_ready &&
+          leaving.kind == SlotBlock && leaving.msg == MsgDataReply && leaving.source == stop &&
+          leaving.error && !(incoming.valid && incoming.kind == SlotBlock &&
+                             incoming.source == stop && incoming.tag == leaving.tag &&
+                             incoming.line == leaving.line)) begin
+        error_replies[stop]++;
+        if (leaving.keep_shared) kept_error_replies[stop]++;
       end
       history[stop][cycle%8] = incoming;
       if (history_count[stop] < 6) history_count[stop]++;
