@@ -28,6 +28,8 @@ package lnc_given_up_tests_pkg;
     lnc_axi_error_rule good_reads;
     lnc_axi_error_rule entry_writes;
     int unsigned eviction_round;
+    longint replies_before;
+    longint kept_before;
 
     function new(lnc_cluster_env env);
       super.new(env);
@@ -54,6 +56,25 @@ package lnc_given_up_tests_pkg;
       lnc_ring_stats::measuring = 1'b1;
       $display("%s: line 0x%0h, entry 0x%010h, request bound %0d cycles", test, line, given_entry,
                env.ref_model.request_timeout);
+    endfunction
+
+    // The home's DataReplies with error, counted by the ring monitor
+    function void mark_replies();
+      replies_before = lnc_ring_stats::error_replies[home_stop_id(GivenUpHome)];
+      kept_before = lnc_ring_stats::kept_error_replies[home_stop_id(GivenUpHome)];
+    endfunction
+
+    function void check_replies(string test, string what, int unsigned count, bit kept);
+      longint replies;
+      longint kept_replies;
+      replies = lnc_ring_stats::error_replies[home_stop_id(GivenUpHome)] - replies_before;
+      kept_replies = lnc_ring_stats::kept_error_replies[home_stop_id(GivenUpHome)] - kept_before;
+      $display("%s: the home sent %0d DataReplies with error for %s, %0d of them with keep_shared",
+               test, replies, what, kept_replies);
+      if (replies != count || kept_replies != (kept ? count : 0))
+        env.fail($sformatf(
+                 "%s: the home sent %0d DataReplies with error for %s, %0d of them with keep_shared, not %0d with keep_shared %s",
+                 test, replies, what, kept_replies, count, kept ? "set" : "clear"));
     endfunction
 
     function void fail_entry();
@@ -359,12 +380,15 @@ package lnc_given_up_tests_pkg;
       // Lines of the entry that nobody handed back stay unknown in memory
       if (merge_fails) begin
         lnc_core_op store;
+        mark_replies();
         expect_error($sformatf("%s: core%0d's read of a line that stayed unknown", test, owner),
                      owner, make_op(OpLoad, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h61))));
         store = make_op(OpStore, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h73)), 8,
                         64'h6e06_0000_0000_0073);
         expect_error($sformatf("%s: core%0d's store to a line that stayed unknown", test, reader),
                      reader, store);
+        env.cycles(SettleLoops * loop_cycles());
+        check_replies(test, "the two lines that stayed unknown", 2, 1'b1);
         expect_fill($sformatf("%s: core%0d's second read of line 0x%0h", test, owner, line), owner,
                     addr, expected);
       end
@@ -427,6 +451,7 @@ package lnc_given_up_tests_pkg;
       // The home acks core 2's ReadUnique and reads the line slowly
       notices = lnc_ring_stats::notices[writer];
       acks = lnc_ring_stats::acks[writer];
+      mark_replies();
       write = make_op(OpStore, addr, 8, 64'h0bad_0bad_0bad_0bad);
       env.cores[writer].push(write);
       start = env.ref_model.cycle;
@@ -471,6 +496,7 @@ package lnc_given_up_tests_pkg;
       if (lnc_ring_stats::notices[writer] != notices)
         env.fail($sformatf("%s: node %0d sent %0d EvictNotices after the error answer to its ReadUnique",
                            test, writer, lnc_ring_stats::notices[writer] - notices));
+      check_replies(test, $sformatf("core%0d's ReadUnique", writer), 1, 1'b1);
       op = make_op(OpStore, addr, 8, second);
       run_op(owner, op);
       if (!op.hit)
@@ -499,6 +525,7 @@ package lnc_given_up_tests_pkg;
       int later;
       int unsigned failed;
       longint notices;
+      addr_t poisoned;
       lnc_core_op op;
       test = "dir_given_up_upgrade_error";
       writer = 0;
@@ -519,6 +546,7 @@ package lnc_given_up_tests_pkg;
       fail_entry();
       failed = failing[0].answered;
       notices = lnc_ring_stats::notices[writer];
+      mark_replies();
       op = make_op(OpStore, addr, 8, 64'h0bad_0bad_0bad_0bad);
       expect_error($sformatf("%s: core%0d's store to its S line", test, writer), writer, op);
       $display("%s: core%0d's store was sent as %s and ended with %s after %0d failed reads of the entry",
@@ -531,6 +559,7 @@ package lnc_given_up_tests_pkg;
       if (lnc_ring_stats::notices[writer] != notices)
         env.fail($sformatf("%s: node %0d sent %0d EvictNotices after the error answer to its Upgrade",
                            test, writer, lnc_ring_stats::notices[writer] - notices));
+      check_replies(test, $sformatf("core%0d's Upgrade", writer), 1, 1'b1);
       if (env.cores[writer].holds(line))
         env.fail($sformatf("%s: core%0d still holds the line %s after its Upgrade ended in Error",
                            test, writer, state_name(env.cores[writer].l1[line].state)));
@@ -556,6 +585,24 @@ package lnc_given_up_tests_pkg;
         env.fail($sformatf("%s: core%0d's second store ended with %s", test, writer, outcome(op)));
       expect_fill($sformatf("%s: core%0d's read after core%0d's second store", test, later,
                             writer), later, addr, value + 1);
+
+      // A failed read of the line's data still grants M, and the line
+      // comes back with an EvictNotice
+      poisoned = addr_of(entry_line(GivenUpHome, 0, 'h30)) + 40'd8;
+      env.memories[GivenUpHome].inject_error(poisoned & ~addr_t'(LineBytes - 1),
+                                             (poisoned & ~addr_t'(LineBytes - 1)) + 40'd63, 1'b0,
+                                             AxiRespSlverr, 1);
+      notices = lnc_ring_stats::notices[sharer];
+      mark_replies();
+      expect_error($sformatf("%s: core%0d's store to a line whose data read fails", test, sharer),
+                   sharer, make_op(OpStore, poisoned, 8, 64'h0bad_0bad_0bad_0bad));
+      env.cycles(SettleLoops * loop_cycles());
+      check_replies(test, "a failed read of a line's data", 1, 1'b0);
+      if (lnc_ring_stats::notices[sharer] != notices + 1)
+        env.fail($sformatf("%s: node %0d sent %0d EvictNotices after its M grant with error, not one",
+                           test, sharer, lnc_ring_stats::notices[sharer] - notices));
+      expect_fill($sformatf("%s: core%0d's read of the line whose data read failed", test, later),
+                  later, poisoned, initial_word(poisoned));
       check_protocol(test);
     endtask
 
