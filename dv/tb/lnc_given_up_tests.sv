@@ -377,18 +377,25 @@ package lnc_given_up_tests_pkg;
       expect_fill($sformatf("%s: core%0d's read of line 0x%0h after its entry was read again",
                             test, reader, line), reader, addr, expected);
 
-      // Lines of the entry that nobody handed back stay unknown in memory
+      // Only the bytes that hold a known line were written, so the lines
+      // that share the handed-back line's byte stay unknown, and a line of
+      // another byte keeps the bits that memory held
       if (merge_fails) begin
         lnc_core_op store;
+        addr_t kept;
         mark_replies();
         expect_error($sformatf("%s: core%0d's read of a line that stayed unknown", test, owner),
-                     owner, make_op(OpLoad, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h61))));
-        store = make_op(OpStore, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h73)), 8,
-                        64'h6e06_0000_0000_0073);
+                     owner, make_op(OpLoad, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h25))));
+        store = make_op(OpStore, addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h27)), 8,
+                        64'h6e06_0000_0000_0027);
         expect_error($sformatf("%s: core%0d's store to a line that stayed unknown", test, reader),
                      reader, store);
         env.cycles(SettleLoops * loop_cycles());
         check_replies(test, "the two lines that stayed unknown", 2, 1'b1);
+        kept = addr_of(entry_line(GivenUpHome, GivenUpEntry, 'h61)) + 40'd8;
+        expect_fill($sformatf("%s: core%0d's read of line 0x%0h, whose byte was not written", test,
+                              owner, entry_line(GivenUpHome, GivenUpEntry, 'h61)), owner, kept,
+                    initial_word(kept));
         expect_fill($sformatf("%s: core%0d's second read of line 0x%0h", test, owner, line), owner,
                     addr, expected);
       end
