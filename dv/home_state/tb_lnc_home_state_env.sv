@@ -118,6 +118,9 @@ module tb_lnc_home_state_env #(
   int unsigned sweep_lines;
   int unsigned dead_count;
   bit dead_case_done;
+  bit revive;
+  bit merge_case;
+  bit merge_case_done;
 
   // Address mapping of the specification
   function automatic line_addr_t line_of(int unsigned entry, int unsigned offset);
@@ -186,6 +189,22 @@ module tb_lnc_home_state_env #(
   bit dead[int unsigned];
   int unsigned reads_of[int unsigned];
   longint unsigned urgent_cycle[int unsigned];
+  // Lines of given-up entries that an update made known again, entries
+  // updated since their fill, and the merge of such an entry when it is
+  // evicted with unknown lines: reads seen, reads failed and whether one read
+  // came back good. Victims stay in evicting until their write-back completes.
+  bit revived[longint unsigned];
+  bit modified[int unsigned];
+  int unsigned merge_reads_of[int unsigned];
+  int unsigned merge_failures[int unsigned];
+  bit merge_good[int unsigned];
+  bit evicting[int unsigned];
+  int unsigned merged_writes[int unsigned];
+  int unsigned writes_of[int unsigned];
+  int unsigned merge_reads_before_write[int unsigned];
+  int unsigned missed_while_busy[int unsigned];
+  int unsigned fill_reports_at[longint unsigned];
+  int done_read_entry;
 
   function automatic bit [1:0] ref_of(line_addr_t line);
     return ref_bits.exists(longint'(line)) ? ref_bits[longint'(line)] : 2'b00;
@@ -206,6 +225,7 @@ module tb_lnc_home_state_env #(
 
   typedef struct {
     bit write;
+    bit merge;
     tag_t tag;
     int unsigned entry;
     row_t data;
@@ -225,6 +245,25 @@ module tb_lnc_home_state_env #(
     return memory[entry];
   endfunction
 
+  // A line of a given-up entry shows both bits set until an update revives it
+  function automatic bit shows_unknown(line_addr_t line);
+    return given_up.exists(entry_of_line(line)) && !revived.exists(longint'(line));
+  endfunction
+
+  // A lookup must miss while its entry has a fill read in flight, and while
+  // the entry leaves the cache as a victim, from its first merge read or its
+  // write-back until the write completes
+  function automatic bit must_miss_now(line_addr_t line);
+    int unsigned entry;
+    entry = entry_of_line(line);
+    if (evicting.exists(entry)) return 1'b1;
+    if (done_read_entry == int'(entry)) return 1'b1;
+    foreach (pending[i]) begin
+      if (!pending[i].write && !pending[i].merge && pending[i].entry == entry) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Lookups in flight, indexed by issue cycle
   typedef struct {
     bit valid;
@@ -233,6 +272,7 @@ module tb_lnc_home_state_env #(
     bit unknown;
     bit given_up;
     bit during_init;
+    bit first_after_init;
     bit must_miss;
   } issued_t;
 
@@ -288,6 +328,11 @@ module tb_lnc_home_state_env #(
   longint unsigned unknown_hits;
   longint unsigned checked_bits;
   longint unsigned init_lookups;
+  longint unsigned merge_reads;
+  longint unsigned merge_read_errors;
+  longint unsigned merged_good;
+  longint unsigned merged_failed;
+  longint unsigned revived_updates;
   int unsigned resets_done;
   bit traffic_on;
   bit first_after_reset;
@@ -327,6 +372,18 @@ module tb_lnc_home_state_env #(
     given_up.delete();
     reads_of.delete();
     urgent_cycle.delete();
+    revived.delete();
+    modified.delete();
+    merge_reads_of.delete();
+    merge_failures.delete();
+    merge_good.delete();
+    evicting.delete();
+    merged_writes.delete();
+    writes_of.delete();
+    merge_reads_before_write.delete();
+    missed_while_busy.delete();
+    fill_reports_at.delete();
+    done_read_entry = -1;
     memory.delete();
     pending.delete();
     init_written.delete();
@@ -379,8 +436,12 @@ module tb_lnc_home_state_env #(
       hits++;
       if (lookup.during_init)
         fail($sformatf("hit for line %h looked up during initialization", lookup.line));
-      if (lookup.must_miss)
+      if (lookup.first_after_init)
         fail($sformatf("hit for line %h in the first cycle after initialization", lookup.line));
+      if (lookup.must_miss) begin
+        fail($sformatf("hit for line %h while its entry was being read or written back",
+                       lookup.line));
+      end
       if (lookup.given_up) begin
         unknown_hits++;
         if ({result_dirty, result_cached} !== 2'b11) begin
@@ -431,6 +492,11 @@ module tb_lnc_home_state_env #(
       miss_run[longint'(entry_of_line(lookup.line))] = 0;
     end else if (result_hit === 1'b0) begin
       if (result_dirty !== 1'b0 || result_cached !== 1'b0) fail("bits shown with a miss");
+      if (lookup.must_miss) begin
+        if (!missed_while_busy.exists(entry_of_line(lookup.line)))
+          missed_while_busy[entry_of_line(lookup.line)] = 0;
+        missed_while_busy[entry_of_line(lookup.line)]++;
+      end
       if (hot_phase && !lookup.during_init && cycle > phase_start + 400 &&
           !dead.exists(entry_of_line(lookup.line))) begin
         longint unsigned key;
@@ -451,12 +517,113 @@ module tb_lnc_home_state_env #(
     end
   endtask
 
+  // An update, with its effect on the reference
+  task automatic drive_update(line_addr_t line, bit [1:0] bits);
+    int unsigned entry;
+    entry = entry_of_line(line);
+    update_valid = 1'b1;
+    update_line = line;
+    {update_dirty, update_cached} = bits;
+    ref_bits[longint'(line)] = bits;
+    unknown_line.delete(longint'(line));
+    if (given_up.exists(entry)) begin
+      revived[longint'(line)] = 1'b1;
+      revived_updates++;
+    end
+    modified[entry] = 1'b1;
+    updates_issued++;
+  endtask
+
+  task automatic forget_revived(int unsigned entry);
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      revived.delete(longint'(line_of(entry, offset)));
+    end
+    modified.delete(entry);
+  endtask
+
+  // Bits of a line as the cache holds them
+  function automatic bit [1:0] cached_bits(line_addr_t line);
+    return shows_unknown(line) ? 2'b11 : ref_of(line);
+  endfunction
+
+  function automatic bit holds_unknown(int unsigned entry);
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      if (cached_bits(line_of(entry, offset)) == 2'b11) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Write-back of an evicted entry, which must have been updated since its
+  // fill. Known lines carry the cache's bits. Unknown ones carry memory's bits
+  // after a good merge read, or both bits set after ReadAttempts failed ones.
+  // The reference then follows the row.
+  task automatic check_written_row(int unsigned entry, row_t data);
+    row_t expected;
+    row_t stored;
+    bit any_unknown;
+    if (!modified.exists(entry)) begin
+      fail($sformatf("write-back of entry %0d, which was not updated since its fill%s", entry,
+                     given_up.exists(entry) ? " and was given up" : ""));
+      return;
+    end
+    any_unknown = 1'b0;
+    stored = memory_read(entry);
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      line_addr_t line;
+      line = line_of(entry, offset);
+      expected[2*offset+:2] = cached_bits(line);
+      if (expected[2*offset+:2] == 2'b11) begin
+        any_unknown = 1'b1;
+        expected[2*offset+:2] = merge_good.exists(entry) ? stored[2*offset+:2] : 2'b11;
+      end
+    end
+    if (any_unknown) begin
+      if (!merge_good.exists(entry) && (!merge_failures.exists(entry) ||
+                                        merge_failures[entry] != ReadAttempts)) begin
+        fail($sformatf("write-back of entry %0d after %0d failed merge reads and no good one",
+                       entry, merge_failures.exists(entry) ? merge_failures[entry] : 0));
+      end
+    end else if (merge_reads_of.exists(entry)) begin
+      fail($sformatf("entry %0d merged with every line known", entry));
+    end
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      if (data[2*offset+:2] !== expected[2*offset+:2]) begin
+        fail($sformatf("write-back of entry %0d: line %h written %b, model %b", entry,
+                       line_of(entry, offset), data[2*offset+:2], expected[2*offset+:2]));
+      end
+    end
+    merge_reads_before_write[entry] = merge_reads_of.exists(entry) ? merge_reads_of[entry] : 0;
+    if (merge_good.exists(entry)) merged_good++;
+    else if (any_unknown) merged_failed++;
+    if (any_unknown) begin
+      if (!merged_writes.exists(entry)) merged_writes[entry] = 0;
+      merged_writes[entry]++;
+    end else begin
+      if (!writes_of.exists(entry)) writes_of[entry] = 0;
+      writes_of[entry]++;
+    end
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      line_addr_t line;
+      line = line_of(entry, offset);
+      ref_bits[longint'(line)] = expected[2*offset+:2];
+      unknown_line.delete(longint'(line));
+    end
+    forget_revived(entry);
+    modified.delete(entry);
+    given_up.delete(entry);
+    merge_reads_of.delete(entry);
+    merge_failures.delete(entry);
+    merge_good.delete(entry);
+  endtask
+
   // Memory side: take a command, then maybe complete one
   task automatic memory_cycle();
     mem_cmd_ready = ($urandom_range(0, 99) < ready_percent);
     if (mem_cmd_valid === 1'b1 && mem_cmd_ready) begin
       int entry;
+      bit merge_read;
       entry = address_entry(longint'(mem_cmd.addr));
+      merge_read = 1'b0;
       if (mem_cmd.state_entry !== 1'b1) fail("command without state_entry");
       if (entry < 0) begin
         fail($sformatf(
@@ -486,25 +653,23 @@ module tb_lnc_home_state_env #(
           init_writes++;
         end else if (mem_cmd.write) begin
           writebacks++;
-          if (given_up.exists(entry)) begin
-            fail($sformatf("write-back of entry %0d, which was never read", entry));
-          end
+          evicting[entry] = 1'b1;
           if (mem_cmd.mask[31:0] !== '1)
             fail($sformatf("write-back of entry %0d without byte enables", entry));
-          for (int unsigned offset = 0; offset < 128; offset++) begin
-            line_addr_t line;
-            line = line_of(entry, offset);
-            if (!is_unknown(line) && mem_cmd.data[2*offset+:2] !== ref_of(line)) begin
-              fail($sformatf(
-                   "write-back of entry %0d: line %h written %b, reference %b",
-                   entry,
-                   line,
-                   mem_cmd.data[2*offset+:2],
-                   ref_of(
-                       line
-                   )
-                   ));
-            end
+          check_written_row(entry, mem_cmd.data[255:0]);
+        end else if (modified.exists(entry)) begin
+          merge_reads++;
+          merge_read = 1'b1;
+          evicting[entry] = 1'b1;
+          if (!holds_unknown(entry))
+            fail($sformatf("merge read of entry %0d, which holds no unknown line", entry));
+          if (merge_good.exists(entry))
+            fail($sformatf("read of entry %0d after its merge read came back good", entry));
+          if (!merge_reads_of.exists(entry)) merge_reads_of[entry] = 0;
+          merge_reads_of[entry]++;
+          if (merge_reads_of[entry] > ReadAttempts) begin
+            fail($sformatf("victim entry %0d read %0d times for its merge", entry,
+                           merge_reads_of[entry]));
           end
         end else begin
           fills++;
@@ -538,6 +703,7 @@ module tb_lnc_home_state_env #(
           end
         end
         pending.push_back('{write: mem_cmd.write, tag: mem_cmd.tag, entry: entry,
+                          merge: merge_read,
                           data: mem_cmd.data[255:0],
                           due: cycle + longint'($urandom_range(1, max_latency))});
       end
@@ -547,6 +713,7 @@ module tb_lnc_home_state_env #(
     mem_done_valid = 1'b0;
     mem_done = '0;
     expected_report.valid = 1'b0;
+    done_read_entry = -1;
     if (pending.size() > 0 && $urandom_range(0, 3) != 0) begin
       int due[$];
       int pick;
@@ -566,6 +733,7 @@ module tb_lnc_home_state_env #(
         mem_done.tag = item.tag;
         mem_done.error = error;
         if (item.write) begin
+          evicting.delete(item.entry);
           if (error) begin
             write_errors++;
             mark_entry_unknown(item.entry);
@@ -573,8 +741,22 @@ module tb_lnc_home_state_env #(
           end else begin
             memory[item.entry] = item.data;
           end
+        end else if (item.merge) begin
+          mem_done.data = line_data_t'(memory_read(item.entry));
+          if (error) begin
+            mem_done.data = line_data_t'({8{$urandom}});
+            read_errors++;
+            merge_read_errors++;
+            expected_report = '{valid: 1'b1, fill: 1'b1, address: entry_address(item.entry)};
+            if (!merge_failures.exists(item.entry)) merge_failures[item.entry] = 0;
+            merge_failures[item.entry]++;
+          end else begin
+            merge_good[item.entry] = 1'b1;
+          end
         end else begin
           row_t data;
+          done_read_entry = int'(item.entry);
+          modified.delete(item.entry);
           data = memory_read(item.entry);
           mem_done.data = line_data_t'(data);
           if (error) mem_done.data = line_data_t'({8{$urandom}});
@@ -591,6 +773,7 @@ module tb_lnc_home_state_env #(
               failed_run.delete(item.entry);
               reread_owed.delete(item.entry);
               given_up[item.entry] = 1'b1;
+              forget_revived(item.entry);
             end
           end else begin
             failed_run.delete(item.entry);
@@ -634,6 +817,9 @@ module tb_lnc_home_state_env #(
              ));
       end else if (longint'(error_addr) != report_due.address) begin
         fail($sformatf("error address %h, expected %h", error_addr, report_due.address));
+      end else if (report_due.fill) begin
+        if (!fill_reports_at.exists(report_due.address)) fill_reports_at[report_due.address] = 0;
+        fill_reports_at[report_due.address]++;
       end
     end else if (fill_error !== 1'b0 || write_error !== 1'b0) begin
       fail("error report without an error completion");
@@ -657,13 +843,8 @@ module tb_lnc_home_state_env #(
       line_addr_t line;
       choice = shown_hits[$urandom_range(0, shown_hits.size()-1)];
       line   = line_of(choice.entry, $urandom_range(0, 127));
-      if (line_usable(line) && !given_up.exists(choice.entry)) begin
-        update_valid = 1'b1;
-        update_line = line;
-        {update_dirty, update_cached} = 2'($urandom_range(0, 2));
-        ref_bits[longint'(line)] = {update_dirty, update_cached};
-        unknown_line.delete(longint'(line));
-        updates_issued++;
+      if (line_usable(line) && (revive || !given_up.exists(choice.entry))) begin
+        drive_update(line, 2'($urandom_range(0, 2)));
       end
     end
 
@@ -702,9 +883,9 @@ module tb_lnc_home_state_env #(
       if (lookup_urgent) note_urgent(lookup_line);
     end
     issued.push_back('{valid: lookup_valid, line: lookup_line, expected: ref_of(lookup_line),
-                     unknown: is_unknown(lookup_line),
-                     given_up: given_up.exists(entry_of_line(lookup_line)), during_init: !init_done,
-                     must_miss: first_after_init});
+                     unknown: is_unknown(lookup_line), given_up: shows_unknown(lookup_line),
+                     during_init: !init_done, first_after_init: first_after_init,
+                     must_miss: lookup_valid && must_miss_now(lookup_line)});
     if (lookup_valid && !init_done) init_lookups++;
     first_after_reset = 1'b0;
     first_after_init  = 1'b0;
@@ -817,9 +998,10 @@ module tb_lnc_home_state_env #(
             line: line,
             expected: ref_of(line),
             unknown: is_unknown(line),
-            given_up: given_up.exists(entry_of_line(line)),
+            given_up: shows_unknown(line),
             during_init: 1'b0,
-            must_miss: 1'b0
+            first_after_init: 1'b0,
+            must_miss: must_miss_now(line)
         };
         repeat (2) step();
         if (result_valid === 1'b1 && result_hit === 1'b1) break;
@@ -845,9 +1027,10 @@ module tb_lnc_home_state_env #(
         line: line,
         expected: ref_of(line),
         unknown: is_unknown(line),
-        given_up: given_up.exists(entry_of_line(line)),
+        given_up: shows_unknown(line),
         during_init: 1'b0,
-        must_miss: 1'b0
+        first_after_init: 1'b0,
+        must_miss: must_miss_now(line)
     };
     repeat (2) step();
     hit = result_valid === 1'b1 && result_hit === 1'b1;
@@ -1022,6 +1205,162 @@ module tb_lnc_home_state_env #(
     dead_case_done = 1'b1;
   endtask
 
+  // Three unread entries of one set, every line of them usable
+  task automatic pick_set(output int unsigned victim, output int unsigned first,
+                          output int unsigned second);
+    int unsigned sets;
+    sets = CacheEntries / 2;
+    for (int unsigned tries = 0; tries < 1000; tries++) begin
+      victim = $urandom_range(0, NumEntries - 1);
+      first  = victim + sets;
+      second = victim + 2 * sets;
+      if (second < NumEntries && !reads_of.exists(victim) && !reads_of.exists(first) &&
+          !reads_of.exists(second) && !dead.exists(victim) && line_usable(line_of(second, 127)))
+        return;
+    end
+    fail("merge case: no set with three unread entries");
+  endtask
+
+  function automatic int unsigned count_of(int unsigned counts[int unsigned], int unsigned key);
+    return counts.exists(key) ? counts[key] : 0;
+  endfunction
+
+  // Both other entries of the set present at once, so the victim has left
+  task automatic push_out(int unsigned victim, int unsigned first, int unsigned second,
+                          bit watch);
+    bit hit;
+    for (int unsigned round = 0; round < 20; round++) begin
+      look_up_until_hit(line_of(first, 7), 1'b0, "merge case: first entry of the set");
+      // Look the new entry and the victim up while the victim merges and
+      // the new entry fills
+      if (watch) begin
+        for (int unsigned tries = 0; tries < 400; tries++) begin
+          look_up(line_of(second, 8), 1'b0, hit);
+          if (hit) break;
+          look_up(line_of(victim, 9), 1'b0, hit);
+        end
+      end
+      look_up_until_hit(line_of(second, 8), 1'b0, "merge case: second entry of the set");
+      look_up(line_of(first, 7), 1'b0, hit);
+      if (hit) return;
+    end
+    fail($sformatf("merge case: entry %0d never left the cache", victim));
+  endtask
+
+  // Give an entry up, maybe update some of its lines, and evict it. Each
+  // written line is checked by the memory side against the model, with
+  // the merge reads good or, with merge_fails, failing every time.
+  task automatic merge_one(bit update, bit merge_fails, bit watch);
+    int unsigned victim, first, second;
+    int unsigned writes_before, reports_before, reads_before;
+    longint unsigned limit, start;
+    line_addr_t updated[$];
+    row_t stored;
+    pick_set(victim, first, second);
+    limit = 2 * longint'(ReadAttempts) * longint'(max_latency + 100 / ready_percent + 20) + 200;
+
+    // Given up after ReadAttempts failed reads
+    dead[victim] = 1'b1;
+    hit_within(line_of(victim, 3), limit, "merge case: entry whose reads fail");
+    if (!given_up.exists(victim))
+      fail($sformatf("merge case: entry %0d hit but was not given up", victim));
+    if (!merge_fails) dead.delete(victim);
+
+    // Memory holds bits other than zero for the entry, as earlier
+    // write-backs would leave them
+    stored = '0;
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      stored[2*offset+:2] = 2'($urandom_range(0, 2));
+      ref_bits[longint'(line_of(victim, offset))] = stored[2*offset+:2];
+    end
+    memory[victim] = stored;
+
+    // Updates of three lines, each right after a hit of the entry, to bits
+    // that memory does not hold
+    if (update) begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        line_addr_t line;
+        bit [1:0] bits;
+        line = line_of(victim, 3 + 40 * k);
+        bits = 2'((stored[2*(3+40*k)+:2] + 1) % 3);
+        look_up_until_hit(line, 1'b0, "merge case: given-up entry before its update");
+        drive_update(line, bits);
+        step();
+        updated.push_back(line);
+      end
+    end
+
+    writes_before  = count_of(merged_writes, victim) + count_of(writes_of, victim);
+    reports_before = fill_reports_at.exists(entry_address(victim)) ?
+        fill_reports_at[entry_address(victim)] : 0;
+    push_out(victim, first, second, watch);
+
+    // Write-back done, or none at all for an entry with no update
+    start = cycle;
+    while (evicting.exists(victim) && cycle - start < limit) step();
+    repeat (max_latency + 10) step();
+    if (evicting.exists(victim))
+      fail($sformatf("merge case: write-back of entry %0d still open", victim));
+    if (!update) begin
+      if (count_of(merged_writes, victim) + count_of(writes_of, victim) != writes_before)
+        fail($sformatf("merge case: given-up entry %0d with no update was written back", victim));
+      if (count_of(merge_reads_of, victim) != 0)
+        fail($sformatf("merge case: given-up entry %0d with no update was read to merge", victim));
+    end else begin
+      if (count_of(merged_writes, victim) != 1)
+        fail($sformatf("merge case: entry %0d written back %0d times, expected once", victim,
+                       count_of(merged_writes, victim)));
+      if (merge_fails && count_of(merge_reads_before_write, victim) != ReadAttempts)
+        fail($sformatf("merge case: %0d merge reads of entry %0d, expected %0d",
+                       count_of(merge_reads_before_write, victim), victim, ReadAttempts));
+      if (!merge_fails && count_of(merge_reads_before_write, victim) != 1)
+        fail($sformatf("merge case: %0d merge reads of entry %0d, expected one good one",
+                       count_of(merge_reads_before_write, victim), victim));
+      if ((fill_reports_at.exists(entry_address(victim)) ?
+           fill_reports_at[entry_address(victim)] : 0) - reports_before !=
+          (merge_fails ? ReadAttempts : 0))
+        fail($sformatf("merge case: %0d read-error reports for entry %0d during its merge",
+                       fill_reports_at[entry_address(victim)] - reports_before, victim));
+    end
+    if (watch) begin
+      if (count_of(missed_while_busy, victim) == 0)
+        fail($sformatf("merge case: no lookup of entry %0d during its eviction", victim));
+      if (count_of(missed_while_busy, second) == 0)
+        fail($sformatf("merge case: no lookup of entry %0d during its fill", second));
+    end
+
+    // Read again, the entry shows the row the model expects: updated lines
+    // with their update, the others with memory's bits or, after a failed
+    // merge, both bits set
+    dead.delete(victim);
+    reads_before = count_of(reads_of, victim);
+    look_up_until_hit(line_of(victim, 5), 1'b0, "merge case: entry read again");
+    if (count_of(reads_of, victim) != reads_before + 1)
+      fail($sformatf("merge case: entry %0d read %0d times to come back", victim,
+                     count_of(reads_of, victim) - reads_before));
+    foreach (updated[k]) present_soon(updated[k], "merge case: updated line");
+    for (int unsigned offset = 0; offset < 128; offset += 17) begin
+      present_soon(line_of(victim, offset), "merge case: line of the entry read again");
+    end
+  endtask
+
+  task automatic merge_cases();
+    traffic_on = 1'b0;
+    for (int k = 0; k < MaxPins; k++) pins[k].valid = 1'b0;
+    for (int k = 0; k < Holds; k++) holds[k].valid = 1'b0;
+    drive_pins();
+    repeat (max_latency * 4 + 50) step();
+    merge_one(1'b1, 1'b0, 1'b0);
+    merge_one(1'b1, 1'b1, 1'b0);
+    merge_one(1'b0, 1'b0, 1'b0);
+    merge_one(1'b1, 1'b0, 1'b1);
+    merge_one(1'b1, 1'b1, 1'b1);
+    if (merged_good < 2 || merged_failed < 2)
+      fail($sformatf("merge case: %0d good and %0d failed merges, expected two of each",
+                     merged_good, merged_failed));
+    merge_case_done = 1'b1;
+  endtask
+
   initial begin
     if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
     if (!$value$plusargs("resets=%d", num_resets)) num_resets = 0;
@@ -1039,6 +1378,9 @@ module tb_lnc_home_state_env #(
     if (!$value$plusargs("sweep=%d", sweep_lines)) sweep_lines = 300;
     if (!$value$plusargs("dead=%d", dead_count)) dead_count = 0;
     dead_case_done = 1'b0;
+    revive = $test$plusargs("revive");
+    merge_case = $test$plusargs("merge_case");
+    merge_case_done = 1'b0;
 
     clear_inputs();
     reset_model();
@@ -1063,6 +1405,10 @@ module tb_lnc_home_state_env #(
     end
     if (dead_count > 0) begin
       dead_entries_case();
+      traffic_on = 1'b1;
+    end
+    if (merge_case) begin
+      merge_cases();
       traffic_on = 1'b1;
     end
 
@@ -1103,10 +1449,14 @@ module tb_lnc_home_state_env #(
         "entries read again after a failed read %0d, pinned entries evicted by urgent lookups %0d",
         rereads, pinned_evictions);
     $display("entries given up %0d, hits of unknown lines %0d", give_ups, unknown_hits);
+    $display("updates of given-up entries %0d, merge reads %0d (%0d failed), merges %0d good %0d failed",
+             revived_updates, merge_reads, merge_read_errors, merged_good, merged_failed);
     if (read_errors > 0 && rereads == 0) fail("no entry was read again after a failed read");
     if (stuck_set && !stuck_set_done) fail("the stuck-set case did not run");
     if (dead_count > 0 && !dead_case_done) fail("the dead-entry case did not run");
     if (dead_count > 0 && unknown_hits == 0) fail("no line of a given-up entry hit");
+    if (merge_case && !merge_case_done) fail("the merge case did not run");
+    if (revive && merged_good + merged_failed == 0) fail("no given-up entry was merged");
     if (checked_bits == 0 || fills == 0) fail("the test checked nothing");
     if (num_resets > 0 && resets_done == 0) fail("no reset was applied");
     if (traffic_cycles >= 10000 && writebacks == 0) fail("no write-back took place");

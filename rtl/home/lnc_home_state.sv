@@ -6,8 +6,9 @@
 // wait in a short queue until their row is not being read, and lookups see
 // queued updates through a bypass. Pinned and held entries are kept, except
 // that a pin gives way to a lookup that the home marks as urgent. An entry
-// whose reads keep failing is installed with both bits of every line set,
-// which the caller takes as unknown and never updates.
+// whose reads keep failing is installed with every line unknown (both bits
+// set), and an updated entry that still holds unknown lines is merged with
+// memory's copy when it is evicted.
 module lnc_home_state #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -278,6 +279,7 @@ module lnc_home_state #(
   // Tag compare
   logic [Ways-1:0] way_valid;
   logic [Ways-1:0] way_hit;
+  logic [Ways-1:0] way_unknown;
   entry_t way_entry[Ways];
   logic usable;
   logic hit;
@@ -288,6 +290,17 @@ module lnc_home_state #(
       way_valid[w] = valid_q[w][s1_set];
       way_entry[w] = {tag_row[w*TagWidth+:TagWidth], s1_set};
       way_hit[w]   = way_valid[w] && tag_row[w*TagWidth+:TagWidth] == tag_of(s1_entry);
+    end
+  end
+
+  // Rows with unknown lines, reduced per way beside the compare so that the
+  // victim select adds one bit to the fill request and no reduction after it
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      way_unknown[w] = 1'b0;
+      for (int k = 0; k < EntryLines; k++) begin
+        way_unknown[w] |= data_row[w][2*k+1] & data_row[w][2*k];
+      end
     end
   end
 
@@ -562,6 +575,7 @@ module lnc_home_state #(
       .alloc_entry_i       (s1_entry),
       .alloc_way_i         (victim_way),
       .alloc_writeback_i   (way_valid[victim_way] && modified_q[victim_way][s1_set]),
+      .alloc_merge_i       (way_unknown[victim_way]),
       .alloc_victim_entry_i(way_entry[victim_way]),
       .alloc_victim_row_i  (data_row[victim_way]),
       .install_valid_o     (install_valid),
@@ -613,7 +627,7 @@ module lnc_home_state #(
     ) == HomeIndex && (64'(pin_line_i[k]) >> MemLineWidth) == 0);
   end
 
-  // Both bits set is kept for lines of an entry that could not be read
+  // Updates make unknown lines known, and never set both bits
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    update_valid_i |-> !(update_dirty_i && update_cached_i))
   else $error("lnc_home_state: update of line %h sets both bits", update_line_i);
@@ -680,6 +694,14 @@ module lnc_home_state #(
                    s1_valid_q |-> (way_valid & reserved) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_valid |-> !way_valid[victim_way] || evict);
+
+  // A merge is asked for only with a modified victim whose row, free of
+  // queued updates, still shows a line with both bits set
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   evict && modified_q[victim_way][s1_set] && way_unknown[victim_way] |->
+                   !queued[victim_way] && !s1_clobbered_q[victim_way] &&
+                   (data_row[victim_way] & (data_row[victim_way] >> 1) &
+                    {EntryLines{2'b01}}) != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    install_fire |-> !valid_q[install_way][install_set]);
 

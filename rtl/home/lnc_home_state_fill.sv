@@ -2,10 +2,10 @@
 // of the state region with one write per entry, then run fill slots: each
 // slot first writes back its victim, if it has one, then reads the new entry
 // and hands it to the cache for install. A read that fails is issued again,
-// up to ReadAttempts reads in all. After the last failure the slot
-// installs the entry with both bits of every line set, which the home reads
-// as unknown, so a failing entry never keeps its slot. Commands leave through
-// a one-entry stage that holds its payload until the memory port takes it.
+// up to ReadAttempts reads in all, and after the last failure the entry is
+// installed with both bits of every line set (unknown). A modified victim that
+// still holds unknown lines is read from memory first, its unknown lines take
+// memory's bits, and only then is it written back.
 module lnc_home_state_fill #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -36,6 +36,7 @@ module lnc_home_state_fill #(
     // The victim fields are read only with alloc_valid_i, which keeps them
     // off its path
     input  logic                            alloc_writeback_i,
+    input  logic                            alloc_merge_i,
     input  logic           [EntryWidth-1:0] alloc_victim_entry_i,
     input  logic           [  RowWidth-1:0] alloc_victim_row_i,
     // Landed entry to install
@@ -70,6 +71,21 @@ module lnc_home_state_fill #(
     return lnc_home_state_pkg::entry_addr(Cfg, HomeIndex, lnc_pkg::line_addr_t'(entry));
   endfunction
 
+  function automatic row_t unknown_lines(row_t row);
+    row_t mask;
+    for (int k = 0; k < RowWidth / 2; k++) begin
+      mask[2*k+:2] = {2{row[2*k+1] & row[2*k]}};
+    end
+    return mask;
+  endfunction
+
+  // Lines still unknown in the cache take memory's bits, the rest keep their own
+  function automatic row_t merge_row(row_t cached, row_t memory);
+    row_t unknown;
+    unknown = unknown_lines(cached);
+    return (cached & ~unknown) | (memory & unknown);
+  endfunction
+
   // Slot state
   slot_mask_t fill_active_q;
   slot_mask_t read_request_q;
@@ -78,6 +94,9 @@ module lnc_home_state_fill #(
   slot_mask_t writeback_busy_q;
   slot_mask_t writeback_request_q;
   slot_mask_t writeback_outstanding_q;
+  slot_mask_t merge_busy_q;
+  slot_mask_t merge_request_q;
+  slot_mask_t merge_outstanding_q;
   entry_t fill_entry_q[NumFills];
   logic [NumFills-1:0] fill_way_q;
   logic [AttemptWidth-1:0] failed_reads_q[NumFills];
@@ -88,6 +107,7 @@ module lnc_home_state_fill #(
   // Command stage
   logic cmd_valid_q;
   logic cmd_write_q;
+  logic cmd_merge_q;
   logic cmd_init_q;
   slot_t cmd_slot_q;
   lnc_pkg::tag_t cmd_tag_q;
@@ -158,8 +178,12 @@ module lnc_home_state_fill #(
   slot_t grant_slot;
   logic grant_valid;
   logic grant_write;
+  logic grant_merge;
 
-  assign slot_request = writeback_request_q | (read_request_q & ~writeback_request_q);
+  // The fill read waits until the merge is over and the write-back has gone,
+  // so a slot never has two reads outstanding under its one tag
+  assign slot_request = merge_request_q | writeback_request_q |
+      (read_request_q & ~writeback_request_q & ~merge_busy_q);
   assign stage_free   = !cmd_valid_q || mem_cmd_ready_i;
   assign cmd_accept   = cmd_valid_q && mem_cmd_ready_i;
 
@@ -176,6 +200,7 @@ module lnc_home_state_fill #(
   );
 
   assign grant_write = writeback_request_q[grant_slot];
+  assign grant_merge = merge_request_q[grant_slot];
   assign init_issue = init_active_q && stage_free && !init_next_q[EntryWidth] &&
                       !init_tag_busy_q[init_tag_next_q];
 
@@ -186,6 +211,7 @@ module lnc_home_state_fill #(
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
       cmd_write_q <= 1'b0;
+      cmd_merge_q <= 1'b0;
       cmd_init_q  <= 1'b0;
       cmd_slot_q  <= '0;
       cmd_tag_q   <= '0;
@@ -194,16 +220,18 @@ module lnc_home_state_fill #(
       cmd_valid_q <= init_issue || slot_issue;
       if (init_issue) begin
         cmd_write_q <= 1'b1;
+        cmd_merge_q <= 1'b0;
         cmd_init_q  <= 1'b1;
         cmd_tag_q   <= init_tag_next_q;
         cmd_addr_q  <= address_of(init_next_q[EntryWidth-1:0]);
       end else if (slot_issue) begin
         cmd_write_q <= grant_write;
+        cmd_merge_q <= !grant_write && grant_merge;
         cmd_init_q <= 1'b0;
         cmd_slot_q <= grant_slot;
         cmd_tag_q <= lnc_pkg::tag_t'(TagBase + 32'(grant_slot));
         cmd_addr_q <= address_of(
-            grant_write ? writeback_entry_q[grant_slot] : fill_entry_q[grant_slot]
+            (grant_write || grant_merge) ? writeback_entry_q[grant_slot] : fill_entry_q[grant_slot]
         );
       end
     end
@@ -231,13 +259,17 @@ module lnc_home_state_fill #(
   logic  done_init;
   logic  done_slot_write;
   logic  done_slot_read;
+  logic  done_merge;
+  logic  done_fill;
 
   assign done_slot = slot_t'(mem_done_i.tag - lnc_pkg::tag_t'(TagBase));
   assign done_init = mem_done_valid_i && init_active_q;
   assign done_slot_write = mem_done_valid_i && !init_active_q && mem_done_i.write;
   assign done_slot_read = mem_done_valid_i && !init_active_q && !mem_done_i.write;
+  assign done_merge = done_slot_read && merge_outstanding_q[done_slot];
+  assign done_fill = done_slot_read && !merge_outstanding_q[done_slot];
 
-  // A failed read that leaves no attempt lands the slot as unknown
+  // A failed read that leaves no attempt ends the merge or lands the fill
   always_comb begin
     for (int i = 0; i < NumFills; i++) begin
       last_attempt[i] = failed_reads_q[i] == AttemptWidth'(ReadAttempts - 1);
@@ -287,6 +319,9 @@ module lnc_home_state_fill #(
       writeback_busy_q <= '0;
       writeback_request_q <= '0;
       writeback_outstanding_q <= '0;
+      merge_busy_q <= '0;
+      merge_request_q <= '0;
+      merge_outstanding_q <= '0;
       fill_way_q <= '0;
       for (int i = 0; i < NumFills; i++) begin
         failed_reads_q[i] <= '0;
@@ -298,12 +333,16 @@ module lnc_home_state_fill #(
           fill_way_q[i] <= alloc_way_i;
           read_request_q[i] <= 1'b1;
           writeback_busy_q[i] <= alloc_writeback_i;
-          writeback_request_q[i] <= alloc_writeback_i;
+          writeback_request_q[i] <= alloc_writeback_i && !alloc_merge_i;
+          merge_busy_q[i] <= alloc_writeback_i && alloc_merge_i;
+          merge_request_q[i] <= alloc_writeback_i && alloc_merge_i;
         end
 
         if (slot_issue && grant_slot == slot_t'(i)) begin
           if (grant_write) begin
             writeback_request_q[i] <= 1'b0;
+          end else if (grant_merge) begin
+            merge_request_q[i] <= 1'b0;
           end else begin
             read_request_q[i] <= 1'b0;
           end
@@ -312,8 +351,25 @@ module lnc_home_state_fill #(
         if (cmd_accept && !cmd_init_q && cmd_slot_q == slot_t'(i)) begin
           if (cmd_write_q) begin
             writeback_outstanding_q[i] <= 1'b1;
+          end else if (cmd_merge_q) begin
+            merge_outstanding_q[i] <= 1'b1;
           end else begin
             read_outstanding_q[i] <= 1'b1;
+          end
+        end
+
+        // Merge reads are retried like fill reads. After the last failure
+        // the victim goes back unchanged, so its unknown lines stay unknown
+        // in memory until a block for one of them makes it known.
+        if (done_merge && done_slot == slot_t'(i)) begin
+          merge_outstanding_q[i] <= 1'b0;
+          if (mem_done_i.error && !last_attempt[i]) begin
+            merge_request_q[i] <= 1'b1;
+            failed_reads_q[i] <= failed_reads_q[i] + 1'b1;
+          end else begin
+            merge_busy_q[i] <= 1'b0;
+            writeback_request_q[i] <= 1'b1;
+            failed_reads_q[i] <= '0;
           end
         end
 
@@ -325,7 +381,7 @@ module lnc_home_state_fill #(
         // After a failed read nobody knows who owns the entry's lines, so
         // the entry stays pending, its lookups miss and the home nacks them.
         // The last attempt lands the slot all the same, with unknown bits.
-        if (done_slot_read && done_slot == slot_t'(i)) begin
+        if (done_fill && done_slot == slot_t'(i)) begin
           read_outstanding_q[i] <= 1'b0;
           if (mem_done_i.error && !last_attempt[i]) begin
             read_request_q[i] <= 1'b1;
@@ -352,7 +408,11 @@ module lnc_home_state_fill #(
         fill_entry_q[i] <= alloc_entry_i;
         writeback_entry_q[i] <= alloc_victim_entry_i;
         buffer_q[i] <= alloc_victim_row_i;
-      end else if (done_slot_read && done_slot == slot_t'(i)) begin
+      end else if (done_merge && done_slot == slot_t'(i)) begin
+        if (!mem_done_i.error) begin
+          buffer_q[i] <= merge_row(buffer_q[i], mem_done_i.data[RowWidth-1:0]);
+        end
+      end else if (done_fill && done_slot == slot_t'(i)) begin
         if (!mem_done_i.error) begin
           buffer_q[i] <= mem_done_i.data[RowWidth-1:0];
         end else if (last_attempt[i]) begin
@@ -378,7 +438,7 @@ module lnc_home_state_fill #(
       if (mem_done_valid_i && mem_done_i.error) begin
         if (done_init) begin
           error_addr_q <= address_of(init_tag_entry_q[mem_done_i.tag]);
-        end else if (done_slot_write) begin
+        end else if (done_slot_write || done_merge) begin
           error_addr_q <= address_of(writeback_entry_q[done_slot]);
         end else begin
           error_addr_q <= address_of(fill_entry_q[done_slot]);
@@ -431,8 +491,8 @@ module lnc_home_state_fill #(
                    done_slot_write |-> writeback_outstanding_q[done_slot])
   else $error("lnc_home_state_fill: write completion for slot %0d without a write-back", done_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_slot_read |-> read_outstanding_q[done_slot])
-  else $error("lnc_home_state_fill: read completion for slot %0d without a fill read", done_slot);
+                   done_slot_read |-> read_outstanding_q[done_slot] || merge_outstanding_q[done_slot])
+  else $error("lnc_home_state_fill: read completion for slot %0d without a read", done_slot);
 
   // New fills only for entries with nothing pending, into free slots
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !init_active_q);
@@ -460,11 +520,41 @@ module lnc_home_state_fill #(
     // A failed read is asked again and never installed, except the last,
     // which lands every line unknown
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) &&
+                     done_fill && mem_done_i.error && done_slot == slot_t'(i) &&
                      !last_attempt[i] |=> read_request_q[i] && !landed_q[i]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     done_slot_read && mem_done_i.error && done_slot == slot_t'(i) &&
+                     done_fill && mem_done_i.error && done_slot == slot_t'(i) &&
                      last_attempt[i] |=> landed_q[i] && !read_request_q[i] && buffer_q[i] == '1);
+
+    // Merge only for a victim with unknown lines that is written back, and
+    // only one read of the slot outstanding at a time
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (merge_request_q[i] || merge_outstanding_q[i]) == merge_busy_q[i] ||
+                     (merge_busy_q[i] && cmd_valid_q && cmd_merge_q && cmd_slot_q == slot_t'(i)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     merge_busy_q[i] |->
+                     writeback_busy_q[i] && !writeback_request_q[i] &&
+                     !writeback_outstanding_q[i] && !read_outstanding_q[i] && !landed_q[i] &&
+                     unknown_lines(buffer_q[i]) != '0)
+    else $error("lnc_home_state_fill: slot %0d merges a victim without unknown lines", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(merge_request_q[i] && merge_outstanding_q[i]));
+
+    // A merge changes only the lines that were unknown, and a failed merge
+    // read is asked again or ends the merge with the buffer unchanged
+    row_t buffer_before_q;
+
+    always_ff @(posedge clk_i) begin
+      buffer_before_q <= buffer_q[i];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_merge && done_slot == slot_t'(i) |=>
+                     ((buffer_q[i] ^ buffer_before_q) & ~unknown_lines(buffer_before_q)) == '0)
+    else $error("lnc_home_state_fill: merge of slot %0d changed a known line", i);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     done_merge && mem_done_i.error && done_slot == slot_t'(i) |=>
+                     buffer_q[i] == buffer_before_q && (merge_request_q[i] ^ writeback_request_q[i]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      32'(failed_reads_q[i]) < ReadAttempts);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -478,6 +568,11 @@ module lnc_home_state_fill #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (writeback_request_q[i] || writeback_outstanding_q[i]) |-> writeback_busy_q[i]);
   end
+
+  // No fill read goes out while its slot merges
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   slot_issue && !grant_write && !grant_merge |-> !merge_busy_q[grant_slot])
+  else $error("lnc_home_state_fill: slot %0d issued its fill read during a merge", grant_slot);
 
   // Arbiter grant matches the slot taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
