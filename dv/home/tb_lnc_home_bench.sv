@@ -36,6 +36,7 @@ module tb_lnc_home_bench #(
     bit         filled;
     bit         fill_exclusive;
     bit         fill_error;
+    bit         fill_keep_shared;
     line_data_t fill_data;
   } request_t;
 
@@ -168,6 +169,7 @@ module tb_lnc_home_bench #(
   bit block_grant_valid;
   int max_retries;
   int count_grant_home, count_error_notice;
+  int count_granted_nothing;
 
   // Filler stream from the bridge to agent 3, which passes the home and fills
   // every block slot reaching it, so a reply can only leave in the block slot
@@ -219,6 +221,14 @@ module tb_lnc_home_bench #(
   // Lines whose state entry fails every read, and how requests ended
   localparam int DeadLimit = 4000;
   bit dead_line[MaxLines];
+  // Lines the home shows as unknown: those of a failing entry until a block
+  // or notice for the line is taken. Lines past num_lines belong to the
+  // revive case and take no random traffic.
+  bit unknown_line[MaxLines];
+  int pool_lines;
+  bit revive;
+  bit revive_done;
+  int count_revived;
   bit done_error[Agents];
   int count_dead_acks, count_dead_nacks;
   int count_dma_write_errors;
@@ -284,6 +294,7 @@ module tb_lnc_home_bench #(
         filled: 0,
         fill_exclusive: 0,
         fill_error: 0,
+        fill_keep_shared: 0,
         fill_data: '0
     };
   endfunction
@@ -303,6 +314,7 @@ module tb_lnc_home_bench #(
         filled: 0,
         fill_exclusive: 0,
         fill_error: 0,
+        fill_keep_shared: 0,
         fill_data: '0
     };
   endfunction
@@ -589,11 +601,13 @@ module tb_lnc_home_bench #(
         report($sformatf(
                "agent %0d: fill for line %h without a waiting request", agent, slot.hdr.line));
       end else if (request[agent].phase == WaitData) begin
+        request[agent].fill_keep_shared = slot.hdr.keep_shared;
         complete_fill(agent, slot.hdr.exclusive, slot.hdr.error, slot.data);
       end else begin
         request[agent].filled = 1'b1;
         request[agent].fill_exclusive = slot.hdr.exclusive;
         request[agent].fill_error = slot.hdr.error;
+        request[agent].fill_keep_shared = slot.hdr.keep_shared;
         request[agent].fill_data = slot.data;
       end
       if (slot.hdr.update_home && !slot.hdr.home_taken) begin
@@ -712,9 +726,14 @@ module tb_lnc_home_bench #(
       return;
     end
 
-    // An E or M grant whose data failed is handed back to the home
+    // An error reply drops the copy. An E or M grant whose data failed is
+    // handed back to the home, but a reply with error and keep_shared, the
+    // answer for a line the home cannot know, granted nothing.
     if (error) begin
-      if (exclusive || request[agent].msg inside {MsgReadUnique, MsgUpgrade}) begin
+      state[agent][index] = LineI;
+      if (request[agent].fill_keep_shared) begin
+        count_granted_nothing++;
+      end else if (exclusive || request[agent].msg inside {MsgReadUnique, MsgUpgrade}) begin
         queue_block(agent, MsgEvictNotice, index, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
         outgoing[agent][$].hdr.error = 1'b1;
         count_error_notice++;
@@ -838,7 +857,7 @@ module tb_lnc_home_bench #(
           report($sformatf("home overwrote an answer for line %h", probe.hdr.line));
       end else if (!cmd.resp_write) begin
         count_silent++;
-        if (dead_line[probe.index]) begin
+        if (unknown_line[probe.index]) begin
           report($sformatf("home silent on line %h, whose state entry it cannot read",
                            probe.hdr.line));
         end
@@ -850,8 +869,8 @@ module tb_lnc_home_bench #(
         report($sformatf("home wrote response %b", cmd.resp));
       end else if (cmd.resp.nack) begin
         count_nack++;
-        if (dead_line[probe.index]) count_dead_nacks++;
-      end else if (dead_line[probe.index]) begin
+        if (unknown_line[probe.index]) count_dead_nacks++;
+      end else if (unknown_line[probe.index]) begin
         count_ack++;
         apply_unknown_ack(probe);
       end else begin
@@ -877,6 +896,8 @@ module tb_lnc_home_bench #(
         if (cmd.remove) begin
           ref_dirty[index]  = 1'b0;
           ref_cached[index] = 1'b0;
+          if (unknown_line[index]) count_revived++;
+          unknown_line[index] = 1'b0;
         end else begin
           count_left++;
         end
@@ -958,9 +979,12 @@ module tb_lnc_home_bench #(
     end
   endfunction
 
+  // A taken block sets both bits of its line, which makes an unknown line known
   function automatic void take_block(int index, slot_hdr_t hdr, line_data_t data);
     if (!ref_dirty[index])
       report($sformatf("home took %s for line %h with dirty clear", hdr.msg.name(), hdr.line));
+    if (unknown_line[index]) count_revived++;
+    unknown_line[index] = 1'b0;
     ref_dirty[index] = 1'b0;
     case (hdr.msg)
       MsgWriteBack: begin
@@ -990,15 +1014,12 @@ module tb_lnc_home_bench #(
         if (hdr.msg != MsgDataReply || hdr.update_home || hdr.source != HomeId) begin
           report($sformatf("home reply header wrong: %p", hdr));
         end
-        if (hdr.exclusive != expected[k].exclusive || hdr.error != expected[k].error) begin
+        if (hdr.exclusive != expected[k].exclusive || hdr.error != expected[k].error ||
+            hdr.keep_shared != expected[k].unknown) begin
           report($sformatf(
-                 "home reply for line %h: exclusive %b error %b, expected %b %b",
-                 hdr.line,
-                 hdr.exclusive,
-                 hdr.error,
-                 expected[k].exclusive,
-                 expected[k].error
-                 ));
+              "home reply for line %h: exclusive %b error %b keep_shared %b, expected %b %b %b",
+              hdr.line, hdr.exclusive, hdr.error, hdr.keep_shared, expected[k].exclusive,
+              expected[k].error, expected[k].unknown));
         end
         if (!hdr.error && data != expected[k].data) begin
           report($sformatf("home reply for line %h carries wrong data", hdr.line));
@@ -1081,7 +1102,7 @@ module tb_lnc_home_bench #(
       count_home_events();
       for (int k = 0; k < Stages; k++) stage[k] = ring_q[k];
       for (int a = 0; a < Agents; a++) begin
-        for (int l = 0; l < num_lines; l++) begin
+        for (int l = 0; l < pool_lines; l++) begin
           if (window[a][l] > 0) window[a][l]--;
           if (record_timer[a][l] > 0) record_timer[a][l]--;
         end
@@ -1197,6 +1218,7 @@ module tb_lnc_home_bench #(
           filled: 0,
           fill_exclusive: 0,
           fill_error: 0,
+          fill_keep_shared: 0,
           fill_data: '0
       };
       outgoing[a].delete();
@@ -1218,10 +1240,11 @@ module tb_lnc_home_bench #(
     block_grant_valid = 1'b0;
     repeat (3) @(negedge clk);
     // In-flight writes are dropped by the reset, so the reference starts from memory
-    for (int l = 0; l < num_lines; l++) begin
+    for (int l = 0; l < pool_lines; l++) begin
       ref_dirty[l]  = 1'b0;
       ref_cached[l] = 1'b0;
       ref_memory[l] = u_mem.read_line(lines[l]);
+      unknown_line[l] = dead_line[l];
     end
     stamp = Stages - MasterStage - 1;
     model_init_done = 0;
@@ -1273,6 +1296,111 @@ module tb_lnc_home_bench #(
     $fatal(1, "watchdog: %0d cycles", watchdog);
   end
 
+  // Four more lines in the state entry of line 1, which fails every read
+  function automatic void add_revive_lines();
+    if (dead_count < 1) begin
+      report("the revive case needs a failing state entry");
+      return;
+    end
+    for (int k = 0; k < 4; k++) begin
+      line_addr_t line;
+      do begin
+        line = (lines[1] & ~line_addr_t'(8'hff)) | line_addr_t'($urandom_range(255) & 8'hfd);
+      end while (index_of.exists(line));
+      lines[pool_lines] = line;
+      index_of[line] = pool_lines;
+      pool_lines++;
+    end
+  endfunction
+
+  // One request of an agent, to its end
+  task automatic run_request(int agent, int index, msg_e msg, string what);
+    int start;
+    start_read(agent, index);
+    request[agent].msg = msg;
+    start = cycle;
+    while (request[agent].active && cycle - start < DeadLimit) @(negedge clk);
+    if (request[agent].active) begin
+      report($sformatf("%s: %s of line %h by agent %0d open after %0d reissues", what,
+                       msg.name(), lines[index], agent, request[agent].retries));
+    end
+    wait_quiet(5000);
+  endtask
+
+  // An agent that owned a line before its state entry was lost
+  function automatic void make_owner(int agent, int index, line_state_e owned);
+    state[agent][index] = owned;
+    held[agent][index]  = random_line();
+    ref_dirty[index]    = 1'b1;
+    ref_cached[index]   = 1'b0;
+  endfunction
+
+  function automatic void expect_grant(int agent, int index, line_state_e granted, string what);
+    if (done_error[agent] || state[agent][index] != granted) begin
+      report($sformatf("%s: agent %0d ended with error %b in %s, expected %s without error", what,
+                       agent, done_error[agent], state[agent][index].name(), granted.name()));
+    end else if (held[agent][index] != ref_memory[index]) begin
+      report($sformatf("%s: agent %0d holds other data than the line's", what, agent));
+    end
+  endfunction
+
+  // Blocks and notices for lines of the failing entry, which the home shows
+  // as unknown. Each must set the line's bits, so the next request for it is
+  // answered as for a known line. Agent 3 sits between agent 2 and the home,
+  // so it answers agent 2's probes before the home sees them.
+  task automatic revive_case();
+    int e0, e1, e2, e3;
+    e0 = num_lines;
+    e1 = num_lines + 1;
+    e2 = num_lines + 2;
+    e3 = num_lines + 3;
+    if (pool_lines < num_lines + 4) return;
+
+    // Error reply with keep_shared, and no notice after a ReadUnique
+    run_request(2, e0, MsgReadUnique, "revive");
+    if (!done_error[2] || state[2][e0] != LineI)
+      report("revive: ReadUnique of an unknown line did not end in error with no copy");
+    if (!unknown_line[e0]) report("revive: a reply that granted nothing made the line known");
+
+    // WriteBack without keep_shared, then a ReadShared gets E
+    make_owner(3, e0, LineM);
+    queue_block(3, MsgWriteBack, e0, HomeId, '0, 1'b0, 1'b1, 1'b0, held[3][e0], '1, 1'b1);
+    state[3][e0] = LineI;
+    wait_quiet(5000);
+    run_request(2, e0, MsgReadShared, "revive after a WriteBack");
+    expect_grant(2, e0, LineE, "revive after a WriteBack");
+
+    // WriteBack with keep_shared, then a ReadShared gets S
+    make_owner(3, e1, LineM);
+    queue_block(3, MsgWriteBack, e1, HomeId, '0, 1'b0, 1'b1, 1'b1, held[3][e1], '1, 1'b1);
+    state[3][e1] = LineS;
+    wait_quiet(5000);
+    run_request(2, e1, MsgReadShared, "revive after a WriteBack with keep_shared");
+    expect_grant(2, e1, LineS, "revive after a WriteBack with keep_shared");
+
+    // EvictNotice from an E owner, then a ReadShared gets E
+    make_owner(3, e2, LineE);
+    held[3][e2] = ref_memory[e2];
+    queue_block(3, MsgEvictNotice, e2, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+    state[3][e2] = LineI;
+    wait_quiet(5000);
+    run_request(2, e2, MsgReadShared, "revive after an EvictNotice");
+    expect_grant(2, e2, LineE, "revive after an EvictNotice");
+
+    // The M owner answers a ReadShared with a DataReply for the home too,
+    // then the home itself grants a ReadUnique with that data
+    make_owner(3, e3, LineM);
+    run_request(2, e3, MsgReadShared, "revive by a DataReply");
+    expect_grant(2, e3, LineS, "revive by a DataReply");
+    run_request(4, e3, MsgReadUnique, "revive after a DataReply");
+    expect_grant(4, e3, LineM, "revive after a DataReply");
+
+    for (int l = num_lines; l < pool_lines; l++) begin
+      if (unknown_line[l]) report($sformatf("revive: line %h is still unknown", lines[l]));
+    end
+    revive_done = 1;
+  endtask
+
   // Test sequence
   initial begin
     int first_access_agent;
@@ -1291,7 +1419,9 @@ module tb_lnc_home_bench #(
     if (!$value$plusargs("latency=%d", u_mem.latency)) u_mem.latency = 10;
     if (!$value$plusargs("write_hold=%d", hold_loops)) hold_loops = 0;
     if (!$value$plusargs("holds=%d", hold_count)) hold_count = 1;
-    if (num_lines > MaxLines) num_lines = MaxLines;
+    revive = $test$plusargs("revive");
+    revive_done = 0;
+    if (num_lines > MaxLines - (revive ? 4 : 0)) num_lines = MaxLines - (revive ? 4 : 0);
 
     // Lines of home 0 below the state region, spread over many state-cache entries
     for (int l = 0; l < num_lines; l++) begin
@@ -1319,7 +1449,9 @@ module tb_lnc_home_bench #(
 
     // The entries of lines 1 to dead fail every read, and so do all lines sharing them
     for (int k = 1; k <= dead_count; k++) u_mem.dead_entry[state_entry_of(lines[k])] = 1'b1;
-    for (int l = 0; l < num_lines; l++) begin
+    pool_lines = num_lines;
+    if (revive) add_revive_lines();
+    for (int l = 0; l < pool_lines; l++) begin
       dead_line[l] = u_mem.dead_entry.exists(state_entry_of(lines[l]));
     end
 
@@ -1345,6 +1477,7 @@ module tb_lnc_home_bench #(
         filled: 0,
         fill_exclusive: 0,
         fill_error: 0,
+        fill_keep_shared: 0,
         fill_data: '0
     };
     wait (init_done);
@@ -1437,6 +1570,7 @@ module tb_lnc_home_bench #(
             filled: 0,
             fill_exclusive: 0,
             fill_error: 0,
+            fill_keep_shared: 0,
             fill_data: '0
         };
         wait (init_done);
@@ -1444,6 +1578,7 @@ module tb_lnc_home_bench #(
     end
     generate_ops = 0;
     wait_quiet(40000);
+    if (revive) revive_case();
     if (hold_loops > 0) begin
       if (holds_done < hold_count)
         report($sformatf("%0d of %0d write holds ran", holds_done, hold_count));
@@ -1458,7 +1593,7 @@ module tb_lnc_home_bench #(
     end
 
     // Memory against the reference; lines still held M are newer than memory by design
-    for (int l = 0; l < num_lines; l++) begin
+    for (int l = 0; l < pool_lines; l++) begin
       if (u_mem.read_line(lines[l]) != ref_memory[l]) begin
         report($sformatf("memory of line %h differs from the reference", lines[l]));
       end
@@ -1480,6 +1615,7 @@ module tb_lnc_home_bench #(
     end
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
     if (dead_count > 0 && count_dead_acks == 0) report("no request to an unreadable line was acked");
+    if (revive && !revive_done) report("the revive case did not run");
     check_home_events();
     if (filler_loops > 0) begin
       if (count_grant_home == 0)
@@ -1510,6 +1646,8 @@ module tb_lnc_home_bench #(
     $display("unreadable lines: acks %0d nacks %0d, failed state reads %0d", count_dead_acks,
              count_dead_nacks, u_mem.dead_reads);
     $display("DMA writes ended in error %0d", count_dma_write_errors);
+    $display("replies that granted nothing %0d, unknown lines made known by a block %0d",
+             count_granted_nothing, count_revived);
     foreach (dead_acks_by_msg[name]) begin
       $display("  %s acked with error: %0d", name, dead_acks_by_msg[name]);
     end

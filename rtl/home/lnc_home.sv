@@ -295,8 +295,9 @@ module lnc_home #(
 
   // Lines of an entry that could not be read show both bits set. Anyone may
   // own them, so we ack every probe, DMA writes included, with an error reply
-  // and leave the bits alone. The bridge then ends a write line in error and
-  // sends no DmaWrite.
+  // that also carries keep_shared, and leave the bits alone. The requester
+  // then knows it was granted nothing, and the bridge ends a write line in
+  // error and sends no DmaWrite.
   assign unknown = result_dirty && result_cached;
 
   assign pending_allocate = decide3_q.valid && decide3_q.allocate;
@@ -512,20 +513,9 @@ module lnc_home #(
   );
 
   // Bit updates: probe commits and buffer updates fall in different slot kinds.
-  // A buffer whose line is unknown has written memory and leaves without one,
-  // because an update would mark the entry for a write-back.
-  logic result_unknown_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_unknown_q <= 1'b0;
-    end else begin
-      result_unknown_q <= result_valid && result_hit && unknown;
-    end
-  end
-
-  assign state_update_valid  = (acked && decide3_q.update) ||
-      (block_update_valid && !result_unknown_q);
+  // A buffer update sets both bits whatever they were, so it also makes an
+  // unknown line known again.
+  assign state_update_valid  = (acked && decide3_q.update) || block_update_valid;
   assign state_update_line   = block_update_valid ? block_update_line : decide3_q.line;
   assign state_update_dirty  = block_update_valid ? 1'b0 : decide3_q.dirty;
   assign state_update_cached = block_update_valid ? block_update_cached : decide3_q.cached;

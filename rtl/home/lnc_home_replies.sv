@@ -3,8 +3,8 @@
 // buffer in the order they were acked, each buffer reads its line from memory
 // under its own tag, and filled buffers move in completion order into one
 // staging register that drives the stop's insert header and data. A tracker
-// allocated with an error still reads its line, and its reply carries error
-// and zero data.
+// allocated with an error (a probe to an unknown line) still reads its line,
+// and its reply carries error, zero data and keep_shared.
 module lnc_home_replies #(
     parameter lnc_pkg::cfg_t Cfg = lnc_pkg::DefaultCfg,
     parameter type mem_cmd_t = lnc_pkg::mem_cmd_t,
@@ -360,6 +360,9 @@ module lnc_home_replies #(
     ready_hdr.dest = ready_tracker.source;
     ready_hdr.exclusive = ready_tracker.exclusive;
     ready_hdr.error = buffer_error_q[ready_buffer];
+    // On a DataReply keep_shared marks the answer for an unknown line, which
+    // grants nothing. A reply whose memory read failed leaves it clear.
+    ready_hdr.keep_shared = buffer_forced_q[ready_buffer];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,5 +422,8 @@ module lnc_home_replies #(
   )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mem_cmd_valid_o && !mem_cmd_ready_i |=> mem_cmd_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   insert_valid_o && insert_hdr_o.keep_shared |->
+                   insert_hdr_o.error && insert_data_o == '0);
 
 endmodule
