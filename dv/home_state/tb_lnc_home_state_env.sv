@@ -204,6 +204,7 @@ module tb_lnc_home_state_env #(
   int unsigned merge_reads_before_write[int unsigned];
   int unsigned missed_while_busy[int unsigned];
   int unsigned fill_reports_at[longint unsigned];
+  int unsigned reports_at_write[int unsigned];
   int done_read_entry;
 
   function automatic bit [1:0] ref_of(line_addr_t line);
@@ -229,6 +230,7 @@ module tb_lnc_home_state_env #(
     tag_t tag;
     int unsigned entry;
     row_t data;
+    logic [31:0] mask;
     longint unsigned due;
   } pending_t;
 
@@ -243,6 +245,13 @@ module tb_lnc_home_state_env #(
       };
     end
     return memory[entry];
+  endfunction
+
+  // Bits of a row that a byte mask writes
+  function automatic row_t mask_bits(logic [31:0] mask);
+    row_t bits;
+    for (int b = 0; b < 32; b++) bits[8*b+:8] = {8{mask[b]}};
+    return bits;
   endfunction
 
   // A line of a given-up entry shows both bits set until an update revives it
@@ -383,6 +392,7 @@ module tb_lnc_home_state_env #(
     merge_reads_before_write.delete();
     missed_while_busy.delete();
     fill_reports_at.delete();
+    reports_at_write.delete();
     done_read_entry = -1;
     memory.delete();
     pending.delete();
@@ -555,11 +565,13 @@ module tb_lnc_home_state_env #(
 
   // Write-back of an evicted entry, which must have been updated since its
   // fill. Known lines carry the cache's bits. Unknown ones carry memory's bits
-  // after a good merge read, or both bits set after ReadAttempts failed ones.
-  // The reference then follows the row.
-  task automatic check_written_row(int unsigned entry, row_t data);
+  // after a good merge read. After ReadAttempts failed ones only the bytes
+  // that hold a known line are written, and an unknown line among them is
+  // written with both bits set. The reference then follows memory.
+  task automatic check_written_row(int unsigned entry, row_t data, logic [31:0] mask);
     row_t expected;
     row_t stored;
+    logic [31:0] expected_mask;
     bit any_unknown;
     if (!modified.exists(entry)) begin
       fail($sformatf("write-back of entry %0d, which was not updated since its fill%s", entry,
@@ -586,8 +598,23 @@ module tb_lnc_home_state_env #(
     end else if (merge_reads_of.exists(entry)) begin
       fail($sformatf("entry %0d merged with every line known", entry));
     end
+    expected_mask = '1;
+    if (any_unknown && !merge_good.exists(entry)) begin
+      for (int b = 0; b < 32; b++) begin
+        expected_mask[b] = 1'b0;
+        for (int unsigned offset = 4 * b; offset < 4 * b + 4; offset++) begin
+          if (expected[2*offset+:2] != 2'b11) expected_mask[b] = 1'b1;
+        end
+      end
+    end
+    if (mask !== expected_mask) begin
+      fail($sformatf("write-back of entry %0d with byte enables %h, model %h", entry, mask,
+                     expected_mask));
+    end
     for (int unsigned offset = 0; offset < 128; offset++) begin
-      if (data[2*offset+:2] !== expected[2*offset+:2]) begin
+      if (!expected_mask[offset/4]) begin
+        expected[2*offset+:2] = stored[2*offset+:2];
+      end else if (data[2*offset+:2] !== expected[2*offset+:2]) begin
         fail($sformatf("write-back of entry %0d: line %h written %b, model %b", entry,
                        line_of(entry, offset), data[2*offset+:2], expected[2*offset+:2]));
       end
@@ -654,9 +681,9 @@ module tb_lnc_home_state_env #(
         end else if (mem_cmd.write) begin
           writebacks++;
           evicting[entry] = 1'b1;
-          if (mem_cmd.mask[31:0] !== '1)
-            fail($sformatf("write-back of entry %0d without byte enables", entry));
-          check_written_row(entry, mem_cmd.data[255:0]);
+          reports_at_write[entry] = fill_reports_at.exists(entry_address(entry)) ?
+              fill_reports_at[entry_address(entry)] : 0;
+          check_written_row(entry, mem_cmd.data[255:0], mem_cmd.mask[31:0]);
         end else if (modified.exists(entry)) begin
           merge_reads++;
           merge_read = 1'b1;
@@ -705,6 +732,7 @@ module tb_lnc_home_state_env #(
         pending.push_back('{write: mem_cmd.write, tag: mem_cmd.tag, entry: entry,
                           merge: merge_read,
                           data: mem_cmd.data[255:0],
+                          mask: mem_cmd.mask[31:0],
                           due: cycle + longint'($urandom_range(1, max_latency))});
       end
     end
@@ -739,7 +767,8 @@ module tb_lnc_home_state_env #(
             mark_entry_unknown(item.entry);
             expected_report = '{valid: 1'b1, fill: 1'b0, address: entry_address(item.entry)};
           end else begin
-            memory[item.entry] = item.data;
+            memory[item.entry] = (memory_read(item.entry) & ~mask_bits(item.mask)) |
+                (item.data & mask_bits(item.mask));
           end
         end else if (item.merge) begin
           mem_done.data = line_data_t'(memory_read(item.entry));
@@ -1252,7 +1281,7 @@ module tb_lnc_home_state_env #(
   // the merge reads good or, with merge_fails, failing every time.
   task automatic merge_one(bit update, bit merge_fails, bit watch);
     int unsigned victim, first, second;
-    int unsigned writes_before, reports_before, reads_before;
+    int unsigned writes_before, reports_before, reports_merged, reads_before;
     longint unsigned limit, start;
     line_addr_t updated[$];
     row_t stored;
@@ -1293,12 +1322,16 @@ module tb_lnc_home_state_env #(
     writes_before  = count_of(merged_writes, victim) + count_of(writes_of, victim);
     reports_before = fill_reports_at.exists(entry_address(victim)) ?
         fill_reports_at[entry_address(victim)] : 0;
+    reports_at_write.delete(victim);
     push_out(victim, first, second, watch);
 
     // Write-back done, or none at all for an entry with no update
     start = cycle;
     while (evicting.exists(victim) && cycle - start < limit) step();
     repeat (max_latency + 10) step();
+    // Watched lookups may fill the victim again once it is written, so its
+    // merge reports are those counted when the write-back was taken
+    reports_merged = reports_at_write.exists(victim) ? reports_at_write[victim] : reports_before;
     if (evicting.exists(victim))
       fail($sformatf("merge case: write-back of entry %0d still open", victim));
     if (!update) begin
@@ -1316,11 +1349,9 @@ module tb_lnc_home_state_env #(
       if (!merge_fails && count_of(merge_reads_before_write, victim) != 1)
         fail($sformatf("merge case: %0d merge reads of entry %0d, expected one good one",
                        count_of(merge_reads_before_write, victim), victim));
-      if ((fill_reports_at.exists(entry_address(victim)) ?
-           fill_reports_at[entry_address(victim)] : 0) - reports_before !=
-          (merge_fails ? ReadAttempts : 0))
+      if (reports_merged - reports_before != (merge_fails ? ReadAttempts : 0))
         fail($sformatf("merge case: %0d read-error reports for entry %0d during its merge",
-                       fill_reports_at[entry_address(victim)] - reports_before, victim));
+                       reports_merged - reports_before, victim));
     end
     if (watch) begin
       if (count_of(missed_while_busy, victim) == 0)

@@ -79,6 +79,17 @@ module lnc_home_state_fill #(
     return mask;
   endfunction
 
+  // Bytes of a row that hold a known line, four lines to a byte
+  function automatic logic [RowWidth/8-1:0] known_bytes(row_t row);
+    row_t unknown;
+    logic [RowWidth/8-1:0] known;
+    unknown = unknown_lines(row);
+    for (int b = 0; b < RowWidth / 8; b++) begin
+      known[b] = unknown[8*b+:8] != '1;
+    end
+    return known;
+  endfunction
+
   // Lines still unknown in the cache take memory's bits, the rest keep their own
   function automatic row_t merge_row(row_t cached, row_t memory);
     row_t unknown;
@@ -97,6 +108,7 @@ module lnc_home_state_fill #(
   slot_mask_t merge_busy_q;
   slot_mask_t merge_request_q;
   slot_mask_t merge_outstanding_q;
+  slot_mask_t merge_failed_q;
   entry_t fill_entry_q[NumFills];
   logic [NumFills-1:0] fill_way_q;
   logic [AttemptWidth-1:0] failed_reads_q[NumFills];
@@ -108,6 +120,7 @@ module lnc_home_state_fill #(
   logic cmd_valid_q;
   logic cmd_write_q;
   logic cmd_merge_q;
+  logic cmd_partial_q;
   logic cmd_init_q;
   slot_t cmd_slot_q;
   lnc_pkg::tag_t cmd_tag_q;
@@ -212,6 +225,7 @@ module lnc_home_state_fill #(
       cmd_valid_q <= 1'b0;
       cmd_write_q <= 1'b0;
       cmd_merge_q <= 1'b0;
+      cmd_partial_q <= 1'b0;
       cmd_init_q  <= 1'b0;
       cmd_slot_q  <= '0;
       cmd_tag_q   <= '0;
@@ -221,12 +235,14 @@ module lnc_home_state_fill #(
       if (init_issue) begin
         cmd_write_q <= 1'b1;
         cmd_merge_q <= 1'b0;
+        cmd_partial_q <= 1'b0;
         cmd_init_q  <= 1'b1;
         cmd_tag_q   <= init_tag_next_q;
         cmd_addr_q  <= address_of(init_next_q[EntryWidth-1:0]);
       end else if (slot_issue) begin
         cmd_write_q <= grant_write;
         cmd_merge_q <= !grant_write && grant_merge;
+        cmd_partial_q <= grant_write && merge_failed_q[grant_slot];
         cmd_init_q <= 1'b0;
         cmd_slot_q <= grant_slot;
         cmd_tag_q <= lnc_pkg::tag_t'(TagBase + 32'(grant_slot));
@@ -244,8 +260,11 @@ module lnc_home_state_fill #(
     mem_cmd_o.state_entry = 1'b1;
     mem_cmd_o.tag = cmd_tag_q;
     mem_cmd_o.addr = cmd_addr_q;
+    // A victim whose merge failed writes only the bytes that hold a known
+    // line, so every other line keeps the bits that memory holds for it
     if (cmd_write_q) begin
-      mem_cmd_o.mask = lnc_pkg::line_mask_t'({(RowWidth / 8) {1'b1}});
+      mem_cmd_o.mask = cmd_partial_q ? lnc_pkg::line_mask_t'(known_bytes(buffer_q[cmd_slot_q])) :
+          lnc_pkg::line_mask_t'({(RowWidth / 8) {1'b1}});
       if (!cmd_init_q) begin
         mem_cmd_o.data = lnc_pkg::line_data_t'(buffer_q[cmd_slot_q]);
       end
@@ -322,6 +341,7 @@ module lnc_home_state_fill #(
       merge_busy_q <= '0;
       merge_request_q <= '0;
       merge_outstanding_q <= '0;
+      merge_failed_q <= '0;
       fill_way_q <= '0;
       for (int i = 0; i < NumFills; i++) begin
         failed_reads_q[i] <= '0;
@@ -336,6 +356,7 @@ module lnc_home_state_fill #(
           writeback_request_q[i] <= alloc_writeback_i && !alloc_merge_i;
           merge_busy_q[i] <= alloc_writeback_i && alloc_merge_i;
           merge_request_q[i] <= alloc_writeback_i && alloc_merge_i;
+          merge_failed_q[i] <= 1'b0;
         end
 
         if (slot_issue && grant_slot == slot_t'(i)) begin
@@ -359,8 +380,8 @@ module lnc_home_state_fill #(
         end
 
         // Merge reads are retried like fill reads. After the last failure
-        // the victim goes back unchanged, so its unknown lines stay unknown
-        // in memory until a block for one of them makes it known.
+        // only the victim's known bytes are written, and the unknown lines
+        // among them stay unknown until a block for one makes it known.
         if (done_merge && done_slot == slot_t'(i)) begin
           merge_outstanding_q[i] <= 1'b0;
           if (mem_done_i.error && !last_attempt[i]) begin
@@ -368,6 +389,7 @@ module lnc_home_state_fill #(
             failed_reads_q[i] <= failed_reads_q[i] + 1'b1;
           end else begin
             merge_busy_q[i] <= 1'b0;
+            merge_failed_q[i] <= mem_done_i.error;
             writeback_request_q[i] <= 1'b1;
             failed_reads_q[i] <= '0;
           end
@@ -568,6 +590,13 @@ module lnc_home_state_fill #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      (writeback_request_q[i] || writeback_outstanding_q[i]) |-> writeback_busy_q[i]);
   end
+
+  // A partial write only after a failed merge, and never of a byte that
+  // holds no known line
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cmd_valid_q && cmd_partial_q |-> cmd_write_q && !cmd_init_q &&
+                   mem_cmd_o.mask[RowWidth/8-1:0] == known_bytes(buffer_q[cmd_slot_q]))
+  else $error("lnc_home_state_fill: partial write-back with a wrong byte mask");
 
   // No fill read goes out while its slot merges
   assert property (@(posedge clk_i) disable iff (!rst_ni)
