@@ -918,7 +918,10 @@ were laid out.
      - ``dir_given_up_writeback_formal``, ``dir_given_up_clean_line_formal``,
        ``dir_given_up_evict_notice_formal``,
        ``dir_given_up_owner_reply_formal``,
-       ``dir_given_up_merge_fails_formal``
+       ``dir_given_up_merge_fails_formal``, ``home/state_entry_revived``,
+       ``home/full_entry_revived``, ``home_state/small_merge_unknown``,
+       ``home_state/one_home_merge_unknown``,
+       ``home_state/small_revive_random``
    * - C14
      - Node 0 owns a line M downstream of the home, whose entry for it is
        given up. Core 2's ``ReadUnique`` of the line is acked with an error
@@ -930,4 +933,5 @@ were laid out.
      - The home's error reply for an unknown line carries ``keep_shared``,
        and a requester that gets such a reply returns nothing.
      - ``dir_given_up_late_notice_formal``,
-       ``dir_given_up_upgrade_error_formal``
+       ``dir_given_up_upgrade_error_formal``, ``node_req/unknown_reply``,
+       ``node_req/unknown_late``, ``node/node_unknown_line``

@@ -768,6 +768,57 @@ before nodes 0 to 3.
      - core 2's read ends without ``Error`` and the four requests end,
        ``Error`` allowed, all within the wait bound; status, record and
        interrupt as in ``dir_state_entry_always_fails_formal``
+   * - ``dir_given_up_writeback_formal``
+     - proof configuration, home 0's state entry 1. Core 2 takes a line of
+       it M and stores, and ``CleanLine`` of unheld lines of entries 3 and
+       5 evict the entry, written back dirty. Every read of the entry then
+       fails. Core 2 writes the line back and flushes it, a miss makes the
+       home give the entry up, the memory recovers, the entry is evicted,
+       and core 1 reads the line
+     - the hand-back is taken while the entry is given up; the eviction
+       reads the entry once and writes it once; core 1 gets a fill with
+       core 2's data within the wait bound; no protocol error
+   * - ``dir_given_up_clean_line_formal``
+     - as ``dir_given_up_writeback_formal``, but core 2 hands the line back
+       with ``CleanLine`` of its M line and keeps S
+     - as ``dir_given_up_writeback_formal``
+   * - ``dir_given_up_evict_notice_formal``
+     - as ``dir_given_up_writeback_formal``, but core 2 holds the line E and
+       drops it with ``FlushLine``, which sends an ``EvictNotice``
+     - as ``dir_given_up_writeback_formal``, with the memory's initial data
+   * - ``dir_given_up_owner_reply_formal``
+     - as ``dir_given_up_writeback_formal``, but the hand-back is the M
+       owner's ``DataReply`` with ``update_home`` to a ``ReadShared`` whose
+       probe passes the owner before the home, chosen by ring order
+     - as ``dir_given_up_writeback_formal``
+   * - ``dir_given_up_merge_fails_formal``
+     - as ``dir_given_up_writeback_formal``, but the entry's reads still fail
+       when it is evicted, and recover afterwards. Cores then read and store
+       lines ``0x25`` and ``0x27`` of the entry, which share the handed-back
+       line's byte, and read line ``0x61``
+     - the eviction reads the entry four times and writes it once, with
+       ``HOME_READ`` set; the handed-back line's reads get its data; the two
+       lines of its byte end in ``Error``, each answered by an error reply
+       with ``keep_shared``; line ``0x61`` is served with its data
+   * - ``dir_given_up_late_notice_formal``
+     - proof configuration. Node 0 holds a line of entry 1 M, downstream of
+       the home on node 2's probe. The entry is written back dirty and given
+       up, then memory answers the entry's reads again but takes 240 cycles
+       per line read. Core 2 sends ``ReadUnique`` of the line, the entry is
+       evicted and read well again before core 2's reply arrives, and
+       core 1 then reads the line
+     - core 2 gets ``Error`` from an error reply with ``keep_shared`` and
+       node 2 sends no ``EvictNotice``; core 1 gets node 0's data, and
+       node 0 keeps the line until it gives it up
+   * - ``dir_given_up_upgrade_error_formal``
+     - proof configuration. Cores 0 and 1 hold a line of entry 1 S, the
+       entry is written back and given up, and core 0 stores (``Upgrade``).
+       The memory recovers and the line is read and written again. Last, a
+       store whose line data read fails
+     - the ``Upgrade`` ends in ``Error`` with a ``keep_shared`` error reply
+       and no notice; later reads and writes see correct data; the failed
+       data read's reply has no ``keep_shared`` and the line comes back with
+       one ``EvictNotice``
    * - ``dir_c1_dma_write_during_local_grant``
      - node 2's L2 holds a fresh line E with the L1 S (the store goes out
        as ``Upgrade``), E with the L1 empty, or M with the L1 empty (both

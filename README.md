@@ -382,18 +382,23 @@ Known weaknesses:
   good, so the line stays unusable and the node can never drain for
   power-down. A later miss of such a line blocks the node's later misses
   behind it. The late write-back of a timed-out grant is always dirty.
-- After four failed reads of a state entry the home takes its lines as
-  unknown and keeps the entry in its state cache, never written back, until
-  it is evicted. It drops bit updates for those lines meanwhile. If a later
-  read of the entry succeeds, a line written back in the meantime still
-  reads as owned, and the home then leaves its probes unanswered as it
-  would for an owner. An error notice of a request answered with an error
-  that arrives after such a read can clear the dirty bit of a line that a
-  node still owns. No test puts a node owner on an unknown line, so the
-  argument that an owner downstream of the home keeps a correct copy rests
-  on reasoning. No test sends an `Upgrade` that is answered with an error,
-  or a write-back to a line whose entry is given up while the line is
-  owned.
+- A state entry whose reads fail four times at a fill, then take a
+  hand-back, and fail four more times when the entry is evicted is written
+  back with only its bytes that hold a known line. Each byte holds four
+  lines, so up to three other lines for each line handed back are stored
+  with both bits set. They are answered with `Error` after every later read
+  of the entry until an owner hands them back or the cluster is reset, and
+  a line that no node owns stays so until the reset.
+  `tb/dir_given_up_merge_fails_formal` runs this case.
+- `tb/dir_given_up_late_notice_formal` needs the entry to be read well
+  again before the requester's error reply arrives, and in the simulator
+  that happens 30 cycles before it (42 in Verilator). A change of latency
+  can move the case out of reach, which the test reports as a failure. A
+  `DmaWrite` taken for an unknown line is tested only in the home-state
+  bench, as an update like any other.
+- Every merge of a partly known entry costs one more state-entry read when
+  the entry is evicted, and lines stored as unknown make the entry partly
+  known again after each later update. No test measures the cost.
 - An S fill holds the L2's fill channel until its waiting reads have passed
   the pipeline again, so other fills wait a few cycles behind it.
   `tb/throughput` was not run again since, and its figures predate this.
@@ -439,7 +444,7 @@ Known weaknesses:
   defines as the measure, and the test does not count probes or bank
   reads independently.
 - The reissue bound of the Ring protocol document is loose. At the
-  Interface document's limits it is 373 reissues for the product (159 at
+  Interface document's limits it is 394 reissues for the product (202 at
   the proof size), mostly because a fill may wait for a recall of every
   line the L1 holds, so the check in every test is weak against the
   Test&Test&Set target of 16, which `tb/tts_lock` measures separately.
