@@ -346,6 +346,10 @@ module lnc_home #(
       decide_granted.resp.data_follows = 1'b1;
       decide_granted.allocate = 1'b1;
       decide_granted.error = 1'b1;
+      // Sharers drop their copies on this ack as on any other, and the entry
+      // may be read well again before an Upgrade sent from such a copy gets
+      // here, so the window opens as after a granted invalidating probe
+      decide_granted.window = is_invalidating(probe2_q.msg);
     end else begin
       tracker_check = needs_tracker;
       decide_granted.resp.ack = 1'b1;
@@ -740,7 +744,7 @@ module lnc_home #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.resp.ack && unknown |-> decide.error && decide.allocate &&
                    decide.resp.data_follows && !decide.resp.exclusive && !decide.update &&
-                   !decide.window);
+                   decide.window == is_invalidating(probe2_q.msg));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    decide.error |-> unknown && decide.resp.ack);
   // One answer per probe, written only into an empty field of the same parity

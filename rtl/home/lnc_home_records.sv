@@ -1,6 +1,6 @@
-// Transfer windows and escalation records of a home. An ack that takes
-// ownership away from the home opens a window on its line for one loop and a
-// cycle, and an escalated probe creates or refreshes a record of its line and
+// Transfer windows and escalation records of a home. An ack of an
+// invalidating probe opens a window on its line for one loop and a cycle,
+// and an escalated probe creates or refreshes a record of its line and
 // source for three loops. A probe in stage 1 is compared against both, one
 // comparator per entry. Records are written from stage 1, because the stop's
 // view arrives too late for them, and the outputs show a record from stage 1
