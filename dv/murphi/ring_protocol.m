@@ -30,15 +30,27 @@ const
   STORE_NODES: 3;
   POWER_NODE: 2;
 
-  -- The home may nack a request once for unknown state, and may leave a
+  -- The home may nack a request once for a state-cache miss, and may leave a
   -- block or notice on the ring once, in scenarios with the adversary
-  HOME_UNKNOWN_NACKS: true;
-  UNKNOWN_ONCE: true;
+  HOME_MISS_NACKS: true;
+  MISS_NACK_ONCE: true;
   HOME_REFUSALS: true;
   -- A node owner may lack room to park a reply that waits for an L1 recall
   -- and nack a probe that is not escalated, once per request, in the
   -- scenarios that have the adversary and room nacks
   ROOM_NACKS: true;
+  -- In scenarios with the adversary the home may give up its state entry
+  -- GIVE_UPS times, which makes every line of it unknown, and the memory
+  -- read of a reply's data may fail READ_ERRORS times
+  GIVE_UPS: 1;
+  READ_ERRORS: 1;
+  -- The home opens no window when it answers for an unknown line. A node
+  -- whose Upgrade is on the ring drops its copy under rule 2 when such an
+  -- answer acks another invalidating probe, and if the entry is read well
+  -- before the Upgrade arrives, the home acks it without data and the node
+  -- owns a line it does not hold. Setting this opens the home's window on
+  -- that answer, as after a FlushLine ack, and lets a run check the rest.
+  UNKNOWN_ANSWER_WINDOW: false;
 
   -- Size of each scenario: nodes whose cores issue requests, lines used,
   -- requests outstanding at once over all nodes and the bridge, and whether
@@ -95,11 +107,15 @@ type
 
   Msg: enum { ReadShared, ReadUnique, Upgrade, ReadOnce, WriteFull, WritePartial,
               CleanLine, FlushLine, EvictNotice };
-  Resp: enum { RespNone, RespAck, RespAckExclusive, RespNack };
+  -- RespAckUnknown is the home's answer for an unknown line. On the ring it is
+  -- an ack with data_follows and no exclusive, and requesters read it only
+  -- as that. It is kept apart so that the checks can tell it from an owner's.
+  Resp: enum { RespNone, RespAck, RespAckExclusive, RespNack, RespAckUnknown };
   LineState: enum { LineI, LineS, LineE, LineM };
   -- Delivering: the L2 has installed an E or M fill or an Upgrade grant that
-  -- the core has not yet accepted
-  Phase: enum { Free, Queued, Holding, InFlight, WaitFill, Delivering };
+  -- the core has not yet accepted. Returning: an E or M fill failed and the
+  -- EvictNotice that returns the line waits for the notice buffer.
+  Phase: enum { Free, Queued, Holding, InFlight, WaitFill, Delivering, Returning };
   Grant: enum { GrantS, GrantE, GrantM };
   BlockKind: enum { DataReply, WriteBack, DmaWrite };
   Power: enum { PowerOn, PowerDrain, PowerOff };
@@ -126,6 +142,8 @@ type
     keep_shared: boolean;
     dirty: boolean;
     partial: boolean;
+    -- the header's error field, renamed because error is a keyword
+    failed: boolean;
     requester_taken: boolean;
     home_taken: boolean;
     data: Value;
@@ -193,6 +211,8 @@ type
   Tracker: record
     valid: boolean;
     dest: AgentId;
+    failed: boolean;
+    keep_shared: boolean;
     data: Value;
   end;
 
@@ -206,8 +226,15 @@ var
   mshr: array [AgentId] of Mshr;
   blockq: array [AgentId] of BlockOut;
   noticeq: array [NodeId] of NoticeOut;
+  -- Both bits set is the unknown line. Memory's copy of the bits is kept only
+  -- while the line is unknown, because a known line's bits are written back
+  -- before the entry can be read again.
   dirty: array [LineId] of boolean;
   cached: array [LineId] of boolean;
+  mem_dirty: array [LineId] of boolean;
+  mem_cached: array [LineId] of boolean;
+  give_ups: 0..GIVE_UPS;
+  read_errors: 0..READ_ERRORS;
   mem: array [LineId] of Value;
   tracker: array [LineId] of Tracker;
   grant_valid: boolean;
@@ -296,7 +323,24 @@ end;
 
 function IsAck(r: Resp): boolean;
 begin
-  return r = RespAck | r = RespAckExclusive;
+  return r = RespAck | r = RespAckExclusive | r = RespAckUnknown;
+end;
+
+function Unknown(l: LineId): boolean;
+begin
+  return dirty[l] & cached[l];
+end;
+
+-- A block or notice sets both bits whatever they were, so an unknown line
+-- becomes known and memory's copy of its bits is no longer needed
+procedure SetBits(l: LineId; d: boolean; c: boolean);
+begin
+  if Unknown(l) then
+    undefine mem_dirty[l];
+    undefine mem_cached[l];
+  endif;
+  dirty[l] := d;
+  cached[l] := c;
 end;
 
 function NextValue(v: Value): Value;
@@ -338,6 +382,7 @@ end;
 -- Rule 5: the new owner nacks until its core has accepted the fill or grant
 function OwnerInTransit(a: AgentId; l: LineId): boolean;
 begin
+  if mshr[a].phase = Returning then return mshr[a].line = l; endif;
   return (mshr[a].phase = WaitFill | mshr[a].phase = Delivering) & mshr[a].line = l
          & mshr[a].grant != GrantS;
 end;
@@ -587,7 +632,8 @@ begin
       else NodeOwner(n, l, m, src, s, l1_holds);
       endif;
     else
-      assert ring[s].resp = RespNack "two owners answered one probe";
+      assert ring[s].resp = RespNack | ring[s].resp = RespAckUnknown
+        "two owners answered one probe";
     endif;
   elsif st = LineS & Invalidating(m) then
     if ring[s].resp = RespNack then
@@ -628,6 +674,8 @@ begin
     endif;
     tracker[l].valid := true;
     tracker[l].dest := src;
+    tracker[l].failed := false;
+    tracker[l].keep_shared := false;
     tracker[l].data := mem[l];
   case ReadUnique:
     Serve(src, l, mem[l]);
@@ -637,6 +685,8 @@ begin
     OpenWindow(HOME, l, true);
     tracker[l].valid := true;
     tracker[l].dest := src;
+    tracker[l].failed := false;
+    tracker[l].keep_shared := false;
     tracker[l].data := mem[l];
   case Upgrade:
     ring[s].resp := RespAck;
@@ -648,6 +698,8 @@ begin
     ring[s].resp := RespAck;
     tracker[l].valid := true;
     tracker[l].dest := src;
+    tracker[l].failed := false;
+    tracker[l].keep_shared := false;
     tracker[l].data := mem[l];
   case WriteFull, WritePartial:
     ring[s].resp := RespAck;
@@ -665,23 +717,37 @@ begin
   endswitch;
 end;
 
-procedure HomeSnoop(l: LineId; m: Msg; src: AgentId; s: SlotId; unknown: boolean);
+-- Answer for an unknown line, which grants nothing and changes no bits
+procedure HomeUnknownAnswer(l: LineId; m: Msg; src: AgentId; s: SlotId);
+begin
+  ring[s].resp := RespAckUnknown;
+  if UNKNOWN_ANSWER_WINDOW & Invalidating(m) then OpenWindow(HOME, l, true); endif;
+  tracker[l].valid := true;
+  tracker[l].dest := src;
+  tracker[l].failed := true;
+  tracker[l].keep_shared := true;
+  undefine tracker[l].data;
+end;
+
+procedure HomeSnoop(l: LineId; m: Msg; src: AgentId; s: SlotId; miss: boolean);
 begin
   if ring[s].resp != RespNone then
     if IsAck(ring[s].resp) & !dirty[l] & window[HOME][l] = 0 then
       error "two owners answered one probe";
     endif;
-  elsif unknown then
+  elsif miss then
     ring[s].resp := RespNack;
     mshr[src].home_nacked := true;
   elsif window[HOME][l] > 0 then
     ring[s].resp := RespNack;
-  elsif dirty[l] then
+  elsif dirty[l] & !cached[l] then
     -- a node or the bridge owns the line
   elsif RecordForOther(HOME, l, src) then
     ring[s].resp := RespNack;
   elsif tracker[l].valid then
     ring[s].resp := RespNack;
+  elsif Unknown(l) then
+    HomeUnknownAnswer(l, m, src, s);
   else
     HomeAct(l, m, src, s);
   endif;
@@ -720,13 +786,20 @@ begin
     return;
   endif;
   mshr[a].escalated := false;
+
+  -- Upgrade, DMA write and maintenance acks with data_follows wait for the reply
+  if r = RespAckUnknown & m != ReadShared & m != ReadUnique & m != ReadOnce then
+    mshr[a].phase := WaitFill;
+    if m = Upgrade then mshr[a].grant := GrantM; else mshr[a].grant := GrantS; endif;
+    return;
+  endif;
+
   switch m
   case ReadShared:
-    assert r = RespAck | r = RespAckExclusive "unexpected response to ReadShared";
     mshr[a].phase := WaitFill;
-    if r = RespAck then mshr[a].grant := GrantS; else mshr[a].grant := GrantE; endif;
+    if r = RespAckExclusive then mshr[a].grant := GrantE; else mshr[a].grant := GrantS; endif;
   case ReadUnique:
-    assert r = RespAck "unexpected response to ReadUnique";
+    assert r != RespAckExclusive "unexpected response to ReadUnique";
     mshr[a].phase := WaitFill;
     mshr[a].grant := GrantM;
   case Upgrade:
@@ -737,7 +810,7 @@ begin
     mshr[a].waited := 0;
     mshr[a].grant := GrantM;
   case ReadOnce:
-    assert r = RespAck "unexpected response to ReadOnce";
+    assert r != RespAckExclusive "unexpected response to ReadOnce";
     mshr[a].phase := WaitFill;
     mshr[a].grant := GrantS;
   case WriteFull, WritePartial:
@@ -762,17 +835,56 @@ end;
 
 -- Fill landing at its requester
 
+-- The core has taken the error, so the home may hand the line out as soon as
+-- the notice reaches it
+procedure ReturnLine(n: NodeId);
+begin
+  if noticeq[n].valid then
+    mshr[n].phase := Returning;
+    undefine mshr[n].grant;
+    undefine mshr[n].ghost;
+  else
+    QueueNotice(n, mshr[n].line);
+    FreeMshr(n);
+  endif;
+end;
+
+procedure FailedFill(a: AgentId; s: SlotId);
+var l: LineId;
+begin
+  l := ring[s].line;
+  if a = BRIDGE then
+    assert mshr[a].msg = ReadOnce | ring[s].keep_shared "DMA write acked by the home with data";
+    FreeMshr(a);
+    return;
+  endif;
+  if cache[a][l].state != LineI then Invalidate(a, l); endif;
+
+  -- keep_shared marks a reply that granted nothing
+  if mshr[a].grant = GrantS | ring[s].keep_shared then
+    FreeMshr(a);
+  else
+    ReturnLine(a);
+  endif;
+end;
+
 procedure Fill(a: AgentId; s: SlotId);
 var l: LineId; v: Value;
 begin
   l := ring[s].line;
-  v := ring[s].data;
   assert mshr[a].phase = WaitFill & mshr[a].line = l "fill without a waiting request";
+  if ring[s].failed then
+    FailedFill(a, s);
+    return;
+  endif;
+  v := ring[s].data;
   assert v = mshr[a].ghost "fill data differs from the data served";
   if a = BRIDGE then
+    assert mshr[a].msg = ReadOnce "DMA write acked with data";
     FreeMshr(a);
     return;
   endif;
+  assert mshr[a].msg = ReadShared | mshr[a].msg = ReadUnique "fill for a request without data";
   switch mshr[a].grant
   case GrantS:
     if !mshr[a].stale then
@@ -807,8 +919,7 @@ begin
       assert ring[s].data = mem[l] "clean write-back differs from memory";
     endif;
     mem[l] := ring[s].data;
-    dirty[l] := false;
-    cached[l] := ring[s].keep_shared;
+    SetBits(l, false, ring[s].keep_shared);
     ClearSlot(s);
   case DmaWrite:
     if ring[s].partial then
@@ -817,14 +928,12 @@ begin
     BreakReservations(BRIDGE, l);
     latest[l] := NextValue(latest[l]);
     mem[l] := latest[l];
-    dirty[l] := false;
-    cached[l] := false;
+    SetBits(l, false, false);
     ClearSlot(s);
   case DataReply:
     assert ring[s].data = latest[l] "dirty reply carries stale data";
     mem[l] := ring[s].data;
-    dirty[l] := false;
-    cached[l] := true;
+    SetBits(l, false, true);
     ring[s].home_taken := true;
     if ring[s].requester_taken then ClearSlot(s); endif;
   endswitch;
@@ -865,8 +974,7 @@ begin
           ring[s].refused := true;
         else
           assert dirty[l] "notice for a line the home owns";
-          dirty[l] := false;
-          cached[l] := false;
+          SetBits(l, false, false);
           ClearSlot(s);
           removed := true;
         endif;
@@ -983,12 +1091,13 @@ begin
           ring[s].source := HOME;
           ring[s].dest := tracker[k].dest;
           ring[s].update_home := false;
-          ring[s].keep_shared := false;
+          ring[s].keep_shared := tracker[k].keep_shared;
           ring[s].partial := false;
+          ring[s].failed := tracker[k].failed;
           ring[s].requester_taken := false;
           ring[s].home_taken := false;
           ring[s].refused := false;
-          ring[s].data := tracker[k].data;
+          if !tracker[k].failed then ring[s].data := tracker[k].data; endif;
           undefine tracker[k];
           tracker[k].valid := false;
           done := true;
@@ -1008,6 +1117,7 @@ begin
         ring[s].dirty := blockq[a].dirty;
       endif;
       ring[s].partial := blockq[a].partial;
+      ring[s].failed := false;
       ring[s].requester_taken := false;
       ring[s].home_taken := false;
       ring[s].refused := false;
@@ -1057,11 +1167,11 @@ begin
         endif;
       endfor;
       if tracker[l].valid then
-        tracker[l].data := Shift(tracker[l].data, d);
+        if !tracker[l].failed then tracker[l].data := Shift(tracker[l].data, d); endif;
       endif;
       for s: SlotId do
         if s % 3 = 2 & ring[s].valid then
-          if ring[s].line = l & ring[s].kind != DmaWrite then
+          if ring[s].line = l & ring[s].kind != DmaWrite & !ring[s].failed then
             ring[s].data := Shift(ring[s].data, d);
           endif;
         endif;
@@ -1130,7 +1240,7 @@ begin
   endif;
 end;
 
--- Choice points inside one ring step: the home may nack for unknown state,
+-- Choice points inside one ring step: the home may nack for a state-cache miss,
 -- the home may leave a block or notice on the ring once, and an Exclusive
 -- owner may find its L1 holding the line on a WritePartial.
 function SlotAt(p: SlotId): SlotId;
@@ -1138,17 +1248,17 @@ begin
   return (p + STAGES - rot) % STAGES;
 end;
 
-function HomeUnknownChoice(): boolean;
+function HomeMissChoice(): boolean;
 var s: SlotId; l: LineId;
 begin
   s := SlotAt(AgentPosition(HOME));
-  if !HOME_UNKNOWN_NACKS | !Adversary() | s % 3 >= LINES then return false; endif;
+  if !HOME_MISS_NACKS | !Adversary() | s % 3 >= LINES then return false; endif;
   l := s % 3;
   if !latch[HOME][l].valid | latch[HOME][l].mine | ring[s].resp != RespNone
      | escrec[HOME][l].timer > 0 then
     return false;
   endif;
-  return !UNKNOWN_ONCE | !mshr[latch[HOME][l].source].home_nacked;
+  return !MISS_NACK_ONCE | !mshr[latch[HOME][l].source].home_nacked;
 end;
 
 function HomeRefuseChoice(): boolean;
@@ -1221,7 +1331,7 @@ end;
 ruleset choice: 0..15 do
   rule "ring step"
     !CoreOverdue() &
-    ((choice & 1) = 0 | HomeUnknownChoice())
+    ((choice & 1) = 0 | HomeMissChoice())
     & ((choice & 2) = 0 | HomeRefuseChoice())
     & ((choice & 4) = 0 | L1Choice())
     & ((choice & 8) = 0 | RoomChoice())
@@ -1450,6 +1560,96 @@ ruleset n: NodeId; l: LineId do
   end;
 endruleset;
 
+ruleset n: NodeId do
+  rule "failed line returned"
+    mshr[n].phase = Returning & !noticeq[n].valid
+  ==>
+  begin
+    QueueNotice(n, mshr[n].line);
+    FreeMshr(n);
+  end;
+endruleset;
+
+-- Home state entry and memory errors
+
+-- A live escalation record pins the entry in the state cache
+function EntryPinned(): boolean;
+begin
+  for l: LineId do
+    if escrec[HOME][l].timer > 0 then return true; endif;
+  endfor;
+  return false;
+end;
+
+function EntryUnknown(): boolean;
+begin
+  for l: LineId do
+    if Unknown(l) then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- The entry is written back and every later read of it fails. A good merge
+-- writes an unknown line back with memory's own bits, so only the known lines
+-- change memory's copy. Lines that no scenario uses stay known, which changes
+-- nothing for them.
+rule "state entry given up"
+  give_ups < GIVE_UPS & Adversary() & !EntryPinned()
+==>
+begin
+  for l: LineId do
+    if LineUsed(l) then
+      if !Unknown(l) then
+        mem_dirty[l] := dirty[l];
+        mem_cached[l] := cached[l];
+      endif;
+      dirty[l] := true;
+      cached[l] := true;
+    endif;
+  endfor;
+  give_ups := give_ups + 1;
+end;
+
+-- The entry is evicted and read well again. Lines of the entry that the model
+-- does not have may have been updated, so any entry with an unknown line may
+-- be partly known and merged. A good merge and a dropped entry both give each
+-- unknown line memory's bits. A failed merge writes the unknown lines back with
+-- both bits set, and the next read finds them unknown again.
+ruleset merged: boolean do
+  rule "state entry read again"
+    EntryUnknown() & !EntryPinned()
+  ==>
+  begin
+    for l: LineId do
+      if Unknown(l) then
+        if merged then
+          dirty[l] := mem_dirty[l];
+          cached[l] := mem_cached[l];
+          if !Unknown(l) then
+            undefine mem_dirty[l];
+            undefine mem_cached[l];
+          endif;
+        else
+          mem_dirty[l] := true;
+          mem_cached[l] := true;
+        endif;
+      endif;
+    endfor;
+  end;
+endruleset;
+
+-- An AXI read error on the data of a reply the home has acked
+ruleset l: LineId do
+  rule "memory read error"
+    read_errors < READ_ERRORS & Adversary() & tracker[l].valid & !tracker[l].failed
+  ==>
+  begin
+    tracker[l].failed := true;
+    undefine tracker[l].data;
+    read_errors := read_errors + 1;
+  end;
+endruleset;
+
 -- Power-down of one node: drain, write back, wait for the windows, bypass, wake cold
 
 -- Windows counted in commits read closed a few stages early between two passes
@@ -1553,11 +1753,15 @@ begin
   for l: LineId do
     dirty[l] := false;
     cached[l] := false;
+    undefine mem_dirty[l];
+    undefine mem_cached[l];
     mem[l] := 0;
     latest[l] := 0;
     undefine tracker[l];
     tracker[l].valid := false;
   endfor;
+  give_ups := 0;
+  read_errors := 0;
   grant_valid := false;
   undefine grant_to;
   for n: NodeId do
