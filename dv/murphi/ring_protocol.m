@@ -50,6 +50,10 @@ const
   -- before the Upgrade arrives, the home acks it without data and the node
   -- owns a line it does not hold. Setting this opens the home's window on
   -- that answer, as after a FlushLine ack, and lets a run check the rest.
+  -- The default run stops at that failure. With this set, the default run,
+  -- Dma alone and Atomics with two give-ups found no error and were searched
+  -- to the end. TwoLines was stopped at 900 s without an error, which
+  -- proves nothing for it, and Core, CrossLines and PowerDown were not run.
   UNKNOWN_ANSWER_WINDOW: false;
 
   -- Size of each scenario: nodes whose cores issue requests, lines used,
