@@ -44,17 +44,13 @@ const
   -- read of a reply's data may fail READ_ERRORS times
   GIVE_UPS: 1;
   READ_ERRORS: 1;
-  -- The home opens no window when it answers for an unknown line. A node
-  -- whose Upgrade is on the ring drops its copy under rule 2 when such an
-  -- answer acks another invalidating probe, and if the entry is read well
-  -- before the Upgrade arrives, the home acks it without data and the node
-  -- owns a line it does not hold. Setting this opens the home's window on
-  -- that answer, as after a FlushLine ack, and lets a run check the rest.
-  -- The default run stops at that failure. With this set, the default run,
-  -- Dma alone and Atomics with two give-ups found no error and were searched
-  -- to the end. TwoLines was stopped at 900 s without an error, which
-  -- proves nothing for it, and Core, CrossLines and PowerDown were not run.
-  UNKNOWN_ANSWER_WINDOW: false;
+  -- The home opens its window when it answers an invalidating probe for an
+  -- unknown line, as after a FlushLine ack. Without it a node whose Upgrade
+  -- is on the ring drops its copy under rule 2 when such an answer acks
+  -- another invalidating probe, and if the entry is read well before the
+  -- Upgrade arrives, the home acks it without data and the node owns a line
+  -- it does not hold. Clearing this shows that case.
+  UNKNOWN_ANSWER_WINDOW: true;
 
   -- Size of each scenario: nodes whose cores issue requests, lines used,
   -- requests outstanding at once over all nodes and the bridge, and whether
