@@ -413,6 +413,18 @@ were laid out.
      - Every snoop command that takes the line or its write permission
        clears the reservation.
      - make model, ``sc_fail_intervening_store``
+   * - P6
+     - Node 0 holds a line S with its ``Upgrade`` on the ring. Node 1's
+       ``ReadUnique`` reaches the home first while the line's entry is
+       given up and gets the error answer, and node 0, downstream, drops
+       its copy on the acked probe. The entry is read well again before the
+       ``Upgrade`` arrives, and the home, owner with ``dirty`` clear, acks
+       it without data, so node 0 owns a line it does not hold.
+     - high
+     - The error answer to an invalidating probe opens the home's window,
+       as a granted one does (rule 11), so the ``Upgrade`` is nacked and
+       comes back as a ``ReadUnique``.
+     - make model (the ring model's give-up scenarios)
    * - F1
      - The probe grant's reserved frame moved on by one every loop. The
        slot stamped for the holder often still carried a probe or notice of

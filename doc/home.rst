@@ -281,6 +281,12 @@ in memory. Had node 2 sent a ``ReadUnique`` and then a notice, the notice
 could reach us after the entry has been read well again and clear
 ``dirty`` of the line that node 5 owns.
 
+The error answer to an invalidating probe opens our transfer window, as a
+granted one does. Sharers drop their copies on that ack, and a sharer whose
+``Upgrade`` was already on the ring would otherwise find us owner again if
+the entry is read well in between, and we would ack the ``Upgrade`` without
+data.
+
 DMA writes are answered the same way. An ack with ``data_follows`` tells the
 bridge that it has not become owner, and it ends the write line with
 ``error`` when our reply arrives, sending no ``DmaWrite``, so the AXI write

@@ -258,8 +258,9 @@ checks.
     message.
 
 11. **The home's window also follows a FlushLine ack.** The home opens its
-    transfer window when it acks any invalidating probe, ``FlushLine``
-    included, although a flush moves no ownership. A node whose ``Upgrade``
+    transfer window when it acks any invalidating probe, ``FlushLine`` and
+    the error answer for an unknown line included, although neither moves
+    ownership. A node whose ``Upgrade``
     was inserted before an acked flush passed it has dropped its copy under
     rule 6, and its ``Upgrade`` reaches the home less than one loop later.
     Without the window the home, still owner with ``dirty`` clear, would
@@ -893,8 +894,11 @@ frees it. The message is lost, and the protocol recovers as follows:
   them with ``data_follows`` and no ``exclusive`` and sends a ``DataReply``
   with ``error`` and ``keep_shared``, so the request ends as after an AXI
   read error, but the requester has been granted nothing and returns
-  nothing. The home changes no bits on such an ack and opens no window,
-  and a node owner downstream keeps its line under rule 1. A block or
+  nothing. The home changes no bits on such an ack, and a node owner
+  downstream keeps its line under rule 1. After an invalidating probe the
+  ack still opens the home's window (rule 11), because sharers have
+  dropped their copies and the entry may be read well again before a
+  sharer's ``Upgrade`` arrives. A block or
   notice for an unknown line is taken as usual and sets the line's bits as
   the table of bit changes says. Each of those changes gives both bits a
   value that does not depend on the old ones, so the line is known from
