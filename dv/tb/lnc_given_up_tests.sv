@@ -613,6 +613,302 @@ package lnc_given_up_tests_pkg;
       check_protocol(test);
     endtask
 
+    // Upgrade racing the re-read of a given-up entry
+
+    localparam int unsigned HeldRead = 2000;
+
+    // A line of another entry of the given-up entry's state-cache set
+    function line_addr_t set_line(int unsigned way, int unsigned index);
+      int unsigned sets;
+      sets = cfg.state_cache_entries / StateWays;
+      return entry_line(GivenUpHome, GivenUpEntry + way * sets, index);
+    endfunction
+
+    // Let a held read of the given entry address return in this cycle
+    function int release_read(int home, addr_t entry);
+      lnc_axi_mem_model memory;
+      int released;
+      memory = env.memories[home];
+      released = 0;
+      foreach (memory.reads[i]) begin
+        if (memory.reads[i].ax.addr >= entry && memory.reads[i].ax.addr <= entry + 40'd31 &&
+            memory.reads[i].due > memory.cycle) begin
+          memory.reads[i].due = memory.cycle;
+          released++;
+        end
+      end
+      return released;
+    endfunction
+
+    // One point of the sweep. Core 0 holds the line S and stores to it while
+    // core 1's ReadUnique of the line gets the error answer. The set holds
+    // the entries of the first two CleanLines when the race starts. The
+    // other way is then taken by a fill of the set's fourth entry (pushed
+    // during the failing reads, its read held back), so a CleanLine of a line
+    // of the second entry can only evict the given-up entry, and a read of
+    // another line of it by core 2 then reads it well. Offsets are cycles after the fourth failed read of
+    // the entry. Returns whether core 0's Upgrade passed the home after the
+    // good read and within one loop of the error answer.
+    task upgrade_window_point(string test, int unsigned point, int unsigned latency,
+                              int unsigned evict_at, int unsigned release_at,
+                              int unsigned upgrade_at, output bit reached,
+                              output longint margin);
+      string where;
+      line_addr_t line;
+      line_addr_t trigger_line;
+      addr_t addr;
+      addr_t held_entry;
+      logic [63:0] old_word;
+      logic [63:0] writer_value;
+      logic [63:0] requester_value;
+      logic [63:0] expected;
+      int writer;
+      int requester;
+      int helper;
+      int unsigned failed;
+      int unsigned good;
+      int unsigned loop;
+      longint start;
+      longint failed_at;
+      longint now;
+      longint error_at;
+      longint good_at[$];
+      longint passes[$];
+      lnc_core_op op;
+      lnc_core_op write;
+      lnc_core_op upgrade;
+      lnc_core_op holder;
+      lnc_core_op evictor;
+      lnc_core_op trigger;
+      lnc_core_op ops[$];
+      bit pushed_holder;
+      bit pushed_evictor;
+      bit pushed_trigger;
+      bit pushed_upgrade;
+      bit released;
+      bit done;
+      writer = 0;
+      requester = 1;
+      helper = 2;
+      loop = loop_cycles();
+      if (point >= 48) give_up($sformatf("%s: point %0d has no fresh line in the entry", test, point));
+      line = entry_line(GivenUpHome, GivenUpEntry, 'h20 + point);
+      trigger_line = entry_line(GivenUpHome, GivenUpEntry, 'h50 + point);
+      addr = addr_of(line) + 40'd8;
+      writer_value = 64'h6e08_0000_0000_0000 | 64'(point);
+      requester_value = 64'h6e09_0000_0000_0000 | 64'(point);
+      where = $sformatf("%s point %0d (latency %0d, evict at +%0d, release at +%0d, Upgrade at +%0d)",
+                        test, point, latency, evict_at, release_at, upgrade_at);
+
+      // The entry is pushed out first, so it is read well again whatever the
+      // last point left in the cache. The CleanLines reuse the same lines of
+      // the other entries at every point to stay inside those entries.
+      env.memories[GivenUpHome].read_latency = 20;
+      eviction_round = 0;
+      evict_entry(where, helper);
+
+      // Two sharers, and the entry written back with the line cached
+      load(helper, addr, op);
+      load(writer, addr, op);
+      if (op.error || !env.cores[writer].holds(line) || env.cores[writer].l1[line].state != LineS)
+        give_up($sformatf("%s: core%0d's read ended with %s and left no S copy", where, writer,
+                          outcome(op)));
+      old_word = op.result;
+      evict_written(where, helper, "two nodes shared its line");
+
+      // Core 1's ReadUnique while every read of the entry fails
+      env.memories[GivenUpHome].read_latency = latency;
+      held_entry = entry_addr(set_line(3, 0));
+      env.memories[GivenUpHome].slow_reads(held_entry, held_entry + 40'd31, HeldRead);
+      lnc_ring_stats::watch(line);
+      fail_entry();
+      failed = failing[0].answered;
+      good = good_reads.answered;
+      write = make_op(OpStore, addr, 8, requester_value);
+      upgrade = make_op(OpStore, addr, 8, writer_value);
+      holder = make_op(OpClean, addr_of(set_line(3, 'h40 + point)));
+      evictor = make_op(OpClean, addr_of(set_line(1, 'h40 + point)));
+      trigger = make_op(OpLoad, addr_of(trigger_line));
+      env.cores[requester].push(write);
+      start = env.ref_model.cycle;
+      failed_at = -1;
+      pushed_holder = 1'b0;
+      pushed_evictor = 1'b0;
+      pushed_trigger = 1'b0;
+      pushed_upgrade = 1'b0;
+      released = 1'b0;
+      while (!(pushed_upgrade && upgrade.done && write.done && holder.done && evictor.done &&
+               trigger.done) && env.ref_model.cycle - start < env.ref_model.request_timeout) begin
+        env.cycles(1);
+        now = lnc_ring_stats::now;
+        if (failing[0].answered - failed >= 2 && !pushed_holder) begin
+          env.cores[helper].push(holder);
+          pushed_holder = 1'b1;
+        end
+        if (failing[0].answered - failed == FillReads && failed_at < 0) begin
+          heal_entry();
+          failed_at = now;
+        end
+        if (good_reads.answered != good) begin
+          good_at.push_back(now);
+          good = good_reads.answered;
+        end
+        if (failed_at < 0) continue;
+        if (!pushed_evictor && now >= failed_at + evict_at) begin
+          env.cores[requester].push(evictor);
+          pushed_evictor = 1'b1;
+        end
+        if (!pushed_trigger && now >= failed_at + evict_at + 4) begin
+          env.cores[helper].push(trigger);
+          pushed_trigger = 1'b1;
+        end
+        if (!released && now >= failed_at + evict_at + release_at) begin
+          void'(release_read(GivenUpHome, held_entry));
+          released = 1'b1;
+        end
+        if (!pushed_upgrade && now >= failed_at + upgrade_at) begin
+          env.cores[writer].push(upgrade);
+          pushed_upgrade = 1'b1;
+        end
+      end
+      lnc_ring_stats::watching = 1'b0;
+      env.memories[GivenUpHome].clear_slow_reads();
+      void'(release_read(GivenUpHome, held_entry));
+      env.memories[GivenUpHome].read_latency = 20;
+      ops.push_back(write);
+      ops.push_back(upgrade);
+      ops.push_back(holder);
+      ops.push_back(evictor);
+      ops.push_back(trigger);
+      wait_until(ops, start, env.ref_model.request_timeout, done);
+      if (failed_at < 0)
+        give_up($sformatf("%s: the home read entry 0x%010h %0d times, not %0d", where, given_entry,
+                          failing[0].answered - failed, FillReads));
+      if (!done || !pushed_upgrade) report_entry_hang(where, writer, GivenUpHome, failing);
+      foreach (ops[i]) note(ops[i]);
+
+      // The error answer and the Upgrade's passes of the home, from the ring
+      error_at = -1;
+      foreach (lnc_ring_stats::watch_ack_cycle[i])
+        if (lnc_ring_stats::watch_ack_stop[i] == home_stop_id(GivenUpHome) &&
+            lnc_ring_stats::watch_ack_source[i] == stop_id_t'(requester) && error_at < 0)
+          error_at = lnc_ring_stats::watch_ack_cycle[i];
+      // Passes are taken from the home's acks of core 0's probes. The
+      // monitor's insert records count in another cycle base and skip tags it
+      // still sees open, so an Upgrade that the home nacked is not seen here.
+      foreach (lnc_ring_stats::watch_ack_cycle[i])
+        if (lnc_ring_stats::watch_ack_stop[i] == home_stop_id(GivenUpHome) &&
+            lnc_ring_stats::watch_ack_source[i] == stop_id_t'(writer))
+          passes.push_back(lnc_ring_stats::watch_ack_cycle[i]);
+      // The margin is how many cycles after the Upgrade's pass the good read
+      // returned, for the best pair of the point (zero or less reaches)
+      reached = 1'b0;
+      margin = -1;
+      if (write.error && error_at >= 0) begin
+        foreach (passes[i]) begin
+          if (passes[i] <= error_at || passes[i] > error_at + loop + 1) continue;
+          foreach (good_at[j]) begin
+            if (good_at[j] <= error_at) continue;
+            if (margin < 0 || good_at[j] + latency - passes[i] < margin)
+              margin = good_at[j] + latency - passes[i];
+            if (good_at[j] + latency <= passes[i]) reached = 1'b1;
+          end
+        end
+      end
+      begin
+        string pass_text;
+        string good_text;
+        pass_text = "";
+        good_text = "";
+        foreach (passes[i]) pass_text = {pass_text, $sformatf(" %0d", passes[i] - failed_at)};
+        foreach (good_at[i]) good_text = {good_text, $sformatf(" %0d", good_at[i] - failed_at)};
+        $display("%s: core%0d's ReadUnique %s, acked by the home at %0d; core%0d's store sent as %s, %s; Upgrade passes at%s; good entry reads at%s; %s",
+                 where, requester, outcome(write), error_at >= 0 ? error_at - failed_at : -1,
+                 writer, core_op_name(upgrade.sent), outcome(upgrade), pass_text, good_text,
+                 reached ? "window case reached" : (margin >= 0 ? $sformatf(
+                 "good read %0d cycles after the Upgrade in the window", margin) :
+                 "no Upgrade in the window after a good read"));
+      end
+
+      // Data, from which stores completed
+      if (upgrade.error && write.error) expected = old_word;
+      else if (write.error) expected = writer_value;
+      else if (upgrade.error) expected = requester_value;
+      else if (upgrade.finished > write.finished) expected = writer_value;
+      else expected = requester_value;
+      if (!upgrade.error && !write.error)
+        $display("%s: both stores completed, core%0d's last", where,
+                 upgrade.finished > write.finished ? writer : requester);
+      // A point that left the entry given up is read well again first
+      env.cycles(SettleLoops * loop);
+      evict_entry(where, helper);
+      env.cycles(SettleLoops * loop);
+      expect_word($sformatf("%s: core%0d's read after the stores", where, helper), helper, addr,
+                  expected);
+      expect_word($sformatf("%s: core%0d's read after the stores", where, writer), writer, addr,
+                  expected);
+      op = make_op(OpStore, addr, 8, expected + 1);
+      finish_op($sformatf("%s: core%0d's store after the race", where, requester), requester, op,
+                GivenUpHome, failing);
+      if (op.error)
+        env.fail($sformatf("%s: core%0d's store after the race ended with %s", where, requester,
+                           outcome(op)));
+      expect_word($sformatf("%s: core%0d's read of core%0d's last store", where, writer,
+                            requester), writer, addr, expected + 1);
+    endtask
+
+    // A load that may hit, checked here and by the reference model
+    task expect_word(string what, int core, addr_t addr, logic [63:0] value);
+      lnc_core_op op;
+      int unsigned checked;
+      checked = env.ref_model.loads_checked;
+      op = make_op(OpLoad, addr);
+      finish_op(what, core, op, GivenUpHome, failing);
+      if (op.error || op.result !== value)
+        env.fail($sformatf("%s ended with %s, word %0h, not %0h", what, outcome(op), op.result,
+                           value));
+      if (env.ref_model.loads_checked == checked)
+        env.fail($sformatf("%s: the reference model checked no data", what));
+    endtask
+
+    // The sweep runs the race at two memory latencies and a range of
+    // offsets, and must put at least one Upgrade inside the window
+    task dir_given_up_upgrade_window();
+      string test;
+      int unsigned latencies[2] = '{1, 4};
+      int unsigned point;
+      int unsigned reached_count;
+      bit reached;
+      longint margin;
+      longint closest;
+      test = "dir_given_up_upgrade_window";
+      if (!passes_first(stop_id_t'(1), home_stop_id(GivenUpHome), stop_id_t'(0)))
+        give_up($sformatf("%s: node 1's probe does not pass the home before node 0", test));
+      watch_entry(test, entry_line(GivenUpHome, GivenUpEntry, 'h40));
+      point = 0;
+      reached_count = 0;
+      closest = -1;
+      foreach (latencies[l]) begin
+        for (int unsigned evict_at = 9; evict_at <= 17; evict_at += 4) begin
+          for (int unsigned release_at = 16; release_at <= 20; release_at += 4) begin
+            for (int unsigned upgrade_at = evict_at + 4; upgrade_at <= evict_at + 16;
+                 upgrade_at += 6) begin
+              upgrade_window_point(test, point, latencies[l], evict_at, release_at, upgrade_at,
+                                   reached, margin);
+              if (reached) reached_count++;
+              if (margin >= 0 && (closest < 0 || margin < closest)) closest = margin;
+              point++;
+            end
+          end
+        end
+      end
+      $display("%s: %0d of %0d sweep points put core 0's Upgrade past the home after the entry was read again and within one loop of the error answer; closest miss %0d cycles",
+               test, reached_count, point, closest);
+      require(reached_count > 0, $sformatf(
+              "%s: no sweep point put the Upgrade past the home inside the window", test));
+      check_protocol(test);
+    endtask
+
     virtual task run_named(string name, int unsigned size, output bit found);
       found = 1'b1;
       case (name)
@@ -624,6 +920,7 @@ package lnc_given_up_tests_pkg;
         "dir_given_up_late_notice": dir_given_up_late_notice();
         "dir_given_up_merge_fails": given_up_hand_back("dir_given_up_merge_fails", HandWriteBack, 1'b1);
         "dir_given_up_upgrade_error": dir_given_up_upgrade_error();
+        "dir_given_up_upgrade_window": dir_given_up_upgrade_window();
         default: super.run_named(name, size, found);
       endcase
     endtask
