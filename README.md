@@ -60,8 +60,9 @@ This tree is the candidate for release 1.0, and its figures were
 measured on commit `178de5b` unless a figure names another commit. Later
 commits change the node, the home, the ring stop, the register block and
 the I/O bridge. Synthesis of the full-size design, the layouts and the
-netlist test were made again on the RTL of commit `35a89ac`, which is the
-RTL of this tree. Every unit is built
+netlist test were made again on the RTL of commit `ca35fcb`, which is the
+RTL of this tree (the layouts of units that it did not change come from
+earlier commits with the same RTL of those units). Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
 two homes, the I/O bridge, the power manager and the register block.
@@ -113,9 +114,9 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-sim`, `tb/snoop_filter` | 9.8% to 17.9% of the probes passing each node on private streams that miss in the L2 (seed 22), and 9.9% to 23.7% on seeds 5, 77 and 1234 (commit `b60b9c8`): met |
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7, full size | `make synth` | 1 of 13 units misses in the netlist, the L2 by 94.1 ps on its tag compare, total negative slack −2,162 ps, every other unit met (commit `35a89ac`, same RTL); synthesis' layout estimate is 187 ps short on the same compare: missed by 94.1 ps in the L2 |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (commit `35a89ac`), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), setup slack at least +36.9 ps at WC (the I/O bridge) and hold slack at least +13.0 ps at BC (the I/O bridge): met |
-| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `35a89ac`, every control output known after reset: met |
+| 450 MHz on ASAP7, full size | `make synth` | 1 of 13 units misses in the netlist, the home by 12.9 ps on one path from its stop's parity check into the reply buffers' free index, total negative slack −12.9 ps, every other unit met, the L2 by 6.5 ps (commit `ca35fcb`, same RTL); synthesis' layout estimate is 204 ps short on the L2's tag compare: missed by 12.9 ps in the home |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (the home on commit `ca35fcb`, the node on `1e319ed` and the other five units on `a4bd9af`, each with this tree's RTL of that unit), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), setup slack at least +17.1 ps at WC (the home) and hold slack at least +9.7 ps at BC (the node): met |
+| the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `ca35fcb`, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
 slots passing that stop that are occupied. The nack rate is nacks over
@@ -313,18 +314,21 @@ other test.
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
 | `tb/dir_c9_state_pressure_dma_limit31` | at a retry limit of 31, with DMA bursts and state-cache pressure on home 0, four core requests and two DMA reads wait longer than the proof configuration's 512-cycle fill timeout and end in `Error`; no stale data and no broken reissue bound was seen; whether the test should set `FILL_TIMEOUT` above its wait bound is not settled |
+| `tb/dir_given_up_upgrade_window_formal` | the sweep of an `Upgrade` racing another node's error answer for an unknown line never reaches its case: no point has the given-up entry read well again within the 12-cycle loop between that answer and the `Upgrade`'s pass of the home, and its reach count sees only `Upgrade`s that the home acked, so it could not count one that the window nacks; every data and protocol check passed; the case itself is covered by `make model` and `home/unknown_answer_window` |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Missed targets:
 
-- The full-size design misses 450 MHz in the netlist by 94.1 ps in the L2
-  (`make synth`, commit `35a89ac`), on the tag compare into
-  `u_tags.result_hit_way_q`. The node's RTL is the same as on commit
-  `75c93f5`, where the L2 met the clock by 45.8 ps and the home missed it
-  by 85.3 ps, before the home's record count was split. In synthesis a
-  change in one unit can move the slack of another by over 100 ps. The
-  node's layout, with the L2 reduced to 16 KiB, holds this path and meets
-  the clock by 59.7 ps.
+- The full-size design misses 450 MHz in the netlist by 12.9 ps in the
+  home (`make synth`, commit `ca35fcb`), on one path from its stop's
+  parity check (`parity_ok_q`) into the reply buffers' free index
+  (`u_replies.free_index_q`). On commit `35a89ac` the home met the clock by
+  40.3 ps and the L2 missed it by 94.1 ps on its tag compare, which now
+  meets it by 6.5 ps. In synthesis a change in one unit can move the slack
+  of another by over 100 ps. The home's own layout meets the clock by
+  17.1 ps. Synthesis' layout estimate is 204 ps short on the L2's tag
+  compare, which the node's layout, with the L2 reduced to 16 KiB, meets
+  by 55.1 ps.
 
 - Probe-slot utilization is 71.3% against 80% (`make test-known`,
   `tb/throughput`). The block slots leaving both homes are about 91%
