@@ -61,6 +61,7 @@ module tb_lnc_home_bench #(
     bit        dirty;
     bit        cached;
     int        index;
+    int        passed;
   } home_seen_t;
 
   typedef struct {
@@ -233,6 +234,33 @@ module tb_lnc_home_bench #(
   int count_dead_acks, count_dead_nacks;
   int count_dma_write_errors;
   int dead_acks_by_msg[string];
+
+  // Home transfer windows (Ring protocol, rule 11). An ack of an invalidating
+  // probe at cycle A makes the home nack every probe of the line passing it
+  // from A to A + Loop. The error answer for an unknown line opens the window
+  // as well. We keep the latest such ack per line and the probe it answered.
+  int window_from[MaxLines];
+  msg_e window_opener[MaxLines];
+  int ack_cycle[MaxLines];
+  int window_inside[string];
+  int window_edge[string];
+  int window_after[string];
+
+  // Window case: lines of the failing entry and of other entries of its set.
+  // A line is unsure once its entry reads well again but the home may still
+  // hold the given-up copy, and the first ack that can only come from one of
+  // the two settles every line of the entry.
+  bit window_case;
+  bit window_case_done;
+  bit window_refill;
+  int window_line;
+  int refill_line;
+  int set_lines[4];
+  bit unsure_line[MaxLines];
+  bit hold_reissue[Agents];
+  int watch_line = -1;
+  int upgrades_met_known;
+  int count_model_case;
 
   // Every failed check is counted, so the verdict cannot miss one
   int error_count;
@@ -639,7 +667,7 @@ module tb_lnc_home_bench #(
       end
       if (request[agent].filled) report($sformatf("agent %0d: fill for a nacked probe", agent));
       if (request[agent].msg == MsgUpgrade) request[agent].msg = MsgReadUnique;
-      request[agent].phase = Queued;
+      request[agent].phase = hold_reissue[agent] ? Idle : Queued;
       return;
     end
     case (request[agent].msg)
@@ -816,7 +844,8 @@ module tb_lnc_home_bench #(
     int index;
     hdr = view.hdr;
     for (int k = 3; k > 0; k--) home_seen[k] = home_seen[k-1];
-    home_seen[0] = '{valid: 1'b0, ours: 1'b0, hdr: '0, dirty: 1'b0, cached: 1'b0, index: 0};
+    home_seen[0] = '{valid: 1'b0, ours: 1'b0, hdr: '0, dirty: 1'b0, cached: 1'b0, index: 0,
+                     passed: 0};
     if (!view.valid) begin
       if (cmd.resp_write || cmd.remove || cmd.insert || take) begin
         report($sformatf("home acted on a slot that is not valid"));
@@ -831,6 +860,7 @@ module tb_lnc_home_bench #(
       home_seen[0].ours  = line_home(Cfg, hdr.line) == 0;
       home_seen[0].hdr   = hdr;
       home_seen[0].index = index;
+      home_seen[0].passed = cycle;
       if (index >= 0) begin
         home_seen[0].dirty  = ref_dirty[index];
         home_seen[0].cached = ref_cached[index];
@@ -857,6 +887,10 @@ module tb_lnc_home_bench #(
           report($sformatf("home overwrote an answer for line %h", probe.hdr.line));
       end else if (!cmd.resp_write) begin
         count_silent++;
+        if (in_window(probe)) begin
+          report($sformatf("home silent on %s of line %h inside its window", probe.hdr.msg.name(),
+                           probe.hdr.line));
+        end
         if (unknown_line[probe.index]) begin
           report($sformatf("home silent on line %h, whose state entry it cannot read",
                            probe.hdr.line));
@@ -870,12 +904,31 @@ module tb_lnc_home_bench #(
       end else if (cmd.resp.nack) begin
         count_nack++;
         if (unknown_line[probe.index]) count_dead_nacks++;
-      end else if (unknown_line[probe.index]) begin
-        count_ack++;
-        apply_unknown_ack(probe);
+        if (in_window(probe)) begin
+          string key;
+          key = {window_opener[probe.index].name(), "/", probe.hdr.msg.name()};
+          window_inside[key]++;
+          if (probe.passed == window_from[probe.index] + Loop) window_edge[key]++;
+        end
       end else begin
         count_ack++;
-        apply_ack(probe);
+        if (in_window(probe)) begin
+          report($sformatf("home acked %s of line %h %0d cycles after acking %s, inside its window",
+                           probe.hdr.msg.name(), probe.hdr.line,
+                           probe.passed - window_from[probe.index],
+                           window_opener[probe.index].name()));
+        end else if (probe.passed > window_from[probe.index] + Loop &&
+                     probe.passed <= window_from[probe.index] + Loop + 3) begin
+          window_after[{window_opener[probe.index].name(), "/", probe.hdr.msg.name()}]++;
+        end
+        if (unsure_line[probe.index] && settles_known(probe)) settle_entry(probe.index);
+        if (unknown_line[probe.index]) apply_unknown_ack(probe);
+        else apply_ack(probe);
+        ack_cycle[probe.index] = cycle;
+        if (is_invalidating(probe.hdr.msg)) begin
+          window_from[probe.index] = cycle;
+          window_opener[probe.index] = probe.hdr.msg;
+        end
       end
     end else if (cmd.resp_write) begin
       report($sformatf("home wrote a response with no probe one frame ahead"));
@@ -925,6 +978,39 @@ module tb_lnc_home_bench #(
     if (cmd.insert) begin
       if (cmd.remove) count_refill++;
       check_reply(cmd.insert_hdr, insert_data);
+    end
+  endfunction
+
+  function automatic bit in_window(home_seen_t probe);
+    return probe.passed >= window_from[probe.index] &&
+        probe.passed <= window_from[probe.index] + Loop;
+  endfunction
+
+  // The ack of an unsure line shows whether the home read its entry again: a
+  // known line with both bits clear gets E for a ReadShared and no data for
+  // an Upgrade, the error answer never does. The window case sends no other
+  // probe to an unsure line.
+  function automatic bit settles_known(home_seen_t probe);
+    case (probe.hdr.msg)
+      MsgReadShared: return cmd.resp.exclusive;
+      MsgUpgrade: return !cmd.resp.data_follows;
+      default: begin
+        report($sformatf("%s of unsure line %h cannot be judged", probe.hdr.msg.name(),
+                         probe.hdr.line));
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function automatic void settle_entry(int index);
+    for (int l = 0; l < pool_lines; l++) begin
+      if (state_entry_of(lines[l]) == state_entry_of(lines[index])) begin
+        if (ref_dirty[l] || ref_cached[l]) begin
+          report($sformatf("line %h of a given-up entry has bits in the reference", lines[l]));
+        end
+        unsure_line[l]  = 1'b0;
+        unknown_line[l] = 1'b0;
+      end
     end
   endfunction
 
@@ -1231,7 +1317,7 @@ module tb_lnc_home_bench #(
       end
     end
     for (int k = 0; k < 4; k++)
-      home_seen[k] = '{valid: 0, ours: 0, hdr: '0, dirty: 0, cached: 0, index: 0};
+      home_seen[k] = '{valid: 0, ours: 0, hdr: '0, dirty: 0, cached: 0, index: 0, passed: 0};
     expected.delete();
     grant_valid = 1'b0;
     grant_stop = '0;
@@ -1245,6 +1331,9 @@ module tb_lnc_home_bench #(
       ref_cached[l] = 1'b0;
       ref_memory[l] = u_mem.read_line(lines[l]);
       unknown_line[l] = dead_line[l];
+      unsure_line[l] = 1'b0;
+      window_from[l] = -(1 << 20);
+      ack_cycle[l] = 0;
     end
     stamp = Stages - MasterStage - 1;
     model_init_done = 0;
@@ -1401,6 +1490,270 @@ module tb_lnc_home_bench #(
     revive_done = 1;
   endtask
 
+  // Two more lines in the state entry of line 1, which fails every read, and
+  // four lines of other entries of its state-cache set
+  function automatic void add_window_lines();
+    int sets;
+    int entry;
+    if (dead_count < 1) begin
+      report("the window case needs a failing state entry");
+      return;
+    end
+    for (int k = 0; k < 2; k++) begin
+      line_addr_t line;
+      do begin
+        line = (lines[1] & ~line_addr_t'(8'hff)) | line_addr_t'($urandom_range(255) & 8'hfd);
+      end while (index_of.exists(line));
+      lines[pool_lines] = line;
+      index_of[line] = pool_lines;
+      if (k == 0) window_line = pool_lines;
+      else refill_line = pool_lines;
+      pool_lines++;
+    end
+
+    // Entry e holds lines 256e to 256e + 255 of home 0, and sits in set e mod sets
+    sets = Cfg.state_cache_entries / 2;
+    entry = int'(lines[1] >> 8);
+    if (!model_case_fits()) return;
+    for (int k = 0; k < 4; k++) begin
+      line_addr_t line;
+      int other;
+      do begin
+        other = (entry % sets) + sets * $urandom_range((((1 << (Cfg.mem_bytes_log2 - 14)) - 1) /
+                                                        sets) - 1);
+        line = line_addr_t'(other << 8) | line_addr_t'($urandom_range(255) & 8'hfd);
+      end while (other == entry || index_of.exists(line) ||
+                 u_mem.dead_entry.exists(state_entry_of(line)));
+      lines[pool_lines] = line;
+      index_of[line] = pool_lines;
+      set_lines[k] = pool_lines;
+      pool_lines++;
+    end
+  endfunction
+
+  // The model case needs four entries in the set of the failing one
+  function automatic bit model_case_fits();
+    return (1 << (Cfg.mem_bytes_log2 - 14)) / (Cfg.state_cache_entries / 2) >= 4;
+  endfunction
+
+  task automatic wait_done(int agent, string what);
+    int start;
+    start = cycle;
+    while (request[agent].active && cycle - start < DeadLimit) @(negedge clk);
+    if (request[agent].active) begin
+      report($sformatf("%s: %s of line %h by agent %0d open after %0d reissues", what,
+                       request[agent].msg.name(), lines[request[agent].index], agent,
+                       request[agent].retries));
+    end
+  endtask
+
+  task automatic wait_ack(int index, int previous, string what);
+    int start;
+    start = cycle;
+    while (ack_cycle[index] == previous && cycle - start < DeadLimit) @(negedge clk);
+    if (ack_cycle[index] == previous) begin
+      report($sformatf("%s: line %h never acked", what, lines[index]));
+    end
+  endtask
+
+  function automatic void issue(int agent, int index, msg_e msg);
+    if (agent == Bridge && msg inside {MsgWriteFull, MsgWritePartial}) begin
+      start_dma_write(index, msg);
+    end else begin
+      start_read(agent, index);
+      request[agent].msg = msg;
+    end
+  endfunction
+
+  // Owned lines of the set go back to the home, so they can be read again
+  task automatic release_set_lines();
+    for (int a = 0; a < Bridge; a++) begin
+      foreach (set_lines[k]) begin
+        if (state[a][set_lines[k]] inside {LineE, LineM}) begin
+          queue_block(a, MsgEvictNotice, set_lines[k], HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+        end
+        state[a][set_lines[k]] = LineI;
+      end
+      if (state[a][refill_line] inside {LineE, LineM}) begin
+        queue_block(a, MsgEvictNotice, refill_line, HomeId, '0, 1'b0, 1'b0, 1'b0, '0, '0, 1'b1);
+      end
+      state[a][refill_line] = LineI;
+    end
+    wait_quiet(5000);
+  endtask
+
+  // An invalidating probe to an unknown line gets the error answer, and a
+  // second probe follows it after a delay of 0 to Loop + 9 cycles. The
+  // reference decides from the cycle it passes the home whether it falls in
+  // the window. The second agent sits close to the home, so its probe
+  // arrives soon after its start.
+  task automatic window_sweep(int first, msg_e first_msg, msg_e second_msg);
+    int second;
+    string key;
+    second = 7;
+    key = {first_msg.name(), "/", second_msg.name()};
+    for (int delay = 0; delay <= Loop + 9; delay++) begin
+      int previous;
+      previous = ack_cycle[window_line];
+      issue(first, window_line, first_msg);
+      wait_ack(window_line, previous, key);
+      repeat (delay) @(negedge clk);
+      if (second_msg == MsgUpgrade) state[second][window_line] = LineS;
+      issue(second, window_line, second_msg);
+      wait_done(first, key);
+      wait_done(second, key);
+      if (!done_error[first] || !done_error[second] || state[second][window_line] != LineI) begin
+        report($sformatf("%s: a request to unknown line %h ended without error", key,
+                         lines[window_line]));
+      end
+      wait_quiet(5000);
+    end
+    // The bridge nacks every probe of the line until its own error reply
+    // arrives, which is after the window closes, so behind a DMA write only
+    // the nacks inside the window are seen at the home
+    if (first == Bridge ? window_inside[key] == 0 : window_edge[key] == 0 ||
+        window_after[key] == 0) begin
+      report($sformatf("%s: %0d nacks in the window, %0d in its last cycle, %0d answers just after",
+                       key, window_inside[key], window_edge[key], window_after[key]));
+    end
+  endtask
+
+  // The counterexample of rule 7. Agent 0 holds the line S and has its
+  // Upgrade on the ring when agent 7's ReadUnique gets the error answer and
+  // passes agent 0, which drops its copy. The entry then reads well, and is
+  // read again before the Upgrade arrives: a miss of another entry of the set
+  // fills the other way just before the ReadUnique passes, so the next miss
+  // must evict the entry, and a ReadShared of another of its lines fills it
+  // again from a fast memory. The timing is swept until the Upgrade meets
+  // the known line.
+  task automatic model_case(int lead, int gap, int lag);
+    int previous;
+    int meetings;
+    int start;
+    int latency;
+    int ready;
+
+    // Given-up entry in the set, next to one of the set's lines
+    u_mem.dead_entry[state_entry_of(lines[1])] = 1'b1;
+    for (int l = 0; l < pool_lines; l++) begin
+      if (state_entry_of(lines[l]) == state_entry_of(lines[1])) begin
+        unknown_line[l] = 1'b1;
+        unsure_line[l]  = 1'b0;
+      end
+    end
+    run_request(Bridge, set_lines[0], MsgReadOnce, "model case");
+    run_request(Bridge, set_lines[1], MsgReadOnce, "model case");
+    run_request(Bridge, window_line, MsgReadOnce, "model case");
+    if (!done_error[Bridge]) report("model case: the given-up entry answered without error");
+
+    latency = u_mem.latency;
+    ready = u_mem.ready_percent;
+    u_mem.latency = 1;
+    u_mem.ready_percent = 100;
+    watch_line = window_line;
+    meetings = upgrades_met_known;
+
+    // ReadUnique close to the home, then the Upgrade just before the
+    // ReadUnique passes agent 0, so the Upgrade arrives late in the window
+    if (lead > 0) begin
+      issue(4, set_lines[2], MsgReadShared);
+      repeat (lead) @(negedge clk);
+    end
+    previous = ack_cycle[window_line];
+    issue(7, window_line, MsgReadUnique);
+    if (lead == 0) issue(4, set_lines[2], MsgReadShared);
+    start = cycle;
+    while (request[7].phase != Inserted && cycle - start < 100) @(negedge clk);
+
+    // The entry reads well from now on. The misses that evict and refill it
+    // are inserted behind the ReadUnique, so they pass the home after it.
+    u_mem.dead_entry.delete(state_entry_of(lines[1]));
+    issue(6, set_lines[3], MsgReadShared);
+    for (int k = 0; k <= (gap > lag ? gap : lag); k++) begin
+      if (k == lag) issue(5, refill_line, MsgReadShared);
+      if (k == gap) begin
+        state[0][window_line] = LineS;
+        hold_reissue[0] = 1'b1;
+        issue(0, window_line, MsgUpgrade);
+      end
+      @(negedge clk);
+    end
+    wait_ack(window_line, previous, "model case");
+    for (int l = 0; l < pool_lines; l++) begin
+      if (state_entry_of(lines[l]) == state_entry_of(lines[1])) unsure_line[l] = 1'b1;
+    end
+
+    // A nacked Upgrade comes back as a ReadUnique, which the reference cannot
+    // judge on an unsure line, so its reissue waits until the entry is
+    // settled. Misses of the set evict the given-up copy if it is still held.
+    start = cycle;
+    while (request[0].active && request[0].phase == Inserted && cycle - start < 200) begin
+      @(negedge clk);
+    end
+    for (int k = 0; k < 4; k++) begin
+      wait_done(5, "model case");
+      if (!unsure_line[window_line]) break;
+      issue(Bridge, set_lines[k % 2], MsgReadOnce);
+      wait_done(Bridge, "model case");
+      issue(5, refill_line, MsgReadShared);
+    end
+    wait_done(5, "model case");
+    if (unsure_line[window_line]) report("model case: the entry never read well again");
+    hold_reissue[0] = 1'b0;
+    if (request[0].active && request[0].phase == Idle) request[0].phase = Queued;
+    foreach (request[a]) wait_done(a, "model case");
+    wait_quiet(5000);
+    u_mem.latency = latency;
+    u_mem.ready_percent = ready;
+    watch_line = -1;
+    if (upgrades_met_known > meetings) count_model_case++;
+    if (state[0][window_line] == LineM && (done_error[0] || held[0][window_line] !=
+                                           ref_memory[window_line])) begin
+      report("model case: agent 0 owns a line whose data it does not hold");
+    end
+    release_set_lines();
+    for (int a = 0; a < Bridge; a++) begin
+      if (state[a][window_line] inside {LineE, LineM}) begin
+        queue_block(a, MsgWriteBack, window_line, HomeId, '0, 1'b0, 1'b1, 1'b0,
+                    held[a][window_line], '1, 1'b1);
+      end
+      state[a][window_line] = LineI;
+    end
+    wait_quiet(5000);
+  endtask
+
+  task automatic window_case_run();
+    if (window_refill) begin
+      if (!model_case_fits()) report("model case: the set of the failing entry has no room");
+      for (int lead = 6; lead <= 14 && count_model_case == 0; lead += 2) begin
+        for (int gap = 0; gap <= 6 && count_model_case == 0; gap++) begin
+          for (int lag = 0; lag <= 12 && count_model_case == 0; lag += 3) begin
+            model_case(lead, gap, lag);
+          end
+        end
+      end
+      if (count_model_case == 0) report("model case: the Upgrade never met the line known again");
+    end else begin
+      window_sweep(4, MsgReadUnique, MsgReadShared);
+      window_sweep(4, MsgReadUnique, MsgUpgrade);
+      window_sweep(4, MsgFlushLine, MsgReadShared);
+      window_sweep(4, MsgFlushLine, MsgUpgrade);
+      window_sweep(Bridge, MsgWriteFull, MsgReadShared);
+      window_sweep(Bridge, MsgWriteFull, MsgUpgrade);
+    end
+    window_case_done = 1;
+  endtask
+
+  // Reached-state probe only: the Upgrade of the model case decided on a hit
+  // of a known line
+  always @(posedge clk) begin
+    if (rst_n && watch_line >= 0 && u_home.probe2_q.valid &&
+        u_home.probe2_q.line == lines[watch_line] && u_home.probe2_q.msg == MsgUpgrade &&
+        u_home.result_hit && !u_home.unknown) begin
+      upgrades_met_known++;
+    end
+  end
+
   // Test sequence
   initial begin
     int first_access_agent;
@@ -1420,8 +1773,12 @@ module tb_lnc_home_bench #(
     if (!$value$plusargs("write_hold=%d", hold_loops)) hold_loops = 0;
     if (!$value$plusargs("holds=%d", hold_count)) hold_count = 1;
     revive = $test$plusargs("revive");
+    window_refill = $test$plusargs("window_refill");
+    window_case = $test$plusargs("window") || window_refill;
     revive_done = 0;
-    if (num_lines > MaxLines - (revive ? 4 : 0)) num_lines = MaxLines - (revive ? 4 : 0);
+    if (num_lines > MaxLines - (revive ? 4 : 0) - (window_case ? 6 : 0)) begin
+      num_lines = MaxLines - (revive ? 4 : 0) - (window_case ? 6 : 0);
+    end
 
     // Lines of home 0 below the state region, spread over many state-cache entries
     for (int l = 0; l < num_lines; l++) begin
@@ -1451,6 +1808,7 @@ module tb_lnc_home_bench #(
     for (int k = 1; k <= dead_count; k++) u_mem.dead_entry[state_entry_of(lines[k])] = 1'b1;
     pool_lines = num_lines;
     if (revive) add_revive_lines();
+    if (window_case) add_window_lines();
     for (int l = 0; l < pool_lines; l++) begin
       dead_line[l] = u_mem.dead_entry.exists(state_entry_of(lines[l]));
     end
@@ -1579,6 +1937,7 @@ module tb_lnc_home_bench #(
     generate_ops = 0;
     wait_quiet(40000);
     if (revive) revive_case();
+    if (window_case) window_case_run();
     if (hold_loops > 0) begin
       if (holds_done < hold_count)
         report($sformatf("%0d of %0d write holds ran", holds_done, hold_count));
@@ -1616,6 +1975,7 @@ module tb_lnc_home_bench #(
     if (count_ack == 0 || count_completed < 10) report($sformatf("too little traffic completed"));
     if (dead_count > 0 && count_dead_acks == 0) report("no request to an unreadable line was acked");
     if (revive && !revive_done) report("the revive case did not run");
+    if (window_case && !window_case_done) report("the window case did not run");
     check_home_events();
     if (filler_loops > 0) begin
       if (count_grant_home == 0)
@@ -1648,6 +2008,11 @@ module tb_lnc_home_bench #(
     $display("DMA writes ended in error %0d", count_dma_write_errors);
     $display("replies that granted nothing %0d, unknown lines made known by a block %0d",
              count_granted_nothing, count_revived);
+    foreach (window_inside[key]) begin
+      $display("  window %s: nacked %0d, in its last cycle %0d, answered just after %0d", key,
+               window_inside[key], window_edge[key], window_after[key]);
+    end
+    if (window_case) $display("model case reached %0d times", count_model_case);
     foreach (dead_acks_by_msg[name]) begin
       $display("  %s acked with error: %0d", name, dead_acks_by_msg[name]);
     end
