@@ -27,6 +27,7 @@
 ../../dv/tb/lnc_victim_tests.sv
 ../../dv/tb/lnc_stress_tests.sv
 ../../dv/tb/lnc_port_fault_tests.sv
+../../dv/tb/lnc_given_up_tests.sv
 ../../dv/tb/tb_cluster.sv
 ../../dv/tb/tb_cluster_formal.sv
 ../../dv/tb/tb_cluster_full.sv
