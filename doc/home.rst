@@ -393,6 +393,10 @@ and, in ``state_entries_dead``, the read of the fifth entry still open after
 unknown lines fails both as well, with the ``WriteFull`` still open after 85
 reissues.
 
+Every test also checks the window: for one loop and one cycle after the
+home acks an invalidating probe, the error answer for an unknown line
+included, it must nack every probe to that line.
+
 The events are checked against the stop port in every test. Each
 ``read_line`` must match an ack with ``data_follows`` written by the home,
 each ``write_back``, ``dma_write`` and ``notice`` a message of that kind
@@ -402,34 +406,47 @@ pipeline gives. The nack causes must add up to the nacks written, and there
 can be no more state-miss nacks than state misses. An action cut off by a
 reset is dropped with its event.
 
-======================  ==============================================================
-test                    what it covers
-======================  ==============================================================
-``hot_lines``           two lines, every agent contending
-``state_misses``        48 lines over a four-entry state cache
-``full_buffers``        slow memory (5% ready, latency 60), full trackers and buffers
-``axi_errors``          read and write errors on poisoned lines
-``state_read_errors``   the first three reads of state entries answer ``SLVERR``
-``state_entry_dead``    the entry of one line fails every read. A ``ReadShared`` of the
-                        line must end in ``Error`` within 4,000 cycles, and so must a
-                        ``WriteFull`` and a ``WritePartial`` of it from the bridge,
-                        each leaving its memory unchanged. Then random traffic
-``state_entries_dead``  four entries fail every read. A ``ReadShared`` of a line of each,
-                        and 300 cycles later one of a line of a fifth entry that is not
-                        in the state cache, which must be granted E. Then the two DMA
-                        writes of ``state_entry_dead`` and random traffic
-``escalation``          retry limit of 4, escalated probes in reserved slots, at most
-                        the limit plus 11 reissues
-``reset_mid_traffic``   three resets under traffic, a probe right after each
-``block_grant``         a stream from the bridge fills every block slot that reaches the
-                        home for 10 of every 16 loops, so replies leave only through the
-                        block grant
-``write_hold``          the default trackers, 64 lines, write-backs and DMA writes
-                        at every agent, and the AXI write channel held four times for
-                        12 loops each
-``full_random``         the default 80 trackers, 32 lines
-``full_hot_slow``       the default trackers, three lines, slow memory
-======================  ==============================================================
+===========================  ==============================================================
+test                         what it covers
+===========================  ==============================================================
+``hot_lines``                two lines, every agent contending
+``state_misses``             48 lines over a four-entry state cache
+``full_buffers``             slow memory (5% ready, latency 60), full trackers and buffers
+``axi_errors``               read and write errors on poisoned lines
+``state_read_errors``        the first three reads of state entries answer ``SLVERR``
+``state_entry_dead``         the entry of one line fails every read. A ``ReadShared`` of the
+                             line must end in ``Error`` within 4,000 cycles, and so must a
+                             ``WriteFull`` and a ``WritePartial`` of it from the bridge,
+                             each leaving its memory unchanged. Then random traffic
+``state_entries_dead``       four entries fail every read. A ``ReadShared`` of a line of each,
+                             and 300 cycles later one of a line of a fifth entry that is not
+                             in the state cache, which must be granted E. Then the two DMA
+                             writes of ``state_entry_dead`` and random traffic
+``state_entry_revived``      a ``WriteBack`` with and without ``keep_shared``, an
+                             ``EvictNotice`` and a ``DataReply`` with ``update_home`` are each
+                             taken for a line of a given-up entry, and the next request to
+                             that line must be answered as for a known line
+``full_entry_revived``       the same at the default configuration
+``unknown_answer_window``    a ``ReadUnique``, a ``FlushLine`` and a ``WriteFull`` each get the
+                             error answer for an unknown line, and a ``ReadShared`` or an
+                             ``Upgrade`` sent up to nine cycles past the window must be nacked inside it
+                             and get the error answer right after it
+``full_answer_window``       the same at the default configuration
+``unknown_window_refill``    after a ``ReadUnique``'s error answer the entry is pushed out and
+                             read well again from a one-cycle memory, and the ``Upgrade`` of a
+                             sharer whose copy that answer took must be nacked, not granted
+``escalation``               retry limit of 4, escalated probes in reserved slots, at most
+                             the limit plus 11 reissues
+``reset_mid_traffic``        three resets under traffic, a probe right after each
+``block_grant``              a stream from the bridge fills every block slot that reaches the
+                             home for 10 of every 16 loops, so replies leave only through the
+                             block grant
+``write_hold``               the default trackers, 64 lines, write-backs and DMA writes
+                             at every agent, and the AXI write channel held four times for
+                             12 loops each
+``full_random``              the default 80 trackers, 32 lines
+``full_hot_slow``            the default trackers, three lines, slow memory
+===========================  ==============================================================
 
 The bench's master grants the block slot of frame 0 to the home whenever
 the home asked in the last window, because no other agent asks. No staged

@@ -363,11 +363,20 @@ test                        configuration and stimulus
                             and 1% errors
 ``one_home_dead_entries``   the dead-entry case with two entries, then traffic with pins,
                             holds and urgent lookups
+``small_merge_unknown``     given-up entries evicted with updates and good merge reads,
+                            with every merge read failing, and with no update, lookups
+                            of the victim and the new entry watched
+``one_home_merge_unknown``  the same with one home
+``small_revive_random``     random traffic that updates given-up entries, 25% errors
 ``large_random``            512 entries, 16 MiB memory (1,024 entries per home)
 ``large_fast_memory``       as above, memory always ready, latency up to 2
 ``default_init_reset``      default configuration, two full initializations
 ==========================  ======================================================
 
-All fifteen tests pass in the simulator. The simulator runs the
+Every write-back is checked line by line against the bench's own merge
+of the cached row with memory, and a write-back after four failed merge
+reads against the byte enables of the bytes that hold a known line.
+
+All eighteen tests pass in the simulator. The simulator runs the
 list in a few seconds. Verilator spends most of its time building the four
 test tops.
