@@ -670,7 +670,8 @@ other starving stops ahead in the probe grant's   0, because a held request is n
 rotation                                          stays frozen until its grant
 a transfer of the line under way when the         ``n(H + G + 2P + K(Tr + P) + Tf)`` with
 escalation record was set                         ``H = max(Tw + 2Tm + P, Tr + P)``
-the home's state-cache miss (rule 8)              ``n(Tw + 8Tm + P)``
+the home's state-cache miss (rule 8)              ``n(Tw + 8Tm + P)``, or ``n(Tw + 4Tm + P)`` while no state
+                                                  entry read has failed since the last reset
 an owner with no free reply place                 ``n(G + Tr + 2P)``
 an owner whose replies wait behind a notice       ``n((L + 6)P)``
 pending ``Upgrade`` requests (rule 6)             ``N - 1``
@@ -696,7 +697,10 @@ The home pins the line's state-cache entry for a live record, so a
 state-cache miss costs only the first pass: the write of a dirty victim
 entry and up to four reads, of which the first three may fail. A victim
 that holds unknown lines and has been updated is first read again, up to
-four times, and merged before its write (`Errors and timeouts`_). After
+four times, and merged before its write (`Errors and timeouts`_). Such a
+victim exists only after a state entry was given up, so without a failed
+state entry read the term counts four reads. The figures below count
+eight. After
 a fourth failed read of the new entry the next pass gets its error
 answer. A home whose
 block buffers are all stuck behind pins evicts a pinned entry and costs

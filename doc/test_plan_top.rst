@@ -233,7 +233,10 @@ Reissue bound). ``dv/common/lnc_reissue_bound_pkg.sv`` holds it as the
 function ``reissue_bound``, with plain integer arguments so that the
 cluster proofs can call it too. The environment takes the configuration,
 the retry limit that the test has written and the limits that its models
-keep at that moment, and evaluates the function every cycle. The ring
+keep at that moment, and evaluates the function every cycle. The
+state-cache term counts the four merge reads of a partly known entry once
+a memory model has answered a read of the state region with an error,
+and from then on until the end of the test. The ring
 monitor gives each request the largest value in force from its first
 issue to its ack and fails a request whose nacks exceed it.
 

@@ -26,7 +26,8 @@ package lnc_reissue_bound_pkg;
   // core's L1 holds. The result is Unlimited when a limit is.
   function automatic longint escalated_nacks(int nodes, int stops, int frames, int retry_limit,
                                              int l2_lines, int fill_accept, int recall_answer,
-                                             int l1_lines, int mem_read, int mem_write);
+                                             int l1_lines, int mem_read, int mem_write,
+                                             bit given_up = 1'b1);
     longint loop;
     longint grant;
     longint recall_trip;
@@ -54,9 +55,11 @@ package lnc_reissue_bound_pkg;
         passes_within(home_read + grant + 2 * loop + recalls * recall_trip + fill_accept, loop);
 
     // State-cache miss at the home: a dirty victim entry out, after up to
-    // four merge reads if it holds unknown lines, and the new one in after up
-    // to four reads
-    state_cache = passes_within(longint'(mem_write) + 8 * longint'(mem_read) + loop, loop);
+    // four merge reads if it holds unknown lines, which needs a state entry
+    // given up, and the new one in after up to four reads
+    state_cache = passes_within(
+        longint'(mem_write) + (given_up ? 8 : 4) * longint'(mem_read) + loop, loop
+    );
 
     // Owner with every reply place full
     reply_place = passes_within(grant + recall_trip + loop, loop);
@@ -79,7 +82,8 @@ package lnc_reissue_bound_pkg;
   // one escalated send for each escalated nack and one that is acked
   function automatic int reissue_bound(int nodes, int stops, int frames, int retry_limit,
                                        int l2_lines, int fill_accept, int recall_answer,
-                                       int l1_lines, int mem_read, int mem_write);
+                                       int l1_lines, int mem_read, int mem_write,
+                                       bit given_up = 1'b1);
     longint nacks;
     nacks = escalated_nacks(
         nodes,
@@ -91,7 +95,8 @@ package lnc_reissue_bound_pkg;
         recall_answer,
         l1_lines,
         mem_read,
-        mem_write
+        mem_write,
+        given_up
     );
     if (nacks + retry_limit + 1 >= Unlimited) return int'(Unlimited);
     return int'(longint'(retry_limit) + 1 + nacks);

@@ -63,6 +63,10 @@ package lnc_axi_mem_model_pkg;
 
     lnc_axi_error_rule rules[$];
     lnc_axi_slow_rule slow_rules[$];
+
+    // A failed read of a state entry, after which the home may hold a given-up
+    // entry until the next cluster reset
+    bit state_read_failed;
     axi_ax_t aw_queue[$];
     axi_w_t w_queue[$];
     lnc_axi_mem_burst writes[$];
@@ -243,6 +247,8 @@ package lnc_axi_mem_model_pkg;
             last >= rules[i].low) begin
           if (rules[i].count > 0) rules[i].count--;
           rules[i].answered++;
+          if (!write && rules[i].resp != AxiRespOkay && in_state_region(cfg, ax.addr))
+            state_read_failed = 1'b1;
           return rules[i].resp;
         end
       end

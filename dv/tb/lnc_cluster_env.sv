@@ -201,6 +201,13 @@ package lnc_cluster_env_pkg;
       return cycles >= Unlimited ? int'(Unlimited) : int'(cycles);
     endfunction
 
+    // A partly known state entry, which adds four reads to the state-cache
+    // term, needs a state entry given up after failed reads
+    function bit state_read_failed();
+      foreach (memories[h]) if (memories[h] != null && memories[h].state_read_failed) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // Reissue bound of the Protocol document for this configuration and the
     // limits the models have kept so far
     function longint reissue_bound_now();
@@ -225,7 +232,8 @@ package lnc_cluster_env_pkg;
               mem_read_limit
           ),
           limit_arg(
-              mem_write_limit)
+              mem_write_limit),
+          state_read_failed()
       );
     endfunction
 
@@ -312,7 +320,8 @@ package lnc_cluster_env_pkg;
               mem_read_limit
           ),
           limit_arg(
-              mem_write_limit)
+              mem_write_limit),
+          state_read_failed()
       );
       if (escalated >= Unlimited) return Unlimited;
       requesters = cfg.num_nodes + (cfg.io_present ? 1 : 0);
