@@ -231,10 +231,15 @@ while a waiting write asks for the probe grant.
 The fix-removal table (`dv/review/fix_removals.tsv`, `make fix-removals`)
 takes each fix of the design review out of a copy of the RTL, with one
 changed line or, for rows F1 and C3, a patch, and runs its covering test there.
-On the RTL of this tree all 62 rows with a change failed their test.
-`make fix-removals` with two jobs took 5 minutes on commit `75c93f5`,
-whose RTL differs from this tree's only in the home, and the ten rows in
-the home's files were run again on commit `35a89ac`. Rows D5, F3 and F8 had survived on earlier
+On the RTL of this tree all 68 rows with a change failed their test.
+`make fix-removals` with three jobs took 6 minutes on commit `d3668a7`,
+whose RTL is this tree's. Row D5 survived there, because that testbench
+counted the merge reads of a partly known state entry in every test's
+reissue bound, and its copy was run again on commit `ea19c25`, where the
+bound counts them only after a failed state entry read, and failed (120
+nacks against a bound of 119). Row P6's copy fails the home's own assertion
+on the window before the bench's check, which fails on its own on the RTL
+from before that fix. Rows D5, F3 and F8 had survived on earlier
 RTL of this tree, F3 and F8 because the fill swap of row F15 also ends the hang that
 their tests showed, and each now has a test that fails on its copy and
 passes on the design: `dir_d5_escalated_probe_state_cache_slow_fill` keeps
@@ -455,10 +460,11 @@ Known weaknesses:
   Three tests that hold a home's writes shut have requests with no finite
   bound, which are counted and printed rather than checked.
 - Taking the pin of row D5 out of a copy fails
-  `dir_d5_escalated_probe_state_cache_slow_fill` with its listed seed 60
-  (and with seeds 1 and 2), an escalated write nacked 115 times against a
-  bound of 114. With seed 3 the copy passes, at most 63 reissues
-  against 114. An escalated write's run of nacks ends at random on the
+  `dir_d5_escalated_probe_state_cache_slow_fill` with its listed seed 60,
+  an escalated write nacked 120 times against a bound of 119 (commit
+  `ea19c25`). On earlier RTL it also failed with seeds 1 and 2 and passed
+  with seed 3, at most 63 reissues against a bound of 114, and the
+  margin of one nack leaves the kill fragile. An escalated write's run of nacks ends at random on the
   copy, we think once enough of the reads that keep the set missing are
   held for the grant, which was not traced. The other D5 tests pass on
   the copy.
