@@ -1385,21 +1385,25 @@ module tb_lnc_home_bench #(
     $fatal(1, "watchdog: %0d cycles", watchdog);
   end
 
-  // Four more lines in the state entry of line 1, which fails every read
+  // A new pool line in the state entry of line 1, which fails every read
+  function automatic int add_dead_entry_line();
+    line_addr_t line;
+    do begin
+      line = (lines[1] & ~line_addr_t'(8'hff)) | line_addr_t'($urandom_range(255) & 8'hfd);
+    end while (index_of.exists(line));
+    lines[pool_lines] = line;
+    index_of[line] = pool_lines;
+    pool_lines++;
+    return pool_lines - 1;
+  endfunction
+
+  // Four more lines in the state entry of line 1
   function automatic void add_revive_lines();
     if (dead_count < 1) begin
       report("the revive case needs a failing state entry");
       return;
     end
-    for (int k = 0; k < 4; k++) begin
-      line_addr_t line;
-      do begin
-        line = (lines[1] & ~line_addr_t'(8'hff)) | line_addr_t'($urandom_range(255) & 8'hfd);
-      end while (index_of.exists(line));
-      lines[pool_lines] = line;
-      index_of[line] = pool_lines;
-      pool_lines++;
-    end
+    for (int k = 0; k < 4; k++) void'(add_dead_entry_line());
   endfunction
 
   // One request of an agent, to its end
@@ -1499,17 +1503,8 @@ module tb_lnc_home_bench #(
       report("the window case needs a failing state entry");
       return;
     end
-    for (int k = 0; k < 2; k++) begin
-      line_addr_t line;
-      do begin
-        line = (lines[1] & ~line_addr_t'(8'hff)) | line_addr_t'($urandom_range(255) & 8'hfd);
-      end while (index_of.exists(line));
-      lines[pool_lines] = line;
-      index_of[line] = pool_lines;
-      if (k == 0) window_line = pool_lines;
-      else refill_line = pool_lines;
-      pool_lines++;
-    end
+    window_line = add_dead_entry_line();
+    refill_line = add_dead_entry_line();
 
     // Entry e holds lines 256e to 256e + 255 of home 0, and sits in set e mod sets
     sets = Cfg.state_cache_entries / 2;
