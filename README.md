@@ -267,7 +267,8 @@ survivors are proved equivalent by `make mutants-prove`, which CI runs.
 
 The protocol is checked by two rumur models (`make model`, outside CI):
 the ring protocol with three nodes, one home, the I/O bridge and two lines,
-with LR and SC and the owner's clean write-back, and the snoop pipeline of
+with LR and SC, the owner's clean write-back, a given-up state entry with
+its hand-backs and merge, and AXI read errors, and the snoop pipeline of
 one node cycle by cycle with the owner lock, the reply room and the
 registered hand-over. To stay under five minutes, `make model` runs two of
 the ring model's seven scenarios and one of the pipeline model's two
@@ -319,7 +320,7 @@ other test.
 | `tb/progress_notice_rest`, `tb/progress_notice_rest_limit0` | a node asks for the probe grant inside the rest that ends its turn when one of its notices has starved (below) |
 | `tb/dir_d5_escalated_probe_state_cache_slow_fill_limit20`, in Verilator only | from random register state an interrupt is raised at cycle 22,469 in a test that injects no errors, most likely by a fill timeout of the kind that row F19 ended in the simulator; it passes in the simulator, where it runs in CI; not traced |
 | `tb/dir_c9_state_pressure_dma_limit31` | at a retry limit of 31, with DMA bursts and state-cache pressure on home 0, four core requests and two DMA reads wait longer than the proof configuration's 512-cycle fill timeout and end in `Error`; no stale data and no broken reissue bound was seen; whether the test should set `FILL_TIMEOUT` above its wait bound is not settled |
-| `tb/dir_given_up_upgrade_window_formal` | the sweep of an `Upgrade` racing another node's error answer for an unknown line never reaches its case: no point has the given-up entry read well again within the 12-cycle loop between that answer and the `Upgrade`'s pass of the home, and its reach count sees only `Upgrade`s that the home acked, so it could not count one that the window nacks; every data and protocol check passed; the case itself is covered by `make model` and `home/unknown_answer_window` |
+| `tb/dir_given_up_upgrade_window_formal` | the sweep of an `Upgrade` racing another node's error answer for an unknown line never reaches its case: no point has the given-up entry read well again within the 12-cycle loop between that answer and the `Upgrade`'s pass of the home, and its reach count sees only `Upgrade`s that the home acked, so it could not count one that the window nacks; every data and protocol check passed; the case itself is covered by `make model` and by `home/unknown_window_refill` |
 | `tb/evict_upgrade_stress_seed5007`, in Verilator only | `NODE_MAX_REISSUES`, read in the second cycle after the core took its last response, does not yet hold that request's count; the Interface document gives no latency for the counters, so the test waits for none |
 
 Missed targets:
@@ -408,6 +409,16 @@ Known weaknesses:
 - Every merge of a partly known entry costs one more state-entry read when
   the entry is evicted, and lines stored as unknown make the entry partly
   known again after each later update. No test measures the cost.
+- The node's request engine takes an MSHR whose reply granted nothing out
+  of the snoop unit's owner check by changing its message to `ReadOnce`,
+  because that check reads the message. Nothing reads the message after
+  the ack today. The node bench's home model opens no window after its
+  error answer, unlike the home.
+- The ring model's give-up scenarios were run with `make model`'s two
+  scenarios, with Dma alone and with Atomics at two give-ups, each to the
+  end. TwoLines was stopped at 900 s and Core, CrossLines and PowerDown
+  were not run with them, and the cluster proofs do not model given-up
+  entries.
 - An S fill holds the L2's fill channel until its waiting reads have passed
   the pipeline again, so other fills wait a few cycles behind it.
   `tb/throughput` was not run again since, and its figures predate this.
