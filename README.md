@@ -177,9 +177,10 @@ proves a routed unit equal to its RTL and `make gls` runs the synthesized
 proof-size cluster through `tb/smoke`. The tools behind each step are
 listed in `tools/README.rst`.
 
-`make ci` took 12 minutes as `bash .ci/run` on a clean clone of commit
-`33dde05` with an empty home folder, on an 8-core machine. It ended with
-`718 passed, 0 failed`, and coverage passed its gate.
+`make ci` took 26 minutes as `bash .ci/run` on a clean clone of commit
+`385d90e` with an empty home folder, on an 8-core machine with nothing
+else running. It ended with `746 passed, 0 failed`, and coverage passed
+its gate.
 
 ## Documents
 
