@@ -226,6 +226,19 @@ module tb_lnc_node;
   } home_decision_t;
 
   home_decision_t home_pipe[3];
+
+  // The home's DataReply to a probe it acked
+  function automatic slot_hdr_t home_reply(home_decision_t decision);
+    slot_hdr_t reply;
+    reply = '0;
+    reply.valid = 1'b1;
+    reply.msg = MsgDataReply;
+    reply.line = decision.line;
+    reply.source = HomeId;
+    reply.tag = decision.tag;
+    reply.dest = decision.source;
+    return reply;
+  endfunction
   slot_hdr_t reply_queue[$];
   logic remote_acked_by_home;
   int unsigned writebacks_taken;
@@ -279,13 +292,7 @@ module tb_lnc_node;
         if (home_pipe[2].resp.ack && home_pipe[2].unknown) begin
           // No bit changes, and a reply with error, keep_shared and zero data
           slot_hdr_t reply;
-          reply = '0;
-          reply.valid = 1'b1;
-          reply.msg = MsgDataReply;
-          reply.line = home_pipe[2].line;
-          reply.source = HomeId;
-          reply.tag = home_pipe[2].tag;
-          reply.dest = home_pipe[2].source;
+          reply = home_reply(home_pipe[2]);
           reply.error = 1'b1;
           reply.keep_shared = 1'b1;
           reply_queue.push_back(reply);
@@ -306,13 +313,7 @@ module tb_lnc_node;
           if (home_pipe[2].source == RemoteId) remote_acked_by_home = 1'b1;
           if (home_pipe[2].msg inside {MsgReadShared, MsgReadUnique}) begin
             slot_hdr_t reply;
-            reply = '0;
-            reply.valid = 1'b1;
-            reply.msg = MsgDataReply;
-            reply.line = home_pipe[2].line;
-            reply.source = HomeId;
-            reply.tag = home_pipe[2].tag;
-            reply.dest = home_pipe[2].source;
+            reply = home_reply(home_pipe[2]);
             reply.exclusive = home_pipe[2].resp.exclusive;
             reply.error = read_error[line];
             reply_queue.push_back(reply);
