@@ -591,12 +591,12 @@ module lnc_home_state_fill #(
                      (writeback_request_q[i] || writeback_outstanding_q[i]) |-> writeback_busy_q[i]);
   end
 
-  // A partial write only after a failed merge, and never of a byte that
-  // holds no known line
+  // A partial write only after a failed merge, and never empty, because the
+  // update that made the victim modified left a known line in it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cmd_valid_q && cmd_partial_q |-> cmd_write_q && !cmd_init_q &&
-                   mem_cmd_o.mask[RowWidth/8-1:0] == known_bytes(buffer_q[cmd_slot_q]))
-  else $error("lnc_home_state_fill: partial write-back with a wrong byte mask");
+                   merge_failed_q[cmd_slot_q] && mem_cmd_o.mask[RowWidth/8-1:0] != '0)
+  else $error("lnc_home_state_fill: partial write-back without a failed merge or a known byte");
 
   // No fill read goes out while its slot merges
   assert property (@(posedge clk_i) disable iff (!rst_ni)

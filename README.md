@@ -61,7 +61,7 @@ measured on commit `178de5b` unless a figure names another commit. Later
 commits change the node, the home, the ring stop, the register block and
 the I/O bridge. Synthesis of the full-size design, the layouts and the
 netlist test were made again on the RTL of commit `ca35fcb`, which is the
-RTL of this tree (the layouts of units that it did not change come from
+RTL of this tree but for one assertion, which synthesis does not read (the layouts of units that it did not change come from
 earlier commits with the same RTL of those units). Every unit is built
 and runs at the top level: the ring master with its probe and block-slot
 grants, eight nodes with the pipelined L2 controller and the atomics unit,
@@ -114,8 +114,8 @@ reduced to 16 KiB, as the requirements allow past 40,000 cells.
 | bank reads at most 30% of the probes passing each node, 90% private and 10% shared streams | `make test-sim`, `tb/snoop_filter` | 9.8% to 17.9% of the probes passing each node on private streams that miss in the L2 (seed 22), and 9.9% to 23.7% on seeds 5, 77 and 1234 (commit `b60b9c8`): met |
 | probe-slot utilization at least 80%, nacks at most 10% | `make test-known`, `tb/throughput` | 71.3% utilization (62.5% probes alone) and 3.5% nacks: utilization missed, nacks met |
 | at most 16 reissues under Test&Test&Set | `make test-sim`, `tb/tts_lock` | at most 8 reissues counted on the ring, 8 read from `NODE_MAX_REISSUES`: met |
-| 450 MHz on ASAP7, full size | `make synth` | 1 of 13 units misses in the netlist, the home by 12.9 ps on one path from its stop's parity check into the reply buffers' free index, total negative slack −12.9 ps, every other unit met, the L2 by 6.5 ps (commit `ca35fcb`, same RTL); synthesis' layout estimate is 204 ps short on the L2's tag compare: missed by 12.9 ps in the home |
-| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (the home on commit `ca35fcb`, the node on `1e319ed` and the other five units on `a4bd9af`, each with this tree's RTL of that unit), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), setup slack at least +17.1 ps at WC (the home) and hold slack at least +9.7 ps at BC (the node): met |
+| 450 MHz on ASAP7, full size | `make synth` | 1 of 13 units misses in the netlist, the home by 12.9 ps on one path from its stop's parity check into the reply buffers' free index, total negative slack −12.9 ps, every other unit met, the L2 by 6.5 ps (commit `ca35fcb`, same RTL but for one assertion); synthesis' layout estimate is 204 ps short on the L2's tag compare: missed by 12.9 ps in the home |
+| 450 MHz after layout at WC and BC, every net routed, no DRC violation, routed netlist equal to the RTL | `make pnr`, `make pnr-eq-<unit>` | on the RTL of this tree (the home on commit `ca35fcb`, the node on `1e319ed` and the other five units on `a4bd9af`, each with this tree's RTL of that unit but for one assertion of the home), with port budgets that add up to one cycle across every link between units: all seven units routed with no DRC violation and every net routed, each proved equal to its RTL (the power manager with the checker's clock and reset rule off), setup slack at least +17.1 ps at WC (the home) and hold slack at least +9.7 ps at BC (the node): met |
 | the synthesized netlist passes a top-level test from unknown state | `make gls` | `tb/smoke` passed on the proof-size cluster's netlist of commit `ca35fcb`, every control output known after reset: met |
 
 Probe-slot utilization is the mean over all stops of the fraction of probe
